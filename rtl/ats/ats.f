@@ -1,0 +1,1 @@
+rtl/ats/gg_ats.sv

@@ -1,0 +1,1 @@
+rtl/bm/gg_bm.sv

@@ -1,0 +1,31 @@
+// One-read one-write RAM wrapper, one cycle read latency. A read of the
+// address written in the same cycle returns the old data.
+module gg_ram_1r1w #(
+    parameter int DEPTH = 256,
+    parameter int WIDTH = 32,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              rd_en,
+    input  logic [ADDR_W-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data,
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      rd_data <= mem[rd_addr];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      mem[wr_addr] <= wr_data;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/csr/gg_csr.sv

@@ -1,0 +1,16 @@
+rtl/gg_pkg.sv
+rtl/common/gg_rst_sync.sv
+rtl/common/gg_ram_1p.sv
+rtl/common/gg_ram_1r1w.sv
+rtl/common/gg_fifo.sv
+rtl/common/gg_rr_arb.sv
+-f rtl/tb/tb.f
+-f rtl/csr/csr.f
+-f rtl/rx/rx.f
+-f rtl/bm/bm.f
+-f rtl/psfp/psfp.f
+-f rtl/lkp/lkp.f
+-f rtl/ats/ats.f
+-f rtl/qm/qm.f
+-f rtl/tx/tx.f
+rtl/gg_top.sv

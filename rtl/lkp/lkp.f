@@ -1,0 +1,1 @@
+rtl/lkp/gg_lkp.sv

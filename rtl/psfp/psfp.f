@@ -1,0 +1,1 @@
+rtl/psfp/gg_psfp.sv

@@ -1,0 +1,1 @@
+rtl/qm/gg_qm.sv

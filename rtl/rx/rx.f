@@ -1,0 +1,1 @@
+rtl/rx/gg_rx.sv

@@ -1,0 +1,1 @@
+rtl/tb/gg_tb.sv

@@ -1,0 +1,2 @@
+rtl/tx/gg_tx.sv
+rtl/tx/gg_txsel.sv
