@@ -172,6 +172,15 @@ package gg_pkg;
     return table_id < TBL_PORT_OUT;
   endfunction
 
+  // Egress port entry (TBL_PORT_OUT), read by gg_qm, gg_txsel and gg_tx
+  typedef struct packed {
+    logic [CMD_DATA_W-66:0] reserved;
+    logic tx_enable;
+    logic [NUM_CLASSES*PCP_W-1:0] pcp_remap;
+    logic [NUM_CLASSES*CLASS_W-1:0] prio_to_class;
+    logic [15:0] rate_mbps;
+  } gg_port_out_t;
+
   typedef enum logic {
     CMD_WRITE = 1'b0,
     CMD_READ = 1'b1

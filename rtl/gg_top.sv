@@ -102,6 +102,7 @@ module gg_top
   gg_wr_req_t [NUM_PORTS-1:0] rx_bm_wr;
   logic [NUM_PORTS-1:0] bm_rx_wr_gnt;
   gg_word_t [NUM_PORTS-1:0] rx_bm_wr_data;
+  logic [NUM_PORTS-1:0] rx_psfp_last;
   logic [NUM_PORTS-1:0] rx_psfp_eof_valid;
   logic [NUM_PORTS-1:0] psfp_rx_eof_ready;
   gg_eof_t [NUM_PORTS-1:0] rx_psfp_eof;
@@ -281,6 +282,7 @@ module gg_top
         .rx_bm_wr         (rx_bm_wr[p]),
         .bm_rx_wr_gnt     (bm_rx_wr_gnt[p]),
         .rx_bm_wr_data    (rx_bm_wr_data[p]),
+        .rx_psfp_last     (rx_psfp_last[p]),
         .rx_psfp_eof_valid(rx_psfp_eof_valid[p]),
         .psfp_rx_eof_ready(psfp_rx_eof_ready[p]),
         .rx_psfp_eof      (rx_psfp_eof[p]),
@@ -300,6 +302,7 @@ module gg_top
       .psfp_init_done    (psfp_init_done),
       .tb_now            (tb_now),
       .tb_ptp_now        (tb_ptp_now),
+      .rx_psfp_last      (rx_psfp_last),
       .rx_psfp_eof_valid (rx_psfp_eof_valid),
       .psfp_rx_eof_ready (psfp_rx_eof_ready),
       .rx_psfp_eof       (rx_psfp_eof),

@@ -11,6 +11,7 @@ module gg_psfp
     input  gg_time_t     tb_now,
     input  gg_ptp_time_t tb_ptp_now,
 
+    input  logic    [NUM_PORTS-1:0] rx_psfp_last,
     input  logic    [NUM_PORTS-1:0] rx_psfp_eof_valid,
     output logic    [NUM_PORTS-1:0] psfp_rx_eof_ready,
     input  gg_eof_t [NUM_PORTS-1:0] rx_psfp_eof,

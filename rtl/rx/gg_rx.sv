@@ -28,6 +28,7 @@ module gg_rx
     input  logic       bm_rx_wr_gnt,
     output gg_word_t   rx_bm_wr_data,
 
+    output logic    rx_psfp_last,
     output logic    rx_psfp_eof_valid,
     input  logic    psfp_rx_eof_ready,
     output gg_eof_t rx_psfp_eof,
