@@ -9,7 +9,7 @@ BUILDS := full min
 params_full :=
 params_min := $(MIN_PARAMS)
 
-.PHONY: all lint elab test model clean
+.PHONY: all lint elab test clean
 
 all: lint elab test
 
@@ -32,9 +32,6 @@ elab:
 
 test:
 	python3 dv/run_tests.py --build $(BUILD)/test $(TESTS)
-
-model:
-	$(MAKE) -C dv/murphi
 
 clean:
 	rm -rf $(BUILD)
