@@ -9,9 +9,11 @@ BUILDS := full min
 params_full :=
 params_min := $(MIN_PARAMS)
 
-.PHONY: all lint elab test clean
+.PHONY: all check lint elab test clean
 
-all: lint elab test
+all: check
+
+check: lint elab test
 
 lint:
 	@for b in $(BUILDS); do \

@@ -1,0 +1,148 @@
+Gongga-ATS architecture
+=======================
+
+Gongga-ATS is a store-and-forward switch with one shared cell buffer and one
+in-order ingress pipeline. A frame is written into the buffer while it arrives.
+When its last byte is in, a short record of it (where its cells are, its length,
+its header and its timestamps) goes through lookup, filtering, policing and
+shaping, and is then queued on every egress port it goes to. The frame data
+itself never moves again until a transmit port reads it out. Everything runs on
+one 320 MHz clock with one asynchronous active-low reset.
+
+Block diagram
+-------------
+
+::
+
+   MAC rx --> gg_rx[p] --EOF record--> merge --> gg_lkp --> filter/gate/meter --> gg_ats --> gg_qm
+                 |                     (gg_psfp)             (gg_psfp)                        |
+                 | cells                                                                      | copies
+                 v                                                                            v
+               gg_bm  <----------------- discards, reads, frees -------------------- gg_txsel[p]
+   (buffer, free list, links, counts)                                                        |
+                 |                                                                           v
+   MAC tx <---- gg_tx[p] <---------------------- descriptor ---------------------------------+
+
+   gg_tb: local time, gPTP time, timestamp FIFOs      gg_csr: registers, tables, counters, irq
+
+Units
+-----
+
+==========  ============  =============================================================
+Unit        Instances     What it does
+==========  ============  =============================================================
+gg_rx       one per port  Parses the header, stamps arrival, packs 64-bit beats into
+                          256-bit words, writes 128-byte cells, ends the frame with its
+                          length and error state.
+gg_psfp     one           Merges frame records in the order their last beats arrived,
+                          issues the ordered sweep, and holds the stream filters,
+                          stream gates and flow meters.
+gg_lkp      one           Stream identification, FDB lookup and learning, aging, VLAN
+                          membership.
+gg_ats      one           Eligibility time of every shaped frame, residence-time
+                          discards, sweep clamps.
+gg_bm       one           Cell banks, op scheduler, free list, cell links, read counts,
+                          ingress admission, discard walker.
+gg_qm       one           Descriptors, egress admission and replication, class queues,
+                          shaped-queue heads and their minimum trees.
+gg_txsel    one per port  Strict priority, credit-based shaper and time-aware gate,
+                          judged at the frame's projected start.
+gg_tx       one per port  Cell reads, 256-to-64-bit unpacking, VLAN edit, egress
+                          timestamp.
+gg_tb       one           Local time, gPTP-domain time, PTP timestamp FIFOs.
+gg_csr      one           AXI4-Lite slave, staged table commits, 64-bit counters,
+                          interrupt.
+==========  ============  =============================================================
+
+Shared pieces sit beside them: the package ``gg_pkg`` with every record that
+crosses a unit boundary, the RAM wrappers, the reset synchronizer, a FIFO, a
+round-robin arbiter and the gate control list engine ``gg_gcl``, which serves
+both the stream gates and the time-aware gate.
+
+Why the pipeline never stalls
+-----------------------------
+
+The eligibility rule needs the frame length, so shaping can only start once the
+frame has fully arrived. We make every decision that depends on earlier frames
+(learning, meters, ATS buckets, table commits) in one total order, the order in
+which the frames' last beats were accepted, with same-cycle ends taken in
+ascending port order. Table commits that change those decisions enter the same
+order in the cycle they are written. Because the order depends only on what the
+ports and the register bus see, the reference model can follow it exactly.
+
+The merge issues at most one frame every two cycles, which is the lookup rate.
+It fills the other cycles with commits and sweep ops. It only issues a frame
+while it holds a credit for the input queue of gg_qm, so no stage between the
+merge and gg_qm ever has to stall, and each unit can keep its state in a
+read-modify-write loop without flow control.
+
+The ATS loop
+------------
+
+gg_ats accepts one item per cycle. The instance and group RAMs are read and
+the product of length and time per byte is formed early. A single update stage
+then holds the whole loop: from the current bucket empty time and group time it
+forms every candidate result with one carry-save sum and one adder, picks by
+sign and writes back into its own registers. Two frames of the same instance in
+adjacent cycles therefore go through at full rate, with older in-flight results
+forwarded over the RAM read data.
+
+Times are 40-bit nanoseconds with 16 fraction bits and wrap every 16.78 ms. To
+keep every live time within half a wrap of now, the ordered sweep visits every
+instance, group, meter and stream gate, and pulls state older than a fixed
+horizon of 2^38 ns up to that horizon. The configuration bounds in the
+specification make this clamp invisible to every result.
+
+Buffer
+------
+
+The buffer has four one-port banks, one per beat of a cell. A cell op started
+in cycle T uses bank k in cycle T + 1 + k, so ops never collide and every port
+streams its words on consecutive cycles. Cells are freed by counting reads: a
+read op carries the number of copies of its frame, and the op that brings the
+cell's count to that number frees the cell. Dropped frames and flushed copies
+go through a discard walker that follows the cell links like a reader but skips
+the data banks.
+
+Admission is done twice. At every cell allocation, an ingress port may use its
+reserve and then a power-of-two share of the free shared cells. When a frame is
+replicated, each egress port and class checks cells and queue entries together,
+and a refused copy is a counted drop before the frame's copy count is set.
+
+Queues and transmission
+-----------------------
+
+Every egress port has eight classes. Classes 6 and 5 are ATS classes with 16
+shaped queues each, chosen by ingress port and received priority, so frames from
+different upstream sources never share a queue. Each shaped queue head keeps its
+eligibility time extended by an 8-bit epoch, and a pipelined minimum tree picks
+the earliest head of each class, ties to the lower queue.
+
+gg_txsel judges every condition at the frame's projected start: eligibility,
+the gate state with a guard band for the frame's length, and the shaper credit
+projected to that start. gg_tx fetches the descriptor and first cell ahead and
+holds the first beat until the start time, so frames run back to back at line
+rate and an eligible head starts within a few cycles of its eligibility time.
+
+Budgets
+-------
+
+======================================================  ======
+Idle store-and-forward step                              Cycles
+======================================================  ======
+gg_rx: last beat to last write op and EOF record         4
+merge                                                    2
+gg_lkp                                                   6
+gg_psfp filter, gate and meter                           4
+gg_ats                                                   6
+gg_qm: admission, descriptor write, enqueue              5
+gg_txsel: select on an idle port                         2
+gg_qm: dequeue and descriptor read                       3
+gg_tx: read op, RAM, stagger, VLAN edit, output          8
+total (limit 48)                                         40
+======================================================  ======
+
+The worst frame rate is 86.3 Mpps (all ports, 64-byte frames), or one frame
+every 3.7 cycles. Lookup manages one every two cycles and the rest of the
+ingress pipeline one every cycle. The worst cell op load, with 129-byte frames,
+uses 0.61 of the cycles for writes and reads together.
