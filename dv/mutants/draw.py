@@ -1,0 +1,106 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutation table.
+
+Lines are drawn with shuf from a fixed random source, half from control logic
+and half from datapath logic, across the units' RTL files. Each drawn line gets
+the first operator of the fixed list that applies to it. Rows are appended to
+the table; rows already in it are never redrawn.
+"""
+import argparse
+import csv
+import glob
+import os
+import re
+import subprocess
+import sys
+
+# Fixed operator list, in order of preference: (name, pattern, replacement)
+OPERATORS = [
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("lt-to-le", r"(?<![<\s])\s<\s(?![=<])", " <= "),
+    ("gt-to-ge", r"(?<![>\s-])\s>\s(?![=>])", " >= "),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("plus-to-minus", r"(?<=\w|\))\s\+\s(?=[\w(])", " - "),
+    ("minus-to-plus", r"(?<=\w|\))\s-\s(?=[\w(])", " + "),
+    ("xor-to-or", r"(?<=\w|\))\s\^\s(?=[\w(])", " | "),
+    ("drop-not", r"!(?=[\w(])", ""),
+]
+
+CONTROL_HINTS = re.compile(r"\b(if|case|valid|ready|req|gnt|en|done|state|full|empty|pop|push|drop)\b|_(en|valid|ready|req|gnt)\b|==|!=|&&|\|\|")
+SKIP = re.compile(r"^\s*(//|input|output|module|endmodule|import|parameter|localparam|typedef|`|assert|cover|assume|property|endproperty|\)|\(|$)")
+
+
+def candidates(files):
+    rows = []
+    for path in files:
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                code = text.split("//", 1)[0].rstrip()
+                if SKIP.match(code) or not code.strip():
+                    continue
+                for name, pattern, replacement in OPERATORS:
+                    if re.search(pattern, code):
+                        kind = "control" if CONTROL_HINTS.search(code) else "data"
+                        new = re.sub(pattern, replacement, code, count=1)
+                        rows.append((path, number, kind, name, code.strip(), new.strip()))
+                        break
+    return rows
+
+
+def shuffle(items, seed):
+    source = f"/tmp/gg_mutant_seed_{seed}"
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    text = "\n".join(items) + "\n"
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=text, text=True,
+                         stdout=subprocess.PIPE, check=True).stdout
+    return [line for line in out.splitlines() if line]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.csv")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=20261220)
+    args = parser.parse_args()
+
+    files = sorted(f for f in glob.glob("rtl/*/gg_*.sv")
+                   if "/common/" not in f and "/models/" not in f and not f.endswith("_chk.sv"))
+    pool = candidates(files)
+    existing = []
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            existing = list(csv.DictReader(handle))
+    taken = {(row["file"], row["line"]) for row in existing}
+    pool = [row for row in pool if (row[0], str(row[1])) not in taken]
+
+    keys = [f"{path}:{number}" for path, number, *_ in pool]
+    order = {key: index for index, key in enumerate(shuffle(keys, args.seed))}
+    pool.sort(key=lambda row: order[f"{row[0]}:{row[1]}"])
+    half = args.count // 2
+    control = [row for row in pool if row[2] == "control"][:half]
+    data = [row for row in pool if row[2] == "data"][:args.count - half]
+    if len(control) < half or len(data) < args.count - half:
+        sys.exit("not enough candidate lines")
+
+    fields = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
+    start = len(existing)
+    with open(args.table, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=fields)
+        writer.writeheader()
+        for row in existing:
+            writer.writerow(row)
+        for index, (path, number, kind, name, old, new) in enumerate(control + data):
+            unit = path.split("/")[1]
+            writer.writerow({"id": f"M{start + index + 1:02d}", "unit": unit, "file": path,
+                             "line": number, "kind": kind, "operator": name, "old": old,
+                             "new": new, "test": "", "waiver": ""})
+    print(f"{len(control) + len(data)} rows added to {args.table}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test.
+
+These are deliberate test bugs: each row changes one RTL line in a copy under
+the build folder, never in the tree itself. A mutant is killed when its test
+fails. A mutant that does not elaborate is reported as not built and is no
+kill. Only rows whose unit is listed in enabled_units.txt run.
+"""
+import argparse
+import csv
+import os
+import shlex
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+
+def copy_tree(dest):
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    os.makedirs(dest)
+    for item in ("rtl", "dv", "tools", "Makefile"):
+        source = os.path.join(ROOT, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(dest, item))
+        else:
+            shutil.copy(source, os.path.join(dest, item))
+
+
+def apply(dest, row):
+    path = os.path.join(dest, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or row["old"] not in lines[number - 1]:
+        return False
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def elaborates(dest, test_filelist, top):
+    cmd = shlex.split(os.environ["SIM_ELAB_CMD"]) + ["-f", test_filelist,
+                                                      os.environ["SIM_TOP_OPT"], top]
+    return subprocess.run(cmd, cwd=dest, stdout=subprocess.DEVNULL,
+                          stderr=subprocess.DEVNULL).returncode == 0
+
+
+def test_line(name):
+    import glob
+    for path in glob.glob(os.path.join(ROOT, "dv", "**", "tests.list"), recursive=True):
+        with open(path) as handle:
+            for line in handle:
+                words = shlex.split(line.split("#", 1)[0])
+                if words and words[0] == name:
+                    return words
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=os.path.join(ROOT, "dv/mutants/mutants.csv"))
+    parser.add_argument("--enabled", default=os.path.join(ROOT, "dv/mutants/enabled_units.txt"))
+    parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+
+    with open(args.enabled) as handle:
+        enabled = {line.split("#", 1)[0].strip() for line in handle} - {""}
+    with open(args.table) as handle:
+        rows = list(csv.DictReader(handle))
+    rows = [r for r in rows if r["unit"] in enabled and (not args.ids or r["id"] in args.ids)]
+    if not rows:
+        print("no mutants selected")
+        return 1
+
+    killed = survived = unbuilt = waived = 0
+    for row in rows:
+        dest = os.path.join(args.build, row["id"])
+        copy_tree(dest)
+        words = test_line(row["test"])
+        if words is None:
+            print(f"{row['id']}: test {row['test']!r} not found")
+            survived += 1
+            continue
+        if not apply(dest, row):
+            print(f"{row['id']}: line gone, row must leave the table")
+            unbuilt += 1
+            continue
+        if not elaborates(dest, words[1], words[2]):
+            print(f"{row['id']}: does not build, row must leave the table")
+            unbuilt += 1
+            continue
+        result = subprocess.run([sys.executable, "dv/run_tests.py", "--build",
+                                 os.path.join(dest, "build"), "--known", "/dev/null",
+                                 row["test"]], cwd=dest, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True)
+        if result.returncode != 0:
+            killed += 1
+            state = "killed"
+        elif row.get("waiver"):
+            waived += 1
+            state = f"survived, waived: {row['waiver']}"
+        else:
+            survived += 1
+            state = "SURVIVED"
+        print(f"{row['id']} {row['unit']:5s} {row['file']}:{row['line']} {state}", flush=True)
+        shutil.rmtree(dest, ignore_errors=True)
+    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {unbuilt} not built")
+    return 1 if survived or unbuilt else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
