@@ -78,8 +78,9 @@ package gg_pkg;
   // Every unit clears its RAM state in exactly this many cycles after reset
   localparam int INIT_MIN_CYCLES = 4096;
 
-  // Ordered sweep horizon, 2^38 ns in local time units
-  localparam int SWEEP_HORIZON_LOG2 = 38 + TIME_FRAC_W;
+  // Ordered sweep horizon H, 2^38 local time units (2^22 ns, 4.19 ms). It must
+  // stay below half the 40-bit wrap.
+  localparam int SWEEP_HORIZON_LOG2 = 38;
 
   typedef logic [TIME_W-1:0] gg_time_t;
   typedef logic [ETIME_W-1:0] gg_etime_t;
