@@ -1,0 +1,165 @@
+/* Gongga-ATS register map */
+#ifndef GG_REGS_H
+#define GG_REGS_H
+
+#include <stdint.h>
+
+/* Register offsets */
+#define GG_ID               0x0000u
+#define GG_BUILD            0x0004u
+#define GG_BUILD_CELLS      0x0008u
+#define GG_STATUS           0x000Cu
+#define GG_IRQ_STATUS       0x0010u
+#define GG_IRQ_ENABLE       0x0014u
+#define GG_MAX_FRAME_LEN    0x0020u
+#define GG_AGE_PERIOD       0x0024u
+#define GG_TIME_INCR        0x0028u
+#define GG_PTP_INCR         0x002Cu
+#define GG_PTP_STEP0        0x0030u
+#define GG_PTP_STEP1        0x0034u
+#define GG_PTP_STEP2        0x0038u
+#define GG_NOW0             0x0040u
+#define GG_NOW1             0x0044u
+#define GG_PTP_NOW0         0x0048u
+#define GG_PTP_NOW1         0x004Cu
+#define GG_PTP_NOW2         0x0050u
+#define GG_STAGE(k)         (0x0060u + 4u * (k))
+#define GG_STAGE_WORDS      8u
+#define GG_CMD              0x0080u
+#define GG_CNT_CTRL         0x0090u
+#define GG_CNT_SEL          0x0094u
+#define GG_CNT_DATA(k)      (0x0100u + 4u * (k))
+#define GG_CNT_DATA_WORDS   16u
+#define GG_TS_IN_INFO       0x0140u
+#define GG_TS_IN_TIME0      0x0144u
+#define GG_TS_IN_TIME1      0x0148u
+#define GG_TS_IN_TIME2      0x014Cu
+#define GG_TS_OUT_INFO      0x0150u
+#define GG_TS_OUT_TIME0     0x0154u
+#define GG_TS_OUT_TIME1     0x0158u
+#define GG_TS_OUT_TIME2     0x015Cu
+
+/* Reset values */
+#define GG_ID_VALUE             0x47470100u
+#define GG_MAX_FRAME_LEN_RESET  1518u
+#define GG_TIME_INCR_RESET      0x03200000u
+#define GG_PTP_INCR_RESET       0x03200000u
+
+/* BUILD */
+#define GG_BUILD_PORTS_SHIFT    0
+#define GG_BUILD_PORTS_MASK     0x000000FFu
+#define GG_BUILD_INST_SHIFT     16
+#define GG_BUILD_INST_MASK      0xFFFF0000u
+
+/* STATUS */
+#define GG_STATUS_INIT_DONE     (1u << 0)
+#define GG_STATUS_CMD_BUSY      (1u << 1)
+#define GG_STATUS_SNAP_BUSY     (1u << 2)
+#define GG_STATUS_CMD_ERROR     (1u << 3)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define GG_IRQ_CMD_DONE         (1u << 0)
+#define GG_IRQ_SNAP_DONE        (1u << 1)
+#define GG_IRQ_TS_IN_AVAIL      (1u << 2)
+#define GG_IRQ_TS_OUT_AVAIL     (1u << 3)
+#define GG_IRQ_TS_IN_OVF        (1u << 4)
+#define GG_IRQ_TS_OUT_OVF       (1u << 5)
+#define GG_IRQ_LEARN_FAIL       (1u << 6)
+#define GG_IRQ_ALL              0x0000007Fu
+
+/* MAX_FRAME_LEN */
+#define GG_MAX_FRAME_LEN_MASK   0x00003FFFu
+
+/* NOW1 */
+#define GG_NOW1_TIME_HI_MASK    0x000000FFu
+#define GG_NOW1_EPOCH_SHIFT     8
+#define GG_NOW1_EPOCH_MASK      0x0000FF00u
+
+/* PTP_STEP2 and PTP_NOW2 */
+#define GG_PTP_WORD2_MASK       0x0000FFFFu
+
+/* CMD */
+#define GG_CMD_INDEX_SHIFT      0
+#define GG_CMD_INDEX_MASK       0x0000FFFFu
+#define GG_CMD_TABLE_SHIFT      16
+#define GG_CMD_TABLE_MASK       0x001F0000u
+#define GG_CMD_OP_READ          (1u << 24)
+#define GG_CMD_OP_WRITE         0u
+#define GG_CMD_ERROR            (1u << 30)
+#define GG_CMD_BUSY             (1u << 31)
+#define GG_CMD_WORD(op, table, index) \
+  ((op) | (((uint32_t)(table) << GG_CMD_TABLE_SHIFT) & GG_CMD_TABLE_MASK) | \
+   ((uint32_t)(index) & GG_CMD_INDEX_MASK))
+
+/* Table ids */
+#define GG_TBL_STREAM_HASH      0u
+#define GG_TBL_STREAM_TCAM      1u
+#define GG_TBL_FDB              2u
+#define GG_TBL_VLAN             3u
+#define GG_TBL_PORT_IN          4u
+#define GG_TBL_FILTER           5u
+#define GG_TBL_SGATE            6u
+#define GG_TBL_SGATE_GCL        7u
+#define GG_TBL_METER            8u
+#define GG_TBL_ATS_INST         9u
+#define GG_TBL_ATS_GROUP        10u
+#define GG_TBL_ATS_PORT_GROUP   11u
+#define GG_TBL_PORT_OUT         16u
+#define GG_TBL_SQ_MAP           17u
+#define GG_TBL_CBS              18u
+#define GG_TBL_TAS              19u
+#define GG_TBL_TAS_GCL          20u
+#define GG_TBL_BM_ADMIT         21u
+#define GG_TBL_QM_ADMIT         22u
+#define GG_TBL_ORDERED(id)      ((id) < GG_TBL_PORT_OUT)
+
+/* CNT_CTRL */
+#define GG_CNT_CTRL_SNAP        (1u << 0)
+
+/* CNT_SEL */
+#define GG_CNT_SEL_INDEX_MASK   0x0000FFFFu
+#define GG_CNT_SEL_STREAM       (1u << 31)
+#define GG_CNT_PORT_INDEX(port, kind) ((uint32_t)(port) * 16u + (uint32_t)(kind))
+
+/* Port counter kinds (RX_DROP kinds equal the drop reason) */
+#define GG_CNT_RX_GOOD          0u
+#define GG_CNT_DROP_RX_ERROR    1u
+#define GG_CNT_DROP_RX_OVERSIZE 2u
+#define GG_CNT_DROP_RX_RUNT     3u
+#define GG_CNT_DROP_RX_NOBUF    4u
+#define GG_CNT_DROP_VLAN_INGRESS 5u
+#define GG_CNT_DROP_NO_DEST     6u
+#define GG_CNT_DROP_SDU         7u
+#define GG_CNT_DROP_BLOCKED     8u
+#define GG_CNT_DROP_GATE        9u
+#define GG_CNT_DROP_RED         10u
+#define GG_CNT_DROP_RESIDENCE   11u
+#define GG_CNT_TX               12u
+#define GG_CNT_REFUSED          13u
+#define GG_CNT_PORT_KINDS       16u
+
+/* Port entry words in the window */
+#define GG_CNT_PORT_FRAMES_LO   0u
+#define GG_CNT_PORT_FRAMES_HI   1u
+#define GG_CNT_PORT_OCTETS_LO   2u
+#define GG_CNT_PORT_OCTETS_HI   3u
+
+/* Stream counters, counter c at words 2c and 2c + 1 */
+#define GG_CNT_STR_MATCHED      0u
+#define GG_CNT_STR_PASSED       1u
+#define GG_CNT_STR_DROP_SDU     2u
+#define GG_CNT_STR_DROP_BLOCKED 3u
+#define GG_CNT_STR_DROP_GATE    4u
+#define GG_CNT_STR_DROP_RED     5u
+#define GG_CNT_STR_DROP_RESIDENCE 6u
+#define GG_CNT_STR_YELLOW       7u
+
+/* TS_IN_INFO and TS_OUT_INFO */
+#define GG_TS_INFO_SEQ_MASK     0x0000FFFFu
+#define GG_TS_INFO_MSG_SHIFT    16
+#define GG_TS_INFO_MSG_MASK     0x000F0000u
+#define GG_TS_INFO_PORT_SHIFT   24
+#define GG_TS_INFO_PORT_MASK    0x0F000000u
+#define GG_TS_INFO_VALID        (1u << 31)
+
+#endif
