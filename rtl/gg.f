@@ -6,6 +6,7 @@ rtl/common/gg_ram_1p_tile.sv
 rtl/common/gg_ram_1r1w.sv
 rtl/common/gg_fifo.sv
 rtl/common/gg_rr_arb.sv
+rtl/common/gg_gcl.sv
 -f rtl/tb/tb.f
 -f rtl/csr/csr.f
 -f rtl/rx/rx.f
