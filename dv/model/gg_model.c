@@ -1,0 +1,756 @@
+// Transaction-level reference model of the Gongga-ATS switch
+#include "gg_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define TIME_FRAC 16
+#define TIME_WRAP_BITS 40
+#define HOST_DIRECT_BIT 4
+#define TPB_EXTRA_FRAC 0
+
+#define FDB_SETS 2048
+#define FDB_WAYS 4
+#define STREAM_SETS 256
+#define STREAM_WAYS 4
+#define STREAM_TCAM 32
+#define NUM_VLANS 4096
+#define MAX_INST 2048
+#define MAX_GROUPS 1024
+#define DECISION_RING 65536
+
+typedef struct {
+  int valid;
+  int is_static;
+  uint64_t mac;
+  int vid;
+  uint32_t mask;
+  int age;
+} fdb_entry_t;
+
+typedef struct {
+  int valid;
+  uint64_t da;
+  int vid;
+  int pcp;
+  int handle;
+  uint64_t da_mask;
+  int vid_mask;
+  int pcp_mask;
+} stream_entry_t;
+
+typedef struct {
+  int valid;
+  uint32_t member;
+  uint32_t untag;
+} vlan_entry_t;
+
+typedef struct {
+  int pvid;
+  int default_prio;
+  int ingress_filter;
+  int learn_en;
+} port_in_t;
+
+typedef struct {
+  int sdu_en;
+  int max_sdu;
+  int block_en;
+  int blocked;
+  int gate_en;
+  int gate;
+  int meter_en;
+  int meter;
+  int ats_en;
+  int ats_inst;
+} filter_t;
+
+typedef struct {
+  uint64_t tpb;
+  uint64_t burst;
+  int group;
+  uint64_t bucket_empty;
+} ats_inst_t;
+
+typedef struct {
+  uint64_t max_residence;
+  uint64_t elig;
+} ats_group_t;
+
+typedef struct {
+  int rate_mbps;
+  int prio_to_class[8];
+  int pcp_remap[8];
+  int tx_enable;
+} port_out_t;
+
+typedef struct {
+  gg_expect_t *head;
+  gg_expect_t *tail;
+  int count;
+} expect_queue_t;
+
+typedef struct {
+  int num_ports;
+  int num_inst;
+  int num_cells;
+  int host_port;
+
+  // local time
+  uint64_t incr;
+  int incr_frac;
+  int64_t base_cycle;
+  uint64_t base_acc;
+
+  int max_frame_len;
+
+  fdb_entry_t fdb[FDB_SETS][FDB_WAYS];
+  stream_entry_t stream_hash[STREAM_SETS * STREAM_WAYS];
+  stream_entry_t stream_tcam[STREAM_TCAM];
+  vlan_entry_t vlan[NUM_VLANS];
+  port_in_t port_in[GG_MAX_PORTS];
+  filter_t filter[MAX_INST];
+  ats_inst_t inst[MAX_INST];
+  ats_group_t group[MAX_GROUPS];
+  port_out_t port_out[GG_MAX_PORTS];
+  int sq_map[GG_MAX_PORTS * 8];
+
+  // receive assembly
+  uint8_t rx_buf[GG_MAX_PORTS][GG_MAX_FRAME + 8];
+  int rx_len[GG_MAX_PORTS];
+
+  // transmit collection
+  uint8_t tx_buf[GG_MAX_PORTS][GG_MAX_FRAME + 8];
+  int tx_len[GG_MAX_PORTS];
+
+  expect_queue_t expect[GG_MAX_PORTS][GG_QUEUES_PER_PORT];
+  gg_decision_t ring[DECISION_RING];
+  uint64_t ring_head;
+  uint64_t ring_tail;
+
+  uint64_t serial;
+  int tolerant[GG_MAX_PORTS];
+  uint64_t refused[GG_MAX_PORTS];
+  uint64_t nobuf[GG_MAX_PORTS];
+  uint64_t drops[GG_MAX_PORTS][GG_DROP_CODES];
+  uint64_t frames_in;
+  uint64_t copies_out;
+} gg_model_t;
+
+static gg_model_t model;
+
+// Entry bit fields
+static uint64_t field(const uint32_t *data, int lo, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; bit++) {
+    int pos = lo + bit;
+    if ((data[pos / 32] >> (pos % 32)) & 1u) value |= 1ull << bit;
+  }
+  return value;
+}
+
+// Local time
+static uint64_t acc_at(int64_t cycle) {
+  if (cycle < model.base_cycle) return 0;
+  return model.base_acc + (uint64_t)(cycle - model.base_cycle) * model.incr;
+}
+
+static uint64_t time_at(int64_t cycle) {
+  return acc_at(cycle) >> (model.incr_frac - TIME_FRAC);
+}
+
+long long gg_model_time_at(long long cycle) { return (long long)time_at(cycle); }
+
+long long gg_model_cycle_of_time(long long time) {
+  int64_t low = model.base_cycle;
+  int64_t high = model.base_cycle + 1;
+  while ((long long)time_at(high) < time) high = low + 2 * (high - low);
+  while (low < high) {
+    int64_t mid = low + (high - low) / 2;
+    if ((long long)time_at(mid) >= time) high = mid;
+    else low = mid + 1;
+  }
+  return low;
+}
+
+void gg_model_set_incr(long long cycle, int incr, int incr_frac) {
+  uint64_t acc = acc_at(cycle);
+  model.base_cycle = cycle;
+  model.base_acc = acc;
+  model.incr = (uint32_t)incr;
+  model.incr_frac = incr_frac;
+}
+
+// Hashes
+static int fdb_hash(uint64_t mac, int vid) {
+  uint64_t key = (mac << 12) | (uint64_t)vid;
+  uint32_t hash = 0;
+  for (int bit = 0; bit < 60; bit += 11) hash ^= (uint32_t)((key >> bit) & 0x7ff);
+  return (int)(hash & (FDB_SETS - 1));
+}
+
+static int stream_hash_set(uint64_t da, int vid, int pcp) {
+  uint64_t key = (da << 15) | ((uint64_t)vid << 3) | (uint64_t)pcp;
+  uint32_t hash = 0;
+  for (int bit = 0; bit < 63; bit += 8) hash ^= (uint32_t)((key >> bit) & 0xff);
+  return (int)(hash & (STREAM_SETS - 1));
+}
+
+// Reset and parameters
+void gg_model_init(int num_ports, int num_inst, int num_cells) {
+  for (int port = 0; port < GG_MAX_PORTS; port++)
+    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++) {
+      gg_expect_t *entry = model.expect[port][queue].head;
+      while (entry) {
+        gg_expect_t *next = entry->next;
+        free(entry->data);
+        free(entry);
+        entry = next;
+      }
+    }
+  memset(&model, 0, sizeof(model));
+  model.num_ports = num_ports;
+  model.num_inst = num_inst;
+  model.num_cells = num_cells;
+  model.host_port = num_ports - 1;
+  model.incr_frac = 24;
+  model.max_frame_len = 1522;
+  for (int vid = 0; vid < NUM_VLANS; vid++) model.vlan[vid].valid = 0;
+  for (int port = 0; port < GG_MAX_PORTS; port++) {
+    model.port_in[port].pvid = 1;
+    model.port_in[port].learn_en = 1;
+    model.port_out[port].tx_enable = 1;
+    for (int prio = 0; prio < 8; prio++) {
+      model.port_out[port].prio_to_class[prio] = prio;
+      model.port_out[port].pcp_remap[prio] = prio;
+    }
+  }
+}
+
+// Reset of the switch at a cycle: every frame held is lost and time restarts
+void gg_model_reset(long long zero_cycle, int incr) {
+  int ports = model.num_ports, inst = model.num_inst, cells = model.num_cells;
+  gg_model_init(ports, inst, cells);
+  model.base_cycle = zero_cycle;
+  model.base_acc = 0;
+  model.incr = (uint32_t)incr;
+}
+
+void gg_model_set_max_frame_len(int len) { model.max_frame_len = len; }
+
+// Table commits, in merge order
+void gg_model_commit(int table, int index, const uint32_t *data) {
+  switch (table) {
+    case GG_TBL_FDB: {
+      int set = (index / FDB_WAYS) % FDB_SETS, way = index % FDB_WAYS;
+      fdb_entry_t *entry = &model.fdb[set][way];
+      entry->mac = field(data, 0, 48);
+      entry->vid = (int)field(data, 48, 12);
+      entry->mask = (uint32_t)field(data, 60, 16);
+      entry->is_static = (int)field(data, 76, 1);
+      entry->valid = (int)field(data, 77, 1);
+      entry->age = 0;
+      break;
+    }
+    case GG_TBL_VLAN: {
+      vlan_entry_t *entry = &model.vlan[index % NUM_VLANS];
+      entry->member = (uint32_t)field(data, 0, 16);
+      entry->untag = (uint32_t)field(data, 16, 16);
+      entry->valid = (int)field(data, 32, 1);
+      break;
+    }
+    case GG_TBL_PORT_IN: {
+      port_in_t *entry = &model.port_in[index % GG_MAX_PORTS];
+      entry->pvid = (int)field(data, 0, 12);
+      entry->default_prio = (int)field(data, 12, 3);
+      entry->ingress_filter = (int)field(data, 15, 1);
+      entry->learn_en = (int)field(data, 16, 1);
+      break;
+    }
+    case GG_TBL_STREAM_HASH: {
+      stream_entry_t *entry = &model.stream_hash[index % (STREAM_SETS * STREAM_WAYS)];
+      entry->da = field(data, 0, 48);
+      entry->vid = (int)field(data, 48, 12);
+      entry->pcp = (int)field(data, 60, 3);
+      entry->handle = (int)field(data, 63, 11);
+      entry->valid = (int)field(data, 74, 1);
+      break;
+    }
+    case GG_TBL_STREAM_TCAM: {
+      stream_entry_t *entry = &model.stream_tcam[index % STREAM_TCAM];
+      entry->da = field(data, 0, 48);
+      entry->vid = (int)field(data, 48, 12);
+      entry->pcp = (int)field(data, 60, 3);
+      entry->handle = (int)field(data, 63, 11);
+      entry->valid = (int)field(data, 74, 1);
+      entry->da_mask = field(data, 128, 48);
+      entry->vid_mask = (int)field(data, 176, 12);
+      entry->pcp_mask = (int)field(data, 188, 3);
+      break;
+    }
+    case GG_TBL_FILTER: {
+      filter_t *entry = &model.filter[index % MAX_INST];
+      entry->max_sdu = (int)field(data, 0, 14);
+      entry->sdu_en = (int)field(data, 14, 1);
+      entry->block_en = (int)field(data, 15, 1);
+      entry->blocked = (int)field(data, 16, 1);
+      entry->gate = (int)field(data, 17, 5);
+      entry->gate_en = (int)field(data, 22, 1);
+      entry->meter = (int)field(data, 23, 11);
+      entry->meter_en = (int)field(data, 34, 1);
+      entry->ats_inst = (int)field(data, 35, 11);
+      entry->ats_en = (int)field(data, 46, 1);
+      break;
+    }
+    case GG_TBL_ATS_INST: {
+      ats_inst_t *entry = &model.inst[index % MAX_INST];
+      uint64_t cbs;
+      entry->tpb = field(data, 0, 28);
+      cbs = field(data, 32, 24);
+      entry->group = (int)field(data, 64, 10);
+      entry->burst = (cbs * entry->tpb) >> TPB_EXTRA_FRAC;
+      entry->bucket_empty = 0;
+      break;
+    }
+    case GG_TBL_ATS_GROUP: {
+      ats_group_t *entry = &model.group[index % MAX_GROUPS];
+      entry->max_residence = field(data, 0, 40);
+      entry->elig = 0;
+      break;
+    }
+    case GG_TBL_PORT_OUT: {
+      port_out_t *entry = &model.port_out[index % GG_MAX_PORTS];
+      entry->rate_mbps = (int)field(data, 0, 16);
+      for (int prio = 0; prio < 8; prio++) {
+        entry->prio_to_class[prio] = (int)field(data, 16 + 3 * prio, 3);
+        entry->pcp_remap[prio] = (int)field(data, 40 + 3 * prio, 3);
+      }
+      entry->tx_enable = (int)field(data, 64, 1);
+      break;
+    }
+    case GG_TBL_SQ_MAP:
+      model.sq_map[index % (GG_MAX_PORTS * 8)] = (int)field(data, 0, 4);
+      break;
+    default:
+      break;
+  }
+}
+
+// Header parse
+typedef struct {
+  uint64_t da;
+  uint64_t sa;
+  int tagged;
+  int vid;
+  int pcp;
+  int dei;
+  int etype;
+  int header_len;
+} header_t;
+
+static uint64_t mac_at(const uint8_t *bytes) {
+  uint64_t mac = 0;
+  for (int i = 0; i < 6; i++) mac = (mac << 8) | bytes[i];
+  return mac;
+}
+
+static void parse(const uint8_t *bytes, int len, header_t *header) {
+  memset(header, 0, sizeof(*header));
+  if (len < 14) return;
+  header->da = mac_at(bytes);
+  header->sa = mac_at(bytes + 6);
+  header->etype = (bytes[12] << 8) | bytes[13];
+  header->header_len = 14;
+  if (header->etype == 0x8100 && len >= 18) {
+    int tci = (bytes[14] << 8) | bytes[15];
+    header->tagged = 1;
+    header->pcp = tci >> 13;
+    header->dei = (tci >> 12) & 1;
+    header->vid = tci & 0xfff;
+    header->etype = (bytes[16] << 8) | bytes[17];
+    header->header_len = 18;
+  }
+}
+
+// Forwarding database
+static fdb_entry_t *fdb_find(uint64_t mac, int vid) {
+  int set = fdb_hash(mac, vid);
+  for (int way = 0; way < FDB_WAYS; way++) {
+    fdb_entry_t *entry = &model.fdb[set][way];
+    if (entry->valid && entry->mac == mac && entry->vid == vid) return entry;
+  }
+  return NULL;
+}
+
+static void fdb_learn(uint64_t mac, int vid, int port) {
+  fdb_entry_t *entry = fdb_find(mac, vid);
+  int set = fdb_hash(mac, vid);
+  if (mac >> 40 & 1) return;
+  if (entry) {
+    if (!entry->is_static) entry->mask = 1u << port;
+    entry->age = 0;
+    return;
+  }
+  for (int way = 0; way < FDB_WAYS; way++) {
+    entry = &model.fdb[set][way];
+    if (!entry->valid) {
+      entry->valid = 1;
+      entry->is_static = 0;
+      entry->mac = mac;
+      entry->vid = vid;
+      entry->mask = 1u << port;
+      entry->age = 0;
+      return;
+    }
+  }
+}
+
+// Stream identification
+static int stream_lookup(uint64_t da, int vid, int pcp, int *handle) {
+  int set = stream_hash_set(da, vid, pcp);
+  for (int way = 0; way < STREAM_WAYS; way++) {
+    stream_entry_t *entry = &model.stream_hash[set * STREAM_WAYS + way];
+    if (entry->valid && entry->da == da && entry->vid == vid && entry->pcp == pcp) {
+      *handle = entry->handle;
+      return 1;
+    }
+  }
+  for (int index = 0; index < STREAM_TCAM; index++) {
+    stream_entry_t *entry = &model.stream_tcam[index];
+    if (entry->valid && ((entry->da ^ da) & entry->da_mask) == 0 &&
+        ((entry->vid ^ vid) & entry->vid_mask) == 0 && ((entry->pcp ^ pcp) & entry->pcp_mask) == 0) {
+      *handle = entry->handle;
+      return 1;
+    }
+  }
+  return 0;
+}
+
+// Eligibility time
+static uint64_t length_time(int len, uint64_t tpb) {
+  uint64_t product = (uint64_t)len * tpb;
+  return (product + (1ull << TPB_EXTRA_FRAC) - 1) >> TPB_EXTRA_FRAC;
+}
+
+static void ats_shape(gg_decision_t *decision) {
+  ats_inst_t *inst = &model.inst[decision->ats_inst];
+  ats_group_t *group = &model.group[inst->group];
+  uint64_t scheduler = inst->bucket_empty + length_time(decision->len, inst->tpb);
+  uint64_t full = inst->bucket_empty + inst->burst;
+  uint64_t elig = decision->arrival;
+
+  if (group->elig > elig) elig = group->elig;
+  if (scheduler > elig) elig = scheduler;
+  decision->elig = elig;
+
+  // a residence discard changes no state
+  if (elig > decision->arrival + group->max_residence) {
+    decision->drop = GG_DROP_RESIDENCE;
+    return;
+  }
+  group->elig = elig;
+  inst->bucket_empty = scheduler + (elig > full ? elig - full : 0);
+}
+
+// Egress edit
+static uint8_t *edit_frame(const uint8_t *bytes, int len, const header_t *header, const gg_decision_t *decision,
+                           int port, int *out_len) {
+  int untag = (decision->untag_mask >> port) & 1;
+  int body = len - header->header_len;
+  uint8_t *out = malloc((size_t)len + 8);
+  int pos = 12;
+  memcpy(out, bytes, 12);
+  if (!untag) {
+    int pcp = model.port_out[port].pcp_remap[decision->prio];
+    int dei = header->dei || decision->color == 1;
+    int tci = (pcp << 13) | (dei << 12) | decision->vid;
+    out[pos++] = 0x81;
+    out[pos++] = 0x00;
+    out[pos++] = (uint8_t)(tci >> 8);
+    out[pos++] = (uint8_t)tci;
+  }
+  out[pos++] = (uint8_t)(header->etype >> 8);
+  out[pos++] = (uint8_t)header->etype;
+  memcpy(out + pos, bytes + header->header_len, (size_t)body);
+  *out_len = pos + body;
+  return out;
+}
+
+static void expect_push(int port, int queue, gg_expect_t *entry) {
+  expect_queue_t *fifo = &model.expect[port][queue];
+  entry->next = NULL;
+  if (fifo->tail) fifo->tail->next = entry;
+  else fifo->head = entry;
+  fifo->tail = entry;
+  fifo->count++;
+}
+
+// Receive side
+void gg_model_rx_byte(int port, int value) {
+  if (model.rx_len[port] < GG_MAX_FRAME + 8) model.rx_buf[port][model.rx_len[port]] = (uint8_t)value;
+  model.rx_len[port]++;
+}
+
+// One frame, in merge order. Returns its serial number.
+long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycle, int tuser, int tdest) {
+  const uint8_t *bytes = model.rx_buf[port];
+  int len = model.rx_len[port];
+  header_t header;
+  gg_decision_t decision;
+  int handle = 0;
+  uint32_t all_ports = (1u << model.num_ports) - 1;
+
+  model.rx_len[port] = 0;
+  memset(&decision, 0, sizeof(decision));
+  decision.serial = model.serial++;
+  decision.port = port;
+  decision.len = len & 0x3fff;
+  decision.arrival = time_at(first_cycle);
+  decision.t_eof = time_at(last_cycle);
+  decision.elig = decision.arrival;
+  model.frames_in++;
+  parse(bytes, len, &header);
+
+  // receive errors
+  if (tuser) decision.drop = GG_DROP_RX_ERROR;
+  else if (len > model.max_frame_len) decision.drop = GG_DROP_RX_OVERSIZE;
+  else if (len < 14 || (header.tagged == 0 && ((bytes[12] << 8) | bytes[13]) == 0x8100))
+    decision.drop = GG_DROP_RX_RUNT;
+
+  // classification
+  decision.rx_prio = header.tagged ? header.pcp : model.port_in[port].default_prio;
+  decision.prio = decision.rx_prio;
+  decision.vid = (header.tagged && header.vid != 0) ? header.vid : model.port_in[port].pvid;
+  decision.color = 0;
+
+  if (decision.drop == GG_DROP_NONE) {
+    int direct = port == model.host_port && ((tdest >> HOST_DIRECT_BIT) & 1);
+    vlan_entry_t *vlan = &model.vlan[decision.vid];
+    uint32_t member = vlan->valid ? vlan->member : 0;
+    fdb_entry_t *da_entry;
+
+    decision.untag_mask = vlan->valid ? vlan->untag : 0;
+    decision.stream_hit = stream_lookup(header.da, decision.vid, decision.rx_prio, &handle);
+    decision.stream = decision.stream_hit ? handle : 0;
+
+    if (direct) {
+      decision.dst_mask = 1u << (tdest & 0xf);
+    } else if (model.port_in[port].ingress_filter && !((member >> port) & 1)) {
+      decision.drop = GG_DROP_VLAN_INGRESS;
+    } else {
+      if ((header.da >> 4) == 0x0180C200000ull) decision.dst_mask = 1u << model.host_port;
+      else if ((da_entry = fdb_find(header.da, decision.vid)) != NULL) decision.dst_mask = da_entry->mask & member;
+      else decision.dst_mask = member;
+      if (model.port_in[port].learn_en) fdb_learn(header.sa, decision.vid, port);
+    }
+    decision.dst_mask &= all_ports & ~(1u << port);
+    if (decision.drop == GG_DROP_NONE && decision.dst_mask == 0) decision.drop = GG_DROP_NO_DEST;
+  }
+
+  // filtering and shaping
+  if (decision.drop == GG_DROP_NONE && decision.stream_hit) {
+    filter_t *filter = &model.filter[decision.stream % MAX_INST];
+    if (filter->blocked) decision.drop = GG_DROP_BLOCKED;
+    else if (filter->sdu_en && len > filter->max_sdu) {
+      decision.drop = GG_DROP_SDU;
+      if (filter->block_en) filter->blocked = 1;
+    }
+    if (decision.drop == GG_DROP_NONE && filter->ats_en) {
+      decision.ats_en = 1;
+      decision.ats_inst = filter->ats_inst % MAX_INST;
+      ats_shape(&decision);
+    }
+  }
+
+  // queue every copy
+  if (decision.drop == GG_DROP_NONE) {
+    for (int out_port = 0; out_port < model.num_ports; out_port++) {
+      if (!((decision.dst_mask >> out_port) & 1)) continue;
+      gg_expect_t *entry = calloc(1, sizeof(*entry));
+      int tclass = model.port_out[out_port].prio_to_class[decision.prio];
+      int shaped = 0;
+      if (tclass == 5 || tclass == 6) shaped = model.sq_map[port * 8 + decision.rx_prio];
+      entry->serial = decision.serial;
+      entry->in_port = port;
+      entry->queue = tclass * GG_SHAPED_QUEUES + shaped;
+      entry->elig = decision.elig;
+      entry->data = edit_frame(bytes, len, &header, &decision, out_port, &entry->len);
+      expect_push(out_port, entry->queue, entry);
+      model.copies_out++;
+    }
+  }
+  model.drops[port][decision.drop]++;
+
+  model.ring[model.ring_tail % DECISION_RING] = decision;
+  model.ring_tail++;
+  return (long long)decision.serial;
+}
+
+// Decisions for the bound monitor, oldest first. Returns 0 when none is left.
+int gg_model_next_decision(long long *serial, int *port, int *len, long long *arrival, int *drop,
+                           long long *elig, int *dst_mask, int *ats_en, int *ats_inst) {
+  gg_decision_t *decision;
+  if (model.ring_head == model.ring_tail) return 0;
+  decision = &model.ring[model.ring_head % DECISION_RING];
+  model.ring_head++;
+  *serial = (long long)decision->serial;
+  *port = decision->port;
+  *len = decision->len;
+  *arrival = (long long)decision->arrival;
+  *drop = decision->drop;
+  *elig = (long long)decision->elig;
+  *dst_mask = (int)decision->dst_mask;
+  *ats_en = decision->ats_en;
+  *ats_inst = decision->ats_inst;
+  return 1;
+}
+
+int gg_model_pending_decisions(void) { return (int)(model.ring_tail - model.ring_head); }
+
+// Transmit side
+void gg_model_tx_byte(int port, int value) {
+  if (model.tx_len[port] < GG_MAX_FRAME + 8) model.tx_buf[port][model.tx_len[port]] = (uint8_t)value;
+  model.tx_len[port]++;
+}
+
+static int same_bytes(const gg_expect_t *entry, int port) {
+  return entry->len == model.tx_len[port] && memcmp(entry->data, model.tx_buf[port], (size_t)entry->len) == 0;
+}
+
+void gg_model_tx_pop(int port, int queue);
+
+// Matches the collected frame against the head of every queue of the port.
+// Returns the queue index, -1 when it matches a frame behind a queue head
+// (order error), -2 when it matches nothing. On a port that tolerates
+// admission refusals, the frames ahead of a match are taken as refused.
+int gg_model_tx_match(int port) {
+  for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++) {
+    gg_expect_t *head = model.expect[port][queue].head;
+    if (head && same_bytes(head, port)) return queue;
+  }
+  for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+    for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
+      if (same_bytes(entry, port)) {
+        if (!model.tolerant[port]) return -1;
+        while (model.expect[port][queue].head != entry) {
+          gg_model_tx_pop(port, queue);
+          model.refused[port]++;
+        }
+        return queue;
+      }
+  return -2;
+}
+
+void gg_model_set_tolerant(int port, int on) { model.tolerant[port] = on; }
+
+// Copies taken as refused, and the ones still queued at the end when asked
+long long gg_model_refused(int port, int take_rest) {
+  if (take_rest)
+    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+      while (model.expect[port][queue].head) {
+        gg_model_tx_pop(port, queue);
+        model.refused[port]++;
+      }
+  return (long long)model.refused[port];
+}
+
+// A frame the switch dropped for want of buffer: its copies are removed
+void gg_model_cancel(long long serial, int in_port) {
+  for (int port = 0; port < GG_MAX_PORTS; port++)
+    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++) {
+      expect_queue_t *fifo = &model.expect[port][queue];
+      gg_expect_t *prev = NULL;
+      for (gg_expect_t *entry = fifo->head; entry; prev = entry, entry = entry->next) {
+        if (entry->serial != (uint64_t)serial) continue;
+        if (prev) prev->next = entry->next;
+        else fifo->head = entry->next;
+        if (fifo->tail == entry) fifo->tail = prev;
+        fifo->count--;
+        free(entry->data);
+        free(entry);
+        break;
+      }
+    }
+  model.drops[in_port][GG_DROP_NONE]--;
+  model.drops[in_port][GG_DROP_RX_NOBUF]++;
+}
+
+void gg_model_tx_head(int port, int queue, long long *serial, long long *elig, int *in_port) {
+  gg_expect_t *head = model.expect[port][queue].head;
+  *serial = head ? (long long)head->serial : -1;
+  *elig = head ? (long long)head->elig : 0;
+  *in_port = head ? head->in_port : -1;
+}
+
+void gg_model_tx_pop(int port, int queue) {
+  expect_queue_t *fifo = &model.expect[port][queue];
+  gg_expect_t *head = fifo->head;
+  if (!head) return;
+  fifo->head = head->next;
+  if (!fifo->head) fifo->tail = NULL;
+  fifo->count--;
+  free(head->data);
+  free(head);
+}
+
+void gg_model_tx_clear(int port) { model.tx_len[port] = 0; }
+
+int gg_model_tx_len(int port) { return model.tx_len[port]; }
+
+// Closest expected frame, for the mismatch report: same length and most equal bytes
+void gg_model_tx_report(int port) {
+  const gg_expect_t *best = NULL;
+  int best_equal = -1;
+  for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+    for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next) {
+      int equal = 0, len = entry->len < model.tx_len[port] ? entry->len : model.tx_len[port];
+      for (int i = 0; i < len; i++) equal += entry->data[i] == model.tx_buf[port][i];
+      if (equal > best_equal) {
+        best_equal = equal;
+        best = entry;
+      }
+    }
+  printf("port %d: seen %d bytes:", port, model.tx_len[port]);
+  for (int i = 0; i < model.tx_len[port] && i < 48; i++) printf(" %02x", model.tx_buf[port][i]);
+  printf("\n");
+  if (!best) {
+    printf("port %d: nothing expected\n", port);
+    return;
+  }
+  printf("port %d: nearest expected serial %llu from port %d, %d bytes:", port, (unsigned long long)best->serial,
+         best->in_port, best->len);
+  for (int i = 0; i < best->len && i < 48; i++) printf(" %02x", best->data[i]);
+  printf("\n");
+}
+
+int gg_model_outstanding(int port) {
+  int count = 0;
+  for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++) count += model.expect[port][queue].count;
+  return count;
+}
+
+void gg_model_report_outstanding(int port) {
+  for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+    for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
+      printf("port %d: not sent: serial %llu from port %d, class %d queue %d, %d bytes\n", port,
+             (unsigned long long)entry->serial, entry->in_port, queue / GG_SHAPED_QUEUES,
+             queue % GG_SHAPED_QUEUES, entry->len);
+}
+
+// Drops the model counted, per ingress port and code
+long long gg_model_drops(int port, int code) { return (long long)model.drops[port][code]; }
+
+long long gg_model_frames_in(void) { return (long long)model.frames_in; }
+long long gg_model_copies_out(void) { return (long long)model.copies_out; }
+
+// Flush of everything held, as at a reset of the switch
+void gg_model_flush(void) {
+  for (int port = 0; port < GG_MAX_PORTS; port++) {
+    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+      while (model.expect[port][queue].head) gg_model_tx_pop(port, queue);
+    model.rx_len[port] = 0;
+    model.tx_len[port] = 0;
+  }
+  model.ring_head = model.ring_tail;
+}

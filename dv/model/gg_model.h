@@ -1,0 +1,85 @@
+// Transaction-level reference model of the Gongga-ATS switch
+#ifndef GG_MODEL_H
+#define GG_MODEL_H
+
+#include <stdint.h>
+
+#define GG_MAX_PORTS 16
+#define GG_MAX_FRAME 16383
+#define GG_NUM_CLASSES 8
+#define GG_SHAPED_QUEUES 16
+#define GG_QUEUES_PER_PORT (GG_NUM_CLASSES * GG_SHAPED_QUEUES)
+#define GG_ENTRY_WORDS 8
+
+// Drop codes, as the pipeline records them
+enum gg_drop {
+  GG_DROP_NONE = 0,
+  GG_DROP_RX_ERROR = 1,
+  GG_DROP_RX_OVERSIZE = 2,
+  GG_DROP_RX_RUNT = 3,
+  GG_DROP_RX_NOBUF = 4,
+  GG_DROP_VLAN_INGRESS = 5,
+  GG_DROP_NO_DEST = 6,
+  GG_DROP_SDU = 7,
+  GG_DROP_BLOCKED = 8,
+  GG_DROP_GATE = 9,
+  GG_DROP_RED = 10,
+  GG_DROP_RESIDENCE = 11,
+  GG_DROP_CODES = 16
+};
+
+enum gg_table {
+  GG_TBL_STREAM_HASH = 0,
+  GG_TBL_STREAM_TCAM = 1,
+  GG_TBL_FDB = 2,
+  GG_TBL_VLAN = 3,
+  GG_TBL_PORT_IN = 4,
+  GG_TBL_FILTER = 5,
+  GG_TBL_SGATE = 6,
+  GG_TBL_SGATE_GCL = 7,
+  GG_TBL_METER = 8,
+  GG_TBL_ATS_INST = 9,
+  GG_TBL_ATS_GROUP = 10,
+  GG_TBL_ATS_PORT_GROUP = 11,
+  GG_TBL_PORT_OUT = 16,
+  GG_TBL_SQ_MAP = 17,
+  GG_TBL_CBS = 18,
+  GG_TBL_TAS = 19,
+  GG_TBL_TAS_GCL = 20,
+  GG_TBL_BM_ADMIT = 21,
+  GG_TBL_QM_ADMIT = 22
+};
+
+// One decision as it leaves the ATS stage, in merge order
+typedef struct gg_decision {
+  uint64_t serial;
+  int port;
+  int len;
+  uint64_t arrival;
+  uint64_t t_eof;
+  int drop;
+  uint32_t dst_mask;
+  uint32_t untag_mask;
+  int vid;
+  int rx_prio;
+  int prio;
+  int stream_hit;
+  int stream;
+  int color;
+  int ats_en;
+  int ats_inst;
+  uint64_t elig;
+} gg_decision_t;
+
+// One expected copy on one egress port
+typedef struct gg_expect {
+  uint64_t serial;
+  int in_port;
+  int queue;
+  int len;
+  uint64_t elig;
+  uint8_t *data;
+  struct gg_expect *next;
+} gg_expect_t;
+
+#endif

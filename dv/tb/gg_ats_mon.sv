@@ -1,0 +1,59 @@
+// Shaper output against the model, bound into gg_top on ats_qm_item
+module gg_ats_mon
+  import gg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input gg_item_t ats_qm_item
+);
+
+  longint frames;
+  longint shaped;
+  longint residence_drops;
+
+  always @(posedge clk) begin
+    if (rst_n && ats_qm_item.kind == ITEM_FRAME) begin
+      longint serial, arrival, elig;
+      int port, len, drop, dst_mask, ats_en, ats_inst;
+      gg_time_t elig_low;
+      frames++;
+      if (gg_tb_pkg::gg_model_next_decision(serial, port, len, arrival, drop, elig, dst_mask, ats_en,
+                                            ats_inst) == 0) begin
+        gg_tb_pkg::fail($sformatf("shaper: frame from port %0d, %0d bytes, not expected by the model",
+                                  ats_qm_item.eof.port, ats_qm_item.eof.len));
+      end else begin
+        elig_low = gg_time_t'(elig);
+
+        // buffer refusals are not modeled; the frame's copies are withdrawn
+        if (gg_tb_pkg::tolerate_nobuf && drop == int'(DROP_NONE) && ats_qm_item.eof.drop == DROP_RX_NOBUF) begin
+          gg_tb_pkg::gg_model_cancel(serial, port);
+          drop = int'(DROP_RX_NOBUF);
+        end
+        gg_tb_pkg::check(int'(ats_qm_item.eof.port) == port && int'(ats_qm_item.eof.len) == len,
+                         $sformatf("shaper: serial %0d is port %0d, %0d bytes; seen port %0d, %0d bytes",
+                                   serial, port, len, ats_qm_item.eof.port, ats_qm_item.eof.len));
+        gg_tb_pkg::check(ats_qm_item.eof.arrival == gg_time_t'(arrival),
+                         $sformatf("shaper: serial %0d arrival %010h, seen %010h", serial,
+                                   gg_time_t'(arrival), ats_qm_item.eof.arrival));
+        gg_tb_pkg::check(int'(ats_qm_item.eof.drop) == drop,
+                         $sformatf("shaper: serial %0d drop %0d, seen %0d", serial, drop,
+                                   ats_qm_item.eof.drop));
+        if (drop == int'(DROP_NONE)) begin
+          gg_tb_pkg::check(int'(ats_qm_item.fwd.dst_mask) == dst_mask,
+                           $sformatf("shaper: serial %0d destinations %04h, seen %04h", serial, dst_mask,
+                                     ats_qm_item.fwd.dst_mask));
+          gg_tb_pkg::check(int'(ats_qm_item.fwd.ats_en) == ats_en &&
+                           (ats_en == 0 || int'(ats_qm_item.fwd.ats_inst) == ats_inst),
+                           $sformatf("shaper: serial %0d instance %0d/%0d, seen %0d/%0d", serial, ats_en,
+                                     ats_inst, ats_qm_item.fwd.ats_en, ats_qm_item.fwd.ats_inst));
+          gg_tb_pkg::check(ats_qm_item.fwd.elig == elig_low,
+                           $sformatf("shaper: serial %0d E %010h, seen %010h", serial, elig_low,
+                                     ats_qm_item.fwd.elig));
+          if (ats_en != 0) shaped++;
+        end
+        if (drop == int'(DROP_RESIDENCE)) residence_drops++;
+      end
+    end
+  end
+
+endmodule

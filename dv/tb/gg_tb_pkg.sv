@@ -1,0 +1,512 @@
+// Bus-functional models, scoreboard and register layer of the top-level testbench
+package gg_tb_pkg;
+
+  // Reference model
+  import "DPI-C" function void gg_model_init(int num_ports, int num_inst, int num_cells);
+  import "DPI-C" function void gg_model_reset(longint zero_cycle, int incr);
+  import "DPI-C" function void gg_model_set_incr(longint cycle, int incr, int incr_frac);
+  import "DPI-C" function void gg_model_set_max_frame_len(int len);
+  import "DPI-C" function void gg_model_commit(int table_id, int index, input bit [255:0] data);
+  import "DPI-C" function void gg_model_rx_byte(int port, int value);
+  import "DPI-C" function longint gg_model_rx_frame(int port, longint first_cycle, longint last_cycle,
+                                                    int tuser, int tdest);
+  import "DPI-C" function int gg_model_next_decision(output longint serial, output int port, output int len,
+                                                     output longint arrival, output int drop,
+                                                     output longint elig, output int dst_mask,
+                                                     output int ats_en, output int ats_inst);
+  import "DPI-C" function int gg_model_pending_decisions();
+  import "DPI-C" function void gg_model_tx_byte(int port, int value);
+  import "DPI-C" function int gg_model_tx_match(int port);
+  import "DPI-C" function void gg_model_tx_head(int port, int queue, output longint serial,
+                                                output longint elig, output int in_port);
+  import "DPI-C" function void gg_model_tx_pop(int port, int queue);
+  import "DPI-C" function void gg_model_tx_clear(int port);
+  import "DPI-C" function int gg_model_tx_len(int port);
+  import "DPI-C" function void gg_model_tx_report(int port);
+  import "DPI-C" function int gg_model_outstanding(int port);
+  import "DPI-C" function void gg_model_report_outstanding(int port);
+  import "DPI-C" function longint gg_model_drops(int port, int code);
+  import "DPI-C" function longint gg_model_frames_in();
+  import "DPI-C" function longint gg_model_copies_out();
+  import "DPI-C" function longint gg_model_time_at(longint cycle);
+  import "DPI-C" function longint gg_model_cycle_of_time(longint time_value);
+  import "DPI-C" function void gg_model_flush();
+  import "DPI-C" function void gg_model_set_tolerant(int port, int on);
+  import "DPI-C" function longint gg_model_refused(int port, int take_rest);
+  import "DPI-C" function void gg_model_cancel(longint serial, int in_port);
+
+  // Register map
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_BUILD = 16'h0004;
+  localparam logic [15:0] REG_BUILD_CELLS = 16'h0008;
+  localparam logic [15:0] REG_STATUS = 16'h000C;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0014;
+  localparam logic [15:0] REG_MAX_FRAME_LEN = 16'h0020;
+  localparam logic [15:0] REG_AGE_PERIOD = 16'h0024;
+  localparam logic [15:0] REG_TIME_INCR = 16'h0028;
+  localparam logic [15:0] REG_NOW0 = 16'h0040;
+  localparam logic [15:0] REG_NOW1 = 16'h0044;
+  localparam logic [15:0] REG_STAGE0 = 16'h0060;
+  localparam logic [15:0] REG_CMD = 16'h0080;
+  localparam logic [15:0] REG_CNT_CTRL = 16'h0090;
+  localparam logic [15:0] REG_CNT_SEL = 16'h0094;
+  localparam logic [15:0] REG_CNT_DATA0 = 16'h0100;
+  localparam logic [31:0] ID_VALUE = 32'h4747_0100;
+  localparam int TIME_INCR_RESET = 32'h0320_0000;
+  localparam int TIME_INCR_FRAC = 24;
+  localparam int CMD_BUSY_BIT = 31;
+  localparam int CMD_ERROR_BIT = 30;
+
+  // Port counter kinds
+  localparam int CNT_RX_GOOD = 0;
+  localparam int CNT_TX = 12;
+  localparam int CNT_REFUSED = 13;
+  localparam int DROP_CODES = 12;
+
+  // Cycle at which an ordered command enters the merge order, after its
+  // CMD write cycle H, when the merge takes it at once.
+  localparam int CMD_ORDER_DELAY = 1;
+
+  longint cycle;
+  bit in_reset;
+  bit tolerate_nobuf;
+  int errors;
+  int checks;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void check(bit ok, string message);
+    checks++;
+    if (!ok) fail(message);
+  endfunction
+
+  // Commits waiting for their merge-order cycle
+  typedef struct {
+    longint due;
+    int table_id;
+    int index;
+    bit [255:0] data;
+  } commit_t;
+
+  commit_t commit_queue[$];
+
+  // Frame
+  class gg_frame;
+    byte unsigned data[$];
+    bit tuser;
+    int tdest;
+    int gap;
+
+    function automatic int len();
+      return data.size();
+    endfunction
+  endclass
+
+  // Header fields and a payload that carries a tag, so that a frame can be
+  // told from every other one on the wire.
+  function automatic gg_frame make_frame(longint da, longint sa, int vid, int pcp, int len, int tag,
+                                         int etype = 16'h88b5, int dei = 0);
+    gg_frame frame = new();
+    for (int i = 5; i >= 0; i--) frame.data.push_back(byte'(da >> (8 * i)));
+    for (int i = 5; i >= 0; i--) frame.data.push_back(byte'(sa >> (8 * i)));
+    if (vid >= 0) begin
+      frame.data.push_back(8'h81);
+      frame.data.push_back(8'h00);
+      frame.data.push_back(byte'((pcp << 5) | (dei << 4) | (vid >> 8)));
+      frame.data.push_back(byte'(vid));
+    end
+    frame.data.push_back(byte'(etype >> 8));
+    frame.data.push_back(byte'(etype));
+    for (int i = 3; i >= 0 && frame.data.size() < len; i--) frame.data.push_back(byte'(tag >> (8 * i)));
+    while (frame.data.size() < len) frame.data.push_back(byte'(tag + frame.data.size()));
+    while (frame.data.size() > len) void'(frame.data.pop_back());
+    frame.tdest = 0;
+    return frame;
+  endfunction
+
+  function automatic longint mac_of(int station);
+    return 48'h02_00_00_00_00_00 | longint'(station);
+  endfunction
+
+  // Receive driver, one per port, paced at the port's line rate
+  class gg_rx_driver;
+    virtual gg_axis_if vif;
+    int port;
+    int byte_mcycles;
+    gg_frame queue[$];
+    longint next_mcycle;
+    bit abort;
+    bit busy;
+    int sent;
+
+    function new(virtual gg_axis_if vif, int port, int gbps);
+      this.vif = vif;
+      this.port = port;
+      // 320 MHz cycles per byte, in thousandths: 0.256 at 10 Gb/s
+      byte_mcycles = (gbps >= 10) ? 256 : 2560;
+    endfunction
+
+    function automatic bit idle();
+      return queue.size() == 0 && !busy;
+    endfunction
+
+    task automatic run();
+      vif.tvalid <= 1'b0;
+      vif.tlast <= 1'b0;
+      vif.tuser <= 1'b0;
+      vif.tkeep <= '0;
+      vif.tdata <= '0;
+      vif.tdest <= '0;
+      forever begin
+        gg_frame frame;
+        @(posedge vif.clk);
+        if (abort) begin
+          queue.delete();
+          vif.tvalid <= 1'b0;
+          abort = 1'b0;
+          continue;
+        end
+        if (queue.size() == 0) continue;
+        frame = queue.pop_front();
+        busy = 1'b1;
+        repeat (frame.gap) @(posedge vif.clk);
+        if (next_mcycle < (cycle + 1) * 1000) next_mcycle = (cycle + 1) * 1000;
+        for (int beat = 0; beat * 8 < frame.len(); beat++) begin
+          int count = frame.len() - beat * 8;
+          logic [63:0] data = '0;
+          logic [7:0] keep = '0;
+          if (count > 8) count = 8;
+          for (int i = 0; i < count; i++) begin
+            data[8*i+:8] = frame.data[beat*8+i];
+            keep[i] = 1'b1;
+          end
+
+          // wait for the beat's slot at line rate
+          while ((cycle + 1) * 1000 < next_mcycle && !abort) @(posedge vif.clk);
+          if (abort) break;
+          vif.tdata <= data;
+          vif.tkeep <= keep;
+          vif.tlast <= (beat + 1) * 8 >= frame.len();
+          vif.tuser <= frame.tuser && (beat + 1) * 8 >= frame.len();
+          vif.tdest <= 5'(frame.tdest);
+          vif.tvalid <= 1'b1;
+          do @(posedge vif.clk); while (vif.tready !== 1'b1 && !abort);
+          vif.tvalid <= 1'b0;
+          if (abort) break;
+          if (next_mcycle < cycle * 1000) next_mcycle = cycle * 1000;
+          next_mcycle += count * byte_mcycles;
+        end
+        next_mcycle += 20 * byte_mcycles;
+        vif.tlast <= 1'b0;
+        vif.tuser <= 1'b0;
+        busy = 1'b0;
+        sent++;
+        if (abort) begin
+          queue.delete();
+          abort = 1'b0;
+        end
+      end
+    endtask
+  endclass
+
+  // Scoreboard of transmitted frames against the model
+  class gg_scoreboard;
+    int num_ports;
+    int host_port;
+    longint rx_last_cycle[longint];
+    longint received[16];
+    longint max_latency;
+    longint min_latency;
+    longint max_elig_delay;
+    longint latency_sum;
+    longint latency_count;
+    bit elig_delay_watch;
+
+    function new(int num_ports);
+      this.num_ports = num_ports;
+      host_port = num_ports - 1;
+      min_latency = 64'h7fff_ffff_ffff_ffff;
+    endfunction
+
+    function automatic void frame_done(int port, longint first_cycle, int tid);
+      int queue = gg_model_tx_match(port);
+      longint serial, elig, now_first;
+      int in_port;
+      checks++;
+      if (queue < 0) begin
+        fail($sformatf("port %0d: %0s frame of %0d bytes", port, queue == -1 ? "out-of-order" : "unexpected",
+                       gg_model_tx_len(port)));
+        gg_model_tx_report(port);
+        gg_model_tx_clear(port);
+        return;
+      end
+      gg_model_tx_head(port, queue, serial, elig, in_port);
+      now_first = gg_model_time_at(first_cycle);
+      check(now_first >= elig, $sformatf("port %0d: serial %0d starts at time %0h before E %0h", port, serial,
+                                         now_first, elig));
+      if (port == host_port)
+        check(tid == in_port, $sformatf("host port: serial %0d has TID %0d, ingress port %0d", serial, tid,
+                                        in_port));
+      if (rx_last_cycle.exists(serial)) begin
+        longint latency = first_cycle - rx_last_cycle[serial];
+        if (latency > max_latency) max_latency = latency;
+        if (latency < min_latency) min_latency = latency;
+        latency_sum += latency;
+        latency_count++;
+      end
+      if (elig_delay_watch) begin
+        longint delay = first_cycle - gg_model_cycle_of_time(elig);
+        if (delay > max_elig_delay) max_elig_delay = delay;
+      end
+      received[port]++;
+      gg_model_tx_pop(port, queue);
+      gg_model_tx_clear(port);
+    endfunction
+
+    function automatic int outstanding();
+      int total = 0;
+      for (int port = 0; port < num_ports; port++) total += gg_model_outstanding(port);
+      return total;
+    endfunction
+
+    function automatic void final_check();
+      for (int port = 0; port < num_ports; port++) begin
+        int left = gg_model_outstanding(port);
+        check(left == 0, $sformatf("port %0d: %0d expected frames never sent", port, left));
+        if (left != 0) gg_model_report_outstanding(port);
+      end
+      check(gg_model_pending_decisions() == 0,
+            $sformatf("%0d model decisions never seen after the shaper", gg_model_pending_decisions()));
+    endfunction
+  endclass
+
+  // Transmit monitor, one per port, with random backpressure
+  class gg_tx_monitor;
+    virtual gg_axis_if vif;
+    int port;
+    int backpressure;
+    gg_scoreboard scoreboard;
+    bit in_frame;
+    longint first_cycle;
+    int first_tid;
+    int frames;
+    longint beats;
+    longint first_beat_cycle;
+    longint last_beat_cycle;
+
+    function new(virtual gg_axis_if vif, int port, gg_scoreboard scoreboard);
+      this.vif = vif;
+      this.port = port;
+      this.scoreboard = scoreboard;
+      first_beat_cycle = -1;
+    endfunction
+
+    function automatic void drop_partial();
+      in_frame = 1'b0;
+      gg_model_tx_clear(port);
+    endfunction
+
+    task automatic run();
+      vif.tready <= 1'b1;
+      forever begin
+        @(posedge vif.clk);
+        if (!in_reset && $isunknown({vif.tvalid, vif.tvalid && vif.tlast}))
+          fail($sformatf("port %0d: tvalid or tlast unknown", port));
+        if (vif.tvalid === 1'b1 && vif.tready) begin
+          int count = 0;
+          beats++;
+          if (first_beat_cycle < 0) first_beat_cycle = cycle;
+          last_beat_cycle = cycle;
+          if (!in_frame) begin
+            in_frame = 1'b1;
+            first_cycle = cycle;
+            first_tid = int'(vif.tid);
+          end
+          for (int i = 0; i < 8; i++) if (vif.tkeep[i]) count = i + 1;
+          check(vif.tlast ? (count > 0 && vif.tkeep == 8'((1 << count) - 1)) : vif.tkeep == 8'hff,
+                $sformatf("port %0d: tkeep %0h with tlast %0d", port, vif.tkeep, vif.tlast));
+          check(!vif.tuser, $sformatf("port %0d: tuser raised", port));
+          if (port == scoreboard.host_port)
+            check(int'(vif.tid) == first_tid, $sformatf("host port: TID changes inside a frame"));
+          for (int i = 0; i < count; i++) gg_model_tx_byte(port, int'(vif.tdata[8*i+:8]));
+          if (vif.tlast) begin
+            in_frame = 1'b0;
+            frames++;
+            scoreboard.frame_done(port, first_cycle, first_tid);
+          end
+        end else if (in_frame && vif.tvalid !== 1'b1) begin
+          fail($sformatf("port %0d: tvalid dropped inside a frame", port));
+        end
+        vif.tready <= ($urandom_range(99) >= backpressure);
+      end
+    endtask
+  endclass
+
+  // AXI4-Lite master with random valid timing
+  class gg_axil_master;
+    virtual gg_axil_if vif;
+    int max_delay;
+    longint last_write_cycle;
+
+    function new(virtual gg_axil_if vif);
+      this.vif = vif;
+      max_delay = 3;
+    endfunction
+
+    task automatic idle();
+      vif.awvalid <= 1'b0;
+      vif.wvalid <= 1'b0;
+      vif.bready <= 1'b0;
+      vif.arvalid <= 1'b0;
+      vif.rready <= 1'b0;
+      vif.awaddr <= '0;
+      vif.wdata <= '0;
+      vif.araddr <= '0;
+    endtask
+
+    // Returns the response. The write cycle H is kept in last_write_cycle.
+    task automatic write(logic [15:0] addr, logic [31:0] data, output logic [1:0] resp);
+      int aw_delay = $urandom_range(max_delay);
+      int w_delay = $urandom_range(max_delay);
+      bit aw_done = 0, w_done = 0;
+      while (!(aw_done && w_done)) begin
+        if (!aw_done && aw_delay == 0) begin
+          vif.awvalid <= 1'b1;
+          vif.awaddr <= addr;
+        end
+        if (!w_done && w_delay == 0) begin
+          vif.wvalid <= 1'b1;
+          vif.wdata <= data;
+        end
+        @(posedge vif.clk);
+        if (vif.awvalid && vif.awready === 1'b1) begin
+          aw_done = 1;
+          last_write_cycle = cycle;
+          vif.awvalid <= 1'b0;
+        end
+        if (vif.wvalid && vif.wready === 1'b1) begin
+          w_done = 1;
+          vif.wvalid <= 1'b0;
+        end
+        if (aw_delay > 0) aw_delay--;
+        if (w_delay > 0) w_delay--;
+      end
+      repeat ($urandom_range(max_delay)) @(posedge vif.clk);
+      vif.bready <= 1'b1;
+      do @(posedge vif.clk); while (vif.bvalid !== 1'b1);
+      resp = vif.bresp;
+      vif.bready <= 1'b0;
+    endtask
+
+    task automatic read(logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+      repeat ($urandom_range(max_delay)) @(posedge vif.clk);
+      vif.arvalid <= 1'b1;
+      vif.araddr <= addr;
+      do @(posedge vif.clk); while (vif.arready !== 1'b1);
+      vif.arvalid <= 1'b0;
+      repeat ($urandom_range(max_delay)) @(posedge vif.clk);
+      vif.rready <= 1'b1;
+      do @(posedge vif.clk); while (vif.rvalid !== 1'b1);
+      data = vif.rdata;
+      resp = vif.rresp;
+      vif.rready <= 1'b0;
+    endtask
+  endclass
+
+  // Register layer
+  class gg_regs;
+    gg_axil_master bus;
+    int time_incr;
+
+    function new(gg_axil_master bus);
+      this.bus = bus;
+      time_incr = TIME_INCR_RESET;
+    endfunction
+
+    task automatic write(logic [15:0] addr, logic [31:0] data);
+      logic [1:0] resp;
+      bus.write(addr, data, resp);
+      check(resp == 2'b00, $sformatf("write of %0h to %04h got response %0d", data, addr, resp));
+    endtask
+
+    task automatic read(logic [15:0] addr, output logic [31:0] data);
+      logic [1:0] resp;
+      bus.read(addr, data, resp);
+      check(resp == 2'b00, $sformatf("read of %04h got response %0d", addr, resp));
+    endtask
+
+    task automatic wait_cmd();
+      logic [31:0] value;
+      int polls = 0;
+      do begin
+        read(REG_CMD, value);
+        polls++;
+      end while (value[CMD_BUSY_BIT] && polls < 2000);
+      check(!value[CMD_BUSY_BIT], "table command still busy after 2,000 polls");
+      check(!value[CMD_ERROR_BIT], $sformatf("table command failed, CMD reads %08h", value));
+    endtask
+
+    // Staged write and commit. The model takes the entry in the cycle in
+    // which it enters the merge order, after that cycle's frames.
+    task automatic table_write(int table_id, int index, bit [255:0] data, bit wait_done = 1);
+      commit_t commit;
+      for (int word = 0; word < 8; word++) write(REG_STAGE0 + 16'(4 * word), data[32*word+:32]);
+      write(REG_CMD, 32'((table_id << 16) | (index & 16'hffff)));
+      commit.due = bus.last_write_cycle + CMD_ORDER_DELAY;
+      commit.table_id = table_id;
+      commit.index = index;
+      commit.data = data;
+      commit_queue.push_back(commit);
+      if (wait_done) wait_cmd();
+    endtask
+
+    task automatic table_read(int table_id, int index, output bit [255:0] data);
+      logic [31:0] value;
+      write(REG_CMD, 32'((1 << 24) | (table_id << 16) | (index & 16'hffff)));
+      wait_cmd();
+      for (int word = 0; word < 8; word++) begin
+        read(REG_STAGE0 + 16'(4 * word), value);
+        data[32*word+:32] = value;
+      end
+    endtask
+
+    task automatic set_time_incr(int incr);
+      write(REG_TIME_INCR, incr);
+      gg_model_set_incr(bus.last_write_cycle + 1, incr, TIME_INCR_FRAC);
+      time_incr = incr;
+    endtask
+
+    task automatic set_max_frame_len(int len);
+      write(REG_MAX_FRAME_LEN, len);
+      gg_model_set_max_frame_len(len);
+    endtask
+
+    // Counter snapshot and reads
+    task automatic snapshot();
+      logic [31:0] value;
+      int polls = 0;
+      write(REG_CNT_CTRL, 1);
+      do begin
+        read(REG_CNT_CTRL, value);
+        polls++;
+      end while (value[0] && polls < 2000);
+      check(!value[0], "counter snapshot still busy after 2,000 polls");
+    endtask
+
+    task automatic port_counter(int port, int kind, output longint frames, output longint octets);
+      logic [31:0] low, high;
+      write(REG_CNT_SEL, port * 16 + kind);
+      read(REG_CNT_DATA0, low);
+      read(REG_CNT_DATA0 + 4, high);
+      frames = {high, low};
+      read(REG_CNT_DATA0 + 8, low);
+      read(REG_CNT_DATA0 + 12, high);
+      octets = {high, low};
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,349 @@
+// Table entries, traffic helpers and the test sequences of tb_top
+
+// Table entries
+function automatic bit [255:0] fdb_entry(longint mac, int vid, int mask, bit is_static);
+  bit [255:0] data = '0;
+  data[47:0] = mac[47:0];
+  data[59:48] = vid[11:0];
+  data[75:60] = mask[15:0];
+  data[76] = is_static;
+  data[77] = 1'b1;
+  return data;
+endfunction
+
+function automatic bit [255:0] vlan_entry(int member, int untag);
+  bit [255:0] data = '0;
+  data[15:0] = member[15:0];
+  data[31:16] = untag[15:0];
+  data[32] = 1'b1;
+  return data;
+endfunction
+
+function automatic bit [255:0] port_in_entry(int pvid, int default_prio, bit ingress_filter, bit learn);
+  bit [255:0] data = '0;
+  data[11:0] = pvid[11:0];
+  data[14:12] = default_prio[2:0];
+  data[15] = ingress_filter;
+  data[16] = learn;
+  return data;
+endfunction
+
+function automatic bit [255:0] tcam_entry(longint da, int vid, int pcp, int handle);
+  bit [255:0] data = '0;
+  data[47:0] = da[47:0];
+  data[59:48] = vid[11:0];
+  data[62:60] = pcp[2:0];
+  data[73:63] = handle[10:0];
+  data[74] = 1'b1;
+  data[175:128] = '1;
+  data[187:176] = '1;
+  data[190:188] = '1;
+  return data;
+endfunction
+
+function automatic bit [255:0] filter_entry(int ats_inst, int max_sdu = 0, bit block = 0);
+  bit [255:0] data = '0;
+  data[13:0] = max_sdu[13:0];
+  data[14] = max_sdu != 0;
+  data[15] = block;
+  data[45:35] = ats_inst[10:0];
+  data[46] = ats_inst >= 0;
+  return data;
+endfunction
+
+function automatic bit [255:0] ats_inst_entry(int tpb, int cbs, int group);
+  bit [255:0] data = '0;
+  data[27:0] = tpb[27:0];
+  data[55:32] = cbs[23:0];
+  data[73:64] = group[9:0];
+  return data;
+endfunction
+
+function automatic bit [255:0] ats_group_entry(longint max_residence);
+  bit [255:0] data = '0;
+  data[39:0] = max_residence[39:0];
+  return data;
+endfunction
+
+function automatic bit [255:0] port_out_entry(int rate_mbps, int class_of[8], int pcp_of[8]);
+  gg_port_out_t entry = '0;
+  entry.rate_mbps = 16'(rate_mbps);
+  for (int prio = 0; prio < 8; prio++) begin
+    entry.prio_to_class[3*prio+:3] = 3'(class_of[prio]);
+    entry.pcp_remap[3*prio+:3] = 3'(pcp_of[prio]);
+  end
+  entry.tx_enable = 1'b1;
+  return 256'(entry);
+endfunction
+
+function automatic bit [255:0] sq_map_entry(int queue);
+  bit [255:0] data = '0;
+  data[3:0] = queue[3:0];
+  return data;
+endfunction
+
+// Configuration
+int all_ports_mask;
+int class_identity[8] = '{0, 1, 2, 3, 4, 5, 6, 7};
+
+task automatic config_port_out(int port, int class_of[8] = class_identity, int pcp_of[8] = class_identity);
+  regs.table_write(TBL_PORT_OUT, port, port_out_entry(port_gbps(port) * 1000, class_of, pcp_of));
+endtask
+
+task automatic default_config();
+  all_ports_mask = (1 << NUM_PORTS) - 1;
+  regs.table_write(TBL_VLAN, 1, vlan_entry(all_ports_mask, all_ports_mask));
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    regs.table_write(TBL_PORT_IN, p, port_in_entry(1, 0, 1'b1, 1'b1));
+    config_port_out(p);
+  end
+endtask
+
+task automatic bring_up();
+  apply_reset();
+  wait_init();
+  default_config();
+endtask
+
+// Traffic
+int next_tag = 1;
+
+task automatic send(int port, gg_frame frame);
+  rx_drv[port].queue.push_back(frame);
+endtask
+
+function automatic gg_frame frame_to(int from, longint da, int len, int vid = -1, int pcp = 0);
+  gg_frame frame = make_frame(da, mac_of(from), vid, pcp, len, next_tag);
+  next_tag++;
+  return frame;
+endfunction
+
+function automatic bit drivers_idle();
+  for (int p = 0; p < NUM_PORTS; p++) if (!rx_drv[p].idle()) return 0;
+  return 1;
+endfunction
+
+// Waits until every frame in is accounted for, then a little longer so that
+// a stray extra frame is seen.
+task automatic drain(int limit = 50000);
+  int waited = 0;
+  while (!drivers_idle() && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  while ((scoreboard.outstanding() > 0 || gg_model_pending_decisions() > 0) && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  repeat (500) @(posedge clk);
+  check(drivers_idle(), "receive drivers still busy at the end of the drain");
+endtask
+
+// Every station learns its port: one broadcast from each
+task automatic learn_stations(int vid = -1);
+  for (int p = 0; p < NUM_PORTS; p++) send(p, frame_to(p, 48'hff_ff_ff_ff_ff_ff, 64, vid));
+  drain();
+endtask
+
+// Counters against the model
+task automatic check_counters();
+  longint frames, octets;
+  regs.snapshot();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    longint refused = gg_model_refused(p, 1);
+    for (int kind = 0; kind < DROP_CODES; kind++) begin
+      regs.port_counter(p, kind, frames, octets);
+      check(frames == gg_model_drops(p, kind),
+            $sformatf("port %0d: counter kind %0d reads %0d frames, model %0d", p, kind, frames,
+                      gg_model_drops(p, kind)));
+    end
+    regs.port_counter(p, CNT_TX, frames, octets);
+    check(frames == scoreboard.received[p],
+          $sformatf("port %0d: TX counter %0d, frames seen %0d", p, frames, scoreboard.received[p]));
+    regs.port_counter(p, CNT_REFUSED, frames, octets);
+    check(frames == refused, $sformatf("port %0d: REFUSED counter %0d, copies missing %0d", p, frames,
+                                       refused));
+  end
+endtask
+
+bit skip_counters;
+
+task automatic finish_test();
+  drain();
+  scoreboard.final_check();
+  if (!skip_counters) check_counters();
+  $display("frames in %0d, copies expected %0d, checks %0d, errors %0d", gg_model_frames_in(),
+           gg_model_copies_out(), checks, errors);
+  if (scoreboard.latency_count > 0)
+    $display("latency last byte in to first byte out: min %0d, max %0d cycles over %0d copies",
+             scoreboard.min_latency, scoreboard.max_latency, scoreboard.latency_count);
+  if (errors == 0 && checks > 0) $display("TEST PASSED");
+  else $display("TEST FAILED");
+  $finish;
+endtask
+
+// Random unicast among learned stations, at a fraction of line rate
+task automatic random_traffic(int frames, int max_len, int vid = -1, int gap_max = 0);
+  for (int n = 0; n < frames; n++) begin
+    int from = $urandom_range(NUM_PORTS - 1);
+    int to = $urandom_range(NUM_PORTS - 2);
+    int len = $urandom_range(max_len, 60);
+    gg_frame frame;
+    if (to >= from) to++;
+    frame = frame_to(from, mac_of(to), len, vid, $urandom_range(7));
+    frame.gap = $urandom_range(gap_max);
+    send(from, frame);
+  end
+endtask
+
+// Tests
+task automatic test_smoke();
+  bring_up();
+  learn_stations();
+  for (int n = 0; n < 4; n++)
+    for (int p = 0; p < NUM_PORTS; p++) send(p, frame_to(p, mac_of((p + 1) % NUM_PORTS), 64 + 100 * n));
+endtask
+
+task automatic test_flood_learn();
+  bring_up();
+
+  // unknown destinations flood, and every source is learned
+  for (int p = 0; p < NUM_PORTS; p++) send(p, frame_to(p, mac_of(100 + p), 80));
+  drain();
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int q = 0; q < NUM_PORTS; q++) if (q != p) send(p, frame_to(p, mac_of(q), 64 + q));
+  drain();
+
+  // a station moves
+  send(0, make_frame(mac_of(200), mac_of(1), -1, 0, 64, next_tag++));
+  drain();
+  send(2, frame_to(2, mac_of(1), 70));
+  send(0, make_frame(48'hff_ff_ff_ff_ff_ff, mac_of(0), -1, 0, 64, next_tag++));
+endtask
+
+task automatic test_vlan_edit();
+  int pcp_shift[8] = '{1, 2, 3, 4, 5, 6, 7, 0};
+  bring_up();
+  regs.table_write(TBL_VLAN, 10, vlan_entry(32'h00ff, 32'h0005));
+  regs.table_write(TBL_VLAN, 20, vlan_entry(32'h0f0f, 32'h0000));
+  regs.table_write(TBL_PORT_IN, 3, port_in_entry(10, 5, 1'b1, 1'b1));
+  config_port_out(4, class_identity, pcp_shift);
+  learn_stations(10);
+  for (int n = 0; n < 3; n++) begin
+    for (int p = 0; p < 8; p++) begin
+      send(p, frame_to(p, mac_of((p + 3) % 8), 100, 10, n));
+      send(p, frame_to(p, mac_of((p + 5) % 8), 90, 0, 4));
+      send(p, frame_to(p, mac_of((p + 1) % 8), 120, -1));
+      send(p, frame_to(p, 48'hff_ff_ff_ff_ff_ff, 70, 20, 6));
+    end
+  end
+endtask
+
+task automatic test_random_mixed();
+  int frames = 400;
+  void'($value$plusargs("frames=%d", frames));
+  bring_up();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    tx_mon[p].backpressure = 30;
+    gg_model_set_tolerant(p, 1);
+  end
+  tolerate_nobuf = 1'b1;
+  learn_stations();
+  random_traffic(frames, 1518, -1, 40);
+endtask
+
+task automatic test_rx_errors();
+  gg_frame frame;
+  bring_up();
+  learn_stations();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int to = (p + 1) % NUM_PORTS;
+    frame = frame_to(p, mac_of(to), 200);
+    frame.tuser = 1'b1;
+    send(p, frame);
+    send(p, frame_to(p, mac_of(to), 1518));
+    send(p, frame_to(p, mac_of(to), 1519));
+    send(p, frame_to(p, mac_of(to), 1522, 1));
+    send(p, frame_to(p, mac_of(to), 10));
+    send(p, frame_to(p, mac_of(to), 16, 1));
+    frame = frame_to(p, mac_of(to), 64);
+    frame.tuser = 1'b1;
+    send(p, frame);
+    send(p, frame_to(p, mac_of(to), 60));
+  end
+endtask
+
+task automatic test_reset_traffic();
+  bring_up();
+  learn_stations();
+  random_traffic(150, 1518);
+  repeat (3000) @(posedge clk);
+
+  // the model forgets everything the switch held
+  apply_reset();
+  wait_init();
+  default_config();
+  learn_stations();
+  random_traffic(100, 1518);
+endtask
+
+task automatic test_line_rate();
+  longint start_cycle, stop_cycle;
+  int frames = 200;
+  void'($value$plusargs("frames=%d", frames));
+  bring_up();
+  learn_stations();
+
+  // every egress port gets exactly one ingress port of its own speed
+  start_cycle = cycle;
+  for (int n = 0; n < frames; n++)
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int to;
+      if (port_gbps(p) == 1) to = (p + 1) % (NUM_PORTS - 5);
+      else to = (p == NUM_PORTS - 1) ? NUM_PORTS - 5 : p + 1;
+      if (port_gbps(p) == 1 && n >= frames / 10) continue;
+      send(p, frame_to(p, mac_of(to), 64));
+    end
+  while (!drivers_idle()) @(posedge clk);
+  stop_cycle = cycle;
+  drain();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    longint cycles = tx_mon[p].last_beat_cycle - tx_mon[p].first_beat_cycle + 1;
+    real offered = real'(rx_drv[p].sent);
+    $display("port %0d: %0d frames out over %0d cycles, %.2f Gb/s of 64-byte frames", p,
+             tx_mon[p].frames, cycles, tx_mon[p].frames * 84.0 * 8.0 / (cycles * 3.125));
+    if (offered < 0) $display("unreachable");
+  end
+  $display("offered %0d cycles", stop_cycle - start_cycle);
+endtask
+
+task automatic test_latency();
+  bring_up();
+  learn_stations();
+  scoreboard.min_latency = 64'h7fff_ffff_ffff_ffff;
+  scoreboard.max_latency = 0;
+  scoreboard.latency_count = 0;
+  for (int n = 0; n < 20; n++) begin
+    int from = n % NUM_PORTS;
+    send(from, frame_to(from, mac_of((from + 3) % NUM_PORTS), 64 + 32 * n));
+    drain(4000);
+  end
+  drain();
+  $display("idle store-and-forward latency: %0d cycles at most (limit 48)", scoreboard.max_latency);
+  check(scoreboard.latency_count == 20, $sformatf("%0d of 20 latency samples", scoreboard.latency_count));
+  check(scoreboard.max_latency <= 48, $sformatf("latency %0d cycles above 48", scoreboard.max_latency));
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "smoke": test_smoke();
+    "flood_learn": test_flood_learn();
+    "vlan_edit": test_vlan_edit();
+    "random_mixed": test_random_mixed();
+    "rx_errors": test_rx_errors();
+    "reset_traffic": test_reset_traffic();
+    "line_rate": test_line_rate();
+    "latency": test_latency();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,7 @@
+-f rtl/gg.f
++incdir+dv/tb
+dv/tb/gg_tb_if.sv
+dv/tb/gg_tb_pkg.sv
+dv/tb/gg_ats_mon.sv
+dv/tb/tb_top.sv
+dv/model/gg_model.c

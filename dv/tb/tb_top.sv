@@ -1,0 +1,251 @@
+// Top-level testbench of the switch core
+`timescale 1ps / 1ps
+
+module tb_top
+  import gg_pkg::*;
+  import gg_tb_pkg::*;
+#(
+    parameter int NUM_PORTS = 13,
+    parameter int NUM_INST = 512,
+    parameter int NUM_CELLS = 4096,
+    parameter bit EN_SGATE = 1'b1,
+    parameter bit EN_CBS = 1'b1,
+    parameter bit EN_TAS = 1'b1
+);
+
+  localparam int HOST = NUM_PORTS - 1;
+
+  // Local time is zero up to and including this many cycles after the first
+  // cycle with rst_n high, and counts from there.
+  localparam int TIME_ZERO_DELAY = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1562.5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Ports
+  logic [NUM_PORTS-1:0] rx_tvalid;
+  logic [NUM_PORTS-1:0] rx_tready;
+  logic [NUM_PORTS-1:0][BEAT_W-1:0] rx_tdata;
+  logic [NUM_PORTS-1:0][KEEP_W-1:0] rx_tkeep;
+  logic [NUM_PORTS-1:0] rx_tlast;
+  logic [NUM_PORTS-1:0] rx_tuser;
+  logic [PORT_W:0] host_rx_tdest;
+  logic [NUM_PORTS-1:0] tx_tvalid;
+  logic [NUM_PORTS-1:0] tx_tready;
+  logic [NUM_PORTS-1:0][BEAT_W-1:0] tx_tdata;
+  logic [NUM_PORTS-1:0][KEEP_W-1:0] tx_tkeep;
+  logic [NUM_PORTS-1:0] tx_tlast;
+  logic [NUM_PORTS-1:0] tx_tuser;
+  logic [PORT_W-1:0] host_tx_tid;
+  logic irq;
+
+  gg_axis_if rx_if[NUM_PORTS] (.clk(clk));
+  gg_axis_if tx_if[NUM_PORTS] (.clk(clk));
+  gg_axil_if axil_if (.clk(clk));
+
+  virtual gg_axis_if rx_vif[NUM_PORTS];
+  virtual gg_axis_if tx_vif[NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign rx_tvalid[p] = rx_if[p].tvalid;
+    assign rx_tdata[p] = rx_if[p].tdata;
+    assign rx_tkeep[p] = rx_if[p].tkeep;
+    assign rx_tlast[p] = rx_if[p].tlast;
+    assign rx_tuser[p] = rx_if[p].tuser;
+    assign rx_if[p].tready = rx_tready[p];
+    assign tx_if[p].tvalid = tx_tvalid[p];
+    assign tx_if[p].tdata = tx_tdata[p];
+    assign tx_if[p].tkeep = tx_tkeep[p];
+    assign tx_if[p].tlast = tx_tlast[p];
+    assign tx_if[p].tuser = tx_tuser[p];
+    assign tx_if[p].tid = (p == HOST) ? host_tx_tid : '0;
+    assign tx_tready[p] = tx_if[p].tready;
+    initial begin
+      rx_vif[p] = rx_if[p];
+      tx_vif[p] = tx_if[p];
+    end
+  end
+  assign host_rx_tdest = rx_if[HOST].tdest;
+
+  gg_top #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_INST (NUM_INST),
+      .NUM_CELLS(NUM_CELLS),
+      .EN_SGATE (EN_SGATE),
+      .EN_CBS   (EN_CBS),
+      .EN_TAS   (EN_TAS)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rx_tvalid     (rx_tvalid),
+      .rx_tready     (rx_tready),
+      .rx_tdata      (rx_tdata),
+      .rx_tkeep      (rx_tkeep),
+      .rx_tlast      (rx_tlast),
+      .rx_tuser      (rx_tuser),
+      .host_rx_tdest (host_rx_tdest),
+      .tx_tvalid     (tx_tvalid),
+      .tx_tready     (tx_tready),
+      .tx_tdata      (tx_tdata),
+      .tx_tkeep      (tx_tkeep),
+      .tx_tlast      (tx_tlast),
+      .tx_tuser      (tx_tuser),
+      .host_tx_tid   (host_tx_tid),
+      .s_axil_awvalid(axil_if.awvalid),
+      .s_axil_awready(axil_if.awready),
+      .s_axil_awaddr (axil_if.awaddr),
+      .s_axil_awprot (3'b000),
+      .s_axil_wvalid (axil_if.wvalid),
+      .s_axil_wready (axil_if.wready),
+      .s_axil_wdata  (axil_if.wdata),
+      .s_axil_wstrb  (4'hf),
+      .s_axil_bvalid (axil_if.bvalid),
+      .s_axil_bready (axil_if.bready),
+      .s_axil_bresp  (axil_if.bresp),
+      .s_axil_arvalid(axil_if.arvalid),
+      .s_axil_arready(axil_if.arready),
+      .s_axil_araddr (axil_if.araddr),
+      .s_axil_arprot (3'b000),
+      .s_axil_rvalid (axil_if.rvalid),
+      .s_axil_rready (axil_if.rready),
+      .s_axil_rdata  (axil_if.rdata),
+      .s_axil_rresp  (axil_if.rresp),
+      .irq           (irq)
+  );
+
+  // Environment
+  gg_rx_driver rx_drv[NUM_PORTS];
+  gg_tx_monitor tx_mon[NUM_PORTS];
+  gg_scoreboard scoreboard;
+  gg_axil_master axil;
+  gg_regs regs;
+
+  // Receive monitor. Frames go to the model in merge order: by the cycle of
+  // their last beat, ascending port within a cycle, and a commit after the
+  // frames of its cycle.
+  bit rx_in_frame[NUM_PORTS];
+  longint rx_first_cycle[NUM_PORTS];
+  int rx_first_tdest;
+  bit model_on;
+
+  always @(posedge clk) begin
+    if (!rst_n || !model_on) begin
+      for (int p = 0; p < NUM_PORTS; p++) rx_in_frame[p] = 1'b0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (rx_tvalid[p] && rx_tready[p] === 1'b1) begin
+          automatic int count = 0;
+          if (!rx_in_frame[p]) begin
+            rx_in_frame[p] = 1'b1;
+            rx_first_cycle[p] = cycle;
+            if (p == HOST) rx_first_tdest = int'(host_rx_tdest);
+          end
+          for (int i = 0; i < 8; i++) if (rx_tkeep[p][i]) count = i + 1;
+          for (int i = 0; i < count; i++) gg_model_rx_byte(p, int'(rx_tdata[p][8*i+:8]));
+          if (rx_tlast[p]) begin
+            longint serial;
+            serial = gg_model_rx_frame(p, rx_first_cycle[p], cycle, int'(rx_tuser[p]),
+                                       p == HOST ? rx_first_tdest : 0);
+            scoreboard.rx_last_cycle[serial] = cycle;
+            rx_in_frame[p] = 1'b0;
+          end
+        end
+      end
+      while (commit_queue.size() > 0 && commit_queue[0].due <= cycle) begin
+        gg_model_commit(commit_queue[0].table_id, commit_queue[0].index, commit_queue[0].data);
+        void'(commit_queue.pop_front());
+      end
+    end
+  end
+
+  // Shaper monitor
+  bind gg_top gg_ats_mon u_ats_mon (
+      .clk        (clk),
+      .rst_n      (rst_n_sync),
+      .ats_qm_item(ats_qm_item)
+  );
+
+  // Watchdog
+  longint watchdog_cycles = 200000;
+  always @(posedge clk) begin
+    if (cycle > watchdog_cycles) begin
+      fail($sformatf("watchdog: test still running after %0d cycles", watchdog_cycles));
+      $finish;
+    end
+  end
+
+  function automatic int port_gbps(int port);
+    return (port >= NUM_PORTS - 5) ? 10 : 1;
+  endfunction
+
+  // Reset and bring-up
+  longint reset_release_cycle;
+
+  task automatic apply_reset(int cycles = 8);
+    model_on = 1'b0;
+    in_reset = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rx_drv[p].abort = 1'b1;
+      tx_mon[p].drop_partial();
+    end
+    #1000;
+    rst_n = 1'b0;
+    axil.idle();
+    repeat (cycles) @(posedge clk);
+    gg_model_flush();
+    commit_queue.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    reset_release_cycle = cycle;
+    gg_model_reset(reset_release_cycle + TIME_ZERO_DELAY, TIME_INCR_RESET);
+    regs.time_incr = TIME_INCR_RESET;
+    model_on = 1'b1;
+  endtask
+
+  // The first access is offered in the first cycle after reset ends.
+  task automatic wait_init();
+    logic [31:0] value;
+    regs.read(REG_ID, value);
+    in_reset = 1'b0;
+    check(value == ID_VALUE, $sformatf("ID reads %08h", value));
+    check(cycle - reset_release_cycle >= gg_init_cycles(NUM_CELLS),
+          $sformatf("first access completed %0d cycles after reset", cycle - reset_release_cycle));
+  endtask
+
+  `include "gg_tests.svh"
+
+  initial begin
+    string name;
+    longint limit;
+
+    // the interface handles are set by the port blocks at time zero
+    #1;
+    gg_model_init(NUM_PORTS, NUM_INST, NUM_CELLS);
+    scoreboard = new(NUM_PORTS);
+    axil = new(axil_if);
+    regs = new(axil);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rx_drv[p] = new(rx_vif[p], p, port_gbps(p));
+      tx_mon[p] = new(tx_vif[p], p, scoreboard);
+    end
+    axil.idle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int port = p;
+      fork
+        rx_drv[port].run();
+        tx_mon[port].run();
+      join_none
+    end
+    if ($value$plusargs("watchdog=%d", limit)) watchdog_cycles = limit;
+    if (!$value$plusargs("test=%s", name)) name = "smoke";
+    $display("test %s: %0d ports, %0d instances, %0d cells, gates %0d, shaper %0d, time-aware gate %0d", name,
+             NUM_PORTS, NUM_INST, NUM_CELLS, EN_SGATE, EN_CBS, EN_TAS);
+    run_test(name);
+    finish_test();
+  end
+
+endmodule
