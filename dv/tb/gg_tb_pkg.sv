@@ -222,6 +222,7 @@ package gg_tb_pkg;
     longint max_latency;
     longint min_latency;
     longint max_elig_delay;
+    longint elig_delay_count;
     longint latency_sum;
     longint latency_count;
     bit elig_delay_watch;
@@ -258,9 +259,12 @@ package gg_tb_pkg;
         latency_sum += latency;
         latency_count++;
       end
-      if (elig_delay_watch) begin
+      // only copies whose E falls well after they could have left
+      if (elig_delay_watch && rx_last_cycle.exists(serial) &&
+          gg_model_cycle_of_time(elig) > rx_last_cycle[serial] + 64) begin
         longint delay = first_cycle - gg_model_cycle_of_time(elig);
         if (delay > max_elig_delay) max_elig_delay = delay;
+        elig_delay_count++;
       end
       received[port]++;
       gg_model_tx_pop(port, queue);

@@ -334,6 +334,203 @@ task automatic test_latency();
   check(scoreboard.max_latency <= 48, $sformatf("latency %0d cycles above 48", scoreboard.max_latency));
 endtask
 
+
+// Shaped streams. A stream is matched in the ternary table by DA, VID and
+// PCP, and its filter names the ATS instance.
+localparam longint NS = 64'd65536;
+int shaped_pcp = 6;
+
+task automatic shaped_stream(int handle, longint da, int vid, int inst, longint tpb, int cbs, int group,
+                             longint max_residence);
+  regs.table_write(TBL_ATS_GROUP, group, ats_group_entry(max_residence));
+  regs.table_write(TBL_ATS_INST, inst, ats_inst_entry(int'(tpb), cbs, group));
+  regs.table_write(TBL_FILTER, handle, filter_entry(inst));
+  regs.table_write(TBL_STREAM_TCAM, handle, tcam_entry(da, vid, shaped_pcp, handle));
+endtask
+
+function automatic gg_frame shaped_frame(int from, longint da, int len, int vid = 1);
+  return frame_to(from, da, len, vid, shaped_pcp);
+endfunction
+
+// Shaped queue per ingress port and priority
+task automatic shaped_queue_map();
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int prio = 0; prio < 8; prio++) regs.table_write(TBL_SQ_MAP, p * 8 + prio, sq_map_entry(p % 16));
+endtask
+
+// One instance fed from two ingress ports whose frames end in the same or
+// adjacent cycles
+task automatic test_ats_two_ports();
+  int from_a = NUM_PORTS - 5, from_b = NUM_PORTS - 4, to = 0;
+  bring_up();
+  shaped_queue_map();
+  learn_stations(1);
+  shaped_stream(0, mac_of(to), 1, 7, 8 * NS, 3000, 3, 64'd2_000_000 * NS);
+  for (int n = 0; n < 40; n++) begin
+    gg_frame first = shaped_frame(from_a, mac_of(to), 64 + 8 * (n % 5));
+    gg_frame second = shaped_frame(from_b, mac_of(to), first.len());
+    first.gap = 60;
+    second.gap = 60 + (n % 4);
+    send(from_a, first);
+    send(from_b, second);
+  end
+endtask
+
+// An instance idle past half the local time wrap, with L/CIR above the burst
+// time. Time runs fast so that the idle time fits the run.
+task automatic test_ats_idle_wrap();
+  int from = NUM_PORTS - 5, to = 1;
+  int fast_incr = 32'h4000_0000;
+  bring_up();
+  shaped_queue_map();
+  learn_stations(1);
+
+  // burst time 160 us, L/CIR 1.2 ms for 1,200 bytes
+  shaped_stream(1, mac_of(to), 1, 9, 1000 * NS, 160, 4, 64'd4_000_000 * NS);
+  regs.set_time_incr(fast_incr);
+  send(from, shaped_frame(from, mac_of(to), 1200));
+  send(from, shaped_frame(from, mac_of(to), 100));
+  drain(100000);
+
+  // idle 10 ms, past half the wrap of 8.39 ms
+  repeat (int'(64'd10_000_000 * (64'd1 << 24) / fast_incr)) @(posedge clk);
+  send(from, shaped_frame(from, mac_of(to), 1200));
+  send(from, shaped_frame(from, mac_of(to), 300));
+  drain(100000);
+  repeat (int'(64'd9_000_000 * (64'd1 << 24) / fast_incr)) @(posedge clk);
+  send(from, shaped_frame(from, mac_of(to), 1200));
+  drain(100000);
+  regs.set_time_incr(TIME_INCR_RESET);
+endtask
+
+// Residence-time discards leave the instance and group untouched
+task automatic test_ats_residence();
+  int from = NUM_PORTS - 5, to = 2;
+  bring_up();
+  shaped_queue_map();
+  learn_stations(1);
+
+  // 100 Mb/s instance, 5 us residence: a burst of 200-byte frames overruns it
+  shaped_stream(2, mac_of(to), 1, 11, 80 * NS, 400, 5, 64'd5_000 * NS);
+  for (int n = 0; n < 30; n++) send(from, shaped_frame(from, mac_of(to), 200 + 4 * n));
+  drain();
+  repeat (4000) @(posedge clk);
+  for (int n = 0; n < 10; n++) send(from, shaped_frame(from, mac_of(to), 100));
+  drain();
+  check(u_dut.u_ats_mon.residence_drops > 0, "no residence discard happened");
+endtask
+
+// CIR and CBS rewritten while the instance's frames are in the pipeline
+task automatic test_ats_rewrite();
+  int from = NUM_PORTS - 5, to = 3;
+  bring_up();
+  shaped_queue_map();
+  learn_stations(1);
+  shaped_stream(3, mac_of(to), 1, 13, 16 * NS, 1500, 6, 64'd1_000_000 * NS);
+  for (int round = 0; round < 6; round++) begin
+    for (int n = 0; n < 12; n++) send(from, shaped_frame(from, mac_of(to), 64 + 40 * n));
+    repeat (150 + 37 * round) @(posedge clk);
+    regs.table_write(TBL_ATS_INST, 13, ats_inst_entry(int'((8 + 4 * round) * NS), 500 + 300 * round, 6), 0);
+    regs.wait_cmd();
+    drain();
+  end
+endtask
+
+// An errored frame multicast to every port, ending after its cells were
+// allocated, between good shaped frames
+task automatic test_ats_error_multicast();
+  int from = NUM_PORTS - 5;
+  gg_frame frame;
+  bring_up();
+  shaped_queue_map();
+  learn_stations(1);
+  shaped_stream(4, 48'hff_ff_ff_ff_ff_ff, 1, 15, 8 * NS, 3000, 7, 64'd1_000_000 * NS);
+  for (int n = 0; n < 6; n++) begin
+    send(from, shaped_frame(from, 48'hff_ff_ff_ff_ff_ff, 300));
+    frame = shaped_frame(from, 48'hff_ff_ff_ff_ff_ff, 1500);
+    frame.tuser = 1'b1;
+    send(from, frame);
+    send(from, shaped_frame(from, 48'hff_ff_ff_ff_ff_ff, 1400));
+  end
+endtask
+
+// Shaped multicast to every idle port: first beat within 16 cycles of E
+task automatic test_ats_multicast_start();
+  int from = NUM_PORTS - 5;
+  bring_up();
+  shaped_queue_map();
+  learn_stations(1);
+
+  // 1 Gb/s instance with a 1,500-byte burst: later frames wait for E
+  shaped_stream(5, 48'hff_ff_ff_ff_ff_ff, 1, 17, 8 * NS, 1500, 8, 64'd1_000_000 * NS);
+  scoreboard.elig_delay_watch = 1'b1;
+  for (int n = 0; n < 8; n++) begin
+    gg_frame frame = shaped_frame(from, 48'hff_ff_ff_ff_ff_ff, 1000);
+    frame.gap = 2000;
+    send(from, frame);
+    send(from, shaped_frame(from, 48'hff_ff_ff_ff_ff_ff, 900));
+  end
+  drain();
+  $display("E to first beat on idle ports: %0d cycles at most over %0d copies (limit 16)",
+           scoreboard.max_elig_delay, scoreboard.elig_delay_count);
+  check(scoreboard.elig_delay_count > 0, "no copy waited for its E");
+  check(scoreboard.max_elig_delay <= 16, $sformatf("E to first beat %0d cycles", scoreboard.max_elig_delay));
+endtask
+
+// Learning during long frames and stream-table commits in flight
+task automatic test_learn_in_flight();
+  int long_port = NUM_PORTS - 5, short_port = NUM_PORTS - 4, other = 0;
+  bring_up();
+  shaped_queue_map();
+  learn_stations(1);
+  for (int round = 0; round < 12; round++) begin
+    longint station = mac_of(300 + round);
+    gg_frame frame = make_frame(48'hff_ff_ff_ff_ff_ff, station, 1, 0, 1500, next_tag++);
+    send(long_port, frame);
+
+    // short frames to the new station end around the long frame's end
+    for (int n = 0; n < 30; n++) begin
+      gg_frame short_frame = frame_to(short_port, station, 64, 1);
+      short_frame.gap = (n == 0) ? 80 + 3 * round : 0;
+      send(short_port, short_frame);
+    end
+
+    // a stream entry for the new station is committed while frames arrive
+    fork
+      begin
+        repeat (120 + 5 * round) @(posedge clk);
+        regs.table_write(TBL_STREAM_TCAM, 20 + round % 8, tcam_entry(station, 1, 0, 30 + round % 8), 0);
+      end
+      begin
+        repeat (100) @(posedge clk);
+        for (int n = 0; n < 20; n++) send(other, frame_to(other, station, 64, 1));
+      end
+    join
+    regs.wait_cmd();
+    drain();
+  end
+endtask
+
+// Broadcast floods oversubscribed ports while a unicast flow between two
+// other ports loses nothing
+task automatic test_flood_oversubscribed();
+  int flood_a = NUM_PORTS - 5, flood_b = NUM_PORTS - 4, uni_from = NUM_PORTS - 3, uni_to = NUM_PORTS - 2;
+  int flood_members = ((1 << (NUM_PORTS - 5)) - 1) | (1 << flood_a) | (1 << flood_b);
+  int frames = 600;
+  void'($value$plusargs("frames=%d", frames));
+  bring_up();
+  regs.table_write(TBL_VLAN, 100, vlan_entry(flood_members, flood_members));
+  learn_stations();
+  for (int p = 0; p < NUM_PORTS - 5; p++) gg_model_set_tolerant(p, 1);
+  for (int n = 0; n < frames; n++) begin
+    send(flood_a, make_frame(48'hff_ff_ff_ff_ff_ff, mac_of(flood_a), 100, 0, 64, next_tag++));
+    send(flood_b, make_frame(48'hff_ff_ff_ff_ff_ff, mac_of(flood_b), 100, 0, 64, next_tag++));
+    send(uni_from, frame_to(uni_from, mac_of(uni_to), 64));
+  end
+  drain(400000);
+  check(gg_model_outstanding(uni_to) == 0, "unicast flow lost frames");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -344,6 +541,14 @@ task automatic run_test(string name);
     "reset_traffic": test_reset_traffic();
     "line_rate": test_line_rate();
     "latency": test_latency();
+    "ats_two_ports": test_ats_two_ports();
+    "ats_idle_wrap": test_ats_idle_wrap();
+    "ats_residence": test_ats_residence();
+    "ats_rewrite": test_ats_rewrite();
+    "ats_error_multicast": test_ats_error_multicast();
+    "ats_multicast_start": test_ats_multicast_start();
+    "learn_in_flight": test_learn_in_flight();
+    "flood_oversubscribed": test_flood_oversubscribed();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -172,7 +172,8 @@ module tb_top
   longint watchdog_cycles = 200000;
   always @(posedge clk) begin
     if (cycle > watchdog_cycles) begin
-      fail($sformatf("watchdog: test still running after %0d cycles", watchdog_cycles));
+      fail($sformatf("watchdog: test still running after %0d cycles, %0d frames in, %0d copies not sent",
+                     watchdog_cycles, gg_model_frames_in(), scoreboard.outstanding()));
       $finish;
     end
   end

@@ -1,0 +1,144 @@
+Top-level verification
+======================
+
+The top-level testbench drives every port of ``gg_top`` with bus-functional
+models and checks what comes out against a C transaction-level model of the
+whole switch, called over DPI-C. The model and the tests are written from the
+interface specification alone. Expected values come from the model and never
+from the design.
+
+Testbench
+---------
+
+==================  ====================================================================
+Part                Job
+==================  ====================================================================
+receive driver      One per port. Sends frames as 64-bit AXI4-Stream beats, paced at the
+                    port's line rate (1 Gb/s on ports 0 to NUM_PORTS - 6, 10 Gb/s on the
+                    rest and the host port) with 20 bytes of preamble and gap per frame.
+                    A frame can carry extra idle cycles before it and a tuser error at
+                    its end. On the host port it drives ``host_rx_tdest``.
+receive monitor     Watches the accepted beats of every port and hands each frame to the
+                    model in merge order (below).
+transmit monitor    One per port. Drives ``tx_tready`` with random backpressure, checks
+                    tkeep, tuser, that tvalid stays high inside a frame and that
+                    ``host_tx_tid`` names the ingress port.
+scoreboard          Compares every transmitted frame byte for byte with the model's
+                    expected copy for that port and checks the order within each queue,
+                    the start against E and, at the end, that nothing is left over.
+register master     AXI4-Lite master with random valid and ready timing.
+register layer      Register reads and writes, staged table writes with commit and
+                    read-back, time increment, counter snapshot and counter reads.
+shaper monitor      Bound into ``gg_top`` on ``ats_qm_item``. Compares every frame item
+                    leaving ``gg_ats`` with the model's decision, in order.
+watchdog            Fails the test after a cycle limit (``+watchdog=N``).
+==================  ====================================================================
+
+The testbench counts cycles from the start of simulation. Cycle c is the clock
+period that ends at rising edge c + 1, and a handshake belongs to the cycle in
+which both valid and ready are high.
+
+Reference model
+---------------
+
+The model in ``dv/model`` keeps every table and every piece of ordered state
+(FDB, stream tables, filters, ATS instances and groups) and processes frames
+and table commits in the merge order of the specification. A frame is placed
+by the cycle in which its last beat was accepted, frames that end in one cycle
+go in ascending port order, and a commit that enters the merge order in a
+cycle goes after that cycle's frames. The testbench knows every one of these
+cycles, so the model sees exactly the order the design must use.
+
+Times are kept unwrapped in 64 bits of local time units (2^-16 ns). Local time
+is derived from the cycle count, the reset release and every TIME_INCR write,
+so the model never reads the design's time. The model does not run the ordered
+sweep, since by the specification it changes no result.
+
+For each frame the model decides the drop reason, the destination mask, the
+stream, the ATS instance and E. E follows the eligibility rule of the
+requirements with L/CIR = ceil(L × tpb) and the burst time rounded down. A
+residence-time discard leaves instance and group untouched. Each copy that
+will be sent is queued for its egress port under its class and, for the ATS
+classes, its shaped queue, after the VLAN edit of that port.
+
+Admission in the buffer and the queues is not modeled. Tests that avoid
+congestion expect every copy. Tests that may congest mark egress ports as
+tolerant: a copy missing ahead of a transmitted one in its queue is taken as
+refused, and at the end the count of those must equal the port's REFUSED
+counter. A frame that the shaper monitor sees dropped with DROP_RX_NOBUF in
+such a test is withdrawn from the model and must be counted as such.
+
+Checks
+------
+
+======================================  ============================================
+Check                                   Where
+======================================  ============================================
+frame content after VLAN edit           scoreboard, every transmitted frame
+order within each class and shaped      scoreboard: a frame must be the head of its
+queue of a port                         queue
+first beat not before E                 scoreboard, local time of the first beat
+host TID is the ingress port            transmit monitor and scoreboard
+E, drop reason, destinations, instance  shaper monitor, every frame, bit for bit
+and arrival time
+every copy sent or counted              end of test: no copy left, REFUSED counter
+drop counters per port and reason       end of test, counter snapshot
+TX counter per port                     end of test, against frames seen
+AXI4-Lite responses                     every access
+======================================  ============================================
+
+Tests
+-----
+
+Every test ends with the checks above and prints ``TEST PASSED`` only when
+all of them ran with no error. Tests are listed in ``dv/tb/tests.list`` and
+run by ``make test``.
+
+==========================  ==============================================================  ==========
+Test                        What it does                                                    Review
+==========================  ==============================================================  ==========
+top_smoke                   Stations learn from broadcasts, then unicast between ports.
+top_flood_learn             Unknown destinations flood, every pair of stations, a station
+                            that moves.
+top_vlan_edit               Tagged, priority-tagged and untagged frames, VLANs with
+                            member and untagged masks, a port VID, PCP remap on egress.
+top_random_mixed            Random unicast of 60 to 1,518 bytes on every port with 30 %
+                            backpressure on every egress port.
+top_rx_errors               tuser errors, oversize, runt and tagged runt frames on every
+                            port between good frames at the length limits.
+top_reset_traffic           Reset in mid-traffic, an access in the first cycle after
+                            reset, then traffic again.
+top_randinit                Random traffic from a random initial state of ``gg_top``.
+top_line_rate               64-byte frames at line rate on every port, each egress port
+                            fed by one ingress port of its speed. Zero loss, reports
+                            throughput per port.
+top_latency                 Single frames into an idle switch. Last byte in to first byte
+                            out must be at most 48 cycles, reports the worst figure.
+top_ats_two_ports           One instance fed from two 10 Gb/s ports whose frames end in
+                            the same or adjacent cycles.
+top_ats_idle_wrap           Instance idle for 10 ms, past half the time wrap, with L/CIR   DR-3
+                            of 1.2 ms above a burst time of 160 µs.
+top_ats_residence           A burst overruns the maximum residence time. Discards leave
+                            the instance untouched, later frames compare exactly.
+top_ats_rewrite             CIR and CBS rewritten while the instance's frames are in the
+                            pipeline.
+top_ats_error_multicast     A 1,500-byte frame with tuser broadcast on a shaped stream
+                            between good ones.
+top_ats_multicast_start     Shaped broadcast to every idle port. E to first beat must be    DR-6
+                            at most 16 cycles on each port.
+top_learn_in_flight         New stations learned from 1,500-byte frames while short frames  DR-2
+                            to them end just before and after, with stream-table commits
+                            in flight.
+top_flood_oversubscribed    64-byte broadcasts from two 10 Gb/s ports flood eight 1 Gb/s    DR-1
+                            ports while a unicast flow between two others loses nothing.
+top_random_*                The random test at NUM_PORTS 4 and 16, NUM_INST 64 and 2,048,
+                            NUM_CELLS 1,024 and 16,384, and with EN_SGATE, EN_CBS and
+                            EN_TAS all 0.
+==========================  ==============================================================  ==========
+
+Running
+-------
+
+``make test TESTS="top_smoke"`` runs one test and ``make test TESTS=top`` all of
+them. ``+watchdog=N`` changes the cycle limit, ``+frames=N`` the length of the
+random tests. A log per test is written to ``build/test``.
