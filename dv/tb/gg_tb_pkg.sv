@@ -17,9 +17,9 @@ package gg_tb_pkg;
   import "DPI-C" function int gg_model_pending_decisions();
   import "DPI-C" function void gg_model_tx_byte(int port, int value);
   import "DPI-C" function int gg_model_tx_match(int port);
-  import "DPI-C" function void gg_model_tx_head(int port, int queue, output longint serial,
+  import "DPI-C" function void gg_model_tx_head(int port, int queue_index, output longint serial,
                                                 output longint elig, output int in_port);
-  import "DPI-C" function void gg_model_tx_pop(int port, int queue);
+  import "DPI-C" function void gg_model_tx_pop(int port, int queue_index);
   import "DPI-C" function void gg_model_tx_clear(int port);
   import "DPI-C" function int gg_model_tx_len(int port);
   import "DPI-C" function void gg_model_tx_report(int port);
@@ -137,7 +137,7 @@ package gg_tb_pkg;
     virtual gg_axis_if vif;
     int port;
     int byte_mcycles;
-    gg_frame queue[$];
+    gg_frame pending[$];
     longint next_mcycle;
     bit abort;
     bit busy;
@@ -151,7 +151,7 @@ package gg_tb_pkg;
     endfunction
 
     function automatic bit idle();
-      return queue.size() == 0 && !busy;
+      return pending.size() == 0 && !busy;
     endfunction
 
     task automatic run();
@@ -165,13 +165,13 @@ package gg_tb_pkg;
         gg_frame frame;
         @(posedge vif.clk);
         if (abort) begin
-          queue.delete();
+          pending.delete();
           vif.tvalid <= 1'b0;
           abort = 1'b0;
           continue;
         end
-        if (queue.size() == 0) continue;
-        frame = queue.pop_front();
+        if (pending.size() == 0) continue;
+        frame = pending.pop_front();
         busy = 1'b1;
         repeat (frame.gap) @(posedge vif.clk);
         if (next_mcycle < (cycle + 1) * 1000) next_mcycle = (cycle + 1) * 1000;
@@ -206,7 +206,7 @@ package gg_tb_pkg;
         busy = 1'b0;
         sent++;
         if (abort) begin
-          queue.delete();
+          pending.delete();
           abort = 1'b0;
         end
       end
@@ -234,18 +234,18 @@ package gg_tb_pkg;
     endfunction
 
     function automatic void frame_done(int port, longint first_cycle, int tid);
-      int queue = gg_model_tx_match(port);
+      int match = gg_model_tx_match(port);
       longint serial, elig, now_first;
       int in_port;
       checks++;
-      if (queue < 0) begin
-        fail($sformatf("port %0d: %0s frame of %0d bytes", port, queue == -1 ? "out-of-order" : "unexpected",
+      if (match < 0) begin
+        fail($sformatf("port %0d: %0s frame of %0d bytes", port, match == -1 ? "out-of-order" : "unexpected",
                        gg_model_tx_len(port)));
         gg_model_tx_report(port);
         gg_model_tx_clear(port);
         return;
       end
-      gg_model_tx_head(port, queue, serial, elig, in_port);
+      gg_model_tx_head(port, match, serial, elig, in_port);
       now_first = gg_model_time_at(first_cycle);
       check(now_first >= elig, $sformatf("port %0d: serial %0d starts at time %0h before E %0h", port, serial,
                                          now_first, elig));
@@ -267,7 +267,7 @@ package gg_tb_pkg;
         elig_delay_count++;
       end
       received[port]++;
-      gg_model_tx_pop(port, queue);
+      gg_model_tx_pop(port, match);
       gg_model_tx_clear(port);
     endfunction
 
@@ -355,6 +355,8 @@ package gg_tb_pkg;
     virtual gg_axil_if vif;
     int max_delay;
     longint last_write_cycle;
+    bit commit_armed;
+    commit_t armed_commit;
 
     function new(virtual gg_axil_if vif);
       this.vif = vif;
@@ -391,6 +393,13 @@ package gg_tb_pkg;
           aw_done = 1;
           last_write_cycle = cycle;
           vif.awvalid <= 1'b0;
+
+          // the model must see the commit before the frames of the next cycle
+          if (commit_armed) begin
+            armed_commit.due = cycle + CMD_ORDER_DELAY;
+            commit_queue.push_back(armed_commit);
+            commit_armed = 1'b0;
+          end
         end
         if (vif.wvalid && vif.wready === 1'b1) begin
           w_done = 1;
@@ -459,12 +468,12 @@ package gg_tb_pkg;
     task automatic table_write(int table_id, int index, bit [255:0] data, bit wait_done = 1);
       commit_t commit;
       for (int word = 0; word < 8; word++) write(REG_STAGE0 + 16'(4 * word), data[32*word+:32]);
-      write(REG_CMD, 32'((table_id << 16) | (index & 16'hffff)));
-      commit.due = bus.last_write_cycle + CMD_ORDER_DELAY;
       commit.table_id = table_id;
       commit.index = index;
       commit.data = data;
-      commit_queue.push_back(commit);
+      bus.armed_commit = commit;
+      bus.commit_armed = 1'b1;
+      write(REG_CMD, 32'((table_id << 16) | (index & 16'hffff)));
       if (wait_done) wait_cmd();
     endtask
 

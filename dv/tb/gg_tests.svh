@@ -109,7 +109,7 @@ endtask
 int next_tag = 1;
 
 task automatic send(int port, gg_frame frame);
-  rx_drv[port].queue.push_back(frame);
+  rx_drv[port].pending.push_back(frame);
 endtask
 
 function automatic gg_frame frame_to(int from, longint da, int len, int vid = -1, int pcp = 0);
@@ -380,14 +380,14 @@ endtask
 // time. Time runs fast so that the idle time fits the run.
 task automatic test_ats_idle_wrap();
   int from = NUM_PORTS - 5, to = 1;
-  int fast_incr = 32'h4000_0000;
+  longint fast_incr = 64'h8000_0000;
   bring_up();
   shaped_queue_map();
   learn_stations(1);
 
   // burst time 160 us, L/CIR 1.2 ms for 1,200 bytes
   shaped_stream(1, mac_of(to), 1, 9, 1000 * NS, 160, 4, 64'd4_000_000 * NS);
-  regs.set_time_incr(fast_incr);
+  regs.set_time_incr(int'(fast_incr));
   send(from, shaped_frame(from, mac_of(to), 1200));
   send(from, shaped_frame(from, mac_of(to), 100));
   drain(100000);
