@@ -197,7 +197,9 @@ package gg_tb_pkg;
           do @(posedge vif.clk); while (vif.tready !== 1'b1 && !abort);
           vif.tvalid <= 1'b0;
           if (abort) break;
-          if (next_mcycle < cycle * 1000) next_mcycle = cycle * 1000;
+
+          // a beat held up by tready moves the schedule, a fraction of a cycle does not
+          if (cycle > (next_mcycle + 999) / 1000) next_mcycle = cycle * 1000;
           next_mcycle += count * byte_mcycles;
         end
         next_mcycle += 20 * byte_mcycles;
@@ -301,6 +303,7 @@ package gg_tb_pkg;
     longint beats;
     longint first_beat_cycle;
     longint last_beat_cycle;
+    longint frame_starts[$];
 
     function new(virtual gg_axis_if vif, int port, gg_scoreboard scoreboard);
       this.vif = vif;
@@ -329,6 +332,7 @@ package gg_tb_pkg;
             in_frame = 1'b1;
             first_cycle = cycle;
             first_tid = int'(vif.tid);
+            frame_starts.push_back(cycle);
           end
           for (int i = 0; i < 8; i++) if (vif.tkeep[i]) count = i + 1;
           check(vif.tlast ? (count > 0 && vif.tkeep == 8'((1 << count) - 1)) : vif.tkeep == 8'hff,

@@ -288,14 +288,13 @@ task automatic test_reset_traffic();
 endtask
 
 task automatic test_line_rate();
-  longint start_cycle, stop_cycle;
   int frames = 200;
   void'($value$plusargs("frames=%d", frames));
   bring_up();
   learn_stations();
+  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].frame_starts.delete();
 
   // every egress port gets exactly one ingress port of its own speed
-  start_cycle = cycle;
   for (int n = 0; n < frames; n++)
     for (int p = 0; p < NUM_PORTS; p++) begin
       int to;
@@ -304,17 +303,19 @@ task automatic test_line_rate();
       if (port_gbps(p) == 1 && n >= frames / 10) continue;
       send(p, frame_to(p, mac_of(to), 64));
     end
-  while (!drivers_idle()) @(posedge clk);
-  stop_cycle = cycle;
   drain();
+
+  // 64-byte frames take 84 bytes of line time each
   for (int p = 0; p < NUM_PORTS; p++) begin
-    longint cycles = tx_mon[p].last_beat_cycle - tx_mon[p].first_beat_cycle + 1;
-    real offered = real'(rx_drv[p].sent);
-    $display("port %0d: %0d frames out over %0d cycles, %.2f Gb/s of 64-byte frames", p,
-             tx_mon[p].frames, cycles, tx_mon[p].frames * 84.0 * 8.0 / (cycles * 3.125));
-    if (offered < 0) $display("unreachable");
+    int count = tx_mon[p].frame_starts.size();
+    real gbps = 0.0;
+    if (count > 1)
+      gbps = (count - 1) * 84.0 * 8.0 / ((tx_mon[p].frame_starts[count-1] - tx_mon[p].frame_starts[0]) * 3.125);
+    $display("port %0d: %0d frames of 64 bytes out at %.3f Gb/s (line rate %0d Gb/s)", p, count, gbps,
+             port_gbps(p));
+    check(count > 1 && gbps >= 0.99 * port_gbps(p),
+          $sformatf("port %0d: %.3f Gb/s below line rate", p, gbps));
   end
-  $display("offered %0d cycles", stop_cycle - start_cycle);
 endtask
 
 task automatic test_latency();
