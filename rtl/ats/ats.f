@@ -1,1 +1,4 @@
+rtl/ats/gg_ats_mul.sv
+rtl/ats/gg_ats_update.sv
 rtl/ats/gg_ats.sv
+rtl/ats/gg_ats_chk.sv
