@@ -1,0 +1,178 @@
+// Merge and policing assertions, bound into gg_psfp
+module gg_psfp_chk
+  import gg_pkg::*;
+#(
+    parameter int NUM_PORTS = 13,
+    parameter int NUM_INST  = 512
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic psfp_init_done,
+
+    input logic [NUM_PORTS-1:0] rx_psfp_eof_valid,
+    input logic [NUM_PORTS-1:0] psfp_rx_eof_ready,
+    input logic                 csr_psfp_cmd_valid,
+    input logic                 psfp_csr_cmd_ready,
+    input logic                 qm_psfp_credit,
+
+    // The checks read a few fields of each item
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gg_item_t psfp_lkp_item,
+    input gg_item_t lkp_psfp_item,
+    input gg_item_t psfp_ats_item,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input gg_rsp_t  psfp_csr_rsp,
+
+    input logic                 order_push,
+    input logic                 order_full,
+    input logic                 commit_pop,
+    input logic                 commit_empty,
+    input logic [NUM_PORTS-1:0] eof_pop,
+    input logic [NUM_PORTS-1:0] eof_empty,
+    input logic [          5:0] credits,
+
+    input logic        meter_wr_s4,
+    input logic        meter_cmd_s4,
+    input logic [10:0] meter_s4,
+    input logic        meter_wr_s5,
+    input logic        meter_cmd_s5,
+    input logic [10:0] meter_s5
+);
+
+  localparam int LATENCY = 6;
+  localparam int SWEEP_GAP_MAX = 8;
+
+  logic [3:0] sweep_gap_q;
+  logic started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_gap_q <= '0;
+      started_q   <= 1'b0;
+    end else if (psfp_init_done) begin
+      started_q <= 1'b1;
+      if (psfp_lkp_item.kind == ITEM_SWEEP) begin
+        sweep_gap_q <= '0;
+      end else if (sweep_gap_q != '1) begin
+        sweep_gap_q <= sweep_gap_q + 1'b1;
+      end
+    end
+  end
+
+  // Merge queues
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> !order_full);
+
+  a_commit_present :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_pop |-> !commit_empty);
+
+  a_record_present :
+  assert property (@(posedge clk) disable iff (!rst_n) (eof_pop & eof_empty) == '0);
+
+  a_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(eof_pop));
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credits <= 6'(QM_IN_CREDITS));
+
+  a_credit_held :
+  assert property (@(posedge clk) disable iff (!rst_n) eof_pop != '0 |-> credits != '0);
+
+  a_no_credit_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    credits == 6'(QM_IN_CREDITS) && eof_pop == '0 |-> !qm_psfp_credit);
+
+  // Issue rules
+  a_frame_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psfp_lkp_item.kind == ITEM_FRAME |=> psfp_lkp_item.kind != ITEM_FRAME);
+
+  a_quiet_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !psfp_init_done |-> psfp_lkp_item.kind == ITEM_NOP && !psfp_csr_cmd_ready);
+
+  a_sweep_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started_q |-> sweep_gap_q < 4'(SWEEP_GAP_MAX));
+
+  a_sweep_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psfp_lkp_item.kind == ITEM_SWEEP |->
+      psfp_lkp_item.sweep_index < CMD_INDEX_W'((NUM_INST > NUM_SGATES) ? NUM_INST : NUM_SGATES));
+
+  // Back half
+  a_lkp_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lkp_psfp_item.kind == ITEM_FRAME |=> lkp_psfp_item.kind != ITEM_FRAME);
+
+  a_item_order :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && $past(
+      started_q, LATENCY
+  ) |-> psfp_ats_item.kind == $past(
+      lkp_psfp_item.kind, LATENCY
+  ) && psfp_ats_item.eof.t_eof == $past(
+      lkp_psfp_item.eof.t_eof, LATENCY
+  ));
+
+  a_drop_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && $past(
+      started_q, LATENCY
+  ) && $past(
+      lkp_psfp_item.kind == ITEM_FRAME && lkp_psfp_item.eof.drop != DROP_NONE, LATENCY
+  ) |-> psfp_ats_item.eof.drop == $past(
+      lkp_psfp_item.eof.drop, LATENCY
+  ));
+
+  a_rsp_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !psfp_csr_rsp.valid |-> psfp_csr_rsp.data == '0);
+
+  // Meter updates one cycle apart are a command and anything, never two
+  // bucket updates, because frames come at most every other cycle.
+  a_meter_loop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    meter_wr_s4 && meter_wr_s5 && meter_s4 == meter_s5 |-> meter_cmd_s4 || meter_cmd_s5);
+
+  // Handshake stability
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_eof_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rx_psfp_eof_valid[p] && !psfp_rx_eof_ready[p] |=> rx_psfp_eof_valid[p]);
+  end
+
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_psfp_cmd_valid && !psfp_csr_cmd_ready |=> csr_psfp_cmd_valid);
+
+endmodule
+
+bind gg_psfp gg_psfp_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_INST (NUM_INST)
+) u_psfp_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .psfp_init_done    (psfp_init_done),
+    .rx_psfp_eof_valid (rx_psfp_eof_valid),
+    .psfp_rx_eof_ready (psfp_rx_eof_ready),
+    .csr_psfp_cmd_valid(csr_psfp_cmd_valid),
+    .psfp_csr_cmd_ready(psfp_csr_cmd_ready),
+    .qm_psfp_credit    (qm_psfp_credit),
+    .psfp_lkp_item     (psfp_lkp_item),
+    .lkp_psfp_item     (lkp_psfp_item),
+    .psfp_ats_item     (psfp_ats_item),
+    .psfp_csr_rsp      (psfp_csr_rsp),
+    .order_push        (u_merge.order_push),
+    .order_full        (u_merge.order_full),
+    .commit_pop        (u_merge.commit_pop),
+    .commit_empty      (u_merge.commit_empty),
+    .eof_pop           (u_merge.eof_pop),
+    .eof_empty         (u_merge.eof_empty),
+    .credits           (6'(u_merge.credits_q)),
+    .meter_wr_s4       (u_meter.s4_q.wr),
+    .meter_cmd_s4      (u_meter.s4_q.cmd),
+    .meter_s4          (11'(u_meter.s4_q.meter)),
+    .meter_wr_s5       (u_meter.s5_q.wr),
+    .meter_cmd_s5      (u_meter.s5_q.cmd),
+    .meter_s5          (11'(u_meter.s5_q.meter))
+);
