@@ -1,24 +1,37 @@
+// Queue manager. Frames from the ingress pipeline wait in a credited input
+// queue, then every destination port's copy is admitted or refused in one
+// cycle, the descriptor is written at the head cell and the admitted copies
+// are queued one per cycle. Dropped frames, and frames with no admitted copy,
+// go to the buffer's discard walker. Dequeues hand the copy with its
+// descriptor to the port's transmit unit.
 module gg_qm
   import gg_pkg::*;
+  import gg_qm_pkg::*;
 #(
     parameter int NUM_PORTS = 13,
     parameter int NUM_CELLS = 4096
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    output logic               qm_init_done,
-    input  gg_time_t           tb_now,
-    input  logic [EPOCH_W-1:0] tb_epoch,
-    input  logic               csr_dcmd_valid,
-    input  gg_cmd_t            csr_dcmd,
-    output gg_rsp_t            qm_csr_rsp,
+    input  logic                   clk,
+    // The bound checker samples the reset for disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                   rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    output logic                   qm_init_done,
+    input  gg_time_t               tb_now,
+    input  logic     [EPOCH_W-1:0] tb_epoch,
+    input  logic                   csr_dcmd_valid,
+    input  gg_cmd_t                csr_dcmd,
+    output gg_rsp_t                qm_csr_rsp,
 
+    // Only frame items are used, and of those not the parsed header
+    /* verilator lint_off UNUSEDSIGNAL */
     input  gg_item_t ats_qm_item,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic     qm_psfp_credit,
 
-    output logic              qm_bm_disc_valid,
-    input  logic              bm_qm_disc_ready,
-    output gg_disc_t          qm_bm_disc,
+    output logic                qm_bm_disc_valid,
+    input  logic                bm_qm_disc_ready,
+    output gg_disc_t            qm_bm_disc,
     input  logic     [CELL_W:0] bm_qm_free_cells,
 
     output gg_head_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] qm_txsel_head,
@@ -30,9 +43,378 @@ module gg_qm
     input  logic        [NUM_PORTS-1:0] tx_qm_release_valid,
     input  gg_release_t [NUM_PORTS-1:0] tx_qm_release,
 
-    output logic                 qm_csr_in_evt_valid,
-    output gg_in_evt_t           qm_csr_in_evt,
-    output logic [NUM_PORTS-1:0] qm_csr_drop_valid,
-    output gg_len_t              qm_csr_drop_len
+    output logic                       qm_csr_in_evt_valid,
+    output gg_in_evt_t                 qm_csr_in_evt,
+    output logic       [NUM_PORTS-1:0] qm_csr_drop_valid,
+    output gg_len_t                    qm_csr_drop_len
 );
+
+  localparam int POOL = 2 * NUM_CELLS;
+  localparam int CELL_IDX_W = $clog2(NUM_CELLS);
+  localparam int INIT_CYCLES = gg_init_cycles(NUM_CELLS);
+  localparam int INIT_W = $clog2(INIT_CYCLES + 1);
+  localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+
+  // Configuration
+  logic [NUM_PORTS-1:0][NUM_CLASSES*CLASS_W-1:0] cfg_prio_to_class;
+  logic [NUM_PORTS*NUM_CLASSES-1:0][SQ_W-1:0] cfg_sq_map;
+  qm_admit_t [NUM_PORTS-1:0] cfg_admit;
+
+  // Input queue
+  qm_frame_t in_frame;
+  logic in_is_frame;
+  logic inq_push;
+  logic inq_pop;
+  logic inq_full;
+  logic inq_empty;
+  qm_frame_t inq_head;
+  // Credits bound the queue depth, so the count is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(QM_IN_CREDITS+1)-1:0] inq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decode stage
+  logic s1_valid_q;
+  // The raw E is replaced by its extended form at load
+  /* verilator lint_off UNUSEDSIGNAL */
+  qm_frame_t s1_frame_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gg_etime_t s1_elig_q;
+  gg_class_t [NUM_PORTS-1:0] s1_class_q;
+  logic [SQ_W-1:0] s1_sq_q;
+  logic s1_load;
+  qm_frame_t s1_src;
+
+  // Admission stage
+  logic s1_forward;
+  logic [NUM_PORTS-1:0] s1_dst;
+  logic [NUM_PORTS-1:0] s1_admitted;
+  logic [COPY_W-1:0] s1_copies;
+  logic s1_fire;
+  logic s1_to_disc;
+  logic s1_to_queues;
+  logic disc_free;
+  gg_desc_t s1_desc;
+
+  // Replication
+  logic [NUM_PORTS-1:0] r_remaining_q;
+  gg_class_t [NUM_PORTS-1:0] r_class_q;
+  logic [SQ_W-1:0] r_sq_q;
+  qm_rec_t r_rec_q;
+  logic [NUM_PORTS-1:0] r_pick;
+  logic [PORT_IDX_W-1:0] r_pick_index;
+  logic r_enq;
+  logic r_ready;
+  logic alloc_avail;
+  qm_entry_t alloc_entry;
+
+  // Dequeue
+  logic grant_valid;
+  gg_port_t grant_port;
+  gg_class_t grant_class;
+  gg_cell_t grant_cell;
+  qm_entry_t grant_entry;
+  logic g1_valid_q;
+  gg_port_t g1_port_q;
+  gg_class_t g1_class_q;
+  gg_cell_t g1_cell_q;
+  gg_desc_t desc_rd_data;
+  logic [NUM_PORTS-1:0] copy_valid_q;
+  gg_copy_t copy_q;
+
+  // Counts seen by the checker
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][CELL_CNT_FULL_W-1:0] port_cells;
+  logic [NUM_PORTS-1:0][ENTRY_W:0] port_entries;
+  logic [ENTRY_W:0] used_entries;
+  logic [ENTRY_W:0] free_entries;
+
+  logic [INIT_W-1:0] init_count_q;
+  logic init_done_q;
+
+  gg_qm_cfg #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_cfg (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_dcmd_valid   (csr_dcmd_valid),
+      .csr_dcmd         (csr_dcmd),
+      .qm_csr_rsp       (qm_csr_rsp),
+      .cfg_prio_to_class(cfg_prio_to_class),
+      .cfg_sq_map       (cfg_sq_map),
+      .cfg_admit        (cfg_admit)
+  );
+
+  // Frame fields of the incoming item
+  always_comb begin
+    in_frame.in_port = ats_qm_item.eof.port;
+    in_frame.head_cell = ats_qm_item.eof.head_cell;
+    in_frame.tail_cell = ats_qm_item.eof.tail_cell;
+    in_frame.cell_cnt = ats_qm_item.eof.cell_cnt;
+    in_frame.len = ats_qm_item.eof.len;
+    in_frame.drop = ats_qm_item.eof.drop;
+    in_frame.vlan_tagged = ats_qm_item.eof.hdr.vlan_tagged;
+    in_frame.stream_hit = ats_qm_item.fwd.stream_hit;
+    in_frame.stream = ats_qm_item.fwd.stream;
+    in_frame.dst_mask = ats_qm_item.fwd.dst_mask;
+    in_frame.untag_mask = ats_qm_item.fwd.untag_mask;
+    in_frame.vid = ats_qm_item.fwd.vid;
+    in_frame.rx_prio = ats_qm_item.fwd.rx_prio;
+    in_frame.prio = ats_qm_item.fwd.prio;
+    in_frame.color = ats_qm_item.fwd.color;
+    in_frame.elig = ats_qm_item.fwd.elig;
+  end
+
+  // Input queue, bypassed when empty
+  assign in_is_frame = ats_qm_item.kind == ITEM_FRAME;
+  assign s1_load = (!s1_valid_q || s1_fire) && (!inq_empty || in_is_frame);
+  assign inq_pop = s1_load && !inq_empty;
+  assign inq_push = in_is_frame && !(s1_load && inq_empty);
+  assign s1_src = inq_empty ? in_frame : inq_head;
+
+  gg_fifo #(
+      .WIDTH($bits(qm_frame_t)),
+      .DEPTH(QM_IN_CREDITS)
+  ) u_inq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (inq_push),
+      .push_data(in_frame),
+      .full     (inq_full),
+      .pop      (inq_pop),
+      .pop_data (inq_head),
+      .empty    (inq_empty),
+      .count    (inq_count)
+  );
+
+  // Class, shaped queue and extended E
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else if (!s1_valid_q || s1_fire) begin
+      s1_valid_q <= s1_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_load) begin
+      s1_frame_q <= s1_src;
+      s1_elig_q <= qm_extend(s1_src.elig, tb_now, tb_epoch);
+      s1_sq_q <= cfg_sq_map[{s1_src.in_port, s1_src.rx_prio}];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        s1_class_q[p] <= cfg_prio_to_class[p][s1_src.prio*CLASS_W+:CLASS_W];
+      end
+    end
+  end
+
+  // Egress admission
+  assign s1_forward = s1_frame_q.drop == DROP_NONE;
+  assign s1_dst = s1_frame_q.dst_mask[NUM_PORTS-1:0];
+
+  gg_qm_admit #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_admit (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_admit          (cfg_admit),
+      .bm_qm_free_cells   (bm_qm_free_cells),
+      .frame_valid        (s1_valid_q && s1_forward),
+      .frame_dst          (s1_dst),
+      .frame_class        (s1_class_q),
+      .frame_cells        (s1_frame_q.cell_cnt),
+      .frame_commit       (s1_fire),
+      .frame_admitted     (s1_admitted),
+      .frame_copies       (s1_copies),
+      .tx_qm_release_valid(tx_qm_release_valid),
+      .tx_qm_release      (tx_qm_release),
+      .entry_release_valid(grant_valid),
+      .entry_release_port (grant_port),
+      .port_cells         (port_cells),
+      .port_entries       (port_entries),
+      .used_entries       (used_entries)
+  );
+
+  // A frame leaves the decode stage only when both the replicator and the
+  // discard output can take it, so the stall does not wait on the admission
+  // result.
+  assign disc_free = !qm_bm_disc_valid || bm_qm_disc_ready;
+  assign s1_fire = s1_valid_q && r_ready && disc_free;
+  assign s1_to_queues = s1_admitted != '0;
+  assign s1_to_disc = !s1_to_queues && s1_frame_q.cell_cnt != '0;
+
+  // Descriptor
+  always_comb begin
+    s1_desc.tail_cell = s1_frame_q.tail_cell;
+    s1_desc.cell_cnt = s1_frame_q.cell_cnt;
+    s1_desc.len = s1_frame_q.len;
+    s1_desc.elig = s1_elig_q;
+    s1_desc.copies = s1_copies;
+    s1_desc.in_port = s1_frame_q.in_port;
+    s1_desc.vid = s1_frame_q.vid;
+    s1_desc.rx_prio = s1_frame_q.rx_prio;
+    s1_desc.prio = s1_frame_q.prio;
+    s1_desc.vlan_tagged = s1_frame_q.vlan_tagged;
+    s1_desc.color = s1_frame_q.color;
+    s1_desc.untag_mask = s1_frame_q.untag_mask;
+  end
+
+  gg_ram_1r1w #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH($bits(gg_desc_t))
+  ) u_desc (
+      .clk    (clk),
+      .rd_en  (grant_valid),
+      .rd_addr(grant_cell[CELL_IDX_W-1:0]),
+      .rd_data(desc_rd_data),
+      .wr_en  (s1_fire && s1_to_queues),
+      .wr_addr(s1_frame_q.head_cell[CELL_IDX_W-1:0]),
+      .wr_data(s1_desc)
+  );
+
+  // Counter events, drops and discards
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qm_csr_in_evt_valid <= 1'b0;
+      qm_csr_in_evt       <= '0;
+      qm_csr_drop_valid   <= '0;
+      qm_csr_drop_len     <= '0;
+      qm_bm_disc_valid    <= 1'b0;
+      qm_bm_disc          <= '0;
+      qm_psfp_credit      <= 1'b0;
+    end else begin
+      qm_psfp_credit <= s1_load;
+      qm_csr_in_evt_valid <= s1_fire;
+      if (s1_fire) begin
+        qm_csr_in_evt.in_port <= s1_frame_q.in_port;
+        qm_csr_in_evt.len <= s1_frame_q.len;
+        qm_csr_in_evt.drop <= s1_frame_q.drop;
+        qm_csr_in_evt.stream_hit <= s1_frame_q.stream_hit;
+        qm_csr_in_evt.stream <= s1_frame_q.stream;
+        qm_csr_in_evt.color <= s1_frame_q.color;
+        qm_csr_drop_len <= s1_frame_q.len;
+      end
+      qm_csr_drop_valid <= (s1_fire && s1_forward) ? (s1_dst & ~s1_admitted) : '0;
+      if (s1_fire && s1_to_disc) begin
+        qm_bm_disc_valid <= 1'b1;
+        qm_bm_disc.head_cell <= s1_frame_q.head_cell;
+        qm_bm_disc.cell_cnt <= s1_frame_q.cell_cnt;
+        qm_bm_disc.copies <= COPY_W'(1);
+        qm_bm_disc.in_port <= s1_frame_q.in_port;
+      end else if (bm_qm_disc_ready) begin
+        qm_bm_disc_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Replication, lowest port first
+  always_comb begin
+    r_pick = r_remaining_q & (~r_remaining_q + 1'b1);
+    r_pick_index = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (r_pick[p]) begin
+        r_pick_index = PORT_IDX_W'(p);
+      end
+    end
+  end
+
+  assign r_enq   = r_remaining_q != '0 && alloc_avail;
+  assign r_ready = (r_remaining_q & ~(r_enq ? r_pick : '0)) == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_remaining_q <= '0;
+    end else if (s1_fire && s1_to_queues) begin
+      r_remaining_q <= s1_admitted;
+    end else if (r_enq) begin
+      r_remaining_q <= r_remaining_q & ~r_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_fire && s1_to_queues) begin
+      r_class_q <= s1_class_q;
+      r_sq_q <= s1_sq_q;
+      r_rec_q.cell_index <= s1_frame_q.head_cell;
+      r_rec_q.elig <= s1_elig_q;
+      r_rec_q.len <= s1_frame_q.len;
+    end
+  end
+
+  gg_qm_freelist #(
+      .POOL(POOL)
+  ) u_free (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_avail(alloc_avail),
+      .alloc_entry(alloc_entry),
+      .alloc_take (r_enq),
+      .free_valid (grant_valid),
+      .free_entry (grant_entry),
+      .free_count (free_entries)
+  );
+
+  gg_qm_queues #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_queues (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .enq_valid         (r_enq),
+      .enq_port          (gg_port_t'(r_pick_index)),
+      .enq_qid           (qm_qid(r_class_q[r_pick_index], r_sq_q)),
+      .enq_entry         (alloc_entry),
+      .enq_rec           (r_rec_q),
+      .txsel_qm_deq_valid(txsel_qm_deq_valid),
+      .txsel_qm_deq      (txsel_qm_deq),
+      .qm_txsel_head     (qm_txsel_head),
+      .grant_valid       (grant_valid),
+      .grant_port        (grant_port),
+      .grant_class       (grant_class),
+      .grant_cell        (grant_cell),
+      .grant_entry       (grant_entry)
+  );
+
+  // Copy to transmit, two cycles after the grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g1_valid_q   <= 1'b0;
+      g1_port_q    <= '0;
+      g1_class_q   <= '0;
+      g1_cell_q    <= '0;
+      copy_valid_q <= '0;
+      copy_q       <= '0;
+    end else begin
+      g1_valid_q <= grant_valid;
+      if (grant_valid) begin
+        g1_port_q  <= grant_port;
+        g1_class_q <= grant_class;
+        g1_cell_q  <= grant_cell;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        copy_valid_q[p] <= g1_valid_q && g1_port_q == gg_port_t'(p);
+      end
+      if (g1_valid_q) begin
+        copy_q.head_cell <= g1_cell_q;
+        copy_q.tclass <= g1_class_q;
+        copy_q.desc <= desc_rd_data;
+      end
+    end
+  end
+
+  assign qm_tx_copy_valid = copy_valid_q;
+  assign qm_tx_copy = {NUM_PORTS{copy_q}};
+
+  // Initialization window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_count_q <= '0;
+      init_done_q  <= 1'b0;
+    end else if (!init_done_q) begin
+      init_count_q <= init_count_q + 1'b1;
+      init_done_q  <= init_count_q == INIT_W'(INIT_CYCLES - 1);
+    end
+  end
+
+  assign qm_init_done = init_done_q;
+
 endmodule

@@ -1,0 +1,158 @@
+// Queue manager assertions, bound into gg_qm
+module gg_qm_chk
+  import gg_pkg::*;
+  import gg_qm_pkg::*;
+#(
+    parameter int NUM_PORTS = 13,
+    parameter int NUM_CELLS = 4096
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic inq_push,
+    input logic inq_full,
+
+    input logic     qm_bm_disc_valid,
+    input logic     bm_qm_disc_ready,
+    input gg_disc_t qm_bm_disc,
+
+    input logic                 s1_fire,
+    input logic                 s1_to_queues,
+    input logic [NUM_PORTS-1:0] s1_admitted,
+    input logic [   COPY_W-1:0] s1_copies,
+    input logic [NUM_PORTS-1:0] r_remaining_q,
+    input logic                 r_enq,
+    input logic                 alloc_avail,
+
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][CELL_CNT_FULL_W-1:0] port_cells,
+    input logic [NUM_PORTS-1:0][ENTRY_W:0] port_entries,
+    input logic [ENTRY_W:0] used_entries,
+    input logic [ENTRY_W:0] free_entries,
+
+    input logic        [NUM_PORTS-1:0] tx_qm_release_valid,
+    input gg_release_t [NUM_PORTS-1:0] tx_qm_release,
+
+    input logic txsel_qm_deq_valid_any_pending,
+    input logic grant_any,
+    input logic grant_valid
+);
+
+  localparam int POOL = 2 * NUM_CELLS;
+
+  logic [ ENTRY_W:0] port_entry_sum;
+  logic [COPY_W-1:0] copies_q;
+  logic [COPY_W-1:0] queued_q;
+
+  always_comb begin
+    port_entry_sum = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_entry_sum = port_entry_sum + port_entries[p];
+    end
+  end
+
+  // Copies queued for the frame in the replicator
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copies_q <= '0;
+      queued_q <= '0;
+    end else if (s1_fire && s1_to_queues) begin
+      copies_q <= s1_copies;
+      queued_q <= '0;
+    end else if (r_enq) begin
+      queued_q <= queued_q + 1'b1;
+    end
+  end
+
+  // Input queue
+  a_inq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) inq_push |-> !inq_full);
+
+  // Discard handshake
+  a_disc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qm_bm_disc_valid && !bm_qm_disc_ready |=> qm_bm_disc_valid && $stable(
+      qm_bm_disc
+  ));
+
+  a_disc_has_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qm_bm_disc_valid |-> qm_bm_disc.cell_cnt != '0 && qm_bm_disc.copies == COPY_W'(1));
+
+  // Entry pool conservation
+  a_entry_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      used_entries == (ENTRY_W + 1)'(POOL) - free_entries +
+      (ENTRY_W + 1)'($countones(
+      r_remaining_q
+  )));
+
+  a_entry_port_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) port_entry_sum == used_entries);
+
+  // Admitted copies always find a free entry
+  a_entry_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) free_entries >= (ENTRY_W + 1)'($countones(
+      r_remaining_q
+  )));
+
+  a_alloc_when_needed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_remaining_q != '0 && free_entries >= (ENTRY_W + 1)'(NUM_PORTS) |-> ##[0:4] alloc_avail);
+
+  // Copy count equals copies queued
+  a_copies_match_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_fire && s1_to_queues |-> s1_copies == COPY_W'($countones(
+      s1_admitted
+  )));
+
+  a_copies_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) r_enq && $countones(
+      r_remaining_q
+  ) == 1 |-> queued_q + 1'b1 == copies_q);
+
+  // Cell counts never fall below zero
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_release_covered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tx_qm_release_valid[p] |->
+        port_cells[p][tx_qm_release[p].tclass] >= CELL_CNT_FULL_W'(tx_qm_release[p].cell_cnt));
+  end
+
+  // Dequeues name a queued head and come one at a time per port
+  a_deq_after_update :
+  assert property (@(posedge clk) disable iff (!rst_n) !txsel_qm_deq_valid_any_pending);
+
+  a_deq_of_head :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> grant_valid);
+
+endmodule
+
+bind gg_qm gg_qm_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_CELLS(NUM_CELLS)
+) u_qm_chk (
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .inq_push                      (inq_push),
+    .inq_full                      (inq_full),
+    .qm_bm_disc_valid              (qm_bm_disc_valid),
+    .bm_qm_disc_ready              (bm_qm_disc_ready),
+    .qm_bm_disc                    (qm_bm_disc),
+    .s1_fire                       (s1_fire),
+    .s1_to_queues                  (s1_to_queues),
+    .s1_admitted                   (s1_admitted),
+    .s1_copies                     (s1_copies),
+    .r_remaining_q                 (r_remaining_q),
+    .r_enq                         (r_enq),
+    .alloc_avail                   (alloc_avail),
+    .port_cells                    (port_cells),
+    .port_entries                  (port_entries),
+    .used_entries                  (used_entries),
+    .free_entries                  (free_entries),
+    .tx_qm_release_valid           (tx_qm_release_valid),
+    .tx_qm_release                 (tx_qm_release),
+    .txsel_qm_deq_valid_any_pending(|(txsel_qm_deq_valid & u_queues.pend_q)),
+    .grant_any                     (u_queues.gnt_any),
+    .grant_valid                   (grant_valid)
+);

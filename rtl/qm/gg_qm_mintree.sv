@@ -1,0 +1,76 @@
+// Earliest eligible head of 16 shaped queues, in two register stages. Each
+// stage picks one of four by plain unsigned compare of the epoch-extended
+// E, and an equal E goes to the lower queue index.
+module gg_qm_mintree
+  import gg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic      [SHAPED_QUEUES-1:0] leaf_valid,
+    input gg_etime_t [SHAPED_QUEUES-1:0] leaf_elig,
+    input gg_len_t   [SHAPED_QUEUES-1:0] leaf_len,
+    input logic                          hide,
+
+    output gg_head_t head
+);
+
+  localparam int GROUPS = 4;
+  localparam int GROUP_SIZE = SHAPED_QUEUES / GROUPS;
+
+  gg_head_t [SHAPED_QUEUES-1:0] leaf;
+  gg_head_t [GROUPS-1:0] group_best;
+  gg_head_t [GROUPS-1:0] group_q;
+  logic hide_q;
+  gg_head_t best;
+
+  // Of two heads, a is the one with the lower queue index
+  function automatic gg_head_t pick(gg_head_t a, gg_head_t b);
+    if (a.valid && (!b.valid || a.elig <= b.elig)) begin
+      return a;
+    end
+    return b;
+  endfunction
+
+  function automatic gg_head_t pick4(gg_head_t [3:0] h);
+    return pick(pick(h[0], h[1]), pick(h[2], h[3]));
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < SHAPED_QUEUES; i++) begin
+      leaf[i].valid = leaf_valid[i];
+      leaf[i].elig = leaf_elig[i];
+      leaf[i].len = leaf_len[i];
+      leaf[i].shaped_queue = SQ_W'(i);
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      group_best[g] = pick4(leaf[g*GROUP_SIZE+:GROUP_SIZE]);
+    end
+  end
+
+  // First stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_q <= '0;
+      hide_q  <= 1'b0;
+    end else begin
+      group_q <= group_best;
+      hide_q  <= hide;
+    end
+  end
+
+  // Second stage
+  always_comb begin
+    best = pick4(group_q);
+    best.valid = best.valid && !hide_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head <= '0;
+    end else begin
+      head <= best;
+    end
+  end
+
+endmodule

@@ -1,0 +1,86 @@
+// Records shared by the queue manager blocks
+package gg_qm_pkg;
+  import gg_pkg::*;
+
+  // Queue entries, sized for the largest build
+  localparam int ENTRY_W = CELL_W + 1;
+  localparam int CELL_CNT_FULL_W = CELL_W + 1;
+
+  // Per-port queues: six FIFO classes, then 16 shaped queues for each ATS class
+  localparam int FIFO_QUEUES = NUM_CLASSES - 2;
+  localparam int PORT_QUEUES = FIFO_QUEUES + 2 * SHAPED_QUEUES;
+  localparam int QID_W = $clog2(PORT_QUEUES);
+
+  typedef logic [ENTRY_W-1:0] qm_entry_t;
+  typedef logic [QID_W-1:0] qm_qid_t;
+
+  // What a queue needs to know about one queued copy
+  typedef struct packed {
+    gg_cell_t  cell_index;
+    gg_etime_t elig;
+    gg_len_t   len;
+  } qm_rec_t;
+
+  // Link word, stored at the predecessor's entry
+  typedef struct packed {
+    qm_entry_t entry;
+    qm_rec_t   rec;
+  } qm_link_t;
+
+  // TBL_QM_ADMIT entry, one per egress port
+  typedef struct packed {
+    logic [3:0]  entry_shift;
+    logic [15:0] entry_reserve;
+    logic [3:0]  cell_shift;
+    logic [15:0] cell_reserve;
+  } qm_admit_t;
+
+  localparam int ADMIT_W = $bits(qm_admit_t);
+
+  // Frame fields kept from the pipeline item
+  typedef struct packed {
+    gg_port_t in_port;
+    gg_cell_t head_cell;
+    gg_cell_t tail_cell;
+    logic [CELL_CNT_W-1:0] cell_cnt;
+    gg_len_t len;
+    gg_drop_e drop;
+    logic vlan_tagged;
+    logic stream_hit;
+    gg_inst_t stream;
+    gg_pmask_t dst_mask;
+    gg_pmask_t untag_mask;
+    logic [VID_W-1:0] vid;
+    logic [PCP_W-1:0] rx_prio;
+    logic [PCP_W-1:0] prio;
+    gg_color_e color;
+    gg_time_t elig;
+  } qm_frame_t;
+
+  // Queue of a class and shaped queue within one port
+  function automatic qm_qid_t qm_qid(gg_class_t tclass, logic [SQ_W-1:0] shaped_queue);
+    if (tclass == gg_class_t'(ATS_CLASS_LO)) begin
+      return qm_qid_t'(FIFO_QUEUES) + qm_qid_t'(shaped_queue);
+    end else if (tclass == gg_class_t'(ATS_CLASS_HI)) begin
+      return qm_qid_t'(FIFO_QUEUES + SHAPED_QUEUES) + qm_qid_t'(shaped_queue);
+    end else if (tclass == gg_class_t'(NUM_CLASSES - 1)) begin
+      return qm_qid_t'(FIFO_QUEUES - 1);
+    end
+    return qm_qid_t'(tclass);
+  endfunction
+
+  // Attach the epoch to a local time that lies within 2^39 of now
+  function automatic gg_etime_t qm_extend(gg_time_t t, gg_time_t now, logic [EPOCH_W-1:0] epoch);
+    gg_time_t diff;
+    logic [EPOCH_W-1:0] t_epoch;
+    diff = t - now;
+    t_epoch = epoch;
+    if (!diff[TIME_W-1] && t < now) begin
+      t_epoch = epoch + 1'b1;
+    end else if (diff[TIME_W-1] && t > now) begin
+      t_epoch = epoch - 1'b1;
+    end
+    return {t_epoch, t};
+  endfunction
+
+endpackage

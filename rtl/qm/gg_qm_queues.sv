@@ -1,0 +1,283 @@
+// Per-port class queues as linked lists of entries. A queue keeps its head
+// record and tail entry in flops, and the link word stored at an entry holds
+// the whole record of its successor, so a dequeue needs one link read to load
+// the next head. Dequeues of all ports share that read, one grant per cycle in
+// round-robin order, and a port's heads are hidden from selection until its
+// head load has passed through the output stages.
+module gg_qm_queues
+  import gg_pkg::*;
+  import gg_qm_pkg::*;
+#(
+    parameter int NUM_PORTS = 13,
+    parameter int NUM_CELLS = 4096
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Enqueue, at most one copy per cycle
+    input logic      enq_valid,
+    input gg_port_t  enq_port,
+    input qm_qid_t   enq_qid,
+    input qm_entry_t enq_entry,
+    input qm_rec_t   enq_rec,
+
+    // Dequeue requests and heads
+    input  logic     [NUM_PORTS-1:0]                  txsel_qm_deq_valid,
+    input  gg_deq_t  [NUM_PORTS-1:0]                  txsel_qm_deq,
+    output gg_head_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] qm_txsel_head,
+
+    // Granted dequeue
+    output logic      grant_valid,
+    output gg_port_t  grant_port,
+    output gg_class_t grant_class,
+    output gg_cell_t  grant_cell,
+    output qm_entry_t grant_entry
+);
+
+  localparam int POOL = 2 * NUM_CELLS;
+  localparam int ADDR_W = $clog2(POOL);
+  localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+
+  // Queue state
+  logic [NUM_PORTS-1:0][PORT_QUEUES-1:0] head_valid_q;
+  qm_link_t head_q[NUM_PORTS][PORT_QUEUES];
+  qm_entry_t tail_q[NUM_PORTS][PORT_QUEUES];
+
+  // Dequeue requests
+  logic [NUM_PORTS-1:0] wait_q;
+  gg_deq_t [NUM_PORTS-1:0] wait_deq_q;
+  logic [NUM_PORTS-1:0] pend_q;
+  logic [NUM_PORTS-1:0] req;
+  gg_deq_t [NUM_PORTS-1:0] req_deq;
+  logic [NUM_PORTS-1:0] gnt;
+  logic [PORT_IDX_W-1:0] gnt_index;
+  logic gnt_any;
+
+  // Granted queue
+  gg_port_t g_port;
+  gg_deq_t g_deq;
+  qm_qid_t g_qid;
+  qm_link_t g_head;
+  logic g_ok;
+  logic g_single;
+  logic g_link;
+
+  // Head load, one cycle after the grant
+  logic l_valid_q;
+  logic l_link_q;
+  logic [PORT_IDX_W-1:0] l_port_q;
+  qm_qid_t l_qid_q;
+  qm_link_t link_rd_data;
+
+  // Enqueue
+  logic [PORT_IDX_W-1:0] enq_index;
+  logic enq_to_empty;
+  logic enq_link;
+  // Entries above the pool size are always zero in smaller builds
+  /* verilator lint_off UNUSEDSIGNAL */
+  qm_entry_t enq_tail;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Requests, new or waiting for the link read
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      req[p] = txsel_qm_deq_valid[p] || wait_q[p];
+      req_deq[p] = wait_q[p] ? wait_deq_q[p] : txsel_qm_deq[p];
+    end
+  end
+
+  gg_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (req),
+      .advance  (1'b1),
+      .gnt      (gnt),
+      .gnt_index(gnt_index),
+      .gnt_valid(gnt_any)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+      pend_q <= '0;
+    end else begin
+      wait_q <= req & ~gnt;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (txsel_qm_deq_valid[p]) begin
+          pend_q[p] <= 1'b1;
+        end else if (l_valid_q && l_port_q == PORT_IDX_W'(p)) begin
+          pend_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (txsel_qm_deq_valid[p] && !wait_q[p]) begin
+        wait_deq_q[p] <= txsel_qm_deq[p];
+      end
+    end
+  end
+
+  // Granted queue and its successor
+  assign g_port = gg_port_t'(gnt_index);
+  assign g_deq = req_deq[gnt_index];
+  assign g_qid = qm_qid(g_deq.tclass, g_deq.shaped_queue);
+  assign g_head = head_q[gnt_index][g_qid];
+  assign g_ok = gnt_any && head_valid_q[gnt_index][g_qid];
+  assign g_single = tail_q[gnt_index][g_qid] == g_head.entry;
+  assign g_link = g_ok && !g_single;
+
+  assign grant_valid = g_ok;
+  assign grant_port = g_port;
+  assign grant_class = g_deq.tclass;
+  assign grant_cell = g_head.rec.cell_index;
+  assign grant_entry = g_head.entry;
+
+  // Enqueue target
+  assign enq_index = PORT_IDX_W'(enq_port);
+  assign enq_tail = tail_q[enq_index][enq_qid];
+  assign enq_to_empty = !head_valid_q[enq_index][enq_qid] ||
+      (g_ok && g_single && g_port == enq_port && g_qid == enq_qid);
+  assign enq_link = enq_valid && !enq_to_empty;
+
+  // Link words
+  gg_ram_1r1w #(
+      .DEPTH(POOL),
+      .WIDTH($bits(qm_link_t))
+  ) u_link (
+      .clk    (clk),
+      .rd_en  (g_link),
+      .rd_addr(g_head.entry[ADDR_W-1:0]),
+      .rd_data(link_rd_data),
+      .wr_en  (enq_link),
+      .wr_addr(enq_tail[ADDR_W-1:0]),
+      .wr_data({enq_entry, enq_rec})
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l_valid_q <= 1'b0;
+      l_link_q  <= 1'b0;
+      l_port_q  <= '0;
+      l_qid_q   <= '0;
+    end else begin
+      l_valid_q <= gnt_any;
+      l_link_q  <= g_link;
+      if (gnt_any) begin
+        l_port_q <= gnt_index;
+        l_qid_q  <= g_qid;
+      end
+    end
+  end
+
+  // Head valid bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= '0;
+    end else begin
+      if (g_ok && g_single) begin
+        head_valid_q[gnt_index][g_qid] <= 1'b0;
+      end
+      if (l_link_q) begin
+        head_valid_q[l_port_q][l_qid_q] <= 1'b1;
+      end
+      if (enq_valid && enq_to_empty) begin
+        head_valid_q[enq_index][enq_qid] <= 1'b1;
+      end
+    end
+  end
+
+  // Head records and tails
+  always_ff @(posedge clk) begin
+    if (l_link_q) begin
+      head_q[l_port_q][l_qid_q] <= link_rd_data;
+    end
+    if (enq_valid) begin
+      tail_q[enq_index][enq_qid] <= enq_entry;
+      if (enq_to_empty) begin
+        head_q[enq_index][enq_qid] <= {enq_entry, enq_rec};
+      end
+    end
+  end
+
+  // Heads offered to selection
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_heads
+    logic [FIFO_QUEUES-1:0] fifo_valid_q;
+    qm_rec_t fifo_rec_q[FIFO_QUEUES];
+    logic fifo_hide_q;
+    logic [SHAPED_QUEUES-1:0] lo_valid;
+    logic [SHAPED_QUEUES-1:0] hi_valid;
+    gg_etime_t [SHAPED_QUEUES-1:0] lo_elig;
+    gg_etime_t [SHAPED_QUEUES-1:0] hi_elig;
+    gg_len_t [SHAPED_QUEUES-1:0] lo_len;
+    gg_len_t [SHAPED_QUEUES-1:0] hi_len;
+
+    // FIFO classes take the same two stages as the trees
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fifo_valid_q <= '0;
+        fifo_hide_q  <= 1'b0;
+      end else begin
+        fifo_valid_q <= head_valid_q[p][FIFO_QUEUES-1:0];
+        fifo_hide_q  <= pend_q[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int q = 0; q < FIFO_QUEUES; q++) begin
+        fifo_rec_q[q] <= head_q[p][q].rec;
+      end
+    end
+
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      if (c != ATS_CLASS_LO && c != ATS_CLASS_HI) begin : g_fifo
+        localparam int Q = int'(qm_qid(gg_class_t'(c), '0));
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            qm_txsel_head[p][c] <= '0;
+          end else begin
+            qm_txsel_head[p][c].valid <= fifo_valid_q[Q] && !fifo_hide_q;
+            qm_txsel_head[p][c].len <= fifo_rec_q[Q].len;
+            qm_txsel_head[p][c].elig <= fifo_rec_q[Q].elig;
+            qm_txsel_head[p][c].shaped_queue <= '0;
+          end
+        end
+      end
+    end
+
+    for (genvar s = 0; s < SHAPED_QUEUES; s++) begin : g_leaf
+      assign lo_valid[s] = head_valid_q[p][FIFO_QUEUES+s];
+      assign lo_elig[s]  = head_q[p][FIFO_QUEUES+s].rec.elig;
+      assign lo_len[s]   = head_q[p][FIFO_QUEUES+s].rec.len;
+      assign hi_valid[s] = head_valid_q[p][FIFO_QUEUES+SHAPED_QUEUES+s];
+      assign hi_elig[s]  = head_q[p][FIFO_QUEUES+SHAPED_QUEUES+s].rec.elig;
+      assign hi_len[s]   = head_q[p][FIFO_QUEUES+SHAPED_QUEUES+s].rec.len;
+    end
+
+    gg_qm_mintree u_tree_lo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .leaf_valid(lo_valid),
+        .leaf_elig (lo_elig),
+        .leaf_len  (lo_len),
+        .hide      (pend_q[p]),
+        .head      (qm_txsel_head[p][ATS_CLASS_LO])
+    );
+
+    gg_qm_mintree u_tree_hi (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .leaf_valid(hi_valid),
+        .leaf_elig (hi_elig),
+        .leaf_len  (hi_len),
+        .hide      (pend_q[p]),
+        .head      (qm_txsel_head[p][ATS_CLASS_HI])
+    );
+  end
+
+endmodule
