@@ -1,12 +1,16 @@
+// Time base. Local time and gPTP time are accumulators with eight fraction
+// bits below their outputs, so the 8.24 ns increments add without rounding.
+// Local time starts at zero and is never stepped, and its wraps are counted in
+// the epoch. Event timestamps from the ports are queued for software.
 module gg_tb
   import gg_pkg::*;
 #(
     parameter int NUM_PORTS = 13
 ) (
-    input logic clk,
-    input logic rst_n,
-    input gg_cfg_t csr_tb_cfg,
-    input logic csr_tb_ptp_step_valid,
+    input logic                         clk,
+    input logic                         rst_n,
+    input gg_cfg_t                      csr_tb_cfg,
+    input logic                         csr_tb_ptp_step_valid,
     input logic signed [PTP_TIME_W-1:0] csr_tb_ptp_step,
 
     input logic       [NUM_PORTS-1:0] rx_tb_ts_valid,
@@ -14,18 +18,92 @@ module gg_tb
     input logic       [NUM_PORTS-1:0] tx_tb_ts_valid,
     input gg_ts_evt_t [NUM_PORTS-1:0] tx_tb_ts,
 
-    input  logic       csr_tb_ts_pop_in,
-    input  logic       csr_tb_ts_pop_out,
-    output logic       tb_csr_ts_valid_in,
-    output logic       tb_csr_ts_valid_out,
-    output gg_port_t   tb_csr_ts_port_in,
-    output gg_port_t   tb_csr_ts_port_out,
-    output gg_ts_evt_t tb_csr_ts_in,
-    output gg_ts_evt_t tb_csr_ts_out,
-    output logic [1:0] tb_csr_ts_overflow,
+    input  logic             csr_tb_ts_pop_in,
+    input  logic             csr_tb_ts_pop_out,
+    output logic             tb_csr_ts_valid_in,
+    output logic             tb_csr_ts_valid_out,
+    output gg_port_t         tb_csr_ts_port_in,
+    output gg_port_t         tb_csr_ts_port_out,
+    output gg_ts_evt_t       tb_csr_ts_in,
+    output gg_ts_evt_t       tb_csr_ts_out,
+    output logic       [1:0] tb_csr_ts_overflow,
 
-    output gg_time_t           tb_now,
-    output logic [EPOCH_W-1:0] tb_epoch,
-    output gg_ptp_time_t       tb_ptp_now
+    output gg_time_t                   tb_now,
+    output logic         [EPOCH_W-1:0] tb_epoch,
+    output gg_ptp_time_t               tb_ptp_now
 );
+
+  localparam int EXTRA_FRAC_W = 8;
+  localparam int NOW_ACC_W = TIME_W + EXTRA_FRAC_W;
+  localparam int PTP_ACC_W = PTP_TIME_W + EXTRA_FRAC_W;
+
+  logic [NOW_ACC_W-1:0] now_acc_q;
+  logic [  EPOCH_W-1:0] epoch_q;
+  logic [PTP_ACC_W-1:0] ptp_acc_q;
+  logic [  NOW_ACC_W:0] now_sum;
+  logic [PTP_ACC_W-1:0] ptp_step_term;
+  logic [PTP_ACC_W-1:0] ptp_sum;
+  logic                 unused_cfg;
+
+  assign unused_cfg = ^{csr_tb_cfg.max_frame_len, csr_tb_cfg.age_period};
+
+  // Local time
+  assign now_sum = {1'b0, now_acc_q} + (NOW_ACC_W + 1)'(csr_tb_cfg.time_incr);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_acc_q <= '0;
+      epoch_q   <= '0;
+    end else begin
+      now_acc_q <= now_sum[NOW_ACC_W-1:0];
+      epoch_q   <= epoch_q + EPOCH_W'(now_sum[NOW_ACC_W]);
+    end
+  end
+
+  assign tb_now = now_acc_q[NOW_ACC_W-1:EXTRA_FRAC_W];
+  assign tb_epoch = epoch_q;
+
+  // gPTP time
+  assign ptp_step_term = csr_tb_ptp_step_valid ? {csr_tb_ptp_step, EXTRA_FRAC_W'(0)} : '0;
+  assign ptp_sum = ptp_acc_q + PTP_ACC_W'(csr_tb_cfg.ptp_incr) + ptp_step_term;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptp_acc_q <= '0;
+    end else begin
+      ptp_acc_q <= ptp_sum;
+    end
+  end
+
+  assign tb_ptp_now = ptp_acc_q[PTP_ACC_W-1:EXTRA_FRAC_W];
+
+  // Timestamp FIFOs
+  gg_tb_ts_fifo #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_ts_in (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .report_valid(rx_tb_ts_valid),
+      .report      (rx_tb_ts),
+      .pop         (csr_tb_ts_pop_in),
+      .head_valid  (tb_csr_ts_valid_in),
+      .head_port   (tb_csr_ts_port_in),
+      .head        (tb_csr_ts_in),
+      .overflow    (tb_csr_ts_overflow[0])
+  );
+
+  gg_tb_ts_fifo #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_ts_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .report_valid(tx_tb_ts_valid),
+      .report      (tx_tb_ts),
+      .pop         (csr_tb_ts_pop_out),
+      .head_valid  (tb_csr_ts_valid_out),
+      .head_port   (tb_csr_ts_port_out),
+      .head        (tb_csr_ts_out),
+      .overflow    (tb_csr_ts_overflow[1])
+  );
+
 endmodule

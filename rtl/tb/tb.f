@@ -1,1 +1,2 @@
+rtl/tb/gg_tb_ts_fifo.sv
 rtl/tb/gg_tb.sv
