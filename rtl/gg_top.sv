@@ -202,7 +202,8 @@ module gg_top
 
   gg_csr #(
       .NUM_PORTS(NUM_PORTS),
-      .NUM_INST (NUM_INST)
+      .NUM_INST (NUM_INST),
+      .NUM_CELLS(NUM_CELLS)
   ) u_csr (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
@@ -235,6 +236,9 @@ module gg_top
       .csr_dcmd_valid      (csr_dcmd_valid),
       .csr_dcmd            (csr_dcmd),
       .unit_csr_rsp        (csr_rsp),
+      .tb_now              (tb_now),
+      .tb_epoch            (tb_epoch),
+      .tb_ptp_now          (tb_ptp_now),
       .csr_tb_ptp_step_valid(csr_tb_ptp_step_valid),
       .csr_tb_ptp_step     (csr_tb_ptp_step),
       .csr_tb_ts_pop_in    (csr_tb_ts_pop_in),

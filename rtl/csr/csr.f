@@ -1,1 +1,4 @@
+rtl/csr/gg_csr_axil.sv
+rtl/csr/gg_csr_cnt.sv
 rtl/csr/gg_csr.sv
+rtl/csr/gg_csr_chk.sv

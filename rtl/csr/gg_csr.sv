@@ -1,11 +1,20 @@
+// Register block. The AXI4-Lite front end hands us one write per handshake
+// cycle and one read one cycle after its handshake. Table commands go from the
+// staging registers to the merge or to every unit, and READ answers come back
+// into staging. Counters live in gg_csr_cnt, and the interrupt is the OR of
+// enabled sticky causes.
 module gg_csr
   import gg_pkg::*;
 #(
     parameter int NUM_PORTS = 13,
-    parameter int NUM_INST = 512
+    parameter int NUM_INST  = 512,
+    parameter int NUM_CELLS = 4096
 ) (
     input  logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // The bound checker samples the reset in its disable condition.
     input  logic rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  logic init_done,
     output logic csr_init_done,
 
@@ -38,24 +47,561 @@ module gg_csr
     output gg_cmd_t csr_dcmd,
     input  gg_rsp_t unit_csr_rsp,
 
-    output logic                         csr_tb_ptp_step_valid,
-    output logic signed [PTP_TIME_W-1:0] csr_tb_ptp_step,
-    output logic                         csr_tb_ts_pop_in,
-    output logic                         csr_tb_ts_pop_out,
-    input  logic                         tb_csr_ts_valid_in,
-    input  logic                         tb_csr_ts_valid_out,
-    input  gg_port_t                     tb_csr_ts_port_in,
-    input  gg_port_t                     tb_csr_ts_port_out,
-    input  gg_ts_evt_t                   tb_csr_ts_in,
-    input  gg_ts_evt_t                   tb_csr_ts_out,
-    input  logic [1:0]                   tb_csr_ts_overflow,
+    input  gg_time_t                      tb_now,
+    input  logic         [   EPOCH_W-1:0] tb_epoch,
+    input  gg_ptp_time_t                  tb_ptp_now,
+    output logic                          csr_tb_ptp_step_valid,
+    output logic signed  [PTP_TIME_W-1:0] csr_tb_ptp_step,
+    output logic                          csr_tb_ts_pop_in,
+    output logic                          csr_tb_ts_pop_out,
+    input  logic                          tb_csr_ts_valid_in,
+    input  logic                          tb_csr_ts_valid_out,
+    input  gg_port_t                      tb_csr_ts_port_in,
+    input  gg_port_t                      tb_csr_ts_port_out,
+    input  gg_ts_evt_t                    tb_csr_ts_in,
+    input  gg_ts_evt_t                    tb_csr_ts_out,
+    input  logic         [           1:0] tb_csr_ts_overflow,
 
-    input logic                                 lkp_csr_learn_fail,
-    input logic                                 qm_csr_in_evt_valid,
-    input gg_in_evt_t                           qm_csr_in_evt,
-    input logic       [NUM_PORTS-1:0]           qm_csr_drop_valid,
-    input gg_len_t                              qm_csr_drop_len,
-    input logic       [NUM_PORTS-1:0]           tx_csr_evt_valid,
-    input gg_len_t    [NUM_PORTS-1:0]           tx_csr_evt_len
+    input logic                       lkp_csr_learn_fail,
+    input logic                       qm_csr_in_evt_valid,
+    input gg_in_evt_t                 qm_csr_in_evt,
+    input logic       [NUM_PORTS-1:0] qm_csr_drop_valid,
+    input gg_len_t                    qm_csr_drop_len,
+    input logic       [NUM_PORTS-1:0] tx_csr_evt_valid,
+    input gg_len_t    [NUM_PORTS-1:0] tx_csr_evt_len
 );
+
+  // Register offsets
+  localparam logic [CSR_ADDR_W-1:0] ADDR_ID = 16'h0000;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_BUILD = 16'h0004;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_BUILD_CELLS = 16'h0008;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_STATUS = 16'h000c;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h0010;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h0014;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_MAX_FRAME_LEN = 16'h0020;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_AGE_PERIOD = 16'h0024;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_TIME_INCR = 16'h0028;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_PTP_INCR = 16'h002c;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_PTP_STEP0 = 16'h0030;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_PTP_STEP1 = 16'h0034;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_PTP_STEP2 = 16'h0038;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_NOW0 = 16'h0040;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_NOW1 = 16'h0044;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_PTP_NOW0 = 16'h0048;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_PTP_NOW1 = 16'h004c;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_PTP_NOW2 = 16'h0050;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_STAGE = 16'h0060;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CMD = 16'h0080;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_CTRL = 16'h0090;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_SEL = 16'h0094;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_DATA = 16'h0100;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_TS_IN = 16'h0140;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_TS_OUT = 16'h0150;
+
+  localparam logic [CSR_DATA_W-1:0] ID_VALUE = 32'h4747_0100;
+  localparam logic [LEN_W-1:0] MAX_FRAME_LEN_RESET = LEN_W'(1518);
+  localparam logic [INCR_W-1:0] INCR_RESET = 32'h0320_0000;
+  localparam int STAGE_WORDS = CMD_DATA_W / CSR_DATA_W;
+  localparam int IRQ_W = 7;
+  localparam int IRQ_CMD_DONE = 0;
+  localparam int IRQ_SNAP_DONE = 1;
+  localparam int IRQ_TS_IN_AVAIL = 2;
+  localparam int IRQ_TS_OUT_AVAIL = 3;
+  localparam int IRQ_TS_IN_OVF = 4;
+  localparam int IRQ_TS_OUT_OVF = 5;
+  localparam int IRQ_LEARN_FAIL = 6;
+  localparam int CMD_TIMEOUT = 1024;
+  localparam int TIMER_W = $clog2(CMD_TIMEOUT);
+  localparam int INIT_CYCLES = gg_init_cycles(NUM_CELLS);
+  localparam int INIT_W = $clog2(INIT_CYCLES + 1);
+
+  // Word address with the byte offset dropped
+  function automatic logic [CSR_ADDR_W-3:0] word_of(logic [CSR_ADDR_W-1:0] addr);
+    return (CSR_ADDR_W - 2)'(addr >> 2);
+  endfunction
+
+  function automatic logic in_block(logic [CSR_ADDR_W-1:0] addr, logic [CSR_ADDR_W-1:0] base,
+                                    logic [CSR_ADDR_W-3:0] words);
+    return word_of(addr) >= word_of(base) && word_of(addr) < word_of(base) + words;
+  endfunction
+
+  function automatic logic addr_mapped(logic [CSR_ADDR_W-1:0] addr);
+    logic [CSR_ADDR_W-3:0] word;
+    word = word_of(addr);
+    return word <= word_of(
+        ADDR_IRQ_ENABLE
+    ) || (word >= word_of(
+        ADDR_MAX_FRAME_LEN
+    ) && word <= word_of(
+        ADDR_PTP_NOW2
+    ) && word != word_of(
+        16'h003c
+    )) || in_block(
+        addr, ADDR_STAGE, 14'(STAGE_WORDS)
+    ) || word == word_of(
+        ADDR_CMD
+    ) || word == word_of(
+        ADDR_CNT_CTRL
+    ) || word == word_of(
+        ADDR_CNT_SEL
+    ) || in_block(
+        addr, ADDR_CNT_DATA, 14'd16
+    ) || in_block(
+        addr, ADDR_TS_IN, 14'd8
+    );
+  endfunction
+
+  // Front end
+  logic [CSR_ADDR_W-1:0] wr_addr;
+  logic                  wr_hold;
+  logic                  wr_error;
+  logic                  wr_en;
+  logic [CSR_DATA_W-1:0] wr_data;
+  logic                  rd_en;
+  logic [CSR_ADDR_W-1:0] rd_addr;
+  logic [CSR_DATA_W-1:0] rd_data;
+  logic                  rd_error_q;
+  logic                  unused_axil;
+
+  assign unused_axil = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb};
+
+  gg_csr_axil u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .wr_addr       (wr_addr),
+      .wr_hold       (wr_hold),
+      .wr_error      (wr_error),
+      .wr_en         (wr_en),
+      .wr_data       (wr_data),
+      .rd_en         (rd_en),
+      .rd_addr       (rd_addr),
+      .rd_data       (rd_data),
+      .rd_error      (rd_error_q)
+  );
+
+  // Write decode
+  logic wr_stage;
+  logic wr_cmd;
+  logic cmd_busy_q;
+
+  assign wr_stage = in_block(wr_addr, ADDR_STAGE, 14'(STAGE_WORDS));
+  assign wr_cmd   = word_of(wr_addr) == word_of(ADDR_CMD);
+  assign wr_hold  = cmd_busy_q && (wr_stage || wr_cmd);
+  assign wr_error = !addr_mapped(wr_addr);
+
+  function automatic logic wr_to(logic en, logic [CSR_ADDR_W-1:0] addr,
+                                 logic [CSR_ADDR_W-1:0] target);
+    return en && word_of(addr) == word_of(target);
+  endfunction
+
+  // Initialization
+  logic [INIT_W-1:0] init_count_q;
+  logic              init_done_q;
+  logic              cnt_clear_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_count_q <= '0;
+      init_done_q  <= 1'b0;
+    end else if (!init_done_q) begin
+      init_count_q <= init_count_q + 1'b1;
+      if (init_count_q == INIT_W'(INIT_CYCLES - 1)) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign csr_init_done = init_done_q && cnt_clear_done;
+
+  // Global configuration
+  logic [     LEN_W-1:0] max_frame_len_q;
+  logic [          31:0] age_period_q;
+  logic [    INCR_W-1:0] time_incr_q;
+  logic [    INCR_W-1:0] ptp_incr_q;
+  logic [PTP_TIME_W-1:0] ptp_step_q;
+  logic                  ptp_step_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      max_frame_len_q  <= MAX_FRAME_LEN_RESET;
+      age_period_q     <= '0;
+      time_incr_q      <= INCR_RESET;
+      ptp_incr_q       <= INCR_RESET;
+      ptp_step_q       <= '0;
+      ptp_step_valid_q <= 1'b0;
+    end else begin
+      ptp_step_valid_q <= wr_to(wr_en, wr_addr, ADDR_PTP_STEP2);
+      if (wr_to(wr_en, wr_addr, ADDR_MAX_FRAME_LEN)) begin
+        max_frame_len_q <= wr_data[LEN_W-1:0];
+      end
+      if (wr_to(wr_en, wr_addr, ADDR_AGE_PERIOD)) begin
+        age_period_q <= wr_data;
+      end
+      if (wr_to(wr_en, wr_addr, ADDR_TIME_INCR)) begin
+        time_incr_q <= wr_data;
+      end
+      if (wr_to(wr_en, wr_addr, ADDR_PTP_INCR)) begin
+        ptp_incr_q <= wr_data;
+      end
+      if (wr_to(wr_en, wr_addr, ADDR_PTP_STEP0)) begin
+        ptp_step_q[31:0] <= wr_data;
+      end
+      if (wr_to(wr_en, wr_addr, ADDR_PTP_STEP1)) begin
+        ptp_step_q[63:32] <= wr_data;
+      end
+      if (wr_to(wr_en, wr_addr, ADDR_PTP_STEP2)) begin
+        ptp_step_q[79:64] <= wr_data[15:0];
+      end
+    end
+  end
+
+  assign csr_cfg = '{
+          max_frame_len: max_frame_len_q,
+          age_period: age_period_q,
+          time_incr: time_incr_q,
+          ptp_incr: ptp_incr_q
+      };
+  assign csr_tb_ptp_step_valid = ptp_step_valid_q;
+  assign csr_tb_ptp_step = ptp_step_q;
+
+  // Staging and table commands
+  logic       [STAGE_WORDS-1:0][CSR_DATA_W-1:0] stage_q;
+  gg_cmd_op_e                                   cmd_op_q;
+  logic       [            4:0]                 cmd_table_q;
+  logic       [CMD_INDEX_W-1:0]                 cmd_index_q;
+  logic                                         cmd_error_q;
+  logic                                         cmd_psfp_valid_q;
+  logic                                         cmd_direct_valid_q;
+  logic                                         cmd_unknown_q;
+  logic                                         cmd_wait_q;
+  logic       [    TIMER_W-1:0]                 cmd_timer_q;
+  logic                                         cmd_known;
+  logic                                         cmd_ordered;
+  logic                                         cmd_accept;
+  logic                                         rsp_window;
+  logic                                         rsp_take;
+  logic                                         cmd_done;
+  logic                                         cmd_fail;
+  logic                                         cmd_start_wait;
+
+  always_comb begin
+    logic [4:0] table_id;
+    table_id = wr_data[20:16];
+    cmd_known = table_id <= 5'(TBL_ATS_PORT_GROUP) ||
+        (table_id >= 5'(TBL_PORT_OUT) && table_id <= 5'(TBL_QM_ADMIT));
+    cmd_ordered = gg_table_ordered(gg_table_e'(table_id));
+  end
+
+  assign cmd_accept = cmd_psfp_valid_q && psfp_csr_cmd_ready;
+  assign rsp_window = cmd_wait_q || (cmd_op_q == CMD_READ && (cmd_direct_valid_q || cmd_accept));
+  assign rsp_take = rsp_window && unit_csr_rsp.valid;
+  assign cmd_start_wait = cmd_op_q == CMD_READ && (cmd_direct_valid_q || cmd_accept) &&
+      !unit_csr_rsp.valid;
+
+  always_comb begin
+    cmd_done = 1'b0;
+    cmd_fail = 1'b0;
+    if (cmd_unknown_q) begin
+      cmd_done = 1'b1;
+      cmd_fail = 1'b1;
+    end else if (cmd_op_q == CMD_WRITE && (cmd_direct_valid_q || cmd_accept)) begin
+      cmd_done = 1'b1;
+    end else if (rsp_take) begin
+      cmd_done = 1'b1;
+    end else if (cmd_wait_q && cmd_timer_q == TIMER_W'(CMD_TIMEOUT - 1)) begin
+      cmd_done = 1'b1;
+      cmd_fail = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_op_q           <= CMD_WRITE;
+      cmd_table_q        <= '0;
+      cmd_index_q        <= '0;
+      cmd_busy_q         <= 1'b0;
+      cmd_error_q        <= 1'b0;
+      cmd_psfp_valid_q   <= 1'b0;
+      cmd_direct_valid_q <= 1'b0;
+      cmd_unknown_q      <= 1'b0;
+      cmd_wait_q         <= 1'b0;
+      cmd_timer_q        <= '0;
+    end else begin
+      cmd_direct_valid_q <= 1'b0;
+      cmd_unknown_q      <= 1'b0;
+      if (wr_to(wr_en, wr_addr, ADDR_CMD)) begin
+        cmd_op_q           <= gg_cmd_op_e'(wr_data[24]);
+        cmd_table_q        <= wr_data[20:16];
+        cmd_index_q        <= wr_data[CMD_INDEX_W-1:0];
+        cmd_busy_q         <= 1'b1;
+        cmd_psfp_valid_q   <= cmd_known && cmd_ordered;
+        cmd_direct_valid_q <= cmd_known && !cmd_ordered;
+        cmd_unknown_q      <= !cmd_known;
+      end
+      if (cmd_accept) begin
+        cmd_psfp_valid_q <= 1'b0;
+      end
+      if (cmd_start_wait) begin
+        cmd_wait_q  <= 1'b1;
+        cmd_timer_q <= '0;
+      end else if (cmd_wait_q) begin
+        cmd_timer_q <= cmd_timer_q + 1'b1;
+      end
+      if (cmd_done) begin
+        cmd_busy_q  <= 1'b0;
+        cmd_wait_q  <= 1'b0;
+        cmd_error_q <= cmd_fail;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q <= '0;
+    end else if (rsp_take) begin
+      stage_q <= unit_csr_rsp.data;
+    end else begin
+      for (int k = 0; k < STAGE_WORDS; k++) begin
+        if (wr_to(wr_en, wr_addr, ADDR_STAGE + CSR_ADDR_W'(4 * k))) begin
+          stage_q[k] <= wr_data;
+        end
+      end
+    end
+  end
+
+  assign csr_psfp_cmd = '{
+          op: cmd_op_q,
+          table_id: gg_table_e'(cmd_table_q),
+          index: cmd_index_q,
+          data: stage_q
+      };
+  assign csr_psfp_cmd_valid = cmd_psfp_valid_q;
+  assign csr_dcmd = csr_psfp_cmd;
+  assign csr_dcmd_valid = cmd_direct_valid_q;
+
+  // Counters
+  logic                   snap_start_q;
+  logic                   snap_busy;
+  logic                   snap_done;
+  logic                   cnt_sel_stream_q;
+  logic [CMD_INDEX_W-1:0] cnt_sel_index_q;
+  logic                   cnt_rd_en;
+  logic [ CSR_DATA_W-1:0] cnt_rd_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_start_q     <= 1'b0;
+      cnt_sel_stream_q <= 1'b0;
+      cnt_sel_index_q  <= '0;
+    end else begin
+      snap_start_q <= wr_to(
+          wr_en, wr_addr, ADDR_CNT_CTRL
+      ) && wr_data[0] && !snap_busy && !snap_start_q;
+      if (wr_to(wr_en, wr_addr, ADDR_CNT_SEL)) begin
+        cnt_sel_stream_q <= wr_data[31];
+        cnt_sel_index_q  <= wr_data[CMD_INDEX_W-1:0];
+      end
+    end
+  end
+
+  assign cnt_rd_en = rd_en && in_block(rd_addr, ADDR_CNT_DATA, 14'd16);
+
+  gg_csr_cnt #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_INST (NUM_INST)
+  ) u_cnt (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cnt_clear_done(cnt_clear_done),
+      .snap_start    (snap_start_q),
+      .snap_busy     (snap_busy),
+      .snap_done     (snap_done),
+      .rd_en         (cnt_rd_en),
+      .rd_stream     (cnt_sel_stream_q),
+      .rd_index      (cnt_sel_index_q),
+      .rd_word       (rd_addr[5:2]),
+      .rd_data       (cnt_rd_data),
+      .in_evt_valid  (qm_csr_in_evt_valid),
+      .in_evt        (qm_csr_in_evt),
+      .drop_valid    (qm_csr_drop_valid),
+      .drop_len      (qm_csr_drop_len),
+      .tx_valid      (tx_csr_evt_valid),
+      .tx_len        (tx_csr_evt_len)
+  );
+
+  // Interrupt
+  logic [IRQ_W-1:0] irq_status_q;
+  logic [IRQ_W-1:0] irq_enable_q;
+  logic [IRQ_W-1:0] irq_set;
+  logic             irq_q;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_CMD_DONE] = cmd_done;
+    irq_set[IRQ_SNAP_DONE] = snap_done;
+    irq_set[IRQ_TS_IN_AVAIL] = tb_csr_ts_valid_in;
+    irq_set[IRQ_TS_OUT_AVAIL] = tb_csr_ts_valid_out;
+    irq_set[IRQ_TS_IN_OVF] = tb_csr_ts_overflow[0];
+    irq_set[IRQ_TS_OUT_OVF] = tb_csr_ts_overflow[1];
+    irq_set[IRQ_LEARN_FAIL] = lkp_csr_learn_fail;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      if (wr_to(wr_en, wr_addr, ADDR_IRQ_STATUS)) begin
+        irq_status_q <= (irq_status_q & ~wr_data[IRQ_W-1:0]) | irq_set;
+      end else begin
+        irq_status_q <= irq_status_q | irq_set;
+      end
+      if (wr_to(wr_en, wr_addr, ADDR_IRQ_ENABLE)) begin
+        irq_enable_q <= wr_data[IRQ_W-1:0];
+      end
+      irq_q <= init_done && ((irq_status_q & irq_enable_q) != '0);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // Read side effects: time latches and timestamp pops
+  logic         [           15:0] now_hi_q;
+  logic         [PTP_TIME_W-33:0] ptp_now_hi_q;
+  gg_ptp_time_t                   ts_in_time_q;
+  gg_ptp_time_t                   ts_out_time_q;
+  logic                           rd_now;
+  logic                           rd_ptp_now;
+
+  assign rd_now = rd_en && word_of(rd_addr) == word_of(ADDR_NOW0);
+  assign rd_ptp_now = rd_en && word_of(rd_addr) == word_of(ADDR_PTP_NOW0);
+  assign csr_tb_ts_pop_in = rd_en && word_of(rd_addr) == word_of(ADDR_TS_IN) && tb_csr_ts_valid_in;
+  assign csr_tb_ts_pop_out = rd_en && word_of(
+      rd_addr
+  ) == word_of(
+      ADDR_TS_OUT
+  ) && tb_csr_ts_valid_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_hi_q      <= '0;
+      ptp_now_hi_q  <= '0;
+      ts_in_time_q  <= '0;
+      ts_out_time_q <= '0;
+    end else begin
+      if (rd_now) begin
+        now_hi_q <= {tb_epoch, tb_now[TIME_W-1:32]};
+      end
+      if (rd_ptp_now) begin
+        ptp_now_hi_q <= tb_ptp_now[PTP_TIME_W-1:32];
+      end
+      if (csr_tb_ts_pop_in) begin
+        ts_in_time_q <= tb_csr_ts_in.ts;
+      end
+      if (csr_tb_ts_pop_out) begin
+        ts_out_time_q <= tb_csr_ts_out.ts;
+      end
+    end
+  end
+
+  function automatic logic [CSR_DATA_W-1:0] ts_info(logic valid, gg_port_t port,
+                                                    logic [3:0] msg_type, logic [15:0] seq_id);
+    return valid ? {1'b1, 3'b000, port, 4'b0000, msg_type, seq_id} : '0;
+  endfunction
+
+  // Read mux
+  logic [CSR_DATA_W-1:0] reg_rdata;
+  logic [CSR_DATA_W-1:0] reg_rdata_q;
+  logic                  rd_window_q;
+
+  always_comb begin
+    reg_rdata = '0;
+    case (word_of(
+        rd_addr
+    ))
+      word_of(ADDR_ID): reg_rdata = ID_VALUE;
+      word_of(ADDR_BUILD): reg_rdata = {16'(NUM_INST), 8'h00, 8'(NUM_PORTS)};
+      word_of(ADDR_BUILD_CELLS): reg_rdata = 32'(NUM_CELLS);
+      word_of(
+          ADDR_STATUS
+      ):
+      reg_rdata = {28'h0, cmd_error_q, snap_busy || snap_start_q, cmd_busy_q, init_done};
+      word_of(ADDR_IRQ_STATUS): reg_rdata = 32'(irq_status_q);
+      word_of(ADDR_IRQ_ENABLE): reg_rdata = 32'(irq_enable_q);
+      word_of(ADDR_MAX_FRAME_LEN): reg_rdata = 32'(max_frame_len_q);
+      word_of(ADDR_AGE_PERIOD): reg_rdata = age_period_q;
+      word_of(ADDR_TIME_INCR): reg_rdata = time_incr_q;
+      word_of(ADDR_PTP_INCR): reg_rdata = ptp_incr_q;
+      word_of(ADDR_PTP_STEP0): reg_rdata = ptp_step_q[31:0];
+      word_of(ADDR_PTP_STEP1): reg_rdata = ptp_step_q[63:32];
+      word_of(ADDR_PTP_STEP2): reg_rdata = 32'(ptp_step_q[79:64]);
+      word_of(ADDR_NOW0): reg_rdata = tb_now[31:0];
+      word_of(ADDR_NOW1): reg_rdata = 32'(now_hi_q);
+      word_of(ADDR_PTP_NOW0): reg_rdata = tb_ptp_now[31:0];
+      word_of(ADDR_PTP_NOW1): reg_rdata = ptp_now_hi_q[31:0];
+      word_of(ADDR_PTP_NOW2): reg_rdata = 32'(ptp_now_hi_q[47:32]);
+      word_of(
+          ADDR_CMD
+      ):
+      reg_rdata = {cmd_busy_q, cmd_error_q, 5'h00, cmd_op_q, 3'h0, cmd_table_q, cmd_index_q};
+      word_of(ADDR_CNT_CTRL): reg_rdata = 32'(snap_busy || snap_start_q);
+      word_of(ADDR_CNT_SEL): reg_rdata = {cnt_sel_stream_q, 15'h0, cnt_sel_index_q};
+      word_of(
+          ADDR_TS_IN
+      ):
+      reg_rdata = ts_info(tb_csr_ts_valid_in, tb_csr_ts_port_in, tb_csr_ts_in.msg_type,
+                          tb_csr_ts_in.seq_id);
+      word_of(ADDR_TS_IN) + 1: reg_rdata = ts_in_time_q[31:0];
+      word_of(ADDR_TS_IN) + 2: reg_rdata = ts_in_time_q[63:32];
+      word_of(ADDR_TS_IN) + 3: reg_rdata = 32'(ts_in_time_q[79:64]);
+      word_of(
+          ADDR_TS_OUT
+      ):
+      reg_rdata = ts_info(tb_csr_ts_valid_out, tb_csr_ts_port_out, tb_csr_ts_out.msg_type,
+                          tb_csr_ts_out.seq_id);
+      word_of(ADDR_TS_OUT) + 1: reg_rdata = ts_out_time_q[31:0];
+      word_of(ADDR_TS_OUT) + 2: reg_rdata = ts_out_time_q[63:32];
+      word_of(ADDR_TS_OUT) + 3: reg_rdata = 32'(ts_out_time_q[79:64]);
+      default: begin
+        for (int k = 0; k < STAGE_WORDS; k++) begin
+          if (word_of(rd_addr) == word_of(ADDR_STAGE) + (CSR_ADDR_W - 2)'(k)) begin
+            reg_rdata = stage_q[k];
+          end
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_rdata_q <= '0;
+      rd_window_q <= 1'b0;
+      rd_error_q  <= 1'b0;
+    end else if (rd_en) begin
+      reg_rdata_q <= reg_rdata;
+      rd_window_q <= cnt_rd_en;
+      rd_error_q  <= !addr_mapped(rd_addr);
+    end
+  end
+
+  assign rd_data = rd_window_q ? cnt_rd_data : reg_rdata_q;
+
 endmodule

@@ -1,0 +1,151 @@
+// Assertions for the register block
+module gg_csr_chk
+  import gg_pkg::*;
+#(
+    parameter int NUM_PORTS = 13,
+    parameter int NUM_CELLS = 4096
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic csr_init_done,
+
+    input logic                  s_axil_awvalid,
+    input logic                  s_axil_awready,
+    input logic                  s_axil_wvalid,
+    input logic                  s_axil_wready,
+    input logic                  s_axil_bvalid,
+    input logic                  s_axil_bready,
+    input logic [           1:0] s_axil_bresp,
+    input logic                  s_axil_arvalid,
+    input logic                  s_axil_arready,
+    input logic                  s_axil_rvalid,
+    input logic                  s_axil_rready,
+    input logic [CSR_DATA_W-1:0] s_axil_rdata,
+    input logic [           1:0] s_axil_rresp,
+    input logic                  irq,
+
+    input logic    csr_psfp_cmd_valid,
+    input logic    psfp_csr_cmd_ready,
+    input gg_cmd_t csr_psfp_cmd,
+    input logic    csr_dcmd_valid,
+    input logic    cmd_busy,
+
+    input logic                           qm_csr_in_evt_valid,
+    input logic                           evt_push,
+    input logic                           evt_full,
+    input gg_drop_evt_t [2*NUM_PORTS-1:0] acc,
+    input logic                           snap_busy,
+    input logic                           snap_start
+);
+
+  localparam int INIT_CYCLES = gg_init_cycles(NUM_CELLS);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Nothing moves before initialization
+  a_no_aw_before_init :
+  assert property (!init_done |-> !s_axil_awready && !s_axil_wready);
+  a_no_ar_before_init :
+  assert property (!init_done |-> !s_axil_arready);
+  a_no_irq_before_init :
+  assert property (!init_done |-> !irq);
+
+  // Write channel
+  a_aw_w_together :
+  assert property (s_axil_awready == s_axil_wready);
+  a_write_needs_both :
+  assert property (s_axil_awready |-> s_axil_awvalid && s_axil_wvalid);
+  a_b_after_write :
+  assert property (s_axil_awready |=> s_axil_bvalid);
+  a_b_held :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  a_one_write :
+  assert property (s_axil_bvalid |-> !s_axil_awready);
+  a_bresp_legal :
+  assert property (s_axil_bvalid |-> s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10);
+
+  // Read channel
+  a_r_latency :
+  assert property (s_axil_arvalid && s_axil_arready |-> ##3 s_axil_rvalid);
+  a_r_held :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+  a_one_read :
+  assert property (s_axil_arvalid && s_axil_arready |=> !s_axil_arready [* 2] ##1
+                   !s_axil_arready || $past(
+      s_axil_rvalid && s_axil_rready
+  ));
+  a_no_ar_during_r :
+  assert property (s_axil_rvalid |-> !s_axil_arready);
+  a_rresp_legal :
+  assert property (s_axil_rvalid |-> s_axil_rresp == 2'b00 || s_axil_rresp == 2'b10);
+
+  // Table commands
+  a_cmd_held :
+  assert property (csr_psfp_cmd_valid && !psfp_csr_cmd_ready |=> csr_psfp_cmd_valid && $stable(
+      csr_psfp_cmd
+  ));
+  a_dcmd_pulse :
+  assert property (csr_dcmd_valid |=> !csr_dcmd_valid);
+  a_cmd_busy :
+  assert property (csr_psfp_cmd_valid || csr_dcmd_valid |-> cmd_busy);
+
+  // Counters
+  a_in_evt_rate :
+  assert property (qm_csr_in_evt_valid |=> !qm_csr_in_evt_valid);
+  a_evt_queue :
+  assert property (evt_push |-> !evt_full);
+  for (genvar i = 0; i < 2 * NUM_PORTS; i++) begin : g_acc
+    a_acc_frames :
+    assert property (acc[i].frames != '1);
+  end
+  a_snap_start_idle :
+  assert property (snap_start |-> !snap_busy);
+
+  // Initialization length
+  a_init_exact :
+  assert property ($rose(rst_n) |-> !csr_init_done [* INIT_CYCLES] ##1 csr_init_done)
+  else $error("csr_init_done not raised after exactly %0d cycles", INIT_CYCLES);
+
+endmodule
+
+bind gg_csr gg_csr_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_CELLS(NUM_CELLS)
+) u_csr_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_done          (init_done),
+    .csr_init_done      (csr_init_done),
+    .s_axil_awvalid     (s_axil_awvalid),
+    .s_axil_awready     (s_axil_awready),
+    .s_axil_wvalid      (s_axil_wvalid),
+    .s_axil_wready      (s_axil_wready),
+    .s_axil_bvalid      (s_axil_bvalid),
+    .s_axil_bready      (s_axil_bready),
+    .s_axil_bresp       (s_axil_bresp),
+    .s_axil_arvalid     (s_axil_arvalid),
+    .s_axil_arready     (s_axil_arready),
+    .s_axil_rvalid      (s_axil_rvalid),
+    .s_axil_rready      (s_axil_rready),
+    .s_axil_rdata       (s_axil_rdata),
+    .s_axil_rresp       (s_axil_rresp),
+    .irq                (irq),
+    .csr_psfp_cmd_valid (csr_psfp_cmd_valid),
+    .psfp_csr_cmd_ready (psfp_csr_cmd_ready),
+    .csr_psfp_cmd       (csr_psfp_cmd),
+    .csr_dcmd_valid     (csr_dcmd_valid),
+    .cmd_busy           (cmd_busy_q),
+    .qm_csr_in_evt_valid(qm_csr_in_evt_valid),
+    .evt_push           (u_cnt.in_evt_valid_q),
+    .evt_full           (u_cnt.evt_full),
+    .acc                (u_cnt.acc_q),
+    .snap_busy          (u_cnt.snap_busy_q),
+    .snap_start         (snap_start_q)
+);

@@ -1,0 +1,579 @@
+// Per-port and per-stream 64-bit counters in RAM with an atomic snapshot.
+// Each set has a three-stage read-modify-write pipeline with bypasses, fed by
+// ingress events and by per-port accumulators of transmitted and refused copies
+// that are drained in turn. A snapshot flips a phase bit, after which the first
+// update of each entry, or a sweep, copies its old value to the snapshot bank.
+module gg_csr_cnt
+  import gg_pkg::*;
+#(
+    parameter int NUM_PORTS = 13,
+    parameter int NUM_INST  = 512
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output logic cnt_clear_done,
+    input  logic snap_start,
+    output logic snap_busy,
+    output logic snap_done,
+
+    input  logic                   rd_en,
+    input  logic                   rd_stream,
+    input  logic [CMD_INDEX_W-1:0] rd_index,
+    input  logic [            3:0] rd_word,
+    output logic [ CSR_DATA_W-1:0] rd_data,
+
+    input logic                       in_evt_valid,
+    input gg_in_evt_t                 in_evt,
+    input logic       [NUM_PORTS-1:0] drop_valid,
+    input gg_len_t                    drop_len,
+    input logic       [NUM_PORTS-1:0] tx_valid,
+    input gg_len_t    [NUM_PORTS-1:0] tx_len
+);
+
+  localparam int CNT_W = 64;
+  localparam int KINDS = 16;
+  localparam int KIND_TX = 12;
+  localparam int KIND_REFUSED = 13;
+  localparam int PORT_DEPTH = NUM_PORTS * KINDS;
+  localparam int PORT_ADDR_W = $clog2(PORT_DEPTH);
+  localparam int STREAM_ADDR_W = (NUM_INST > 1) ? $clog2(NUM_INST) : 1;
+  localparam int STREAM_CNTS = 8;
+  localparam int NUM_ACC = 2 * NUM_PORTS;
+  localparam int ACC_IDX_W = $clog2(NUM_ACC);
+  localparam int ACC_FRAMES_W = 16;
+  localparam int ACC_OCTETS_W = LEN_W + 16;
+  localparam int CLEAR_DEPTH = (PORT_DEPTH > NUM_INST) ? PORT_DEPTH : NUM_INST;
+  localparam int CLEAR_W = $clog2(CLEAR_DEPTH + 1);
+  localparam int EVT_FIFO_DEPTH = 4;
+
+  typedef struct packed {
+    logic [CNT_W-1:0] frames;
+    logic [CNT_W-1:0] octets;
+  } port_entry_t;
+
+  typedef logic [STREAM_CNTS-1:0][CNT_W-1:0] stream_entry_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    phase;
+    logic [PORT_ADDR_W-1:0]  addr;
+    logic [ACC_FRAMES_W-1:0] frames;
+    logic [ACC_OCTETS_W-1:0] octets;
+  } port_op_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     phase;
+    logic [STREAM_ADDR_W-1:0] addr;
+    logic [STREAM_CNTS-1:0]   incr;
+  } stream_op_t;
+
+  typedef struct packed {
+    logic       phase;
+    gg_in_evt_t evt;
+  } evt_entry_t;
+
+  // Reset clear of both banks
+  logic               clear_q;
+  logic [CLEAR_W-1:0] clear_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q      <= 1'b1;
+      clear_addr_q <= '0;
+    end else if (clear_q) begin
+      clear_addr_q <= clear_addr_q + 1'b1;
+      if (clear_addr_q == CLEAR_W'(CLEAR_DEPTH - 1)) begin
+        clear_q <= 1'b0;
+      end
+    end
+  end
+
+  assign cnt_clear_done = !clear_q;
+
+  // Event input registers
+  logic                       in_evt_valid_q;
+  gg_in_evt_t                 in_evt_q;
+  logic       [NUM_PORTS-1:0] drop_valid_q;
+  gg_len_t                    drop_len_q;
+  logic       [NUM_PORTS-1:0] tx_valid_q;
+  gg_len_t    [NUM_PORTS-1:0] tx_len_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_evt_valid_q <= 1'b0;
+      drop_valid_q   <= '0;
+      tx_valid_q     <= '0;
+    end else begin
+      in_evt_valid_q <= in_evt_valid;
+      drop_valid_q   <= drop_valid;
+      tx_valid_q     <= tx_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_evt_valid) begin
+      in_evt_q <= in_evt;
+    end
+    if (drop_valid != '0) begin
+      drop_len_q <= drop_len;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (tx_valid[p]) begin
+        tx_len_q[p] <= tx_len[p];
+      end
+    end
+  end
+
+  // Snapshot phase
+  logic                                      phase_q;
+  logic                                      snap_busy_q;
+  logic                                      port_sweep_q;
+  logic                                      stream_sweep_q;
+  logic       [             PORT_ADDR_W-1:0] port_sweep_addr_q;
+  logic       [           STREAM_ADDR_W-1:0] stream_sweep_addr_q;
+
+  // Ingress event queue. Both pipelines pop it together, ahead of everything
+  // else, so a sweep op never overtakes an event that came before it.
+  evt_entry_t                                evt_head;
+  logic                                      evt_empty;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read only by the bound checker, which proves the queue never overflows.
+  logic                                      evt_full;
+  logic       [$clog2(EVT_FIFO_DEPTH+1)-1:0] evt_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                      evt_pop;
+
+  gg_fifo #(
+      .WIDTH($bits(evt_entry_t)),
+      .DEPTH(EVT_FIFO_DEPTH)
+  ) u_evt_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (in_evt_valid_q),
+      .push_data({phase_q, in_evt_q}),
+      .full     (evt_full),
+      .pop      (evt_pop),
+      .pop_data (evt_head),
+      .empty    (evt_empty),
+      .count    (evt_count)
+  );
+
+  assign evt_pop = !evt_empty && !clear_q;
+
+  // Copy accumulators, transmitted copies first, then refused copies
+  gg_drop_evt_t [NUM_ACC-1:0] acc_q;
+  gg_drop_evt_t [NUM_ACC-1:0] acc_next;
+  gg_drop_evt_t [NUM_ACC-1:0] pend_q;
+  logic [NUM_ACC-1:0] acc_incoming;
+  gg_len_t [NUM_ACC-1:0] acc_incoming_len;
+  logic [NUM_ACC-1:0] drain_req;
+  logic [NUM_ACC-1:0] drain_gnt;
+  logic [ACC_IDX_W-1:0] drain_index;
+  logic drain_any;
+  logic drain_take;
+  gg_drop_evt_t drain_value;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      acc_incoming[p] = tx_valid_q[p];
+      acc_incoming_len[p] = tx_len_q[p];
+      acc_incoming[NUM_PORTS+p] = drop_valid_q[p];
+      acc_incoming_len[NUM_PORTS+p] = drop_len_q;
+    end
+    for (int i = 0; i < NUM_ACC; i++) begin
+      drain_req[i] = acc_q[i].frames != '0;
+    end
+  end
+
+  gg_rr_arb #(
+      .N(NUM_ACC)
+  ) u_drain_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (drain_req),
+      .advance  (drain_take),
+      .gnt      (drain_gnt),
+      .gnt_index(drain_index),
+      .gnt_valid(drain_any)
+  );
+
+  always_comb begin
+    for (int i = 0; i < NUM_ACC; i++) begin
+      acc_next[i] = (drain_take && drain_gnt[i]) ? '0 : acc_q[i];
+      if (acc_incoming[i]) begin
+        acc_next[i].frames = acc_next[i].frames + 1'b1;
+        acc_next[i].octets = acc_next[i].octets + ACC_OCTETS_W'(acc_incoming_len[i]);
+      end
+    end
+  end
+
+  always_comb begin
+    drain_value = '0;
+    for (int i = 0; i < NUM_ACC; i++) begin
+      if (drain_gnt[i]) begin
+        drain_value = acc_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q  <= '0;
+      pend_q <= '0;
+    end else begin
+      acc_q <= acc_next;
+      if (snap_start && !snap_busy_q) begin
+        pend_q <= acc_next;
+      end
+    end
+  end
+
+  // Port pipeline issue: events, then sweep and drains in alternation
+  port_op_t port_s0;
+  port_op_t port_s1_q;
+  port_op_t port_s2_q;
+  logic sweep_turn_q;
+  logic port_sweep_take;
+  logic [ACC_IDX_W-1:0] drain_port;
+  logic [PORT_ADDR_W-1:0] drain_addr;
+
+  assign port_sweep_take = !clear_q && evt_empty && port_sweep_q && (sweep_turn_q || !drain_any);
+  assign drain_take = !clear_q && evt_empty && drain_any && !port_sweep_take;
+  assign drain_port = (drain_index >= ACC_IDX_W'(NUM_PORTS)) ?
+      drain_index - ACC_IDX_W'(NUM_PORTS) : drain_index;
+  assign drain_addr = PORT_ADDR_W'(drain_port) * PORT_ADDR_W'(KINDS) +
+      PORT_ADDR_W'((drain_index >= ACC_IDX_W'(NUM_PORTS)) ? KIND_REFUSED : KIND_TX);
+
+  always_comb begin
+    port_s0 = '0;
+    port_s0.phase = phase_q;
+    if (evt_pop) begin
+      port_s0.valid = 1'b1;
+      port_s0.phase = evt_head.phase;
+      port_s0.addr = PORT_ADDR_W'(evt_head.evt.in_port) * PORT_ADDR_W'(KINDS) +
+          PORT_ADDR_W'(evt_head.evt.drop);
+      port_s0.frames = ACC_FRAMES_W'(1);
+      port_s0.octets = ACC_OCTETS_W'(evt_head.evt.len);
+    end else if (port_sweep_take) begin
+      port_s0.valid = 1'b1;
+      port_s0.addr  = port_sweep_addr_q;
+    end else if (drain_take) begin
+      port_s0.valid  = 1'b1;
+      port_s0.addr   = drain_addr;
+      port_s0.frames = drain_value.frames;
+      port_s0.octets = drain_value.octets;
+    end
+  end
+
+  // Stream pipeline issue: events, then sweep
+  stream_op_t stream_s0;
+  stream_op_t stream_s1_q;
+  stream_op_t stream_s2_q;
+  logic stream_sweep_take;
+
+  assign stream_sweep_take = !clear_q && evt_empty && stream_sweep_q;
+
+  always_comb begin
+    stream_s0 = '0;
+    stream_s0.phase = phase_q;
+    if (evt_pop && evt_head.evt.stream_hit) begin
+      stream_s0.valid = 1'b1;
+      stream_s0.phase = evt_head.phase;
+      stream_s0.addr = STREAM_ADDR_W'(evt_head.evt.stream);
+      stream_s0.incr[0] = 1'b1;
+      stream_s0.incr[1] = evt_head.evt.drop == DROP_NONE;
+      stream_s0.incr[2] = evt_head.evt.drop == DROP_SDU;
+      stream_s0.incr[3] = evt_head.evt.drop == DROP_BLOCKED;
+      stream_s0.incr[4] = evt_head.evt.drop == DROP_GATE;
+      stream_s0.incr[5] = evt_head.evt.drop == DROP_RED;
+      stream_s0.incr[6] = evt_head.evt.drop == DROP_RESIDENCE;
+      stream_s0.incr[7] = evt_head.evt.color == COLOR_YELLOW;
+    end else if (stream_sweep_take) begin
+      stream_s0.valid = 1'b1;
+      stream_s0.addr  = stream_sweep_addr_q;
+    end
+  end
+
+  // Snapshot control
+  logic port_sweep_last;
+  logic stream_sweep_last;
+  logic sweep_in_flight;
+  logic [1:0] sweep_flight_q;
+
+  assign port_sweep_last   = port_sweep_addr_q == PORT_ADDR_W'(PORT_DEPTH - 1);
+  assign stream_sweep_last = stream_sweep_addr_q == STREAM_ADDR_W'(NUM_INST - 1);
+  assign sweep_in_flight   = sweep_flight_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q             <= 1'b0;
+      snap_busy_q         <= 1'b0;
+      snap_done           <= 1'b0;
+      port_sweep_q        <= 1'b0;
+      stream_sweep_q      <= 1'b0;
+      port_sweep_addr_q   <= '0;
+      stream_sweep_addr_q <= '0;
+      sweep_turn_q        <= 1'b0;
+      sweep_flight_q      <= '0;
+    end else begin
+      snap_done      <= 1'b0;
+      sweep_flight_q <= {sweep_flight_q[0], port_sweep_take || stream_sweep_take};
+      if (snap_start && !snap_busy_q) begin
+        phase_q             <= !phase_q;
+        snap_busy_q         <= 1'b1;
+        port_sweep_q        <= 1'b1;
+        stream_sweep_q      <= 1'b1;
+        port_sweep_addr_q   <= '0;
+        stream_sweep_addr_q <= '0;
+      end else if (snap_busy_q && !port_sweep_q && !stream_sweep_q && !sweep_in_flight) begin
+        snap_busy_q <= 1'b0;
+        snap_done   <= 1'b1;
+      end
+      if (port_sweep_take) begin
+        port_sweep_addr_q <= port_sweep_addr_q + 1'b1;
+        if (port_sweep_last) begin
+          port_sweep_q <= 1'b0;
+        end
+      end
+      if (stream_sweep_take) begin
+        stream_sweep_addr_q <= stream_sweep_addr_q + 1'b1;
+        if (stream_sweep_last) begin
+          stream_sweep_q <= 1'b0;
+        end
+      end
+      if (port_sweep_take || drain_take) begin
+        sweep_turn_q <= !port_sweep_take;
+      end
+    end
+  end
+
+  assign snap_busy = snap_busy_q;
+
+  // Port set read-modify-write
+  port_entry_t port_rd_data;
+  port_entry_t port_value_q;
+  port_entry_t port_new;
+  port_entry_t port_last_q;
+  logic [PORT_ADDR_W-1:0] port_last_addr_q;
+  logic port_last_valid_q;
+  logic [2**PORT_ADDR_W-1:0] port_copied_q;
+  logic port_copy;
+  port_entry_t port_copy_data;
+  logic [ACC_IDX_W-1:0] port_s2_acc;
+  gg_drop_evt_t pend_value;
+  logic port_s2_pending;
+
+  gg_ram_1r1w #(
+      .DEPTH(PORT_DEPTH),
+      .WIDTH($bits(port_entry_t))
+  ) u_port_live (
+      .clk    (clk),
+      .rd_en  (port_s0.valid),
+      .rd_addr(port_s0.addr),
+      .rd_data(port_rd_data),
+      .wr_en  (clear_q || port_s2_q.valid),
+      .wr_addr(clear_q ? PORT_ADDR_W'(clear_addr_q) : port_s2_q.addr),
+      .wr_data(clear_q ? '0 : port_new)
+  );
+
+  always_comb begin
+    port_new.frames = port_value_q.frames + CNT_W'(port_s2_q.frames);
+    port_new.octets = port_value_q.octets + CNT_W'(port_s2_q.octets);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_s1_q         <= '0;
+      port_s2_q         <= '0;
+      port_last_valid_q <= 1'b0;
+    end else begin
+      port_s1_q         <= port_s0;
+      port_s2_q         <= port_s1_q;
+      port_last_valid_q <= port_s2_q.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port_s1_q.valid) begin
+      if (port_s2_q.valid && port_s2_q.addr == port_s1_q.addr) begin
+        port_value_q <= port_new;
+      end else if (port_last_valid_q && port_last_addr_q == port_s1_q.addr) begin
+        port_value_q <= port_last_q;
+      end else begin
+        port_value_q <= port_rd_data;
+      end
+    end
+    if (port_s2_q.valid) begin
+      port_last_q      <= port_new;
+      port_last_addr_q <= port_s2_q.addr;
+    end
+  end
+
+  // The copy of a TX or REFUSED entry adds what its accumulator held at the
+  // snapshot, because those copies reach the RAM only later.
+  always_comb begin
+    logic [3:0] kind;
+    logic [PORT_ADDR_W-5:0] port;
+    kind = port_s2_q.addr[3:0];
+    port = port_s2_q.addr[PORT_ADDR_W-1:4];
+    port_s2_pending = kind == 4'(KIND_TX) || kind == 4'(KIND_REFUSED);
+    port_s2_acc = (kind == 4'(KIND_REFUSED)) ? ACC_IDX_W'(port) + ACC_IDX_W'(NUM_PORTS) :
+        ACC_IDX_W'(port);
+    pend_value = '0;
+    for (int i = 0; i < NUM_ACC; i++) begin
+      if (port_s2_acc == ACC_IDX_W'(i)) begin
+        pend_value = pend_q[i];
+      end
+    end
+    port_copy = port_s2_q.valid && port_s2_q.phase == phase_q &&
+        port_copied_q[port_s2_q.addr] != phase_q;
+    port_copy_data = port_value_q;
+    if (port_s2_pending) begin
+      port_copy_data.frames = port_value_q.frames + CNT_W'(pend_value.frames);
+      port_copy_data.octets = port_value_q.octets + CNT_W'(pend_value.octets);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_copied_q <= '0;
+    end else if (port_copy) begin
+      port_copied_q[port_s2_q.addr] <= phase_q;
+    end
+  end
+
+  port_entry_t port_snap_rd_data;
+
+  gg_ram_1r1w #(
+      .DEPTH(PORT_DEPTH),
+      .WIDTH($bits(port_entry_t))
+  ) u_port_snap (
+      .clk    (clk),
+      .rd_en  (rd_en && !rd_stream),
+      .rd_addr(PORT_ADDR_W'(rd_index)),
+      .rd_data(port_snap_rd_data),
+      .wr_en  (clear_q || port_copy),
+      .wr_addr(clear_q ? PORT_ADDR_W'(clear_addr_q) : port_s2_q.addr),
+      .wr_data(clear_q ? '0 : port_copy_data)
+  );
+
+  // Stream set read-modify-write
+  stream_entry_t stream_rd_data;
+  stream_entry_t stream_value_q;
+  stream_entry_t stream_new;
+  stream_entry_t stream_last_q;
+  logic [STREAM_ADDR_W-1:0] stream_last_addr_q;
+  logic stream_last_valid_q;
+  logic [2**STREAM_ADDR_W-1:0] stream_copied_q;
+  logic stream_copy;
+
+  gg_ram_1r1w #(
+      .DEPTH(NUM_INST),
+      .WIDTH($bits(stream_entry_t))
+  ) u_stream_live (
+      .clk    (clk),
+      .rd_en  (stream_s0.valid),
+      .rd_addr(stream_s0.addr),
+      .rd_data(stream_rd_data),
+      .wr_en  (clear_q || stream_s2_q.valid),
+      .wr_addr(clear_q ? STREAM_ADDR_W'(clear_addr_q) : stream_s2_q.addr),
+      .wr_data(clear_q ? '0 : stream_new)
+  );
+
+  always_comb begin
+    for (int c = 0; c < STREAM_CNTS; c++) begin
+      stream_new[c] = stream_value_q[c] + CNT_W'(stream_s2_q.incr[c]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_s1_q         <= '0;
+      stream_s2_q         <= '0;
+      stream_last_valid_q <= 1'b0;
+    end else begin
+      stream_s1_q         <= stream_s0;
+      stream_s2_q         <= stream_s1_q;
+      stream_last_valid_q <= stream_s2_q.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stream_s1_q.valid) begin
+      if (stream_s2_q.valid && stream_s2_q.addr == stream_s1_q.addr) begin
+        stream_value_q <= stream_new;
+      end else if (stream_last_valid_q && stream_last_addr_q == stream_s1_q.addr) begin
+        stream_value_q <= stream_last_q;
+      end else begin
+        stream_value_q <= stream_rd_data;
+      end
+    end
+    if (stream_s2_q.valid) begin
+      stream_last_q      <= stream_new;
+      stream_last_addr_q <= stream_s2_q.addr;
+    end
+  end
+
+  assign stream_copy = stream_s2_q.valid && stream_s2_q.phase == phase_q &&
+      stream_copied_q[stream_s2_q.addr] != phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_copied_q <= '0;
+    end else if (stream_copy) begin
+      stream_copied_q[stream_s2_q.addr] <= phase_q;
+    end
+  end
+
+  stream_entry_t stream_snap_rd_data;
+
+  gg_ram_1r1w #(
+      .DEPTH(NUM_INST),
+      .WIDTH($bits(stream_entry_t))
+  ) u_stream_snap (
+      .clk    (clk),
+      .rd_en  (rd_en && rd_stream),
+      .rd_addr(STREAM_ADDR_W'(rd_index)),
+      .rd_data(stream_snap_rd_data),
+      .wr_en  (clear_q || stream_copy),
+      .wr_addr(clear_q ? STREAM_ADDR_W'(clear_addr_q) : stream_s2_q.addr),
+      .wr_data(clear_q ? '0 : stream_value_q)
+  );
+
+  // Window read
+  logic                         rd_stream_q;
+  logic                         rd_in_range_q;
+  logic [                  3:0] rd_word_q;
+  logic [          2*CNT_W-1:0] port_words;
+  logic [STREAM_CNTS*CNT_W-1:0] stream_words;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_stream_q   <= 1'b0;
+      rd_in_range_q <= 1'b0;
+      rd_word_q     <= '0;
+    end else if (rd_en) begin
+      rd_stream_q <= rd_stream;
+      rd_in_range_q <= rd_stream ? (rd_index < CMD_INDEX_W'(NUM_INST)) :
+          (rd_index < CMD_INDEX_W'(PORT_DEPTH));
+      rd_word_q <= rd_word;
+    end
+  end
+
+  assign port_words   = {port_snap_rd_data.octets, port_snap_rd_data.frames};
+  assign stream_words = stream_snap_rd_data;
+
+  always_comb begin
+    rd_data = '0;
+    if (rd_in_range_q) begin
+      if (rd_stream_q) begin
+        rd_data = stream_words[rd_word_q*CSR_DATA_W+:CSR_DATA_W];
+      end else if (rd_word_q < 4'd4) begin
+        rd_data = port_words[rd_word_q[1:0]*CSR_DATA_W+:CSR_DATA_W];
+      end
+    end
+  end
+
+endmodule
