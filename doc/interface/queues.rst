@@ -1,0 +1,289 @@
+Queues and replication
+----------------------
+
+gg_qm takes every frame that leaves the ingress pipeline, decides which of its
+destination ports may queue a copy, writes the frame's descriptor once at its
+head cell index and then queues the admitted copies, one per cycle. Each egress
+port has eight classes. Classes 6 and 5 are the ATS classes with 16 shaped
+queues each, and the other six classes are plain FIFOs. The unit offers every
+class head of every port to that port's gg_txsel, and on a dequeue it hands the
+copy and its descriptor to the port's gg_tx.
+
+A frame goes through four steps:
+
+1. It waits in the input queue (``QM_IN_CREDITS`` entries). When the queue is
+   empty and the decode stage is free, the frame skips it.
+2. The decode stage looks up the egress class of every port, the shaped queue
+   and the epoch-extended E.
+3. The admission stage checks all destination ports at once, writes the
+   descriptor with the copy count, and sends the frame either to the
+   replicator or to the discard walker of gg_bm.
+4. The replicator queues one copy per cycle, lowest port first.
+
+We keep queue entries in a pool of ``2 * NUM_CELLS`` entries with its own free
+list. An entry holds nothing itself. The link word stored at an entry carries
+the successor's entry number and its whole head record (head cell, extended E
+and length), so one link read loads the next head after a dequeue.
+
+Ports
+~~~~~
+
+=====================  =========  ========================================================
+Signal                 Direction  Meaning
+=====================  =========  ========================================================
+ats_qm_item            in         Pipeline item, every cycle. Only ``ITEM_FRAME`` items
+                                  are used.
+qm_psfp_credit         out        One pulse for each frame that leaves the input queue.
+qm_bm_disc_valid       out        Discard request, held until ``bm_qm_disc_ready``.
+qm_bm_disc             out        Head cell, cell count, ``copies`` = 1 and ingress port.
+bm_qm_free_cells       in         Free cells of the buffer.
+qm_txsel_head[p][c]    out        Head of class c on port p, registered.
+txsel_qm_deq_valid     in         Dequeue of the head of (``tclass``, ``shaped_queue``)
+                                  on port p. Always accepted.
+qm_tx_copy_valid[p]    out        A dequeued copy for port p, valid for one cycle.
+qm_tx_copy[p]          out        Head cell, class and descriptor of the copy. The data is
+                                  shared by all ports and is meaningful only with its
+                                  valid.
+tx_qm_release_valid    in         A copy of port p left the port. Releases ``cell_cnt``
+                                  cells from the count of (p, ``tclass``).
+qm_csr_in_evt_valid    out        One counter event per frame, in pipeline order.
+qm_csr_drop_valid[p]   out        A copy refused by egress admission on port p. Many bits
+                                  can be set in one cycle.
+qm_csr_drop_len        out        Frame length for the refused copies.
+tb_now, tb_epoch       in         Local time and its epoch, used to extend E.
+csr_dcmd_valid,        in         Direct table commands.
+csr_dcmd
+qm_csr_rsp             out        Read-back of the unit's tables.
+qm_init_done           out        Initialization finished.
+=====================  =========  ========================================================
+
+Tables
+~~~~~~
+
+All three tables are direct tables. A write on ``csr_dcmd`` takes effect in the
+cycle after the command. A read is answered on ``qm_csr_rsp`` in the cycle after
+the command, valid for one cycle. An index beyond the build's size ignores a
+write and reads as zero.
+
+gg_txsel and gg_tx also decode writes of ``TBL_PORT_OUT``, but only gg_qm
+answers its reads. gg_qm therefore keeps the whole entry, although it uses only
+``prio_to_class``.
+
+==============  ===================  ====================================================
+Table           Index                Entry
+==============  ===================  ====================================================
+TBL_PORT_OUT    egress port          ``gg_port_out_t``. Priority p goes to class
+                                     ``prio_to_class[3p+2:3p]``.
+TBL_SQ_MAP      in_port * 8 +        ``data[3:0]``: shaped queue used in both ATS
+                rx_prio              classes.
+TBL_QM_ADMIT    egress port          Admission limits, below.
+==============  ===================  ====================================================
+
+==========  =============  =========  ==================================================
+Bits        Field          Reset      Meaning
+==========  =============  =========  ==================================================
+15:0        cell_reserve   16         Cells a port may hold in each class regardless
+                                      of the free count.
+19:16       cell_shift     1          Dynamic share of the free cells, as a right shift.
+35:20       entry_reserve  32         Queue entries a port may hold regardless of the
+                                      free count.
+39:36       entry_shift    1          Dynamic share of the free entries, as a right
+                                      shift.
+==========  =============  =========  ==================================================
+
+After reset ``TBL_PORT_OUT`` holds ``rate_mbps`` = 0, ``prio_to_class`` and
+``pcp_remap`` both mapping priority p to p, and ``tx_enable`` = 1. Every entry
+of ``TBL_SQ_MAP`` is 0.
+
+Admission
+~~~~~~~~~
+
+For a frame whose ``eof.drop`` is ``DROP_NONE``, every port p set in
+``fwd.dst_mask`` (bits at or above ``NUM_PORTS`` are ignored) is checked with its
+class c = ``prio_to_class[fwd.prio]`` of that port. The copy is admitted when all
+three checks hold:
+
+- cells: ``cells[p][c] + cell_cnt <= cell_reserve + (F_cells >> cell_shift)``
+- entries: ``entries[p] < entry_reserve + (F_entries >> entry_shift)``
+- pool: ``used <= 2 * NUM_CELLS - NUM_PORTS``
+
+``cells[p][c]`` and ``entries[p]`` are the counts after every earlier frame,
+including the one admitted in the cycle before. ``F_cells`` is
+``bm_qm_free_cells`` and ``F_entries`` is ``2 * NUM_CELLS - used``, both as they
+were one cycle before the check, because we register the thresholds. ``used`` is
+the number of entries held or promised to admitted copies. The pool check keeps
+a full frame's worth of entries spare, so an admitted copy always finds a free
+entry and the free list never underflows.
+
+For example, with the reset limits and 1,000 free cells, a port may hold
+16 + 500 = 516 cells in each class.
+
+Every refused copy is a counted drop. ``qm_csr_drop_valid[p]`` pulses for it,
+together with the frame's counter event. The copy count written into the
+descriptor is the number of admitted copies, and it is written before any copy
+is queued.
+
+The counts change as follows. Where several changes meet in one cycle, all of
+them are applied.
+
+===============  ======================================  ================================
+Count            Rises                                   Falls
+===============  ======================================  ================================
+cells[p][c]      by ``cell_cnt`` when a copy is          by ``tx_qm_release.cell_cnt`` on
+                 admitted                                ``tx_qm_release_valid[p]`` for
+                                                         class c
+entries[p]       by 1 when a copy is admitted            by 1 when a dequeue of port p is
+                                                         served (the entry is freed then)
+used             by the copy count of an admitted frame  by 1 for every served dequeue
+===============  ======================================  ================================
+
+Drops and discards
+~~~~~~~~~~~~~~~~~~
+
+A frame with ``eof.drop`` other than ``DROP_NONE``, and a frame with no
+admitted copy, goes to the discard walker with ``copies`` = 1, unless its cell
+count is zero. Only one discard request is held at a time. While it waits for
+``bm_qm_disc_ready`` the admission stage holds the next frame.
+
+Every frame gives one ``qm_csr_in_evt`` in the cycle after it passes admission,
+whether it is queued or dropped. Its ``drop`` field is the reason carried in
+``eof.drop``. Refusals by egress admission show only in ``qm_csr_drop_valid``.
+
+Descriptor and eligibility time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The descriptor (``gg_desc_t``) is written at the head cell index when the frame
+passes admission with at least one copy. Its ``elig`` is the 40-bit E extended
+with the epoch of ``tb_now`` in the cycle the frame enters the decode stage:
+
+==================================================  ==================
+E compared with tb_now                              Epoch of E
+==================================================  ==================
+after now (modulo 2^40) and numerically below it    ``tb_epoch + 1``
+not after now and numerically above it              ``tb_epoch - 1``
+otherwise                                           ``tb_epoch``
+==================================================  ==================
+
+For example, with ``tb_epoch`` = 3 and ``tb_now`` = 0xFF_FF00_0000, an E of
+0x00_0100_0000 is 512 ns ahead and is stored as epoch 4. The same extended value
+goes into the queue, and heads are never extended again. A head that waits
+longer than 2^39 time units (8.39 ms) behind other traffic therefore keeps its
+place among the shaped queues for up to 2^47 units (2.1 s).
+
+Heads
+~~~~~
+
+For each queue we keep the head record and the tail entry in flops. The head of
+a FIFO class is the head of its queue. The head of an ATS class comes from a
+16-way minimum tree over the extended E of the shaped queue heads, in two
+register stages. The E values are compared as plain unsigned numbers, and an
+equal E goes to the lower queue index.
+
+===============  ====================================================================
+Field            Meaning
+===============  ====================================================================
+valid            The class has a head that can be dequeued.
+len              Frame length of the head.
+elig             Extended E of the head.
+shaped_queue     Winning shaped queue (ATS classes). Zero for FIFO classes.
+===============  ====================================================================
+
+A copy queued into an empty queue is seen in ``qm_txsel_head`` three cycles
+after its enqueue. The copies of one frame are enqueued one per cycle in
+ascending port order.
+
+Dequeue
+~~~~~~~
+
+A dequeue names a class and, for an ATS class, the shaped queue. It must name a
+valid head of its port. All ports share one link read, so one dequeue is served
+per cycle. A port whose dequeue cannot be served at once waits, and waiting
+ports are served in round-robin order.
+
+Serving a dequeue in cycle G frees the head's entry, reads the link word of the
+next entry and reads the descriptor. The next head is loaded at the end of
+G + 1. The copy appears on ``qm_tx_copy_valid`` in cycle G + 2.
+
+After a dequeue in cycle D, the port's heads may still show the old head in
+cycles D + 1 and D + 2. From D + 3 every head of that port reads as not valid
+until the new heads have passed the output stages. They are up to date from
+G + 4 on. With no other dequeue waiting, G = D and the heads are up to date
+after ``QM_HEAD_LAT`` = 4 cycles. With every port dequeuing in the same cycle,
+the last port is served in D + NUM_PORTS - 1.
+
+===================================================  =========  ==================
+Figure                                               Idle       Worst case
+===================================================  =========  ==================
+``txsel_qm_deq_valid`` to ``qm_tx_copy_valid``       2 cycles   NUM_PORTS + 1
+``txsel_qm_deq_valid`` to up-to-date heads           4 cycles   NUM_PORTS + 3
+``ats_qm_item`` to the first copy in                 5 cycles   input queue wait
+``qm_txsel_head``                                                plus one cycle per
+                                                                 earlier copy
+===================================================  =========  ==================
+
+Hiding the heads means gg_txsel never acts on a stale head. A port loses at
+most NUM_PORTS - 1 cycles to it, which is still below the 21.5 cycles of a
+64-byte frame at 10 Gb/s. Sixteen ports each dequeuing once every 21 cycles
+are served with no backlog.
+
+Special cases
+~~~~~~~~~~~~~
+
+- A dequeue of a queue's last entry in the cycle that a copy is enqueued into
+  the same queue makes the new copy the head at once.
+- A frame with cell count zero and no admitted copy sends nothing to gg_bm, but
+  still gives its counter event.
+- A frame that arrives while the input queue is not empty waits behind the
+  earlier frames. The merge's credits keep the queue from overflowing.
+
+Reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+After reset every queue is empty and every count is zero. Entries are handed
+out from a never-used counter until all ``2 * NUM_CELLS`` have been used once,
+and from the free list after that, so no RAM needs clearing. Descriptors and
+link words are always written before they are read. ``qm_init_done`` rises
+``gg_init_cycles(NUM_CELLS)`` cycles after the reset is released (4,096 cycles
+in the default build). The tables take their reset values at once.
+
+Storage
+~~~~~~~
+
+=================  ==========================  =====================================
+Storage            Size                        Kind
+=================  ==========================  =====================================
+descriptors        NUM_CELLS x 130 bits        1R1W RAM
+link words         2 * NUM_CELLS x 91 bits     1R1W RAM
+entry free list    2 * NUM_CELLS x             1R1W RAM, with a two-entry prefetch
+                   log2(2 * NUM_CELLS) bits
+input queue        32 x 163 bits               flops
+queue heads        38 per port, 107 bits each  flops (head record, valid, tail)
+=================  ==========================  =====================================
+
+Assertions
+~~~~~~~~~~
+
+The bound checker gg_qm_chk holds these properties.
+
+========================  ==============================================================
+Property                  Meaning
+========================  ==============================================================
+a_inq_no_overflow         No frame is pushed into a full input queue.
+a_disc_hold               A discard request stays valid and stable until taken.
+a_disc_has_cells          A discard has a nonzero cell count and one copy.
+a_entry_conservation      ``used`` equals the entries out of the free list plus the
+                          copies still to be queued.
+a_entry_port_sum          The per-port entry counts add up to ``used``.
+a_entry_no_underflow      The free list always holds the entries the replicator still
+                          needs.
+a_alloc_when_needed       A waiting copy gets an entry within four cycles.
+a_copies_match_mask       The copy count equals the number of admitted ports.
+a_copies_queued           The copies queued for a frame equal its copy count.
+a_release_covered         A release never exceeds the cells counted for its class.
+a_deq_after_update        No dequeue arrives while the port's last one is being served.
+a_deq_of_head             A served dequeue names a valid head.
+========================  ==============================================================
+
+E is not asserted to be non-decreasing within a shaped queue. gg_qm keeps every
+queue in arrival order, so that property holds only when ``TBL_SQ_MAP`` keeps
+every shaped queue to traffic whose E comes from one scheduler group.
