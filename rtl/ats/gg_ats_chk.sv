@@ -5,7 +5,7 @@ module gg_ats_chk
     parameter int NUM_INST = 512,
     parameter int LATENCY = 5,
     parameter int SWEEP_GAP_MAX = 8,
-    parameter logic [TIME_W-1:0] SWEEP_PERIOD_MAX = TIME_W'(1) << 32
+    parameter logic [TIME_W-1:0] SWEEP_PERIOD_MAX = TIME_W'(1) << 35
 ) (
     input logic     clk,
     input logic     rst_n,
