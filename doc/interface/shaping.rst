@@ -233,19 +233,19 @@ Assertions
 
 The bound checker gg_ats_chk checks the following in every simulation.
 
-=========================  ==============================================================
-Assertion                  Holds that
-=========================  ==============================================================
-a_order_kind, a_order_item Every item leaves five cycles after it arrived, unchanged
-                           apart from ``fwd.elig`` and ``eof.drop``.
-a_upstream_drop            A frame dropped upstream keeps its drop reason and E.
-a_own_drop                 The shaper adds no drop reason other than DROP_RESIDENCE.
-a_elig_after_arrival       A passed frame has E not earlier than a.
-a_elig_within_residence    A passed frame with a group has E not later than a + R.
-a_discard_late             A discarded frame has E later than a + R.
-a_inst_range               A frame names an instance below NUM_INST.
-a_busy_before_init         No frame or commit arrives before ``ats_init_done``.
-a_rsp_idle_zero            The response data is zero when not valid.
-a_sweep_gap, a_sweep_next  Sweep ops come at least every eight cycles, in index order.
-a_sweep_period             A sweep pass takes at most 2^35 units of local time.
-=========================  ==============================================================
+===========================  ============================================================
+Assertion                    Holds that
+===========================  ============================================================
+a_order_kind, a_order_item   Every item leaves five cycles after it arrived, unchanged
+                             apart from ``fwd.elig`` and ``eof.drop``.
+a_upstream_drop              A frame dropped upstream keeps its drop reason and E.
+a_own_drop                   The shaper adds no drop reason other than DROP_RESIDENCE.
+a_elig_after_arrival         A passed frame has E not earlier than a.
+a_elig_within_residence      A passed frame with a group has E not later than a + R.
+a_discard_late               A discarded frame has E later than a + R.
+a_inst_range                 A frame names an instance below NUM_INST.
+a_busy_before_init           No frame or commit arrives before ``ats_init_done``.
+a_rsp_idle_zero              The response data is zero when not valid.
+a_sweep_gap, a_sweep_next    Sweep ops come at least every eight cycles, in index order.
+a_sweep_period               A sweep pass takes at most 2^35 units of local time.
+===========================  ============================================================
