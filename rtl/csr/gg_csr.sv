@@ -483,7 +483,7 @@ module gg_csr
 
   assign irq = irq_q;
 
-  // Read side effects: time latches and timestamp pops
+  // Time latches and timestamp pops on read
   logic         [           15:0] now_hi_q;
   logic         [PTP_TIME_W-33:0] ptp_now_hi_q;
   gg_ptp_time_t                   ts_in_time_q;

@@ -71,7 +71,7 @@ module gg_csr_axil
   assign s_axil_bvalid = bvalid_q;
   assign s_axil_bresp = bresp_q;
 
-  // Read channel: perform in T + 1, data from the register block in T + 2
+  // Read channel, performed one cycle after the handshake
   assign s_axil_arready = init_done && !rd_busy_q;
   assign ar_fire = s_axil_arvalid && s_axil_arready;
 

@@ -139,7 +139,7 @@ module gg_csr_cnt
   evt_entry_t                                evt_head;
   logic                                      evt_empty;
   // verilator lint_off UNUSEDSIGNAL
-  // Read only by the bound checker, which proves the queue never overflows.
+  // Read only by the bound checker, which checks that the queue never overflows.
   logic                                      evt_full;
   logic       [$clog2(EVT_FIFO_DEPTH+1)-1:0] evt_count;
   // verilator lint_on UNUSEDSIGNAL
@@ -230,7 +230,7 @@ module gg_csr_cnt
     end
   end
 
-  // Port pipeline issue: events, then sweep and drains in alternation
+  // Port pipeline issue, events first
   port_op_t port_s0;
   port_op_t port_s1_q;
   port_op_t port_s2_q;
@@ -267,7 +267,7 @@ module gg_csr_cnt
     end
   end
 
-  // Stream pipeline issue: events, then sweep
+  // Stream pipeline issue, events first
   stream_op_t stream_s0;
   stream_op_t stream_s1_q;
   stream_op_t stream_s2_q;
