@@ -484,7 +484,8 @@ module gg_ats
     terms_s3.neg_horizon = HORIZON - item_s3.now;
   end
 
-  // Results still in flight when the state RAMs are read
+  // Results still in flight when the state RAMs are read. A discarded frame
+  // writes its unchanged state back, so a match needs no discard result.
   assign hit_inst_new_s3  = op_s4.inst_touch && inst_s4 == inst_s3;
   assign hit_inst_old_s3  = inst_touch_s5 && inst_s5 == inst_s3;
   assign hit_group_new_s3 = op_s4.group_touch && group_s4 == group_s3;

@@ -1,4 +1,4 @@
-// Update stage of the shaper: next bucket, burst and group times from the current ones
+// Update stage of the shaper, from the current bucket, burst and group times to the next
 module gg_ats_update
   import gg_pkg::*;
 (
