@@ -1,1 +1,2 @@
 rtl/bm/gg_bm.sv
+rtl/bm/gg_bm_chk.sv

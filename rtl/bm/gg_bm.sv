@@ -1,3 +1,8 @@
+// Cell buffer. We start at most one cell op per cycle, and each op walks across the four banks
+// one bank per cycle, so ops never meet on a bank. A cell's read count is a read-modify-write in
+// the second and third op stages, with a bypass for the op right behind. Allocation is a separate
+// path fed by a small queue of ready cells, filled from a never-used counter after reset and from
+// the free list RAM once that counter has run out.
 module gg_bm
   import gg_pkg::*;
 #(
@@ -28,9 +33,695 @@ module gg_bm
     output logic       [NUM_PORTS-1:0] bm_tx_link_valid,
     output gg_cell_t   [NUM_PORTS-1:0] bm_tx_link,
 
-    input  logic              qm_bm_disc_valid,
-    output logic              bm_qm_disc_ready,
-    input  gg_disc_t          qm_bm_disc,
+    input  logic                qm_bm_disc_valid,
+    output logic                bm_qm_disc_ready,
+    input  gg_disc_t            qm_bm_disc,
     output logic     [CELL_W:0] bm_qm_free_cells
 );
+
+  localparam int CIDX_W = $clog2(NUM_CELLS);
+  localparam int PIDX_W = $clog2(NUM_PORTS);
+  localparam int CNT_W = CELL_W + 1;
+  localparam int UNUSED_W = CNT_W + PORT_W;
+  localparam int SHIFT_W = 4;
+  localparam int READY_DEPTH = 4;
+  localparam int READY_CNT_W = $clog2(READY_DEPTH + 1);
+  localparam int INIT_CYCLES = gg_init_cycles(NUM_CELLS);
+  localparam int INIT_W = $clog2(INIT_CYCLES + 1);
+  localparam logic [CELL_W-1:0] RESERVE_RESET = CELL_W'(16);
+  localparam logic [SHIFT_W-1:0] SHIFT_RESET = SHIFT_W'(1);
+  localparam logic [CNT_W-1:0] RESERVE_TOTAL = CNT_W'(NUM_PORTS * 16);
+
+  typedef enum logic [1:0] {
+    OP_WRITE = 2'd0,
+    OP_READ  = 2'd1,
+    OP_DISC  = 2'd2
+  } op_kind_e;
+
+  typedef struct packed {
+    logic valid;
+    op_kind_e kind;
+    logic [PIDX_W-1:0] port;
+    logic [CIDX_W-1:0] cell_index;
+    logic [CIDX_W-1:0] prev;
+    logic link_en;
+    logic [WORD_CNT_W-1:0] words;
+    logic [COPY_W-1:0] copies;
+    gg_port_t in_port;
+  } op_t;
+
+  // Initialization
+  logic [INIT_W-1:0] init_count_q;
+  logic init_done_q;
+  logic init_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_count_q <= '0;
+      init_done_q  <= 1'b0;
+    end else if (!init_done_q) begin
+      init_count_q <= init_count_q + 1'b1;
+      init_done_q  <= init_count_q == INIT_W'(INIT_CYCLES - 1);
+    end
+  end
+
+  assign init_clear   = !init_done_q && (init_count_q < INIT_W'(NUM_CELLS));
+  assign bm_init_done = init_done_q;
+
+  // Admission table
+  logic tbl_write;
+  logic tbl_read;
+  logic [PIDX_W-1:0] tbl_port;
+  logic tbl_in_range;
+  logic [CELL_W-1:0] tbl_reserve;
+  logic [SHIFT_W-1:0] tbl_shift;
+  logic [NUM_PORTS-1:0][CELL_W-1:0] reserve_q;
+  logic [NUM_PORTS-1:0][SHIFT_W-1:0] shift_q;
+  gg_rsp_t rsp_q;
+  logic [NUM_PORTS-1:0][CNT_W-1:0] used_q;
+  logic [CELL_W-1:0] tbl_reserve_old;
+  logic [SHIFT_W-1:0] tbl_shift_old;
+  logic [CNT_W-1:0] tbl_used;
+
+  assign tbl_in_range = csr_dcmd.index < CMD_INDEX_W'(NUM_PORTS);
+  assign tbl_port = PIDX_W'(csr_dcmd.index);
+  assign tbl_write = csr_dcmd_valid && csr_dcmd.table_id == TBL_BM_ADMIT &&
+      csr_dcmd.op == CMD_WRITE && tbl_in_range;
+  assign tbl_read = csr_dcmd_valid && csr_dcmd.table_id == TBL_BM_ADMIT && csr_dcmd.op == CMD_READ;
+  assign tbl_reserve = csr_dcmd.data[CELL_W-1:0];
+  assign tbl_shift = csr_dcmd.data[16+:SHIFT_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        reserve_q[p] <= RESERVE_RESET;
+        shift_q[p]   <= SHIFT_RESET;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (tbl_write && tbl_port == PIDX_W'(p)) begin
+          reserve_q[p] <= tbl_reserve;
+          shift_q[p]   <= tbl_shift;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    tbl_reserve_old = '0;
+    tbl_shift_old = '0;
+    tbl_used = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (tbl_port == PIDX_W'(p)) begin
+        tbl_reserve_old = reserve_q[p];
+        tbl_shift_old = shift_q[p];
+        tbl_used = used_q[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q <= '0;
+      if (tbl_read) begin
+        rsp_q.valid <= 1'b1;
+        if (tbl_in_range) begin
+          rsp_q.data[CELL_W-1:0]  <= tbl_reserve_old;
+          rsp_q.data[16+:SHIFT_W] <= tbl_shift_old;
+        end
+      end
+    end
+  end
+
+  assign bm_csr_rsp = rsp_q;
+
+  // Cell accounting
+  logic [CNT_W-1:0] free_count_q;
+  logic [CNT_W-1:0] free_shared_q;
+  logic [UNUSED_W-1:0] unused_q;
+  logic [NUM_PORTS-1:0] admit;
+  logic [NUM_PORTS-1:0] alloc_take;
+  logic [NUM_PORTS-1:0] alloc_elig;
+  logic [NUM_PORTS-1:0] alloc_gnt;
+  logic [PIDX_W-1:0] alloc_port;
+  logic alloc_any;
+  logic alloc_ok;
+  logic ready_empty;
+  logic ready_full;
+  logic [CIDX_W-1:0] ready_cell;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      admit[p] = (used_q[p] < CNT_W'(reserve_q[p])) ||
+          ((used_q[p] - CNT_W'(reserve_q[p])) < (free_shared_q >> shift_q[p]));
+      alloc_take[p] = admit[p] && free_count_q != '0;
+      alloc_elig[p] = rx_bm_alloc_req[p] && init_done_q && !(alloc_take[p] && ready_empty);
+    end
+  end
+
+  gg_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_alloc_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (alloc_elig),
+      .advance  (1'b1),
+      .gnt      (alloc_gnt),
+      .gnt_index(alloc_port),
+      .gnt_valid(alloc_any)
+  );
+
+  assign alloc_ok = alloc_any && (alloc_gnt & alloc_take) != '0;
+  assign bm_rx_alloc_gnt = alloc_gnt;
+  assign bm_rx_alloc_ok = alloc_gnt & alloc_take;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bm_rx_alloc_cell[p] = CELL_W'(ready_cell);
+    end
+  end
+
+  // Ready cells and free list
+  logic [CIDX_W:0] fresh_q;
+  logic fresh_avail;
+  logic [READY_CNT_W-1:0] ready_count;
+  logic fetch_pending_q;
+  logic refill_room;
+  logic fresh_push;
+  logic fetch;
+  logic [CIDX_W-1:0] list_rd_ptr_q;
+  logic [CIDX_W-1:0] list_wr_ptr_q;
+  logic [CIDX_W:0] list_count_q;
+  logic [CIDX_W-1:0] list_rd_data;
+  logic free_s2;
+  logic [CIDX_W-1:0] free_cell_s2;
+
+  function automatic logic [CIDX_W-1:0] next_ptr(logic [CIDX_W-1:0] ptr);
+    return (ptr == CIDX_W'(NUM_CELLS - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign fresh_avail = fresh_q != (CIDX_W + 1)'(NUM_CELLS);
+  assign refill_room = (ready_count + READY_CNT_W'(fetch_pending_q)) < READY_CNT_W'(READY_DEPTH);
+  assign fresh_push = refill_room && fresh_avail;
+  assign fetch = refill_room && !fresh_avail && list_count_q != '0;
+
+  gg_fifo #(
+      .WIDTH(CIDX_W),
+      .DEPTH(READY_DEPTH)
+  ) u_ready (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fresh_push || fetch_pending_q),
+      .push_data(fetch_pending_q ? list_rd_data : fresh_q[CIDX_W-1:0]),
+      .full     (ready_full),
+      .pop      (alloc_ok),
+      .pop_data (ready_cell),
+      .empty    (ready_empty),
+      .count    (ready_count)
+  );
+
+  gg_ram_1r1w #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(CIDX_W)
+  ) u_free_list (
+      .clk    (clk),
+      .rd_en  (fetch),
+      .rd_addr(list_rd_ptr_q),
+      .rd_data(list_rd_data),
+      .wr_en  (free_s2),
+      .wr_addr(list_wr_ptr_q),
+      .wr_data(free_cell_s2)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+      fetch_pending_q <= 1'b0;
+      list_rd_ptr_q <= '0;
+      list_wr_ptr_q <= '0;
+      list_count_q <= '0;
+    end else begin
+      fetch_pending_q <= fetch;
+      if (fresh_push) begin
+        fresh_q <= fresh_q + 1'b1;
+      end
+      if (fetch) begin
+        list_rd_ptr_q <= next_ptr(list_rd_ptr_q);
+      end
+      if (free_s2) begin
+        list_wr_ptr_q <= next_ptr(list_wr_ptr_q);
+      end
+      if (fetch != free_s2) begin
+        list_count_q <= free_s2 ? list_count_q + 1'b1 : list_count_q - 1'b1;
+      end
+    end
+  end
+
+  // Admission counters
+  logic [PIDX_W-1:0] free_port_s2;
+  logic [NUM_PORTS-1:0][CELL_W-1:0] reserve_next;
+  logic same_port;
+  logic signed [UNUSED_W:0] unused_delta;
+  logic [UNUSED_W-1:0] unused_next;
+  logic [CNT_W-1:0] free_count_next;
+  logic [CNT_W-1:0] alloc_used;
+  logic [CELL_W-1:0] alloc_reserve;
+  logic [CNT_W-1:0] free_used;
+  logic [CELL_W-1:0] free_reserve;
+
+  function automatic logic [CNT_W-1:0] unused_of(logic [CNT_W-1:0] used, logic [CELL_W-1:0] rsv);
+    return (CNT_W'(rsv) > used) ? CNT_W'(rsv) - used : '0;
+  endfunction
+
+  always_comb begin
+    alloc_used = '0;
+    alloc_reserve = '0;
+    free_used = '0;
+    free_reserve = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      reserve_next[p] = (tbl_write && tbl_port == PIDX_W'(p)) ? tbl_reserve : reserve_q[p];
+      if (alloc_gnt[p]) begin
+        alloc_used = used_q[p];
+        alloc_reserve = reserve_next[p];
+      end
+      if (free_port_s2 == PIDX_W'(p)) begin
+        free_used = used_q[p];
+        free_reserve = reserve_next[p];
+      end
+    end
+    same_port = alloc_ok && free_s2 && alloc_port == free_port_s2;
+
+    // The table delta uses the old use count and the event deltas the new reserve, which sums
+    // to the exact change when a write meets an allocation or a free of the same port.
+    unused_delta = '0;
+    if (tbl_write) begin
+      unused_delta = (UNUSED_W + 1)'(unused_of(tbl_used, tbl_reserve)) -
+          (UNUSED_W + 1)'(unused_of(tbl_used, tbl_reserve_old));
+    end
+    if (alloc_ok && !same_port && alloc_used < CNT_W'(alloc_reserve)) begin
+      unused_delta = unused_delta - 1'b1;
+    end
+    if (free_s2 && !same_port && free_used <= CNT_W'(free_reserve)) begin
+      unused_delta = unused_delta + 1'b1;
+    end
+    unused_next = UNUSED_W'($signed({1'b0, unused_q}) + unused_delta);
+
+    free_count_next = free_count_q - CNT_W'(alloc_ok) + CNT_W'(free_s2);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q <= CNT_W'(NUM_CELLS);
+      unused_q <= UNUSED_W'(RESERVE_TOTAL);
+      free_shared_q <= (CNT_W'(NUM_CELLS) > RESERVE_TOTAL) ? CNT_W'(NUM_CELLS) - RESERVE_TOTAL : '0;
+      used_q <= '0;
+    end else begin
+      free_count_q <= free_count_next;
+      unused_q <= unused_next;
+      free_shared_q <= (UNUSED_W'(free_count_next) > unused_next) ?
+          CNT_W'(UNUSED_W'(free_count_next) - unused_next) : '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if ((alloc_ok && alloc_port == PIDX_W'(p)) != (free_s2 && free_port_s2 == PIDX_W'(p))) begin
+          used_q[p] <= (alloc_ok && alloc_port == PIDX_W'(p)) ? used_q[p] + 1'b1 : used_q[p] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign bm_qm_free_cells = free_count_q;
+
+  // Op requests
+  logic [NUM_PORTS-1:0][WORD_CNT_W-1:0] wr_busy_q;
+  logic [NUM_PORTS-1:0][WORD_CNT_W-1:0] rd_busy_q;
+  logic [NUM_PORTS-1:0] first_req;
+  logic [NUM_PORTS-1:0] other_req;
+  logic [NUM_PORTS-1:0] write_req;
+  logic [NUM_PORTS-1:0] first_gnt;
+  logic [NUM_PORTS-1:0] other_gnt;
+  logic [NUM_PORTS-1:0] write_gnt;
+  logic [PIDX_W-1:0] first_port;
+  logic [PIDX_W-1:0] other_port;
+  logic [PIDX_W-1:0] write_port;
+  logic first_any;
+  logic other_any;
+  logic write_any;
+  logic sel_first;
+  logic sel_other;
+  logic sel_write;
+  logic sel_disc;
+  logic turn_write_q;
+  logic walker_req;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      first_req[p] = init_done_q && tx_bm_rd_req[p] && tx_bm_rd[p].first && rd_busy_q[p] == '0;
+      other_req[p] = init_done_q && tx_bm_rd_req[p] && !tx_bm_rd[p].first && rd_busy_q[p] == '0;
+      write_req[p] = init_done_q && rx_bm_wr_req[p] && wr_busy_q[p] == '0;
+    end
+  end
+
+  gg_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_first_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (first_req),
+      .advance  (sel_first),
+      .gnt      (first_gnt),
+      .gnt_index(first_port),
+      .gnt_valid(first_any)
+  );
+
+  gg_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_other_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (other_req),
+      .advance  (sel_other),
+      .gnt      (other_gnt),
+      .gnt_index(other_port),
+      .gnt_valid(other_any)
+  );
+
+  gg_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_write_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (write_req),
+      .advance  (sel_write),
+      .gnt      (write_gnt),
+      .gnt_index(write_port),
+      .gnt_valid(write_any)
+  );
+
+  // Class priority
+  assign sel_first = first_any;
+  assign sel_write = !first_any && write_any && (!other_any || turn_write_q);
+  assign sel_other = !first_any && other_any && (!write_any || !turn_write_q);
+  assign sel_disc = !first_any && !write_any && !other_any && walker_req;
+
+  assign bm_rx_wr_gnt = sel_write ? write_gnt : '0;
+  assign bm_tx_rd_gnt = sel_first ? first_gnt : (sel_other ? other_gnt : '0);
+
+  function automatic logic [WORD_CNT_W-1:0] busy_of(logic [WORD_CNT_W-1:0] words);
+    return (words == '0) ? '0 : words - 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_write_q <= 1'b1;
+      wr_busy_q <= '0;
+      rd_busy_q <= '0;
+    end else begin
+      if (sel_write) begin
+        turn_write_q <= 1'b0;
+      end else if (sel_other) begin
+        turn_write_q <= 1'b1;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (bm_rx_wr_gnt[p]) begin
+          wr_busy_q[p] <= busy_of(rx_bm_wr[p].words);
+        end else if (wr_busy_q[p] != '0) begin
+          wr_busy_q[p] <= wr_busy_q[p] - 1'b1;
+        end
+        if (bm_tx_rd_gnt[p]) begin
+          rd_busy_q[p] <= busy_of(tx_bm_rd[p].words);
+        end else if (rd_busy_q[p] != '0) begin
+          rd_busy_q[p] <= rd_busy_q[p] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Discard walker
+  logic walker_active_q;
+  logic walker_wait_q;
+  logic [CIDX_W-1:0] walker_cell_q;
+  logic [CELL_CNT_W-1:0] walker_left_q;
+  logic [COPY_W-1:0] walker_copies_q;
+  gg_port_t walker_in_port_q;
+  logic disc_take;
+  logic [CIDX_W-1:0] link_rd_data;
+  op_t [NUM_BANKS-1:0] bank_op_q;
+
+  assign bm_qm_disc_ready = init_done_q && !walker_active_q;
+  assign disc_take = qm_bm_disc_valid && bm_qm_disc_ready;
+  assign walker_req = walker_active_q && !walker_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walker_active_q <= 1'b0;
+      walker_wait_q <= 1'b0;
+      walker_cell_q <= '0;
+      walker_left_q <= '0;
+      walker_copies_q <= '0;
+      walker_in_port_q <= '0;
+    end else begin
+      if (disc_take && qm_bm_disc.cell_cnt != '0) begin
+        walker_active_q <= 1'b1;
+        walker_cell_q <= CIDX_W'(qm_bm_disc.head_cell);
+        walker_left_q <= qm_bm_disc.cell_cnt;
+        walker_copies_q <= qm_bm_disc.copies;
+        walker_in_port_q <= qm_bm_disc.in_port;
+      end
+
+      // The next cell index comes out of the link RAM two cycles after the grant
+      if (sel_disc) begin
+        walker_left_q <= walker_left_q - 1'b1;
+        if (walker_left_q == CELL_CNT_W'(1)) begin
+          walker_active_q <= 1'b0;
+        end else begin
+          walker_wait_q <= 1'b1;
+        end
+      end
+      if (walker_wait_q && bank_op_q[1].valid && bank_op_q[1].kind == OP_DISC) begin
+        walker_wait_q <= 1'b0;
+        walker_cell_q <= link_rd_data;
+      end
+    end
+  end
+
+  // Op selection
+  op_t op_next;
+  logic [PIDX_W-1:0] read_port;
+  logic [NUM_PORTS-1:0] read_gnt;
+  gg_wr_req_t write_sel;
+  gg_rd_req_t read_sel;
+
+  assign read_port = sel_first ? first_port : other_port;
+  assign read_gnt  = sel_first ? first_gnt : other_gnt;
+
+  always_comb begin
+    write_sel = '0;
+    read_sel  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      write_sel = write_sel | (write_gnt[p] ? rx_bm_wr[p] : '0);
+      read_sel  = read_sel | (read_gnt[p] ? tx_bm_rd[p] : '0);
+    end
+  end
+
+  always_comb begin
+    op_next = '0;
+    if (sel_write) begin
+      op_next.valid = 1'b1;
+      op_next.kind = OP_WRITE;
+      op_next.port = write_port;
+      op_next.cell_index = CIDX_W'(write_sel.cell_index);
+      op_next.prev = CIDX_W'(write_sel.prev_cell);
+      op_next.link_en = write_sel.link_en;
+      op_next.words = write_sel.words;
+    end else if (sel_first || sel_other) begin
+      op_next.valid = 1'b1;
+      op_next.kind = OP_READ;
+      op_next.port = read_port;
+      op_next.cell_index = CIDX_W'(read_sel.cell_index);
+      op_next.words = read_sel.words;
+      op_next.copies = read_sel.copies;
+      op_next.in_port = read_sel.in_port;
+    end else if (sel_disc) begin
+      op_next.valid = 1'b1;
+      op_next.kind = OP_DISC;
+      op_next.cell_index = walker_cell_q;
+      op_next.copies = walker_copies_q;
+      op_next.in_port = walker_in_port_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_op_q <= '0;
+    end else begin
+      bank_op_q[0] <= op_next;
+      for (int k = 1; k < NUM_BANKS; k++) begin
+        bank_op_q[k] <= bank_op_q[k-1];
+      end
+    end
+  end
+
+  // Data banks
+  logic [NUM_BANKS-1:0] bank_en;
+  logic [NUM_BANKS-1:0] bank_we;
+  gg_word_t [NUM_BANKS-1:0] bank_wdata;
+  gg_word_t [NUM_BANKS-1:0] bank_rdata;
+  logic [NUM_BANKS-1:0] bank_rd_d1_q;
+  logic [NUM_BANKS-1:0][PIDX_W-1:0] bank_port_d1_q;
+  logic [NUM_BANKS-1:0] word_valid_q;
+  logic [NUM_BANKS-1:0][PIDX_W-1:0] word_port_q;
+  gg_word_t [NUM_BANKS-1:0] word_q;
+
+  for (genvar k = 0; k < NUM_BANKS; k++) begin : g_bank
+    assign bank_en[k] = bank_op_q[k].valid && bank_op_q[k].kind != OP_DISC &&
+        bank_op_q[k].words > WORD_CNT_W'(k);
+    assign bank_we[k] = bank_op_q[k].kind == OP_WRITE;
+    always_comb begin
+      bank_wdata[k] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (bank_op_q[k].port == PIDX_W'(p)) begin
+          bank_wdata[k] = rx_bm_wr_data[p];
+        end
+      end
+    end
+
+    gg_ram_1p #(
+        .DEPTH(NUM_CELLS),
+        .WIDTH(WORD_W)
+    ) u_bank (
+        .clk  (clk),
+        .en   (bank_en[k]),
+        .we   (bank_we[k]),
+        .addr (bank_op_q[k].cell_index),
+        .wdata(bank_wdata[k]),
+        .rdata(bank_rdata[k])
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_rd_d1_q[k] <= 1'b0;
+        bank_port_d1_q[k] <= '0;
+        word_valid_q[k] <= 1'b0;
+        word_port_q[k] <= '0;
+      end else begin
+        bank_rd_d1_q[k] <= bank_en[k] && !bank_we[k];
+        bank_port_d1_q[k] <= bank_op_q[k].port;
+        word_valid_q[k] <= bank_rd_d1_q[k];
+        word_port_q[k] <= bank_port_d1_q[k];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bank_rd_d1_q[k]) begin
+        word_q[k] <= bank_rdata[k];
+      end
+    end
+  end
+
+  // Links
+  logic link_rd_en;
+  logic link_wr_en;
+  logic link_valid_q;
+  logic [PIDX_W-1:0] link_port_q;
+  logic [CIDX_W-1:0] link_q;
+
+  assign link_rd_en = bank_op_q[0].valid && bank_op_q[0].kind != OP_WRITE;
+  assign link_wr_en = bank_op_q[0].valid && bank_op_q[0].kind == OP_WRITE && bank_op_q[0].link_en;
+
+  gg_ram_1r1w #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(CIDX_W)
+  ) u_link (
+      .clk    (clk),
+      .rd_en  (link_rd_en),
+      .rd_addr(bank_op_q[0].cell_index),
+      .rd_data(link_rd_data),
+      .wr_en  (link_wr_en),
+      .wr_addr(bank_op_q[0].prev),
+      .wr_data(bank_op_q[0].cell_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_valid_q <= 1'b0;
+      link_port_q <= '0;
+      link_q <= '0;
+    end else begin
+      link_valid_q <= bank_op_q[1].valid && bank_op_q[1].kind == OP_READ;
+      if (bank_op_q[1].valid && bank_op_q[1].kind == OP_READ) begin
+        link_port_q <= bank_op_q[1].port;
+        link_q <= link_rd_data;
+      end
+    end
+  end
+
+  // Read data and links to the readers
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bm_tx_rd_valid[p] = 1'b0;
+      bm_tx_rd_data[p]  = '0;
+      for (int k = 0; k < NUM_BANKS; k++) begin
+        if (word_valid_q[k] && word_port_q[k] == PIDX_W'(p)) begin
+          bm_tx_rd_valid[p] = 1'b1;
+          bm_tx_rd_data[p]  = bm_tx_rd_data[p] | word_q[k];
+        end
+      end
+      bm_tx_link_valid[p] = link_valid_q && link_port_q == PIDX_W'(p);
+      bm_tx_link[p] = CELL_W'(link_q);
+    end
+  end
+
+  // Read counts
+  logic count_rd_en;
+  logic [COPY_W-1:0] count_rd_data;
+  logic count_op_s2;
+  logic count_op_s3_q;
+  logic [CIDX_W-1:0] count_cell_s3_q;
+  logic [COPY_W-1:0] count_new_s3_q;
+  logic [COPY_W-1:0] count_old_s2;
+  logic [COPY_W-1:0] count_inc_s2;
+  logic [COPY_W-1:0] copies_s2;
+  logic [COPY_W-1:0] count_new_s2;
+  logic count_wr_en;
+  logic [CIDX_W-1:0] count_wr_addr;
+
+  assign count_rd_en = bank_op_q[0].valid && bank_op_q[0].kind != OP_WRITE;
+  assign count_op_s2 = bank_op_q[1].valid && bank_op_q[1].kind != OP_WRITE;
+  assign count_old_s2 = (count_op_s3_q && count_cell_s3_q == bank_op_q[1].cell_index) ?
+      count_new_s3_q : count_rd_data;
+  assign count_inc_s2 = count_old_s2 + 1'b1;
+  assign copies_s2 = (bank_op_q[1].copies == '0) ? COPY_W'(1) : bank_op_q[1].copies;
+  assign free_s2 = count_op_s2 && count_inc_s2 >= copies_s2;
+  assign count_new_s2 = free_s2 ? '0 : count_inc_s2;
+  assign free_cell_s2 = bank_op_q[1].cell_index;
+  assign free_port_s2 = PIDX_W'(bank_op_q[1].in_port);
+  assign count_wr_en = count_op_s2 || init_clear;
+  assign count_wr_addr = init_clear ? CIDX_W'(init_count_q) : bank_op_q[1].cell_index;
+
+  gg_ram_1r1w #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(COPY_W)
+  ) u_count (
+      .clk    (clk),
+      .rd_en  (count_rd_en),
+      .rd_addr(bank_op_q[0].cell_index),
+      .rd_data(count_rd_data),
+      .wr_en  (count_wr_en),
+      .wr_addr(count_wr_addr),
+      .wr_data(init_clear ? '0 : count_new_s2)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_op_s3_q   <= 1'b0;
+      count_cell_s3_q <= '0;
+      count_new_s3_q  <= '0;
+    end else begin
+      count_op_s3_q   <= count_op_s2;
+      count_cell_s3_q <= bank_op_q[1].cell_index;
+      count_new_s3_q  <= count_new_s2;
+    end
+  end
+
 endmodule

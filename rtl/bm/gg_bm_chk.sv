@@ -1,0 +1,202 @@
+// Cell buffer checker: handshakes, op spacing and cell conservation
+module gg_bm_chk
+  import gg_pkg::*;
+#(
+    parameter int NUM_PORTS = 13,
+    parameter int NUM_CELLS = 4096,
+    localparam int CIDX_W = $clog2(NUM_CELLS),
+    localparam int PIDX_W = $clog2(NUM_PORTS),
+    localparam int CNT_W = CELL_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done_q,
+
+    input logic [NUM_PORTS-1:0] rx_bm_alloc_req,
+    input logic [NUM_PORTS-1:0] bm_rx_alloc_gnt,
+    input logic [NUM_PORTS-1:0] rx_bm_wr_req,
+    input logic [NUM_PORTS-1:0] bm_rx_wr_gnt,
+    input logic [NUM_PORTS-1:0] tx_bm_rd_req,
+    input logic [NUM_PORTS-1:0] bm_tx_rd_gnt,
+    input logic [NUM_BANKS-1:0] word_valid_q,
+    input logic [NUM_BANKS-1:0][PIDX_W-1:0] word_port_q,
+    input logic bm_qm_disc_ready,
+    input logic sel_disc,
+
+    input logic alloc_ok,
+    input logic [CIDX_W-1:0] ready_cell,
+    input logic free_s2,
+    input logic [CIDX_W-1:0] free_cell_s2,
+    input logic [PIDX_W-1:0] free_port_s2,
+    input logic count_op_s2,
+    input logic [COPY_W-1:0] count_old_s2,
+    input logic [COPY_W-1:0] copies_s2,
+    input logic fetch,
+    input logic [CIDX_W:0] list_count_q,
+    input logic ready_empty,
+    input logic ready_full,
+    input logic fresh_push,
+    input logic fetch_pending_q,
+    input logic [CNT_W-1:0] free_count_q,
+    input logic [NUM_PORTS-1:0][CNT_W-1:0] used_q,
+    input logic [NUM_PORTS-1:0][CELL_W-1:0] reserve_q,
+    input logic [CNT_W+PORT_W-1:0] unused_q,
+    input logic [CNT_W-1:0] free_shared_q
+);
+
+  // Checks start one cycle after reset so that no reset net is sampled synchronously
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Shadow of the allocated cells
+  logic held_q[NUM_CELLS];
+  logic [CNT_W-1:0] held_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        held_q[c] <= 1'b0;
+      end
+      held_count_q <= '0;
+    end else begin
+      if (alloc_ok) begin
+        held_q[ready_cell] <= 1'b1;
+      end
+      if (free_s2) begin
+        held_q[free_cell_s2] <= 1'b0;
+      end
+      held_count_q <= held_count_q + CNT_W'(alloc_ok) - CNT_W'(free_s2);
+    end
+  end
+
+  function automatic logic [CNT_W+PORT_W-1:0] used_sum(logic [NUM_PORTS-1:0][CNT_W-1:0] used);
+    used_sum = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      used_sum = used_sum + (CNT_W + PORT_W)'(used[p]);
+    end
+  endfunction
+
+  function automatic logic [CNT_W+PORT_W-1:0] unused_sum(logic [NUM_PORTS-1:0][CNT_W-1:0] used,
+                                                         logic [NUM_PORTS-1:0][CELL_W-1:0] reserve);
+    unused_sum = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (CNT_W'(reserve[p]) > used[p]) begin
+        unused_sum = unused_sum + (CNT_W + PORT_W)'(CNT_W'(reserve[p]) - used[p]);
+      end
+    end
+  endfunction
+
+  // Handshakes
+  a_alloc_gnt_req :
+  assert property (@(posedge clk) disable iff (!active_q) (bm_rx_alloc_gnt & ~rx_bm_alloc_req) == '0);
+  a_alloc_onehot :
+  assert property (@(posedge clk) disable iff (!active_q) $onehot0(bm_rx_alloc_gnt));
+  a_wr_gnt_req :
+  assert property (@(posedge clk) disable iff (!active_q) (bm_rx_wr_gnt & ~rx_bm_wr_req) == '0);
+  a_rd_gnt_req :
+  assert property (@(posedge clk) disable iff (!active_q) (bm_tx_rd_gnt & ~tx_bm_rd_req) == '0);
+  a_one_op :
+  assert property (@(posedge clk) disable iff (!active_q) $onehot0(
+      {bm_rx_wr_gnt, bm_tx_rd_gnt, sel_disc}
+  ));
+  a_no_gnt_in_init :
+  assert property (@(posedge clk) disable iff (!active_q)
+      !init_done_q |-> (bm_rx_alloc_gnt == '0 && bm_rx_wr_gnt == '0 && bm_tx_rd_gnt == '0 &&
+      !bm_qm_disc_ready));
+
+  // Cell conservation
+  a_no_double_alloc :
+  assert property (@(posedge clk) disable iff (!active_q) alloc_ok |-> !held_q[ready_cell]);
+  a_free_held :
+  assert property (@(posedge clk) disable iff (!active_q) free_s2 |-> held_q[free_cell_s2]);
+  a_alloc_free_differ :
+  assert property (@(posedge clk) disable iff (!active_q)
+      alloc_ok && free_s2 |-> ready_cell != free_cell_s2);
+  a_count_below_copies :
+  assert property (@(posedge clk) disable iff (!active_q) count_op_s2 |-> count_old_s2 < copies_s2);
+  a_count_on_held :
+  assert property (@(posedge clk) disable iff (!active_q) count_op_s2 |-> held_q[free_cell_s2]);
+  a_list_no_underflow :
+  assert property (@(posedge clk) disable iff (!active_q) fetch |-> list_count_q != '0);
+  a_list_no_overflow :
+  assert property (@(posedge clk) disable iff (!active_q) list_count_q <= (CIDX_W + 1)'(NUM_CELLS));
+  a_ready_no_overflow :
+  assert property (@(posedge clk) disable iff (!active_q)
+      (fresh_push || fetch_pending_q) |-> !ready_full);
+  a_ready_one_push :
+  assert property (@(posedge clk) disable iff (!active_q) !(fresh_push && fetch_pending_q));
+  a_ready_no_underflow :
+  assert property (@(posedge clk) disable iff (!active_q) alloc_ok |-> !ready_empty);
+  a_conservation :
+  assert property (@(posedge clk) disable iff (!active_q)
+      free_count_q + held_count_q == CNT_W'(NUM_CELLS));
+  a_port_counts :
+  assert property (@(posedge clk) disable iff (!active_q) used_sum(
+      used_q
+  ) == (CNT_W + PORT_W)'(held_count_q));
+  a_unused_reserve :
+  assert property (@(posedge clk) disable iff (!active_q) unused_q == unused_sum(
+      used_q, reserve_q
+  ));
+  a_free_shared :
+  assert property (@(posedge clk) disable iff (!active_q)
+      free_shared_q == ((CNT_W + PORT_W)'(free_count_q) > unused_q ?
+      CNT_W'((CNT_W + PORT_W)'(free_count_q) - unused_q) : '0));
+  a_free_port_used :
+  assert property (@(posedge clk) disable iff (!active_q) free_s2 |-> used_q[free_port_s2] != '0);
+
+  // Op spacing keeps every reader at one word per cycle
+  for (genvar j = 0; j < NUM_BANKS; j++) begin : g_word_j
+    for (genvar k = j + 1; k < NUM_BANKS; k++) begin : g_word_k
+      a_one_word_per_port :
+      assert property (@(posedge clk) disable iff (!active_q)
+          !(word_valid_q[j] && word_valid_q[k] && word_port_q[j] == word_port_q[k]));
+    end
+  end
+
+endmodule
+
+bind gg_bm gg_bm_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_CELLS(NUM_CELLS)
+) u_gg_bm_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .init_done_q     (init_done_q),
+    .rx_bm_alloc_req (rx_bm_alloc_req),
+    .bm_rx_alloc_gnt (bm_rx_alloc_gnt),
+    .rx_bm_wr_req    (rx_bm_wr_req),
+    .bm_rx_wr_gnt    (bm_rx_wr_gnt),
+    .tx_bm_rd_req    (tx_bm_rd_req),
+    .bm_tx_rd_gnt    (bm_tx_rd_gnt),
+    .word_valid_q    (word_valid_q),
+    .word_port_q     (word_port_q),
+    .bm_qm_disc_ready(bm_qm_disc_ready),
+    .sel_disc        (sel_disc),
+    .alloc_ok        (alloc_ok),
+    .ready_cell      (ready_cell),
+    .free_s2         (free_s2),
+    .free_cell_s2    (free_cell_s2),
+    .free_port_s2    (free_port_s2),
+    .count_op_s2     (count_op_s2),
+    .count_old_s2    (count_old_s2),
+    .copies_s2       (copies_s2),
+    .fetch           (fetch),
+    .list_count_q    (list_count_q),
+    .ready_empty     (ready_empty),
+    .ready_full      (ready_full),
+    .fresh_push      (fresh_push),
+    .fetch_pending_q (fetch_pending_q),
+    .free_count_q    (free_count_q),
+    .used_q          (used_q),
+    .reserve_q       (reserve_q),
+    .unused_q        (unused_q),
+    .free_shared_q   (free_shared_q)
+);
