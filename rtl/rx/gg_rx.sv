@@ -1,3 +1,7 @@
+// Receive port. We pack four 64-bit beats into a 256-bit word and stage the words in a small
+// ring until gg_bm takes the cell's write op, taking each new cell from a queue of pre-allocated
+// cells so that a cell start never waits. The header is parsed on the fly, and at the last beat
+// the frame's record is closed and held until the write op of its last cell has been granted.
 module gg_rx
   import gg_pkg::*;
 #(
@@ -36,4 +40,475 @@ module gg_rx
     output logic       rx_tb_ts_valid,
     output gg_ts_evt_t rx_tb_ts
 );
+
+  localparam int RING_DEPTH = 8;
+  localparam int RING_W = $clog2(RING_DEPTH);
+  localparam int OPQ_DEPTH = 8;
+  localparam int EOFQ_DEPTH = 4;
+  localparam int SPARE_DEPTH = 2;
+  localparam int BEATS_PER_WORD = WORD_W / BEAT_W;
+  localparam int BEAT_IDX_W = LEN_W - 3;
+  localparam int TAG_W = 5;
+  localparam int LANE_W = $clog2(BEATS_PER_WORD);
+  localparam int HDR_TAGGED_BYTES = HDR_MIN_BYTES + 4;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    gg_eof_t eof;
+  } eof_entry_t;
+
+  function automatic logic [7:0] beat_byte(logic [BEAT_W-1:0] beat, int index);
+    return beat[8*index+:8];
+  endfunction
+
+  logic unused_cfg;
+
+  assign unused_cfg = ^{csr_rx_cfg.age_period, csr_rx_cfg.time_incr, csr_rx_cfg.ptp_incr};
+
+  // Beat acceptance
+  logic ready_q;
+  logic beat_take;
+  logic last_take;
+
+  assign s_tready = ready_q;
+  assign beat_take = s_tvalid && ready_q;
+  assign last_take = beat_take && s_tlast;
+  assign rx_psfp_last = last_take;
+
+  // Frame position
+  logic in_frame_q;
+  logic [BEAT_IDX_W-1:0] beat_idx_q;
+  gg_len_t byte_count_q;
+  logic [BEAT_IDX_W-1:0] beat_idx;
+  logic [LANE_W-1:0] lane;
+  logic [1:0] word_in_cell;
+  logic cell_start;
+  logic [3:0] keep_bytes;
+  logic [LEN_W:0] byte_total;
+  gg_len_t frame_len;
+
+  assign beat_idx = in_frame_q ? beat_idx_q : '0;
+  assign lane = beat_idx[LANE_W-1:0];
+  assign word_in_cell = beat_idx[LANE_W+:2];
+  assign cell_start = beat_idx[LANE_W+1:0] == '0;
+
+  always_comb begin
+    keep_bytes = '0;
+    for (int i = 0; i < KEEP_W; i++) begin
+      keep_bytes = keep_bytes + 4'(s_tkeep[i]);
+    end
+    if (!s_tlast) begin
+      keep_bytes = 4'(KEEP_W);
+    end
+  end
+
+  assign byte_total = (in_frame_q ? {1'b0, byte_count_q} : '0) + (LEN_W + 1)'(keep_bytes);
+  assign frame_len  = byte_total[LEN_W] ? '1 : byte_total[LEN_W-1:0];
+
+  // Storage decisions
+  logic storing_q;
+  logic nobuf_q;
+  logic oversize_q;
+  logic cell_open_q;
+  logic storing_now;
+  logic over_now;
+  logic nobuf_now;
+  logic store;
+  logic take_spare;
+  logic close_store;
+  logic close_drop;
+  logic push_word;
+  logic push_op;
+  logic spare_empty;
+  gg_cell_t spare_cell;
+  logic [1:0] spare_count;
+  logic spare_full;
+
+  assign storing_now = in_frame_q ? storing_q : 1'b1;
+  assign over_now = (byte_total > (LEN_W + 1)'(csr_rx_cfg.max_frame_len));
+  assign nobuf_now = storing_now && !over_now && cell_start && spare_empty;
+  assign store = beat_take && storing_now && !over_now && !nobuf_now;
+  assign take_spare = store && cell_start;
+  assign close_store = store && (s_tlast || (lane == LANE_W'(BEATS_PER_WORD - 1) &&
+      word_in_cell == 2'd3));
+  assign close_drop = beat_take && over_now && cell_open_q;
+  assign push_word = (store && (s_tlast || lane == LANE_W'(BEATS_PER_WORD - 1))) ||
+      (close_drop && lane != '0);
+  assign push_op = close_store || close_drop;
+
+  // Cells of the frame
+  gg_cell_t head_cell_q;
+  gg_cell_t cur_cell_q;
+  gg_cell_t cur_prev_q;
+  logic cur_link_q;
+  logic [CELL_CNT_W-1:0] cell_cnt_q;
+  logic [CELL_CNT_W-1:0] frame_cells;
+  logic [CELL_CNT_W-1:0] cell_cnt_next;
+  gg_wr_req_t op_new;
+
+  assign frame_cells   = in_frame_q ? cell_cnt_q : '0;
+  assign cell_cnt_next = frame_cells + CELL_CNT_W'(take_spare);
+
+  always_comb begin
+    op_new.cell_index = take_spare ? spare_cell : cur_cell_q;
+    op_new.prev_cell = take_spare ? cur_cell_q : cur_prev_q;
+    op_new.link_en = take_spare ? frame_cells != '0 : cur_link_q;
+    if (close_store) begin
+      op_new.words = WORD_CNT_W'(word_in_cell) + 1'b1;
+    end else begin
+      op_new.words = WORD_CNT_W'(word_in_cell) + WORD_CNT_W'(lane != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame_q <= 1'b0;
+      beat_idx_q <= '0;
+      byte_count_q <= '0;
+      storing_q <= 1'b0;
+      nobuf_q <= 1'b0;
+      oversize_q <= 1'b0;
+      cell_open_q <= 1'b0;
+      head_cell_q <= '0;
+      cur_cell_q <= '0;
+      cur_prev_q <= '0;
+      cur_link_q <= 1'b0;
+      cell_cnt_q <= '0;
+    end else if (beat_take) begin
+      in_frame_q <= !s_tlast;
+      if (beat_idx != '1) begin
+        beat_idx_q <= beat_idx + 1'b1;
+      end
+      byte_count_q <= frame_len;
+      storing_q <= storing_now && !over_now && !nobuf_now;
+      nobuf_q <= (in_frame_q && nobuf_q) || nobuf_now;
+      oversize_q <= (in_frame_q && oversize_q) || over_now;
+      cell_cnt_q <= cell_cnt_next;
+      if (take_spare) begin
+        cur_cell_q <= spare_cell;
+        cur_prev_q <= cur_cell_q;
+        cur_link_q <= frame_cells != '0;
+        if (frame_cells == '0) begin
+          head_cell_q <= spare_cell;
+        end
+      end
+      if (push_op) begin
+        cell_open_q <= 1'b0;
+      end else if (take_spare) begin
+        cell_open_q <= 1'b1;
+      end
+    end
+  end
+
+  // Pre-allocated cells
+  logic spare_push;
+
+  assign spare_push = bm_rx_alloc_gnt && bm_rx_alloc_ok;
+  assign rx_bm_alloc_req = init_done && spare_count < 2'(SPARE_DEPTH);
+
+  gg_fifo #(
+      .WIDTH(CELL_W),
+      .DEPTH(SPARE_DEPTH)
+  ) u_spare (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (spare_push),
+      .push_data(bm_rx_alloc_cell),
+      .full     (spare_full),
+      .pop      (take_spare),
+      .pop_data (spare_cell),
+      .empty    (spare_empty),
+      .count    (spare_count)
+  );
+
+  // Word assembly and ring
+  logic [BEATS_PER_WORD-1:0][BEAT_W-1:0] acc_q;
+  logic [BEATS_PER_WORD-1:0][BEAT_W-1:0] word_new;
+  gg_word_t ring_q[RING_DEPTH];
+  logic [RING_W-1:0] ring_wr_ptr_q;
+  logic [RING_W-1:0] ring_rd_ptr_q;
+  logic [RING_W:0] ring_count_q;
+  logic [RING_W:0] ring_count_next;
+  logic ring_pop;
+
+  always_comb begin
+    word_new = acc_q;
+    if (store) begin
+      word_new[lane] = s_tdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      acc_q[lane] <= s_tdata;
+    end
+    if (push_word) begin
+      ring_q[ring_wr_ptr_q] <= word_new;
+    end
+  end
+
+  // Write ops
+  logic opq_empty;
+  logic opq_full;
+  logic [$clog2(OPQ_DEPTH+1)-1:0] opq_count;
+  logic [WORD_CNT_W-1:0] drive_left_q;
+  logic wr_take;
+  logic [TAG_W-1:0] ops_pushed_q;
+  logic [TAG_W-1:0] ops_granted_q;
+  gg_word_t wr_data_q;
+
+  assign rx_bm_wr_req = !opq_empty && drive_left_q == '0;
+  assign wr_take = rx_bm_wr_req && bm_rx_wr_gnt;
+  assign ring_pop = wr_take || drive_left_q != '0;
+  assign ring_count_next = ring_count_q + (RING_W + 1)'(push_word) - (RING_W + 1)'(ring_pop);
+
+  gg_fifo #(
+      .WIDTH($bits(gg_wr_req_t)),
+      .DEPTH(OPQ_DEPTH)
+  ) u_opq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push_op),
+      .push_data(op_new),
+      .full     (opq_full),
+      .pop      (wr_take),
+      .pop_data (rx_bm_wr),
+      .empty    (opq_empty),
+      .count    (opq_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_wr_ptr_q <= '0;
+      ring_rd_ptr_q <= '0;
+      ring_count_q  <= '0;
+      drive_left_q  <= '0;
+      ops_pushed_q  <= '0;
+      ops_granted_q <= '0;
+    end else begin
+      if (push_word) begin
+        ring_wr_ptr_q <= ring_wr_ptr_q + 1'b1;
+      end
+      if (ring_pop) begin
+        ring_rd_ptr_q <= ring_rd_ptr_q + 1'b1;
+      end
+      ring_count_q <= ring_count_next;
+      if (wr_take) begin
+        drive_left_q  <= rx_bm_wr.words - 1'b1;
+        ops_granted_q <= ops_granted_q + 1'b1;
+      end else if (drive_left_q != '0) begin
+        drive_left_q <= drive_left_q - 1'b1;
+      end
+      if (push_op) begin
+        ops_pushed_q <= ops_pushed_q + 1'b1;
+      end
+    end
+  end
+
+  // Word k of a granted op leaves the ring in cycle T+k and is on the bus in cycle T+1+k
+  always_ff @(posedge clk) begin
+    if (ring_pop) begin
+      wr_data_q <= ring_q[ring_rd_ptr_q];
+    end
+  end
+
+  assign rx_bm_wr_data = wr_data_q;
+
+  // Header parse
+  gg_hdr_t hdr_q;
+  gg_hdr_t hdr_new;
+  logic [ETYPE_W-1:0] tpid;
+
+  always_comb begin
+    hdr_new = in_frame_q ? hdr_q : '0;
+    tpid = {beat_byte(s_tdata, 4), beat_byte(s_tdata, 5)};
+    case (beat_idx)
+      BEAT_IDX_W'(0): begin
+        hdr_new.da = {
+          beat_byte(s_tdata, 0),
+          beat_byte(s_tdata, 1),
+          beat_byte(s_tdata, 2),
+          beat_byte(s_tdata, 3),
+          beat_byte(s_tdata, 4),
+          beat_byte(s_tdata, 5)
+        };
+        hdr_new.sa[47:32] = {beat_byte(s_tdata, 6), beat_byte(s_tdata, 7)};
+      end
+      BEAT_IDX_W'(1): begin
+        hdr_new.sa[31:0] = {
+          beat_byte(s_tdata, 0), beat_byte(s_tdata, 1), beat_byte(s_tdata, 2), beat_byte(s_tdata, 3)
+        };
+        if (tpid == ETYPE_VLAN) begin
+          hdr_new.vlan_tagged = 1'b1;
+          hdr_new.pcp = beat_byte(s_tdata, 6) [7:5];
+          hdr_new.dei = beat_byte(s_tdata, 6) [4];
+          hdr_new.vid = {beat_byte(s_tdata, 6) [3:0], beat_byte(s_tdata, 7)};
+        end else begin
+          hdr_new.etype = tpid;
+          hdr_new.ptp_msg_type = beat_byte(s_tdata, 6) [3:0];
+        end
+      end
+      BEAT_IDX_W'(2): begin
+        if (hdr_new.vlan_tagged) begin
+          hdr_new.etype = {beat_byte(s_tdata, 0), beat_byte(s_tdata, 1)};
+          hdr_new.ptp_msg_type = beat_byte(s_tdata, 2) [3:0];
+        end
+      end
+      BEAT_IDX_W'(5): begin
+        if (!hdr_new.vlan_tagged) begin
+          hdr_new.ptp_seq_id = {beat_byte(s_tdata, 4), beat_byte(s_tdata, 5)};
+        end
+      end
+      BEAT_IDX_W'(6): begin
+        if (hdr_new.vlan_tagged) begin
+          hdr_new.ptp_seq_id = {beat_byte(s_tdata, 0), beat_byte(s_tdata, 1)};
+        end
+      end
+      default: ;
+    endcase
+    hdr_new.ptp = hdr_new.etype == ETYPE_PTP;
+  end
+
+  // Arrival stamps and host destination
+  gg_time_t arrival_q;
+  gg_ptp_time_t ptp_arrival_q;
+  logic [PORT_W:0] tdest_q;
+  gg_time_t arrival;
+  gg_ptp_time_t ptp_arrival;
+  logic [PORT_W:0] tdest;
+
+  assign arrival = in_frame_q ? arrival_q : tb_now;
+  assign ptp_arrival = in_frame_q ? ptp_arrival_q : tb_ptp_now;
+  assign tdest = !HOST ? '0 : (in_frame_q ? tdest_q : s_tdest);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_q <= '0;
+      arrival_q <= '0;
+      ptp_arrival_q <= '0;
+      tdest_q <= '0;
+    end else if (beat_take) begin
+      hdr_q <= hdr_new;
+      arrival_q <= arrival;
+      ptp_arrival_q <= ptp_arrival;
+      tdest_q <= tdest;
+    end
+  end
+
+  // End-of-frame record
+  gg_eof_t eof_new;
+  eof_entry_t eof_head;
+  logic runt;
+  logic eofq_empty;
+  logic eofq_full;
+  logic eofq_pop;
+  logic [$clog2(EOFQ_DEPTH+1)-1:0] eofq_count;
+  logic eof_release;
+  logic [TAG_W-1:0] tag_lag;
+
+  assign runt = byte_total < (LEN_W + 1)'(hdr_new.vlan_tagged ? HDR_TAGGED_BYTES : HDR_MIN_BYTES);
+
+  always_comb begin
+    eof_new = '0;
+    eof_new.port = PORT_W'(PORT_ID);
+    eof_new.cell_cnt = cell_cnt_next;
+    if (cell_cnt_next != '0) begin
+      eof_new.head_cell = (frame_cells == '0) ? spare_cell : head_cell_q;
+      eof_new.tail_cell = take_spare ? spare_cell : cur_cell_q;
+    end
+    eof_new.len = frame_len;
+    eof_new.arrival = arrival;
+    eof_new.t_eof = tb_now;
+    eof_new.hdr = hdr_new;
+    if (!hdr_new.ptp) begin
+      eof_new.hdr.ptp_msg_type = '0;
+      eof_new.hdr.ptp_seq_id   = '0;
+    end
+    eof_new.direct = tdest[PORT_W];
+    eof_new.direct_port = tdest[PORT_W-1:0];
+
+    // Reasons in priority order
+    if (s_tuser) begin
+      eof_new.drop = DROP_RX_ERROR;
+    end else if ((in_frame_q && oversize_q) || over_now) begin
+      eof_new.drop = DROP_RX_OVERSIZE;
+    end else if (runt) begin
+      eof_new.drop = DROP_RX_RUNT;
+    end else if ((in_frame_q && nobuf_q) || nobuf_now) begin
+      eof_new.drop = DROP_RX_NOBUF;
+    end else begin
+      eof_new.drop = DROP_NONE;
+    end
+  end
+
+  gg_fifo #(
+      .WIDTH($bits(eof_entry_t)),
+      .DEPTH(EOFQ_DEPTH)
+  ) u_eofq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (last_take),
+      .push_data({ops_pushed_q + TAG_W'(push_op), eof_new}),
+      .full     (eofq_full),
+      .pop      (eofq_pop),
+      .pop_data (eof_head),
+      .empty    (eofq_empty),
+      .count    (eofq_count)
+  );
+
+  // The record waits until the grant count has reached the op count it was tagged with
+  assign tag_lag = ops_granted_q - eof_head.tag;
+  assign eof_release = !eofq_empty && !tag_lag[TAG_W-1];
+  assign rx_psfp_eof_valid = eof_release;
+  assign rx_psfp_eof = eof_head.eof;
+  assign eofq_pop = eof_release && psfp_rx_eof_ready;
+
+  // Staging room
+  logic ready_next;
+
+  assign ready_next = init_done && ring_count_next < (RING_W + 1)'(RING_DEPTH) &&
+      (opq_count + $bits(
+      opq_count
+  )'(push_op) - $bits(
+      opq_count
+  )'(wr_take)) < $bits(
+      opq_count
+  )'(OPQ_DEPTH) && (eofq_count + $bits(
+      eofq_count
+  )'(last_take) - $bits(
+      eofq_count
+  )'(eofq_pop)) < $bits(
+      eofq_count
+  )'(EOFQ_DEPTH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready_next;
+    end
+  end
+
+  // PTP event timestamps
+  logic ts_valid_q;
+  gg_ts_evt_t ts_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_valid_q <= 1'b0;
+      ts_q <= '0;
+    end else begin
+      ts_valid_q <= last_take && eof_new.drop == DROP_NONE && hdr_new.ptp &&
+          !hdr_new.ptp_msg_type[3];
+      if (last_take) begin
+        ts_q.msg_type <= hdr_new.ptp_msg_type;
+        ts_q.seq_id <= hdr_new.ptp_seq_id;
+        ts_q.ts <= ptp_arrival;
+      end
+    end
+  end
+
+  assign rx_tb_ts_valid = ts_valid_q;
+  assign rx_tb_ts = ts_q;
+
 endmodule

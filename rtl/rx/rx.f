@@ -1,1 +1,2 @@
 rtl/rx/gg_rx.sv
+rtl/rx/gg_rx_chk.sv
