@@ -3,6 +3,7 @@ module gg_csr_chk
   import gg_pkg::*;
 #(
     parameter int NUM_PORTS = 13,
+    parameter int NUM_INST  = 512,
     parameter int NUM_CELLS = 4096
 ) (
     input logic clk,
@@ -32,6 +33,10 @@ module gg_csr_chk
     input logic    cmd_busy,
 
     input logic                           qm_csr_in_evt_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The length is free, every other field is range-checked.
+    input gg_in_evt_t                     qm_csr_in_evt,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                           evt_push,
     input logic                           evt_full,
     input gg_drop_evt_t [2*NUM_PORTS-1:0] acc,
@@ -99,6 +104,11 @@ module gg_csr_chk
   // Counters
   a_in_evt_rate :
   assert property (qm_csr_in_evt_valid |=> !qm_csr_in_evt_valid);
+  a_in_evt_fields :
+  assert property (qm_csr_in_evt_valid |->
+                   32'(qm_csr_in_evt.in_port) < NUM_PORTS &&
+                   qm_csr_in_evt.drop <= DROP_RESIDENCE && qm_csr_in_evt.color != 2'd3 &&
+                   (!qm_csr_in_evt.stream_hit || 32'(qm_csr_in_evt.stream) < NUM_INST));
   a_evt_queue :
   assert property (evt_push |-> !evt_full);
   for (genvar i = 0; i < 2 * NUM_PORTS; i++) begin : g_acc
@@ -117,6 +127,7 @@ endmodule
 
 bind gg_csr gg_csr_chk #(
     .NUM_PORTS(NUM_PORTS),
+    .NUM_INST (NUM_INST),
     .NUM_CELLS(NUM_CELLS)
 ) u_csr_chk (
     .clk                (clk),
@@ -143,6 +154,7 @@ bind gg_csr gg_csr_chk #(
     .csr_dcmd_valid     (csr_dcmd_valid),
     .cmd_busy           (cmd_busy_q),
     .qm_csr_in_evt_valid(qm_csr_in_evt_valid),
+    .qm_csr_in_evt      (qm_csr_in_evt),
     .evt_push           (u_cnt.in_evt_valid_q),
     .evt_full           (u_cnt.evt_full),
     .acc                (u_cnt.acc_q),
