@@ -54,6 +54,9 @@ module gg_qm
   localparam int INIT_CYCLES = gg_init_cycles(NUM_CELLS);
   localparam int INIT_W = $clog2(INIT_CYCLES + 1);
   localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int INQ_W = $bits(qm_frame_t);
+  localparam int INQ_LO_W = INQ_W / 2;
+  localparam int INQ_HI_W = INQ_W - INQ_LO_W;
 
   // Configuration
   logic [NUM_PORTS-1:0][NUM_CLASSES*CLASS_W-1:0] cfg_prio_to_class;
@@ -68,9 +71,14 @@ module gg_qm
   logic inq_full;
   logic inq_empty;
   qm_frame_t inq_head;
-  // Credits bound the queue depth, so the count is not needed
+  logic [INQ_W-1:0] inq_push_data;
+  logic [INQ_W-1:0] inq_pop_data;
+  // Credits bound the queue depth, and the upper half mirrors the lower one
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(QM_IN_CREDITS+1)-1:0] inq_count;
+  logic [$clog2(QM_IN_CREDITS+1)-1:0] inq_hi_count;
+  logic inq_hi_full;
+  logic inq_hi_empty;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Decode stage
@@ -171,20 +179,41 @@ module gg_qm
   assign inq_push = in_is_frame && !(s1_load && inq_empty);
   assign s1_src = inq_empty ? in_frame : inq_head;
 
+  // The queue is kept as two flop arrays, each within the synthesis limit
+  // for inferred memories, that push and pop together.
+  assign inq_push_data = in_frame;
+
   gg_fifo #(
-      .WIDTH($bits(qm_frame_t)),
+      .WIDTH(INQ_LO_W),
       .DEPTH(QM_IN_CREDITS)
-  ) u_inq (
+  ) u_inq_lo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (inq_push),
-      .push_data(in_frame),
+      .push_data(inq_push_data[INQ_LO_W-1:0]),
       .full     (inq_full),
       .pop      (inq_pop),
-      .pop_data (inq_head),
+      .pop_data (inq_pop_data[INQ_LO_W-1:0]),
       .empty    (inq_empty),
       .count    (inq_count)
   );
+
+  gg_fifo #(
+      .WIDTH(INQ_HI_W),
+      .DEPTH(QM_IN_CREDITS)
+  ) u_inq_hi (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (inq_push),
+      .push_data(inq_push_data[INQ_W-1:INQ_LO_W]),
+      .full     (inq_hi_full),
+      .pop      (inq_pop),
+      .pop_data (inq_pop_data[INQ_W-1:INQ_LO_W]),
+      .empty    (inq_hi_empty),
+      .count    (inq_hi_count)
+  );
+
+  assign inq_head = qm_frame_t'(inq_pop_data);
 
   // Class, shaped queue and extended E
   always_ff @(posedge clk or negedge rst_n) begin

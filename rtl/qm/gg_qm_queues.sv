@@ -40,8 +40,8 @@ module gg_qm_queues
 
   // Queue state
   logic [NUM_PORTS-1:0][PORT_QUEUES-1:0] head_valid_q;
-  qm_link_t head_q[NUM_PORTS][PORT_QUEUES];
-  qm_entry_t tail_q[NUM_PORTS][PORT_QUEUES];
+  qm_link_t [NUM_PORTS-1:0][PORT_QUEUES-1:0] head_q;
+  qm_entry_t [NUM_PORTS-1:0][PORT_QUEUES-1:0] tail_q;
 
   // Dequeue requests
   logic [NUM_PORTS-1:0] wait_q;
@@ -207,7 +207,7 @@ module gg_qm_queues
   // Heads offered to selection
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_heads
     logic [FIFO_QUEUES-1:0] fifo_valid_q;
-    qm_rec_t fifo_rec_q[FIFO_QUEUES];
+    qm_rec_t [FIFO_QUEUES-1:0] fifo_rec_q;
     logic fifo_hide_q;
     logic [SHAPED_QUEUES-1:0] lo_valid;
     logic [SHAPED_QUEUES-1:0] hi_valid;
