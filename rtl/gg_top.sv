@@ -130,9 +130,16 @@ module gg_top
   logic [NUM_PORTS-1:0] tx_qm_release_valid;
   gg_release_t [NUM_PORTS-1:0] tx_qm_release;
   logic [NUM_PORTS-1:0] txsel_tx_start_valid;
+  logic [NUM_PORTS-1:0] txsel_tx_start_retime;
   gg_etime_t [NUM_PORTS-1:0] txsel_tx_start_time;
+  logic [NUM_PORTS-1:0] txsel_tx_start_bounded;
+  gg_etime_t [NUM_PORTS-1:0] txsel_tx_start_latest;
+  logic [NUM_PORTS-1:0][TPB_W-1:0] txsel_tx_tpb;
   logic [NUM_PORTS-1:0] tx_txsel_ready;
+  logic [NUM_PORTS-1:0] tx_txsel_started;
+  logic [NUM_PORTS-1:0] tx_txsel_miss;
   logic [NUM_PORTS-1:0] tx_txsel_busy;
+  gg_class_t [NUM_PORTS-1:0] tx_txsel_busy_class;
   gg_etime_t [NUM_PORTS-1:0] tx_txsel_busy_end;
   logic [NUM_PORTS-1:0] tx_bm_rd_req;
   gg_rd_req_t [NUM_PORTS-1:0] tx_bm_rd;
@@ -431,10 +438,17 @@ module gg_top
         .txsel_qm_deq_valid  (txsel_qm_deq_valid[p]),
         .txsel_qm_deq        (txsel_qm_deq[p]),
         .tx_txsel_ready      (tx_txsel_ready[p]),
+        .tx_txsel_started    (tx_txsel_started[p]),
+        .tx_txsel_miss       (tx_txsel_miss[p]),
         .tx_txsel_busy       (tx_txsel_busy[p]),
+        .tx_txsel_busy_class (tx_txsel_busy_class[p]),
         .tx_txsel_busy_end   (tx_txsel_busy_end[p]),
         .txsel_tx_start_valid(txsel_tx_start_valid[p]),
-        .txsel_tx_start_time (txsel_tx_start_time[p])
+        .txsel_tx_start_retime(txsel_tx_start_retime[p]),
+        .txsel_tx_start_time (txsel_tx_start_time[p]),
+        .txsel_tx_start_bounded(txsel_tx_start_bounded[p]),
+        .txsel_tx_start_latest(txsel_tx_start_latest[p]),
+        .txsel_tx_tpb        (txsel_tx_tpb[p])
     );
 
     gg_tx #(
@@ -453,9 +467,16 @@ module gg_top
         .qm_tx_copy_valid    (qm_tx_copy_valid[p]),
         .qm_tx_copy          (qm_tx_copy[p]),
         .txsel_tx_start_valid(txsel_tx_start_valid[p]),
+        .txsel_tx_start_retime(txsel_tx_start_retime[p]),
         .txsel_tx_start_time (txsel_tx_start_time[p]),
+        .txsel_tx_start_bounded(txsel_tx_start_bounded[p]),
+        .txsel_tx_start_latest(txsel_tx_start_latest[p]),
+        .txsel_tx_tpb        (txsel_tx_tpb[p]),
         .tx_txsel_ready      (tx_txsel_ready[p]),
+        .tx_txsel_started    (tx_txsel_started[p]),
+        .tx_txsel_miss       (tx_txsel_miss[p]),
         .tx_txsel_busy       (tx_txsel_busy[p]),
+        .tx_txsel_busy_class (tx_txsel_busy_class[p]),
         .tx_txsel_busy_end   (tx_txsel_busy_end[p]),
         .tx_qm_release_valid (tx_qm_release_valid[p]),
         .tx_qm_release       (tx_qm_release[p]),

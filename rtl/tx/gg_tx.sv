@@ -1,26 +1,46 @@
+// Transmit path of one egress port.
+// We take each committed copy from gg_qm, read its cells through gg_bm in
+// chain order into a word FIFO, unpack the words to beats and edit the tag on
+// the way to the MAC. The first beat of a frame is held until its start window
+// opens, and the end of the frame on the wire is estimated for the selector.
 module gg_tx
   import gg_pkg::*;
+  import gg_tx_pkg::*;
 #(
     parameter int PORT_ID = 0,
-    parameter bit HOST = 1'b0
+    // The host port applies the same tag rule as every other port
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit HOST = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int FIFO_WORDS = 16,
+    parameter int START_WORDS = 8
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               init_done,
-    input  gg_time_t           tb_now,
-    input  logic [EPOCH_W-1:0] tb_epoch,
-    input  gg_ptp_time_t       tb_ptp_now,
-    input  logic               csr_dcmd_valid,
-    input  gg_cmd_t            csr_dcmd,
-    output gg_rsp_t            tx_csr_rsp,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       init_done,
+    input  gg_time_t                   tb_now,
+    input  logic         [EPOCH_W-1:0] tb_epoch,
+    input  gg_ptp_time_t               tb_ptp_now,
+    input  logic                       csr_dcmd_valid,
+    input  gg_cmd_t                    csr_dcmd,
+    output gg_rsp_t                    tx_csr_rsp,
 
     input logic     qm_tx_copy_valid,
     input gg_copy_t qm_tx_copy,
-    input logic      txsel_tx_start_valid,
-    input gg_etime_t txsel_tx_start_time,
-    output logic      tx_txsel_ready,
-    output logic      tx_txsel_busy,
-    output gg_etime_t tx_txsel_busy_end,
+
+    input  logic                  txsel_tx_start_valid,
+    input  logic                  txsel_tx_start_retime,
+    input  gg_etime_t             txsel_tx_start_time,
+    input  logic                  txsel_tx_start_bounded,
+    input  gg_etime_t             txsel_tx_start_latest,
+    input  logic      [TPB_W-1:0] txsel_tx_tpb,
+    output logic                  tx_txsel_ready,
+    output logic                  tx_txsel_started,
+    output logic                  tx_txsel_miss,
+    output logic                  tx_txsel_busy,
+    output gg_class_t             tx_txsel_busy_class,
+    output gg_etime_t             tx_txsel_busy_end,
+
     output logic        tx_qm_release_valid,
     output gg_release_t tx_qm_release,
 
@@ -40,9 +60,502 @@ module gg_tx
     output logic              m_tuser,
     output logic [PORT_W-1:0] m_tid,
 
-    output logic    tx_csr_evt_valid,
-    output gg_len_t tx_csr_evt_len,
+    output logic       tx_csr_evt_valid,
+    output gg_len_t    tx_csr_evt_len,
     output logic       tx_tb_ts_valid,
     output gg_ts_evt_t tx_tb_ts
 );
+
+  localparam int WCNT_W = $clog2(FIFO_WORDS + 1);
+  localparam int INFO_DEPTH = 4;
+  localparam int MIN_WIRE_BYTES = 60;
+  localparam int OVERHEAD_BYTES = 24;
+  // Four ns covers one clock period with any rate trim
+  localparam gg_etime_t LATE_MARGIN = ETIME_W'(4) << TIME_FRAC_W;
+
+  gg_etime_t now_ext;
+  assign now_ext = {tb_epoch, tb_now};
+
+  // Port table fields
+  logic [NUM_CLASSES*PCP_W-1:0] pcp_remap_q;
+  gg_port_out_t port_out_wr;
+
+  assign port_out_wr = gg_port_out_t'(csr_dcmd.data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_CLASSES; p++) begin
+        pcp_remap_q[p*PCP_W+:PCP_W] <= PCP_W'(p);
+      end
+    end else if (csr_dcmd_valid && csr_dcmd.op == CMD_WRITE && csr_dcmd.table_id == TBL_PORT_OUT &&
+                 csr_dcmd.index == CMD_INDEX_W'(PORT_ID)) begin
+      pcp_remap_q <= port_out_wr.pcp_remap;
+    end
+  end
+
+  assign tx_csr_rsp = '0;
+  assign m_tuser = 1'b0;
+
+  // Copy intake
+  logic copy_pop;
+  logic copy_empty;
+  logic copy_full;
+  logic [1:0] copy_count;
+  gg_copy_t copy_head;
+
+  gg_fifo #(
+      .WIDTH($bits(gg_copy_t)),
+      .DEPTH(2)
+  ) u_copy_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (qm_tx_copy_valid),
+      .push_data(qm_tx_copy),
+      .full     (copy_full),
+      .pop      (copy_pop),
+      .pop_data (copy_head),
+      .empty    (copy_empty),
+      .count    (copy_count)
+  );
+
+  // Frame setup
+  logic rd_active_q;
+  logic len_full;
+  logic edit_full;
+  logic frame_full;
+  logic setup_push;
+  logic rx_tagged;
+  logic out_tagged;
+  gg_len_t out_len;
+  gg_edit_t setup_edit;
+  gg_tx_frame_t setup_frame;
+  logic [LEN_W:0] wire_bytes;
+  gg_copy_t setup_q;
+
+  assign setup_q = copy_head;
+  assign setup_push = !copy_empty && !rd_active_q && !len_full && !edit_full && !frame_full;
+  assign copy_pop = setup_push;
+
+  assign rx_tagged = setup_q.desc.vlan_tagged;
+  assign out_tagged = !setup_q.desc.untag_mask[PORT_ID];
+
+  always_comb begin
+    setup_edit.pcp = pcp_remap_q[setup_q.desc.prio*PCP_W+:PCP_W];
+    setup_edit.yellow = setup_q.desc.color == COLOR_YELLOW;
+    setup_edit.vid = setup_q.desc.vid;
+    out_len = setup_q.desc.len;
+    if (out_tagged && rx_tagged) begin
+      setup_edit.mode = EDIT_REWRITE;
+    end else if (out_tagged) begin
+      setup_edit.mode = EDIT_INSERT;
+      out_len = setup_q.desc.len + LEN_W'(4);
+    end else if (rx_tagged) begin
+      setup_edit.mode = EDIT_STRIP;
+      out_len = setup_q.desc.len - LEN_W'(4);
+    end else begin
+      setup_edit.mode = EDIT_NONE;
+    end
+  end
+
+  assign wire_bytes = ((out_len < LEN_W'(MIN_WIRE_BYTES)) ? (LEN_W + 1)'(MIN_WIRE_BYTES) :
+      (LEN_W + 1)'(out_len)) + (LEN_W + 1)'(OVERHEAD_BYTES);
+
+  always_comb begin
+    setup_frame.tclass = setup_q.tclass;
+    setup_frame.cell_cnt = setup_q.desc.cell_cnt;
+    setup_frame.out_len = out_len;
+    setup_frame.last_keep = (out_len[2:0] == 3'd0) ? '1 : KEEP_W'((1 << out_len[2:0]) - 1);
+    setup_frame.out_tagged = out_tagged;
+    setup_frame.in_port = setup_q.desc.in_port;
+    setup_frame.duration = TIME_W'(wire_bytes * txsel_tx_tpb);
+  end
+
+  // Cell reads
+  gg_cell_t rd_cell_q;
+  logic [CELL_CNT_W-1:0] rd_cells_left_q;
+  gg_len_t rd_bytes_left_q;
+  logic rd_first_q;
+  logic rd_link_wait_q;
+  logic [COPY_W-1:0] rd_copies_q;
+  gg_port_t rd_in_port_q;
+  logic [CELL_CNT_W-1:0] skip_links_q;
+  logic [WCNT_W-1:0] inflight_q;
+  logic [LEN_W-1:0] rd_granted_q;
+  logic [WORD_CNT_W-1:0] rd_words;
+  logic [WCNT_W-1:0] word_count;
+  logic [WCNT_W:0] room;
+  logic rd_grant;
+  logic rd_last_cell;
+  logic link_take;
+  logic word_pop;
+  logic word_empty;
+  logic word_full;
+  gg_word_t word_head;
+
+  assign rd_words = (rd_bytes_left_q >= LEN_W'(CELL_BYTES)) ? WORD_CNT_W'(WORDS_PER_CELL) :
+      WORD_CNT_W'((rd_bytes_left_q + LEN_W'(WORD_BYTES - 1)) >> 5);
+  assign room = (WCNT_W + 1)'(FIFO_WORDS) - (WCNT_W + 1)'(word_count) - (WCNT_W + 1)'(inflight_q);
+  assign rd_last_cell = rd_cells_left_q == CELL_CNT_W'(1);
+  assign rd_grant = tx_bm_rd_req && bm_tx_rd_gnt;
+  assign link_take = bm_tx_link_valid && skip_links_q == '0;
+
+  assign tx_bm_rd_req = rd_active_q && !rd_link_wait_q && room >= (WCNT_W + 1)'(rd_words);
+  assign tx_bm_rd = '{
+          cell_index: rd_cell_q,
+          first: rd_first_q,
+          words: rd_words,
+          copies: rd_copies_q,
+          in_port: rd_in_port_q
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_active_q     <= 1'b0;
+      rd_cell_q       <= '0;
+      rd_cells_left_q <= '0;
+      rd_bytes_left_q <= '0;
+      rd_first_q      <= 1'b0;
+      rd_link_wait_q  <= 1'b0;
+      rd_copies_q     <= '0;
+      rd_in_port_q    <= '0;
+      rd_granted_q    <= '0;
+    end else begin
+      if (setup_push) begin
+        rd_active_q     <= 1'b1;
+        rd_cell_q       <= setup_q.head_cell;
+        rd_cells_left_q <= setup_q.desc.cell_cnt;
+        rd_bytes_left_q <= setup_q.desc.len;
+        rd_first_q      <= 1'b1;
+        rd_link_wait_q  <= 1'b0;
+        rd_copies_q     <= setup_q.desc.copies;
+        rd_in_port_q    <= setup_q.desc.in_port;
+        rd_granted_q    <= '0;
+      end else if (rd_grant) begin
+        rd_active_q     <= !rd_last_cell;
+        rd_link_wait_q  <= !rd_last_cell;
+        rd_first_q      <= 1'b0;
+        rd_cells_left_q <= rd_cells_left_q - 1'b1;
+        rd_bytes_left_q <= rd_last_cell ? '0 : rd_bytes_left_q - LEN_W'(CELL_BYTES);
+        rd_granted_q    <= rd_granted_q + LEN_W'(rd_words);
+      end else if (link_take && rd_link_wait_q) begin
+        rd_link_wait_q <= 1'b0;
+        rd_cell_q      <= bm_tx_link;
+      end
+    end
+  end
+
+  // Links of last cells are not needed and are skipped in order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_links_q <= '0;
+    end else if ((rd_grant && rd_last_cell) != (bm_tx_link_valid && skip_links_q != '0)) begin
+      skip_links_q <= (rd_grant && rd_last_cell) ? skip_links_q + 1'b1 : skip_links_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else if (rd_grant || bm_tx_rd_valid) begin
+      inflight_q <= inflight_q + (rd_grant ? WCNT_W'(rd_words) : '0) - WCNT_W'(bm_tx_rd_valid);
+    end
+  end
+
+  // Word FIFO
+  gg_fifo #(
+      .WIDTH(WORD_W),
+      .DEPTH(FIFO_WORDS)
+  ) u_word_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (bm_tx_rd_valid),
+      .push_data(bm_tx_rd_data),
+      .full     (word_full),
+      .pop      (word_pop),
+      .pop_data (word_head),
+      .empty    (word_empty),
+      .count    (word_count)
+  );
+
+  // Frame records for the unpack, edit and MAC stages
+  localparam int INFO_CNT_W = $clog2(INFO_DEPTH + 1);
+
+  logic [INFO_CNT_W-1:0] len_count;
+  logic [INFO_CNT_W-1:0] edit_count;
+  logic [INFO_CNT_W-1:0] frame_count;
+  logic len_pop;
+  logic len_empty;
+  gg_len_t len_head;
+  logic edit_pop;
+  logic edit_empty;
+  gg_edit_t edit_head;
+  logic frame_pop;
+  logic frame_empty;
+  gg_tx_frame_t frame_head;
+
+  gg_fifo #(
+      .WIDTH(LEN_W),
+      .DEPTH(INFO_DEPTH)
+  ) u_len_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (setup_push),
+      .push_data(setup_q.desc.len),
+      .full     (len_full),
+      .pop      (len_pop),
+      .pop_data (len_head),
+      .empty    (len_empty),
+      .count    (len_count)
+  );
+
+  gg_fifo #(
+      .WIDTH($bits(gg_edit_t)),
+      .DEPTH(INFO_DEPTH)
+  ) u_edit_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (setup_push),
+      .push_data(setup_edit),
+      .full     (edit_full),
+      .pop      (edit_pop),
+      .pop_data (edit_head),
+      .empty    (edit_empty),
+      .count    (edit_count)
+  );
+
+  gg_fifo #(
+      .WIDTH($bits(gg_tx_frame_t)),
+      .DEPTH(INFO_DEPTH)
+  ) u_frame_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (setup_push),
+      .push_data(setup_frame),
+      .full     (frame_full),
+      .pop      (frame_pop),
+      .pop_data (frame_head),
+      .empty    (frame_empty),
+      .count    (frame_count)
+  );
+
+  // Unpack and tag edit
+  logic beat_valid;
+  logic beat_ready;
+  logic [BEAT_W-1:0] beat_data;
+  logic beat_first;
+  logic beat_edit;
+  logic beat_last;
+  logic beat_two_halves;
+  logic start_ok;
+  logic start_release;
+  logic out_first;
+
+  gg_tx_unpack u_unpack (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .word_valid     (!word_empty),
+      .word_data      (word_head),
+      .word_pop       (word_pop),
+      .frame_valid    (!len_empty),
+      .frame_len      (len_head),
+      .frame_pop      (len_pop),
+      .beat_valid     (beat_valid),
+      .beat_ready     (beat_ready),
+      .beat_data      (beat_data),
+      .beat_first     (beat_first),
+      .beat_edit      (beat_edit),
+      .beat_last      (beat_last),
+      .beat_two_halves(beat_two_halves)
+  );
+
+  gg_tx_vlan u_vlan (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .beat_valid     (beat_valid),
+      .beat_ready     (beat_ready),
+      .beat_data      (beat_data),
+      .beat_first     (beat_first),
+      .beat_edit      (beat_edit),
+      .beat_last      (beat_last),
+      .beat_two_halves(beat_two_halves),
+      .edit_valid     (!edit_empty),
+      .edit           (edit_head),
+      .edit_pop       (edit_pop),
+      .start_ok       (start_ok),
+      .last_keep      (frame_head.last_keep),
+      .start_release  (start_release),
+      .m_tvalid       (m_tvalid),
+      .m_tready       (m_tready),
+      .m_tdata        (m_tdata),
+      .m_tkeep        (m_tkeep),
+      .m_tlast        (m_tlast),
+      .out_first      (out_first)
+  );
+
+  assign m_tid = frame_head.in_port;
+
+  // Start window
+  logic start_valid_q;
+  logic start_hold_q;
+  gg_start_t start_q;
+  gg_start_t start_next;
+  logic start_write;
+  logic time_ok_q;
+  logic late_q;
+  logic data_ok;
+  logic miss;
+
+  assign start_write = txsel_tx_start_valid;
+  assign start_next = start_write ?
+      '{
+          not_before: txsel_tx_start_time,
+          bounded: txsel_tx_start_bounded,
+          latest: txsel_tx_start_latest
+      }
+      : start_q;
+  assign data_ok = !rd_active_q || rd_granted_q >= LEN_W'(START_WORDS);
+  assign start_ok = init_done && start_valid_q && !start_hold_q && time_ok_q && !late_q &&
+      !start_write && data_ok;
+  assign miss = start_valid_q && !start_hold_q && late_q && !start_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_valid_q <= 1'b0;
+      start_hold_q  <= 1'b0;
+      start_q       <= '0;
+      time_ok_q     <= 1'b0;
+      late_q        <= 1'b0;
+    end else begin
+      if (start_write) begin
+        start_valid_q <= 1'b1;
+        start_hold_q  <= 1'b0;
+        start_q       <= start_next;
+      end else if (start_release) begin
+        start_valid_q <= 1'b0;
+      end else if (miss) begin
+        start_hold_q <= 1'b1;
+      end
+      time_ok_q <= !gg_etime_after(start_next.not_before, now_ext);
+      late_q    <= start_next.bounded && gg_etime_after(now_ext + LATE_MARGIN, start_next.latest);
+    end
+  end
+
+  assign tx_txsel_ready = init_done && !start_valid_q;
+  assign tx_txsel_miss  = miss;
+
+  // Frame on the wire
+  logic first_accept;
+  logic last_accept;
+  logic in_frame_q;
+  logic busy_q;
+  gg_class_t busy_class_q;
+  gg_etime_t busy_end_q;
+
+  assign first_accept = m_tvalid && m_tready && out_first;
+  assign last_accept = m_tvalid && m_tready && m_tlast;
+  assign frame_pop = last_accept;
+  assign tx_txsel_started = first_accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame_q   <= 1'b0;
+      busy_q       <= 1'b0;
+      busy_class_q <= '0;
+      busy_end_q   <= '0;
+    end else begin
+      if (first_accept) begin
+        in_frame_q   <= !last_accept;
+        busy_q       <= 1'b1;
+        busy_class_q <= frame_head.tclass;
+        busy_end_q   <= now_ext + ETIME_W'(frame_head.duration);
+      end else begin
+        if (last_accept) begin
+          in_frame_q <= 1'b0;
+        end
+        if (busy_q && !in_frame_q && !gg_etime_after(busy_end_q, now_ext)) begin
+          busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign tx_txsel_busy = busy_q;
+  assign tx_txsel_busy_class = busy_class_q;
+  assign tx_txsel_busy_end = busy_end_q;
+
+  // Egress timestamp and PTP parse
+  localparam int BEAT_IDX_W = LEN_W - 3;
+
+  logic [BEAT_IDX_W-1:0] out_beat_q;
+  gg_ptp_time_t ts_q;
+  logic [ETYPE_W-1:0] etype_q;
+  logic [3:0] msg_type_q;
+  logic [15:0] seq_id_q;
+  logic accept;
+
+  assign accept = m_tvalid && m_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_beat_q <= '0;
+    end else if (accept) begin
+      out_beat_q <= m_tlast ? '0 : out_beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_accept) begin
+      ts_q <= tb_ptp_now;
+    end
+    if (accept) begin
+      if (frame_head.out_tagged) begin
+        if (out_beat_q == BEAT_IDX_W'(2)) begin
+          etype_q    <= {m_tdata[7:0], m_tdata[15:8]};
+          msg_type_q <= m_tdata[19:16];
+        end
+        if (out_beat_q == BEAT_IDX_W'(6)) begin
+          seq_id_q <= {m_tdata[7:0], m_tdata[15:8]};
+        end
+      end else begin
+        if (out_beat_q == BEAT_IDX_W'(1)) begin
+          etype_q    <= {m_tdata[39:32], m_tdata[47:40]};
+          msg_type_q <= m_tdata[51:48];
+        end
+        if (out_beat_q == BEAT_IDX_W'(5)) begin
+          seq_id_q <= {m_tdata[39:32], m_tdata[47:40]};
+        end
+      end
+    end
+  end
+
+  // Only frames of six beats or more are checked, so the parsed fields
+  // always belong to the frame that ends.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_qm_release_valid <= 1'b0;
+      tx_qm_release       <= '0;
+      tx_csr_evt_valid    <= 1'b0;
+      tx_csr_evt_len      <= '0;
+      tx_tb_ts_valid      <= 1'b0;
+      tx_tb_ts            <= '0;
+    end else begin
+      tx_qm_release_valid <= last_accept;
+      tx_csr_evt_valid <= last_accept;
+      tx_tb_ts_valid      <= last_accept && out_beat_q >= BEAT_IDX_W'(5) &&
+          etype_q == ETYPE_PTP && !msg_type_q[3];
+      if (last_accept) begin
+        tx_qm_release  <= '{tclass: frame_head.tclass, cell_cnt: frame_head.cell_cnt};
+        tx_csr_evt_len <= frame_head.out_len;
+        tx_tb_ts       <= '{msg_type: msg_type_q, seq_id: seq_id_q, ts: ts_q};
+      end
+    end
+  end
+
+  // Seen only by the bound checker
+  logic unused_status;
+  assign unused_status = ^{copy_full, copy_count, word_full, len_count, edit_count, frame_count,
+                           frame_empty, txsel_tx_start_retime, port_out_wr.reserved,
+                           port_out_wr.tx_enable, port_out_wr.prio_to_class,
+                           port_out_wr.rate_mbps};
+
 endmodule

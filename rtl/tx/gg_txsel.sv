@@ -1,27 +1,410 @@
+// Transmission selection of one egress port.
+// Every cycle we judge the class heads at the projected start, which is the
+// estimated end of the frame on the wire or now plus the lead on an idle port.
+// The highest class whose head is eligible, whose gate window holds the whole
+// frame and whose shaper credit is not negative is dequeued, at most the lead
+// before its start, and gg_tx gets the window in which it may start.
 module gg_txsel
   import gg_pkg::*;
+  import gg_tx_pkg::*;
 #(
     parameter int PORT_ID = 0,
     parameter bit EN_CBS = 1'b1,
-    parameter bit EN_TAS = 1'b1
+    parameter bit EN_TAS = 1'b1,
+    parameter int LEAD_CYCLES = 24
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  gg_time_t           tb_now,
-    input  logic [EPOCH_W-1:0] tb_epoch,
-    input  gg_ptp_time_t       tb_ptp_now,
-    input  logic               csr_dcmd_valid,
-    input  gg_cmd_t            csr_dcmd,
-    output gg_rsp_t            txsel_csr_rsp,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  gg_time_t                   tb_now,
+    input  logic         [EPOCH_W-1:0] tb_epoch,
+    input  gg_ptp_time_t               tb_ptp_now,
+    input  logic                       csr_dcmd_valid,
+    input  gg_cmd_t                    csr_dcmd,
+    output gg_rsp_t                    txsel_csr_rsp,
 
     input  gg_head_t [NUM_CLASSES-1:0] qm_txsel_head,
     output logic                       txsel_qm_deq_valid,
     output gg_deq_t                    txsel_qm_deq,
 
-    input  logic      tx_txsel_ready,
-    input  logic      tx_txsel_busy,
-    input  gg_etime_t tx_txsel_busy_end,
-    output logic      txsel_tx_start_valid,
-    output gg_etime_t txsel_tx_start_time
+    input  logic                  tx_txsel_ready,
+    input  logic                  tx_txsel_started,
+    input  logic                  tx_txsel_miss,
+    input  logic                  tx_txsel_busy,
+    input  gg_class_t             tx_txsel_busy_class,
+    input  gg_etime_t             tx_txsel_busy_end,
+    output logic                  txsel_tx_start_valid,
+    output logic                  txsel_tx_start_retime,
+    output gg_etime_t             txsel_tx_start_time,
+    output logic                  txsel_tx_start_bounded,
+    output gg_etime_t             txsel_tx_start_latest,
+    output logic      [TPB_W-1:0] txsel_tx_tpb
 );
+
+  // One cycle is taken as 3.125 ns for the lead
+  localparam gg_etime_t LEAD_TIME = (ETIME_W'(LEAD_CYCLES) * ETIME_W'(3125) <<
+                                     TIME_FRAC_W) / ETIME_W'(1000);
+  localparam int GAP_CYCLES = QM_HEAD_LAT + 2;
+  localparam int GAP_W = $clog2(GAP_CYCLES + 1);
+  localparam int MIN_WIRE_BYTES = 60;
+  localparam int OVERHEAD_BYTES = 24;
+  localparam int TAG_BYTES = 4;
+  localparam int DIV_W = 30;
+  localparam logic [31:0] BYTE_NS = 32'(8000) << TIME_FRAC_W;
+  localparam int DIV_CNT_W = $clog2(DIV_W + 1);
+  localparam logic [TPB_W-1:0] TPB_RESET = TPB_W'(52429);
+
+  gg_etime_t now_ext;
+  assign now_ext = {tb_epoch, tb_now};
+
+  // Time per byte from the port rate, by restoring division
+  logic div_busy_q;
+  logic [DIV_CNT_W-1:0] div_bit_q;
+  logic [15:0] div_rate_q;
+  logic [15:0] div_rem_q;
+  logic [DIV_W-2:0] div_quot_q;
+  logic [16:0] div_diff;
+  logic [TPB_W-1:0] tpb_q;
+  logic [16:0] div_shift;
+  logic div_ge;
+  logic rate_write;
+  gg_port_out_t port_out_wr;
+
+  assign port_out_wr = gg_port_out_t'(csr_dcmd.data);
+  assign rate_write = csr_dcmd_valid && csr_dcmd.op == CMD_WRITE &&
+      csr_dcmd.table_id == TBL_PORT_OUT && csr_dcmd.index == CMD_INDEX_W'(PORT_ID);
+  assign div_shift = {div_rem_q[15:0], BYTE_NS[div_bit_q[4:0]]};
+  assign div_ge = div_shift >= {1'b0, div_rate_q};
+  assign div_diff = div_shift - {1'b0, div_rate_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_busy_q <= 1'b0;
+      div_bit_q  <= '0;
+      div_rate_q <= '0;
+      div_rem_q  <= '0;
+      div_quot_q <= '0;
+      tpb_q      <= TPB_RESET;
+    end else if (rate_write) begin
+      div_busy_q <= 1'b1;
+      div_bit_q  <= DIV_CNT_W'(DIV_W - 1);
+      div_rate_q <= port_out_wr.rate_mbps;
+      div_rem_q  <= '0;
+      div_quot_q <= '0;
+    end else if (div_busy_q) begin
+      div_rem_q  <= div_ge ? div_diff[15:0] : div_shift[15:0];
+      div_quot_q <= {div_quot_q[DIV_W-3:0], div_ge};
+      div_bit_q  <= div_bit_q - 1'b1;
+      if (div_bit_q == '0) begin
+        div_busy_q <= 1'b0;
+        if (|div_quot_q[DIV_W-2:TPB_W-1]) begin
+          tpb_q <= '1;
+        end else begin
+          tpb_q <= TPB_W'({div_quot_q[DIV_W-2:0], div_ge}) +
+              TPB_W'((div_ge ? div_diff : div_shift) != '0);
+        end
+      end
+    end
+  end
+
+  assign txsel_tx_tpb = tpb_q;
+
+  logic unused_port_out;
+  assign unused_port_out = ^{port_out_wr.reserved, port_out_wr.tx_enable, port_out_wr.pcp_remap,
+                             port_out_wr.prio_to_class};
+
+  // Frame held in gg_tx after a missed window
+  logic pending_q;
+  gg_class_t pending_class_q;
+  gg_len_t pending_len_q;
+  logic held_q;
+
+  // Stage A: heads, durations and the judged start
+  gg_head_t head_q[NUM_CLASSES];
+  gg_time_t duration_q[NUM_CLASSES];
+  gg_etime_t judge_q;
+  logic window_q;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_head
+    gg_len_t len_a;
+    logic [LEN_W:0] wire_bytes;
+
+    assign len_a = (held_q && pending_class_q == gg_class_t'(c)) ? pending_len_q :
+        qm_txsel_head[c].len;
+    assign wire_bytes = ((len_a < LEN_W'(MIN_WIRE_BYTES - TAG_BYTES)) ?
+        (LEN_W + 1)'(MIN_WIRE_BYTES) : (LEN_W + 1)'(len_a) + (LEN_W + 1)'(TAG_BYTES)) +
+        (LEN_W + 1)'(OVERHEAD_BYTES);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q[c] <= '0;
+      end else begin
+        head_q[c] <= qm_txsel_head[c];
+      end
+    end
+
+    if (EN_TAS) begin : g_duration
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          duration_q[c] <= '0;
+        end else begin
+          duration_q[c] <= TIME_W'(wire_bytes * tpb_q);
+        end
+      end
+    end else begin : g_no_duration
+      assign duration_q[c] = '0;
+
+      logic unused_wire;
+      assign unused_wire = ^wire_bytes;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      judge_q  <= '0;
+      window_q <= 1'b0;
+    end else begin
+      if (!tx_txsel_busy) begin
+        judge_q <= now_ext + LEAD_TIME;
+      end else if (gg_etime_after(tx_txsel_busy_end, now_ext)) begin
+        judge_q <= tx_txsel_busy_end;
+      end else begin
+        judge_q <= now_ext;
+      end
+      window_q <= !tx_txsel_busy || !gg_etime_after(tx_txsel_busy_end, now_ext + LEAD_TIME);
+    end
+  end
+
+  // Shaper
+  logic [NUM_CLASSES-1:0] credit_ok;
+  logic [NUM_CLASSES-1:0] class_waiting;
+  logic [NUM_CLASSES-1:0] class_sending;
+  gg_rsp_t cbs_csr_rsp;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cbs_state
+    assign class_waiting[c] = head_q[c].valid || (pending_q && pending_class_q == gg_class_t'(c));
+    assign class_sending[c] = tx_txsel_busy && tx_txsel_busy_class == gg_class_t'(c);
+  end
+
+  if (EN_CBS) begin : g_cbs
+    gg_txsel_cbs #(
+        .PORT_ID    (PORT_ID),
+        .LEAD_CYCLES(LEAD_CYCLES)
+    ) u_cbs (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .csr_dcmd_valid(csr_dcmd_valid),
+        .csr_dcmd      (csr_dcmd),
+        .cbs_csr_rsp   (cbs_csr_rsp),
+        .class_waiting (class_waiting),
+        .class_sending (class_sending),
+        .credit_ok     (credit_ok)
+    );
+  end else begin : g_no_cbs
+    assign credit_ok = '1;
+
+    logic unused_cbs;
+    assign unused_cbs = ^{class_waiting, class_sending};
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cbs_csr_rsp <= '0;
+      end else begin
+        cbs_csr_rsp.valid <= csr_dcmd_valid && csr_dcmd.op == CMD_READ &&
+            csr_dcmd.table_id == TBL_CBS &&
+            csr_dcmd.index[CMD_INDEX_W-1:CLASS_W] == (CMD_INDEX_W - CLASS_W)'(PORT_ID);
+      end
+    end
+  end
+
+  // Time-aware gate
+  logic tas_running;
+  logic [NUM_CLASSES-1:0] tas_gates_cur;
+  logic [NUM_CLASSES-1:0] tas_gates_next;
+  gg_etime_t tas_cur_end;
+  gg_etime_t tas_next_end;
+  gg_rsp_t tas_csr_rsp;
+
+  if (EN_TAS) begin : g_tas
+    gg_txsel_tas #(
+        .PORT_ID(PORT_ID)
+    ) u_tas (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .tb_now        (tb_now),
+        .tb_epoch      (tb_epoch),
+        .tb_ptp_now    (tb_ptp_now),
+        .csr_dcmd_valid(csr_dcmd_valid),
+        .csr_dcmd      (csr_dcmd),
+        .tas_csr_rsp   (tas_csr_rsp),
+        .tas_running   (tas_running),
+        .tas_gates_cur (tas_gates_cur),
+        .tas_cur_end   (tas_cur_end),
+        .tas_gates_next(tas_gates_next),
+        .tas_next_end  (tas_next_end)
+    );
+  end else begin : g_no_tas
+    localparam int GCL_ENTRY_W = $clog2(TAS_LIST);
+
+    assign tas_running = 1'b0;
+    assign tas_gates_cur = '1;
+    assign tas_gates_next = '1;
+    assign tas_cur_end = '0;
+    assign tas_next_end = '0;
+
+    logic unused_ptp;
+    assign unused_ptp = ^tb_ptp_now;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tas_csr_rsp <= '0;
+      end else begin
+        tas_csr_rsp.valid <= csr_dcmd_valid && csr_dcmd.op == CMD_READ &&
+            ((csr_dcmd.table_id == TBL_TAS && csr_dcmd.index == CMD_INDEX_W'(PORT_ID)) ||
+             (csr_dcmd.table_id == TBL_TAS_GCL &&
+              csr_dcmd.index[CMD_INDEX_W-1:GCL_ENTRY_W] ==
+              (CMD_INDEX_W - GCL_ENTRY_W)'(PORT_ID)));
+      end
+    end
+  end
+
+  assign txsel_csr_rsp = '{
+          valid: cbs_csr_rsp.valid | tas_csr_rsp.valid,
+          data: cbs_csr_rsp.data | tas_csr_rsp.data
+      };
+
+  // Stage B: judge every class
+  logic [NUM_CLASSES-1:0] class_ok;
+  gg_etime_t not_before[NUM_CLASSES];
+  gg_etime_t latest[NUM_CLASSES];
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_judge
+    logic valid;
+    logic eligible;
+    logic in_cur;
+    logic in_next;
+    logic gate_open;
+    logic gate_wait;
+    gg_etime_t run_end;
+    gg_etime_t frame_end;
+    gg_etime_t elig;
+
+    assign valid = held_q ? pending_class_q == gg_class_t'(c) : head_q[c].valid;
+    assign elig = held_q ? now_ext : head_q[c].elig;
+    assign eligible = !gg_etime_after(elig, judge_q);
+    assign in_cur = gg_etime_after(tas_cur_end, judge_q);
+    assign in_next = gg_etime_after(tas_next_end, judge_q);
+    assign frame_end = judge_q + ETIME_W'(duration_q[c]);
+
+    always_comb begin
+      gate_open = tas_gates_cur[c];
+      gate_wait = 1'b0;
+      run_end   = tas_cur_end;
+      if (tas_running) begin
+        if (in_cur) begin
+          run_end = (tas_gates_cur[c] && tas_gates_next[c]) ? tas_next_end : tas_cur_end;
+        end else if (in_next) begin
+          gate_open = tas_gates_next[c];
+          gate_wait = !tas_gates_cur[c];
+          run_end   = tas_next_end;
+        end else begin
+          gate_open = 1'b0;
+        end
+      end
+    end
+
+    assign class_ok[c] = valid && eligible && (held_q || credit_ok[c]) && gate_open &&
+        (!tas_running || !gg_etime_after(
+        frame_end, run_end
+    ));
+    assign not_before[c] = (gate_wait && gg_etime_after(tas_cur_end, elig)) ? tas_cur_end : elig;
+    assign latest[c] = run_end - ETIME_W'(duration_q[c]);
+  end
+
+  // Strict priority
+  gg_class_t winner;
+  logic any_ok;
+
+  always_comb begin
+    winner = '0;
+    any_ok = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (class_ok[c]) begin
+        winner = gg_class_t'(c);
+        any_ok = 1'b1;
+      end
+    end
+  end
+
+  // Commit
+  logic [GAP_W-1:0] gap_q;
+  logic started_q;
+  logic commit;
+  logic retime;
+
+  // The judged start and the credit see a frame's start one cycle after the
+  // pending flag clears, so no commit is made in that cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= tx_txsel_started;
+    end
+  end
+
+  assign commit = !held_q && !pending_q && !started_q && tx_txsel_ready &&
+      gap_q == GAP_W'(GAP_CYCLES) && window_q && any_ok;
+  assign retime = held_q && window_q && any_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+    end else if (commit) begin
+      gap_q <= '0;
+    end else if (gap_q != GAP_W'(GAP_CYCLES)) begin
+      gap_q <= gap_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q       <= 1'b0;
+      pending_class_q <= '0;
+      pending_len_q   <= '0;
+      held_q          <= 1'b0;
+    end else begin
+      if (commit) begin
+        pending_q       <= 1'b1;
+        pending_class_q <= winner;
+        pending_len_q   <= head_q[winner].len;
+      end else if (tx_txsel_started) begin
+        pending_q <= 1'b0;
+      end
+      if (tx_txsel_miss) begin
+        held_q <= 1'b1;
+      end else if (retime) begin
+        held_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txsel_qm_deq_valid     <= 1'b0;
+      txsel_qm_deq           <= '0;
+      txsel_tx_start_valid   <= 1'b0;
+      txsel_tx_start_retime  <= 1'b0;
+      txsel_tx_start_time    <= '0;
+      txsel_tx_start_bounded <= 1'b0;
+      txsel_tx_start_latest  <= '0;
+    end else begin
+      txsel_qm_deq_valid    <= commit;
+      txsel_tx_start_valid  <= commit || retime;
+      txsel_tx_start_retime <= retime;
+      if (commit || retime) begin
+        txsel_qm_deq           <= '{tclass: winner, shaped_queue: head_q[winner].shaped_queue};
+        txsel_tx_start_time    <= not_before[winner];
+        txsel_tx_start_bounded <= tas_running;
+        txsel_tx_start_latest  <= latest[winner];
+      end
+    end
+  end
+
 endmodule

@@ -1,0 +1,71 @@
+// Word to beat unpacking for one transmit port
+module gg_tx_unpack
+  import gg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic     word_valid,
+    input  gg_word_t word_data,
+    output logic     word_pop,
+
+    input  logic    frame_valid,
+    input  gg_len_t frame_len,
+    output logic    frame_pop,
+
+    output logic              beat_valid,
+    input  logic              beat_ready,
+    output logic [BEAT_W-1:0] beat_data,
+    output logic              beat_first,
+    output logic              beat_edit,
+    output logic              beat_last,
+    output logic              beat_two_halves
+);
+
+  localparam int BEAT_IDX_W = LEN_W - 3;
+
+  logic [BEAT_IDX_W-1:0] beat_idx_q;
+  logic [BEAT_IDX_W-1:0] beat_total;
+  logic [1:0] lane;
+  logic src_last;
+  logic src_valid;
+  logic take;
+
+  assign beat_total = BEAT_IDX_W'((frame_len + LEN_W'(7)) >> 3);
+  assign lane = beat_idx_q[1:0];
+  assign src_last = beat_idx_q == beat_total - 1'b1;
+  assign src_valid = word_valid && frame_valid;
+  assign take = src_valid && (!beat_valid || beat_ready);
+
+  assign word_pop = take && (lane == 2'd3 || src_last);
+  assign frame_pop = take && src_last;
+
+  // Beat counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_idx_q <= '0;
+    end else if (take) begin
+      beat_idx_q <= src_last ? '0 : beat_idx_q + 1'b1;
+    end
+  end
+
+  // Output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+    end else if (!beat_valid || beat_ready) begin
+      beat_valid <= src_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      beat_data       <= word_data[lane*BEAT_W+:BEAT_W];
+      beat_first      <= beat_idx_q == '0;
+      beat_edit       <= beat_idx_q == BEAT_IDX_W'(1);
+      beat_last       <= src_last;
+      beat_two_halves <= !src_last || (frame_len[2:0] == 3'd0) || (frame_len[2:0] > 3'd4);
+    end
+  end
+
+endmodule
