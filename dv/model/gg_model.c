@@ -8,7 +8,7 @@
 #define TIME_FRAC 16
 #define TIME_WRAP_BITS 40
 #define HOST_DIRECT_BIT 4
-#define TPB_EXTRA_FRAC 0
+#define SWEEP_HORIZON (1ll << 38)
 
 #define FDB_SETS 2048
 #define FDB_WAYS 4
@@ -66,17 +66,24 @@ typedef struct {
   int ats_inst;
 } filter_t;
 
+// Shaper state in unwrapped local time units, signed because it starts
+// at -H after reset
 typedef struct {
-  uint64_t tpb;
-  uint64_t burst;
+  int64_t tpb;
+  int64_t burst;
   int group;
-  uint64_t bucket_empty;
+  int64_t bucket_empty;
 } ats_inst_t;
 
 typedef struct {
-  uint64_t max_residence;
-  uint64_t elig;
+  int64_t max_residence;
+  int64_t elig;
 } ats_group_t;
+
+typedef struct {
+  int enable;
+  int group;
+} ats_port_group_t;
 
 typedef struct {
   int rate_mbps;
@@ -113,6 +120,7 @@ typedef struct {
   filter_t filter[MAX_INST];
   ats_inst_t inst[MAX_INST];
   ats_group_t group[MAX_GROUPS];
+  ats_port_group_t port_group[GG_MAX_PORTS * 8];
   port_out_t port_out[GG_MAX_PORTS];
   int sq_map[GG_MAX_PORTS * 8];
 
@@ -216,7 +224,8 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
   model.host_port = num_ports - 1;
   model.incr_frac = 24;
   model.max_frame_len = 1522;
-  for (int vid = 0; vid < NUM_VLANS; vid++) model.vlan[vid].valid = 0;
+  for (int inst = 0; inst < MAX_INST; inst++) model.inst[inst].bucket_empty = -SWEEP_HORIZON;
+  for (int group = 0; group < MAX_GROUPS; group++) model.group[group].elig = -SWEEP_HORIZON;
   for (int port = 0; port < GG_MAX_PORTS; port++) {
     model.port_in[port].pvid = 1;
     model.port_in[port].learn_en = 1;
@@ -240,7 +249,8 @@ void gg_model_reset(long long zero_cycle, int incr) {
 void gg_model_set_max_frame_len(int len) { model.max_frame_len = len; }
 
 // Table commits, in merge order
-void gg_model_commit(int table, int index, const uint32_t *data) {
+void gg_model_commit(long long cycle, int table, int index, const uint32_t *data) {
+  int64_t now = (int64_t)time_at(cycle);
   switch (table) {
     case GG_TBL_FDB: {
       int set = (index / FDB_WAYS) % FDB_SETS, way = index % FDB_WAYS;
@@ -304,19 +314,27 @@ void gg_model_commit(int table, int index, const uint32_t *data) {
       break;
     }
     case GG_TBL_ATS_INST: {
-      ats_inst_t *entry = &model.inst[index % MAX_INST];
-      uint64_t cbs;
-      entry->tpb = field(data, 0, 28);
-      cbs = field(data, 32, 24);
-      entry->group = (int)field(data, 64, 10);
-      entry->burst = (cbs * entry->tpb) >> TPB_EXTRA_FRAC;
-      entry->bucket_empty = 0;
+      ats_inst_t *entry;
+      if (index >= model.num_inst) break;
+      entry = &model.inst[index];
+      entry->tpb = (int64_t)field(data, 0, 28);
+      entry->group = (int)field(data, 64, 10) & (model.num_inst / 2 - 1);
+      entry->burst = (int64_t)((field(data, 32, 24) * (uint64_t)entry->tpb) & ((1ull << 40) - 1));
+      if (field(data, 80, 1)) entry->bucket_empty = now - SWEEP_HORIZON;
       break;
     }
     case GG_TBL_ATS_GROUP: {
-      ats_group_t *entry = &model.group[index % MAX_GROUPS];
-      entry->max_residence = field(data, 0, 40);
-      entry->elig = 0;
+      ats_group_t *entry;
+      if (index >= model.num_inst / 2) break;
+      entry = &model.group[index];
+      entry->max_residence = (int64_t)field(data, 0, 40);
+      if (field(data, 64, 1)) entry->elig = now - SWEEP_HORIZON;
+      break;
+    }
+    case GG_TBL_ATS_PORT_GROUP: {
+      if (index >= model.num_ports * 8) break;
+      model.port_group[index].group = (int)field(data, 0, 10) & (model.num_inst / 2 - 1);
+      model.port_group[index].enable = (int)field(data, 16, 1);
       break;
     }
     case GG_TBL_PORT_OUT: {
@@ -427,30 +445,43 @@ static int stream_lookup(uint64_t da, int vid, int pcp, int *handle) {
   return 0;
 }
 
-// Eligibility time
-static uint64_t length_time(int len, uint64_t tpb) {
-  uint64_t product = (uint64_t)len * tpb;
-  return (product + (1ull << TPB_EXTRA_FRAC) - 1) >> TPB_EXTRA_FRAC;
-}
+// Eligibility time. L x tpb and the burst time are exact in local time units.
+static void ats_shape(gg_decision_t *decision, int port) {
+  int64_t arrival = (int64_t)decision->arrival;
+  int64_t elig = arrival;
+  ats_group_t *group;
 
-static void ats_shape(gg_decision_t *decision) {
-  ats_inst_t *inst = &model.inst[decision->ats_inst];
-  ats_group_t *group = &model.group[inst->group];
-  uint64_t scheduler = inst->bucket_empty + length_time(decision->len, inst->tpb);
-  uint64_t full = inst->bucket_empty + inst->burst;
-  uint64_t elig = decision->arrival;
+  if (decision->ats_en) {
+    ats_inst_t *inst = &model.inst[decision->ats_inst];
+    int64_t length_time = (int64_t)(((uint64_t)decision->len * (uint64_t)inst->tpb) & ((1ull << 40) - 1));
+    int64_t scheduler = inst->bucket_empty + length_time;
+    int64_t full = inst->bucket_empty + inst->burst;
+    group = &model.group[inst->group];
+    if (group->elig > elig) elig = group->elig;
+    if (scheduler > elig) elig = scheduler;
+    decision->elig = (uint64_t)elig;
 
+    // a residence discard changes no state
+    if (elig > arrival + group->max_residence) {
+      decision->drop = GG_DROP_RESIDENCE;
+      return;
+    }
+    group->elig = elig;
+    inst->bucket_empty = scheduler + (elig > full ? elig - full : 0);
+    return;
+  }
+
+  // default group of the ingress port and priority
+  ats_port_group_t *default_group = &model.port_group[port * 8 + decision->rx_prio];
+  if (!default_group->enable) return;
+  group = &model.group[default_group->group];
   if (group->elig > elig) elig = group->elig;
-  if (scheduler > elig) elig = scheduler;
-  decision->elig = elig;
-
-  // a residence discard changes no state
-  if (elig > decision->arrival + group->max_residence) {
+  decision->elig = (uint64_t)elig;
+  if (elig > arrival + group->max_residence) {
     decision->drop = GG_DROP_RESIDENCE;
     return;
   }
   group->elig = elig;
-  inst->bucket_empty = scheduler + (elig > full ? elig - full : 0);
 }
 
 // Egress edit
@@ -558,10 +589,10 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
     }
     if (decision.drop == GG_DROP_NONE && filter->ats_en) {
       decision.ats_en = 1;
-      decision.ats_inst = filter->ats_inst % MAX_INST;
-      ats_shape(&decision);
+      decision.ats_inst = filter->ats_inst % model.num_inst;
     }
   }
+  if (decision.drop == GG_DROP_NONE) ats_shape(&decision, port);
 
   // queue every copy
   if (decision.drop == GG_DROP_NONE) {

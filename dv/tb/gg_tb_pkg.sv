@@ -6,7 +6,8 @@ package gg_tb_pkg;
   import "DPI-C" function void gg_model_reset(longint zero_cycle, int incr);
   import "DPI-C" function void gg_model_set_incr(longint cycle, int incr, int incr_frac);
   import "DPI-C" function void gg_model_set_max_frame_len(int len);
-  import "DPI-C" function void gg_model_commit(int table_id, int index, input bit [255:0] data);
+  import "DPI-C" function void gg_model_commit(longint commit_cycle, int table_id, int index,
+                                               input bit [255:0] data);
   import "DPI-C" function void gg_model_rx_byte(int port, int value);
   import "DPI-C" function longint gg_model_rx_frame(int port, longint first_cycle, longint last_cycle,
                                                     int tuser, int tdest);
@@ -359,6 +360,7 @@ package gg_tb_pkg;
     virtual gg_axil_if vif;
     int max_delay;
     longint last_write_cycle;
+    longint last_read_cycle;
     bit commit_armed;
     commit_t armed_commit;
 
@@ -424,6 +426,7 @@ package gg_tb_pkg;
       vif.arvalid <= 1'b1;
       vif.araddr <= addr;
       do @(posedge vif.clk); while (vif.arready !== 1'b1);
+      last_read_cycle = cycle;
       vif.arvalid <= 1'b0;
       repeat ($urandom_range(max_delay)) @(posedge vif.clk);
       vif.rready <= 1'b1;

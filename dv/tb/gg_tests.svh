@@ -51,17 +51,26 @@ function automatic bit [255:0] filter_entry(int ats_inst, int max_sdu = 0, bit b
   return data;
 endfunction
 
-function automatic bit [255:0] ats_inst_entry(int tpb, int cbs, int group);
+function automatic bit [255:0] ats_inst_entry(int tpb, int cbs, int group, bit fill = 1);
   bit [255:0] data = '0;
   data[27:0] = tpb[27:0];
   data[55:32] = cbs[23:0];
   data[73:64] = group[9:0];
+  data[80] = fill;
   return data;
 endfunction
 
-function automatic bit [255:0] ats_group_entry(longint max_residence);
+function automatic bit [255:0] ats_group_entry(longint max_residence, bit restart = 1);
   bit [255:0] data = '0;
   data[39:0] = max_residence[39:0];
+  data[64] = restart;
+  return data;
+endfunction
+
+function automatic bit [255:0] ats_port_group_entry(int group, bit enable);
+  bit [255:0] data = '0;
+  data[9:0] = group[9:0];
+  data[16] = enable;
   return data;
 endfunction
 
@@ -386,8 +395,8 @@ task automatic test_ats_idle_wrap();
   shaped_queue_map();
   learn_stations(1);
 
-  // burst time 160 us, L/CIR 1.2 ms for 1,200 bytes
-  shaped_stream(1, mac_of(to), 1, 9, 1000 * NS, 160, 4, 64'd4_000_000 * NS);
+  // burst time 160 us, L/CIR 1.2 ms for 1,200 bytes, 400 us residence
+  shaped_stream(1, mac_of(to), 1, 9, 1000 * NS, 160, 4, 64'd400_000 * NS);
   regs.set_time_incr(int'(fast_incr));
   send(from, shaped_frame(from, mac_of(to), 1200));
   send(from, shaped_frame(from, mac_of(to), 100));
@@ -431,7 +440,7 @@ task automatic test_ats_rewrite();
   for (int round = 0; round < 6; round++) begin
     for (int n = 0; n < 12; n++) send(from, shaped_frame(from, mac_of(to), 64 + 40 * n));
     repeat (150 + 37 * round) @(posedge clk);
-    regs.table_write(TBL_ATS_INST, 13, ats_inst_entry(int'((8 + 4 * round) * NS), 500 + 300 * round, 6), 0);
+    regs.table_write(TBL_ATS_INST, 13, ats_inst_entry(int'((8 + 4 * round) * NS), 500 + 300 * round, 6, 0), 0);
     regs.wait_cmd();
     drain();
   end

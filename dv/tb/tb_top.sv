@@ -15,8 +15,8 @@ module tb_top
 
   localparam int HOST = NUM_PORTS - 1;
 
-  // Local time is zero up to and including this many cycles after the first
-  // cycle with rst_n high, and counts from there.
+  // Cycle 0 of the core, where local time is zero, comes this many cycles
+  // after the cycle in which rst_n rises.
   localparam int TIME_ZERO_DELAY = 2;
 
   logic clk = 1'b0;
@@ -155,7 +155,7 @@ module tb_top
         end
       end
       while (commit_queue.size() > 0 && commit_queue[0].due <= cycle) begin
-        gg_model_commit(commit_queue[0].table_id, commit_queue[0].index, commit_queue[0].data);
+        gg_model_commit(cycle, commit_queue[0].table_id, commit_queue[0].index, commit_queue[0].data);
         void'(commit_queue.pop_front());
       end
     end
@@ -207,14 +207,19 @@ module tb_top
     model_on = 1'b1;
   endtask
 
-  // The first access is offered in the first cycle after reset ends.
+  // The first access is offered in the first cycle after reset ends, and its
+  // handshake must come in the cycle init_done rises.
   task automatic wait_init();
     logic [31:0] value;
+    int delay = axil.max_delay;
+    axil.max_delay = 0;
     regs.read(REG_ID, value);
+    axil.max_delay = delay;
     in_reset = 1'b0;
     check(value == ID_VALUE, $sformatf("ID reads %08h", value));
-    check(cycle - reset_release_cycle >= gg_init_cycles(NUM_CELLS),
-          $sformatf("first access completed %0d cycles after reset", cycle - reset_release_cycle));
+    check(axil.last_read_cycle == reset_release_cycle + TIME_ZERO_DELAY + gg_init_cycles(NUM_CELLS),
+          $sformatf("first read taken in cycle %0d after reset, init_done is due in %0d",
+                    axil.last_read_cycle - reset_release_cycle - TIME_ZERO_DELAY, gg_init_cycles(NUM_CELLS)));
   endtask
 
   `include "gg_tests.svh"
