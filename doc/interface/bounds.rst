@@ -48,7 +48,7 @@ entries
 
 The first bound makes the clamp invisible. A later frame has a at or after
 now - M, so a clamped B, at most now - H, gives B + L/CIR and B + burst time
-no later than a, exactly as the unclamped B does. L/CIR enters it because it
+no later than a, as the unclamped B does. L/CIR enters it because it
 can exceed the burst time.
 
 The second bound keeps the state close to now. B never gets further ahead of

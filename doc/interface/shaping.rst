@@ -1,11 +1,11 @@
 Asynchronous traffic shaping
 ----------------------------
 
-The shaper (gg_ats) gives every frame its eligibility time E and discards
+The shaper (gg_ats) gives each frame its eligibility time E and discards
 frames that would wait longer than their group allows. It sits between the
 policing stage and the queue manager and takes one item of the ingress pipeline
-every cycle. Each item leaves exactly five cycles after it arrives, in the same
-order, and the shaper never stalls. Frames, table commits and sweep ops all
+every cycle. Each item leaves five cycles after it arrives, in the same order,
+and the shaper does not stall. Frames, table commits and sweep ops all
 take effect in this order, which is the merge order.
 
 The shaper holds 512 instances (NUM_INST) and 256 scheduler groups
@@ -33,10 +33,10 @@ ats_init_done  out        1 bit       State initialized. Stays high until the ne
 Times and rates
 ~~~~~~~~~~~~~~~
 
-Every time is a 40-bit local time with 16 fraction bits, so one unit is
-2^-16 ns and the count wraps every 2^24 ns (16.78 ms). Two times are compared
+Times are 40-bit local times with 16 fraction bits. One unit is 2^-16 ns and
+the count wraps after 2^24 ns (16.78 ms). Two times are compared
 modulo 2^40 as in ``gg_time_after``. The bounds in Configuration bounds keep
-every pair of live times within 2^39 units of each other, so each compare
+all live times within 2^39 units of each other, so each compare
 agrees with the unwrapped one.
 
 The rate of an instance is given as its time per byte (tpb), an unsigned
@@ -47,15 +47,15 @@ in local time units:
 =================  =========================  ==========================================
 Quantity           Value                      Formed
 =================  =========================  ==========================================
-L/CIR              L x tpb                    For every shaped frame, L = ``eof.len``
+L/CIR              L x tpb                    For each shaped frame, L = ``eof.len``
 burst time         CBS x tpb                  When the instance entry is written
 =================  =========================  ==========================================
 
 Both products are kept modulo 2^40. Software rounds tpb up when it derives it
 from a rate, tpb = ceil(8000 x 2^16 / CIR), with CIR in Mb/s. The shaper then
-behaves exactly as one with rate 2^16 / tpb bytes per ns and burst CBS bytes,
-which is never faster than the configured CIR, so every rounding goes toward
-later eligibility. For example, 100 Mb/s gives tpb = 5,242,880 (80 ns per
+behaves as one with rate 2^16 / tpb bytes per ns and burst CBS bytes. That rate
+is not above the configured CIR, so all rounding goes toward later
+eligibility. For example, 100 Mb/s gives tpb = 5,242,880 (80 ns per
 byte) and 1 Gb/s gives tpb = 524,288 (8 ns per byte).
 
 Eligibility rule
@@ -81,9 +81,9 @@ Frames that name no instance (``fwd.ats_en`` = 0) use the port default group
 table, indexed by ``eof.port`` x 8 + ``fwd.rx_prio``. We need it because such a
 frame can share a shaped queue with shaped frames, and with E = a it could get
 an eligibility time earlier than the shaped frame ahead of it. Software must
-therefore give every instance fed from one ingress port and priority the same
-group as that port and priority's default entry. The outcome for every frame is
-as follows.
+therefore give all instances fed from one ingress port and priority the same
+group as that port and priority's default entry. The outcome for each kind of
+frame is as follows.
 
 =============================  ==================  ====================  =================
 Frame                          ``fwd.elig``        Discard test          State written
@@ -96,8 +96,8 @@ enabled
 disabled
 =============================  ==================  ====================  =================
 
-A frame dropped upstream passes with every field unchanged. Every other field
-of every item is passed on unchanged.
+A frame dropped upstream passes with all its fields unchanged. Fields other
+than ``fwd.elig`` and ``eof.drop`` are passed on unchanged for all items.
 
 Example
 ~~~~~~~
@@ -168,18 +168,18 @@ Bits         Field            Meaning
 Commit timing
 ~~~~~~~~~~~~~
 
-A commit acts between two frames in merge order. Every frame ahead of it uses
-the old entry and state, and every frame behind it uses the new ones, even when
-frames of the same instance or group are still inside the shaper. This holds
+A commit acts between two frames in merge order. Frames ahead of it use the old
+entry and state, and frames behind it use the new ones, even when frames of the
+same instance or group are still inside the shaper. This holds
 for tpb, CBS, the group of an instance, R and the default groups alike.
 
 Writing an instance entry sets tpb, CBS and group and recomputes the burst
 time. B keeps its value, so a rate change does not refill the bucket. With the
 reset bit set, B becomes now - H, where now is ``item.now`` of the commit item
-and H = 2^38 units. Under the configuration bounds every later frame then sees a
-full bucket, that is, B + L x tpb is never later than a and the excess term
-is active, so E = latest of a and G, and B after the frame is
-E - burst + L x tpb. A model that keeps unwrapped times can hold this state as
+and H = 2^38 units. Under the configuration bounds the next frame then sees a
+full bucket. B + L x tpb is not later than a and the excess term applies, so E
+is the later of a and G, and a passed frame leaves B = E - burst + L x tpb.
+A model that keeps unwrapped times can hold this state as
 "full" or as now - H with the same results. Software sets the reset bit when it
 brings a new instance into use.
 
