@@ -248,8 +248,15 @@ Counters
 
 Counters are 64 bits and wrap at 2^64. They are kept in two sets. Every port
 counter entry holds a frame count and an octet count, and every stream entry
-holds eight frame counts. Octets are the frame length L as it enters the switch
-(no FCS) for receive counters and as it leaves for TX.
+holds eight frame counts. An event adds one frame and its length to its entry.
+The length is L (no FCS) for the receive kinds and for REFUSED, and the length
+that the transmit port reports for TX.
+
+Every event is counted, at any rate the units can produce it: one ingress event
+every two cycles, and a transmitted and a refused copy on every port in every
+cycle. Transmitted and refused copies are first summed per port in flops and
+reach the counter RAM a few cycles later, which software never sees because
+the snapshot includes those sums.
 
 Port counters, one entry per port and kind. The entry index is port × 16 +
 kind.
