@@ -23,10 +23,11 @@
 typedef struct {
   int valid;
   int is_static;
+  int hit;
   uint64_t mac;
   int vid;
   uint32_t mask;
-  int age;
+  int port;
 } fdb_entry_t;
 
 typedef struct {
@@ -41,7 +42,6 @@ typedef struct {
 } stream_entry_t;
 
 typedef struct {
-  int valid;
   uint32_t member;
   uint32_t untag;
 } vlan_entry_t;
@@ -142,6 +142,7 @@ typedef struct {
   uint64_t refused[GG_MAX_PORTS];
   uint64_t nobuf[GG_MAX_PORTS];
   uint64_t drops[GG_MAX_PORTS][GG_DROP_CODES];
+  uint64_t learn_fails;
   uint64_t frames_in;
   uint64_t copies_out;
 } gg_model_t;
@@ -192,18 +193,21 @@ void gg_model_set_incr(long long cycle, int incr, int incr_frac) {
 
 // Hashes
 static int fdb_hash(uint64_t mac, int vid) {
-  uint64_t key = (mac << 12) | (uint64_t)vid;
+  uint64_t key = ((uint64_t)vid << 48) | mac;
   uint32_t hash = 0;
-  for (int bit = 0; bit < 60; bit += 11) hash ^= (uint32_t)((key >> bit) & 0x7ff);
-  return (int)(hash & (FDB_SETS - 1));
+  for (int piece = 0; piece < 6; piece++) hash ^= (uint32_t)((key >> (11 * piece)) & 0x7ff);
+  return (int)hash;
 }
 
 static int stream_hash_set(uint64_t da, int vid, int pcp) {
-  uint64_t key = (da << 15) | ((uint64_t)vid << 3) | (uint64_t)pcp;
+  uint64_t key = ((uint64_t)pcp << 60) | ((uint64_t)vid << 48) | da;
   uint32_t hash = 0;
-  for (int bit = 0; bit < 63; bit += 8) hash ^= (uint32_t)((key >> bit) & 0xff);
-  return (int)(hash & (STREAM_SETS - 1));
+  for (int piece = 0; piece < 8; piece++) hash ^= (uint32_t)((key >> (8 * piece)) & 0xff);
+  return (int)hash;
 }
+
+int gg_model_fdb_set(long long mac, int vid) { return fdb_hash((uint64_t)mac, vid); }
+int gg_model_stream_set(long long da, int vid, int pcp) { return stream_hash_set((uint64_t)da, vid, pcp); }
 
 // Reset and parameters
 void gg_model_init(int num_ports, int num_inst, int num_cells) {
@@ -228,6 +232,8 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
   for (int group = 0; group < MAX_GROUPS; group++) model.group[group].elig = -SWEEP_HORIZON;
   for (int port = 0; port < GG_MAX_PORTS; port++) {
     model.port_in[port].pvid = 1;
+    model.port_in[port].default_prio = 0;
+    model.port_in[port].ingress_filter = 0;
     model.port_in[port].learn_en = 1;
     model.port_out[port].tx_enable = 1;
     for (int prio = 0; prio < 8; prio++) {
@@ -253,47 +259,48 @@ void gg_model_commit(long long cycle, int table, int index, const uint32_t *data
   int64_t now = (int64_t)time_at(cycle);
   switch (table) {
     case GG_TBL_FDB: {
-      int set = (index / FDB_WAYS) % FDB_SETS, way = index % FDB_WAYS;
-      fdb_entry_t *entry = &model.fdb[set][way];
+      fdb_entry_t *entry;
+      uint32_t port_mask = (1u << model.num_ports) - 1;
+      if (index >= FDB_SETS * FDB_WAYS) break;
+      entry = &model.fdb[index / FDB_WAYS][index % FDB_WAYS];
       entry->mac = field(data, 0, 48);
       entry->vid = (int)field(data, 48, 12);
-      entry->mask = (uint32_t)field(data, 60, 16);
-      entry->is_static = (int)field(data, 76, 1);
-      entry->valid = (int)field(data, 77, 1);
-      entry->age = 0;
+      entry->valid = (int)field(data, 60, 1);
+      entry->is_static = (int)field(data, 61, 1);
+      entry->hit = (int)field(data, 62, 1);
+      entry->mask = (uint32_t)field(data, 64, 16) & port_mask;
+      entry->port = (int)field(data, 80, 4);
+      if (!entry->is_static) entry->mask = 1u << entry->port;
       break;
     }
     case GG_TBL_VLAN: {
-      vlan_entry_t *entry = &model.vlan[index % NUM_VLANS];
-      entry->member = (uint32_t)field(data, 0, 16);
-      entry->untag = (uint32_t)field(data, 16, 16);
-      entry->valid = (int)field(data, 32, 1);
+      uint32_t port_mask = (1u << model.num_ports) - 1;
+      if (index >= NUM_VLANS) break;
+      model.vlan[index].member = (uint32_t)field(data, 0, 16) & port_mask;
+      model.vlan[index].untag = (uint32_t)field(data, 16, 16) & port_mask;
       break;
     }
     case GG_TBL_PORT_IN: {
-      port_in_t *entry = &model.port_in[index % GG_MAX_PORTS];
+      port_in_t *entry;
+      if (index >= model.num_ports) break;
+      entry = &model.port_in[index];
       entry->pvid = (int)field(data, 0, 12);
       entry->default_prio = (int)field(data, 12, 3);
       entry->ingress_filter = (int)field(data, 15, 1);
       entry->learn_en = (int)field(data, 16, 1);
       break;
     }
-    case GG_TBL_STREAM_HASH: {
-      stream_entry_t *entry = &model.stream_hash[index % (STREAM_SETS * STREAM_WAYS)];
-      entry->da = field(data, 0, 48);
-      entry->vid = (int)field(data, 48, 12);
-      entry->pcp = (int)field(data, 60, 3);
-      entry->handle = (int)field(data, 63, 11);
-      entry->valid = (int)field(data, 74, 1);
-      break;
-    }
+    case GG_TBL_STREAM_HASH:
     case GG_TBL_STREAM_TCAM: {
-      stream_entry_t *entry = &model.stream_tcam[index % STREAM_TCAM];
+      stream_entry_t *entry;
+      if (table == GG_TBL_STREAM_HASH && index >= STREAM_SETS * STREAM_WAYS) break;
+      if (table == GG_TBL_STREAM_TCAM && index >= STREAM_TCAM) break;
+      entry = table == GG_TBL_STREAM_HASH ? &model.stream_hash[index] : &model.stream_tcam[index];
       entry->da = field(data, 0, 48);
       entry->vid = (int)field(data, 48, 12);
       entry->pcp = (int)field(data, 60, 3);
-      entry->handle = (int)field(data, 63, 11);
-      entry->valid = (int)field(data, 74, 1);
+      entry->valid = (int)field(data, 63, 1);
+      entry->handle = (int)field(data, 64, 11);
       entry->da_mask = field(data, 128, 48);
       entry->vid_mask = (int)field(data, 176, 12);
       entry->pcp_mask = (int)field(data, 188, 3);
@@ -391,7 +398,7 @@ static void parse(const uint8_t *bytes, int len, header_t *header) {
   }
 }
 
-// Forwarding database
+// Forwarding database. The lowest matching way wins.
 static fdb_entry_t *fdb_find(uint64_t mac, int vid) {
   int set = fdb_hash(mac, vid);
   for (int way = 0; way < FDB_WAYS; way++) {
@@ -404,10 +411,12 @@ static fdb_entry_t *fdb_find(uint64_t mac, int vid) {
 static void fdb_learn(uint64_t mac, int vid, int port) {
   fdb_entry_t *entry = fdb_find(mac, vid);
   int set = fdb_hash(mac, vid);
-  if (mac >> 40 & 1) return;
   if (entry) {
-    if (!entry->is_static) entry->mask = 1u << port;
-    entry->age = 0;
+    if (!entry->is_static) {
+      entry->port = port;
+      entry->mask = 1u << port;
+      entry->hit = 1;
+    }
     return;
   }
   for (int way = 0; way < FDB_WAYS; way++) {
@@ -415,13 +424,15 @@ static void fdb_learn(uint64_t mac, int vid, int port) {
     if (!entry->valid) {
       entry->valid = 1;
       entry->is_static = 0;
+      entry->hit = 1;
       entry->mac = mac;
       entry->vid = vid;
+      entry->port = port;
       entry->mask = 1u << port;
-      entry->age = 0;
       return;
     }
   }
+  model.learn_fails++;
 }
 
 // Stream identification
@@ -558,25 +569,31 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
   if (decision.drop == GG_DROP_NONE) {
     int direct = port == model.host_port && ((tdest >> HOST_DIRECT_BIT) & 1);
     vlan_entry_t *vlan = &model.vlan[decision.vid];
-    uint32_t member = vlan->valid ? vlan->member : 0;
+    int filtered = 0;
     fdb_entry_t *da_entry;
 
-    decision.untag_mask = vlan->valid ? vlan->untag : 0;
+    decision.untag_mask = vlan->untag;
     decision.stream_hit = stream_lookup(header.da, decision.vid, decision.rx_prio, &handle);
     decision.stream = decision.stream_hit ? handle : 0;
 
     if (direct) {
       decision.dst_mask = 1u << (tdest & 0xf);
-    } else if (model.port_in[port].ingress_filter && !((member >> port) & 1)) {
+    } else if ((header.da >> 4) == 0x0180C200000ull) {
+      decision.dst_mask = 1u << model.host_port;
+    } else if (model.port_in[port].ingress_filter && !((vlan->member >> port) & 1)) {
       decision.drop = GG_DROP_VLAN_INGRESS;
+      filtered = 1;
+    } else if ((da_entry = fdb_find(header.da, decision.vid)) != NULL) {
+      decision.dst_mask = da_entry->mask & vlan->member;
     } else {
-      if ((header.da >> 4) == 0x0180C200000ull) decision.dst_mask = 1u << model.host_port;
-      else if ((da_entry = fdb_find(header.da, decision.vid)) != NULL) decision.dst_mask = da_entry->mask & member;
-      else decision.dst_mask = member;
-      if (model.port_in[port].learn_en) fdb_learn(header.sa, decision.vid, port);
+      decision.dst_mask = vlan->member;
     }
     decision.dst_mask &= all_ports & ~(1u << port);
     if (decision.drop == GG_DROP_NONE && decision.dst_mask == 0) decision.drop = GG_DROP_NO_DEST;
+
+    // learning after the DA lookup; frames with no destination still learn
+    if (model.port_in[port].learn_en && !direct && !filtered && !((header.sa >> 40) & 1))
+      fdb_learn(header.sa, decision.vid, port);
   }
 
   // filtering and shaping

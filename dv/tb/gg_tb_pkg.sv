@@ -32,6 +32,8 @@ package gg_tb_pkg;
   import "DPI-C" function longint gg_model_time_at(longint cycle);
   import "DPI-C" function longint gg_model_cycle_of_time(longint time_value);
   import "DPI-C" function void gg_model_flush();
+  import "DPI-C" function int gg_model_fdb_set(longint mac, int vid);
+  import "DPI-C" function int gg_model_stream_set(longint da, int vid, int pcp);
   import "DPI-C" function void gg_model_set_tolerant(int port, int on);
   import "DPI-C" function longint gg_model_refused(int port, int take_rest);
   import "DPI-C" function void gg_model_cancel(longint serial, int in_port);

@@ -1,13 +1,15 @@
 // Table entries, traffic helpers and the test sequences of tb_top
 
 // Table entries
-function automatic bit [255:0] fdb_entry(longint mac, int vid, int mask, bit is_static);
+function automatic bit [255:0] fdb_entry(longint mac, int vid, int mask, bit is_static, int port = 0);
   bit [255:0] data = '0;
   data[47:0] = mac[47:0];
   data[59:48] = vid[11:0];
-  data[75:60] = mask[15:0];
-  data[76] = is_static;
-  data[77] = 1'b1;
+  data[60] = 1'b1;
+  data[61] = is_static;
+  data[62] = 1'b1;
+  data[79:64] = mask[15:0];
+  data[83:80] = port[3:0];
   return data;
 endfunction
 
@@ -15,7 +17,6 @@ function automatic bit [255:0] vlan_entry(int member, int untag);
   bit [255:0] data = '0;
   data[15:0] = member[15:0];
   data[31:16] = untag[15:0];
-  data[32] = 1'b1;
   return data;
 endfunction
 
@@ -28,13 +29,14 @@ function automatic bit [255:0] port_in_entry(int pvid, int default_prio, bit ing
   return data;
 endfunction
 
-function automatic bit [255:0] tcam_entry(longint da, int vid, int pcp, int handle);
+// Exact match on every key bit
+function automatic bit [255:0] stream_entry(longint da, int vid, int pcp, int handle);
   bit [255:0] data = '0;
   data[47:0] = da[47:0];
   data[59:48] = vid[11:0];
   data[62:60] = pcp[2:0];
-  data[73:63] = handle[10:0];
-  data[74] = 1'b1;
+  data[63] = 1'b1;
+  data[74:64] = handle[10:0];
   data[175:128] = '1;
   data[187:176] = '1;
   data[190:188] = '1;
@@ -223,6 +225,15 @@ task automatic test_flood_learn();
     for (int q = 0; q < NUM_PORTS; q++) if (q != p) send(p, frame_to(p, mac_of(q), 64 + q));
   drain();
 
+  // a static multicast entry
+  begin
+    longint group_mac = 48'h01_00_5e_00_00_01;
+    int set = gg_model_fdb_set(group_mac, 1);
+    regs.table_write(TBL_FDB, set * 4 + 2, fdb_entry(group_mac, 1, 16'h002a, 1'b1));
+    for (int p = 0; p < NUM_PORTS; p++) send(p, frame_to(p, group_mac, 90));
+    drain();
+  end
+
   // a station moves
   send(0, make_frame(mac_of(200), mac_of(1), -1, 0, 64, next_tag++));
   drain();
@@ -355,7 +366,7 @@ task automatic shaped_stream(int handle, longint da, int vid, int inst, longint 
   regs.table_write(TBL_ATS_GROUP, group, ats_group_entry(max_residence));
   regs.table_write(TBL_ATS_INST, inst, ats_inst_entry(int'(tpb), cbs, group));
   regs.table_write(TBL_FILTER, handle, filter_entry(inst));
-  regs.table_write(TBL_STREAM_TCAM, handle, tcam_entry(da, vid, shaped_pcp, handle));
+  regs.table_write(TBL_STREAM_TCAM, handle, stream_entry(da, vid, shaped_pcp, handle));
 endtask
 
 function automatic gg_frame shaped_frame(int from, longint da, int len, int vid = 1);
@@ -509,7 +520,8 @@ task automatic test_learn_in_flight();
     fork
       begin
         repeat (120 + 5 * round) @(posedge clk);
-        regs.table_write(TBL_STREAM_TCAM, 20 + round % 8, tcam_entry(station, 1, 0, 30 + round % 8), 0);
+        int set = gg_model_stream_set(station, 1, 0);
+        regs.table_write(TBL_STREAM_HASH, set * 4 + round % 4, stream_entry(station, 1, 0, 30 + round % 8), 0);
       end
       begin
         repeat (100) @(posedge clk);
