@@ -1,0 +1,111 @@
+Merge
+-----
+
+The merge at the front of gg_psfp puts every frame, every ordered table commit
+and every sweep op into one sequence, the merge order, and issues it to the
+lookup one item per cycle on ``psfp_lkp_item``. Every later stage keeps this
+order and never stalls, so the reference model can follow it from what the
+testbench drives and the cycles in which it drives it.
+
+Each port has a queue of four EOF records. An order FIFO holds one entry for
+every cycle in which at least one ``rx_psfp_last`` pulse or one commit was
+seen. The entry is the mask of ports that pulsed, with a flag for a commit
+accepted in the same cycle. The commit itself waits in a four-entry commit
+queue, together with the local time of the cycle in which it was accepted.
+
+Ports
+~~~~~
+
+==================  =========  ==========================  ==========================================
+Signal              Direction  Type                        Meaning
+==================  =========  ==========================  ==========================================
+rx_psfp_last        in         NUM_PORTS bits              One-cycle pulse per port in the cycle a
+                                                           frame's last beat is accepted.
+rx_psfp_eof_valid   in         NUM_PORTS bits              EOF record offered.
+psfp_rx_eof_ready   out        NUM_PORTS bits              Low only while the port's record queue
+                                                           (four records) is full.
+rx_psfp_eof         in         gg_eof_t per port           The record.
+csr_psfp_cmd_valid  in         1 bit                       Ordered table commit offered.
+psfp_csr_cmd_ready  out        1 bit                       Low before ``psfp_init_done`` and while
+                                                           the commit queue (four commits) is full.
+csr_psfp_cmd        in         gg_cmd_t                    The commit.
+qm_psfp_credit      in         1 bit                       One credit returned by gg_qm.
+psfp_lkp_item       out        gg_item_t                   Issued item, from a register, every cycle.
+==================  =========  ==========================  ==========================================
+
+Merge order
+~~~~~~~~~~~
+
+Frames are ordered by the cycle in which their last beat was accepted, and
+frames whose last beats fall in one cycle by ascending port. A commit goes
+after the frames whose last beat came in its acceptance cycle or earlier, and
+before those that came later. The order depends only on the cycles of the
+last-beat pulses and of commit acceptance. It does not depend on when gg_rx
+releases a record, on credits, or on sweep ops.
+
+For example, if ports 7 and 2 pulse in cycle 100, a commit is accepted in cycle
+100, and port 0 pulses in cycle 101, the order is port 2, port 7, the commit,
+port 0, even if port 7's record arrives before port 2's.
+
+Issue rules
+~~~~~~~~~~~
+
+In every cycle after ``psfp_init_done`` the merge issues the first of these
+that applies:
+
+#. A frame, when the lowest port of the head entry that has not yet gone has
+   its record at the head of its queue, no frame was issued in the previous
+   cycle, and at least one credit is held.
+#. A sweep op, when the last sweep op was issued seven or more cycles ago.
+#. The head entry's commit, once all frames of that entry have gone.
+#. A sweep op, when the last sweep op was issued four or more cycles ago.
+#. Nothing (ITEM_NOP).
+
+So frames are at least two cycles apart, and sweep ops are never more than
+eight cycles apart. With nothing else to do the merge issues a sweep op every
+four cycles. The merge starts with QM_IN_CREDITS (32) credits, spends one per
+frame, dropped frames included, and gets one back per ``qm_psfp_credit`` pulse.
+
+Items
+~~~~~
+
+``item.now`` is ``tb_now`` of the cycle in which the item was chosen, which is
+the cycle before it appears on ``psfp_lkp_item``. The other fields are:
+
+==========  ===================================================================
+Kind        Fields set by the merge
+==========  ===================================================================
+ITEM_FRAME  ``eof`` is the record as received. ``fwd`` is zero.
+ITEM_CMD    ``cmd`` is the commit. ``eof.t_eof`` is ``tb_now`` of the cycle in
+            which the commit was accepted, and the rest of ``eof`` is zero.
+ITEM_SWEEP  ``sweep_index``. The rest is zero.
+ITEM_NOP    Nothing.
+==========  ===================================================================
+
+The sweep index counts up from 0 to max(NUM_INST, NUM_SGATES) - 1 and then
+starts again. Every unit reads the one index as its own: ATS instance i, ATS
+group i (below NUM_INST / 2), flow meter i and stream gate i (below
+NUM_SGATES). A pass over 512 indices takes at most 4,096 cycles (12.8 us).
+
+Timing
+~~~~~~
+
+==============================================  ==========================================
+Event                                           Earliest appearance on ``psfp_lkp_item``
+==============================================  ==========================================
+Record accepted in cycle R, last beat at or     Cycle R + 2
+before R
+Commit accepted in cycle A                      Cycle A + 2
+==============================================  ==========================================
+
+Later appearance is due only to the issue rules above. After reset the merge
+issues only ITEM_NOP until ``psfp_init_done`` is high.
+
+Limits
+~~~~~~
+
+The order FIFO has 2^ceil(log2(6 x NUM_PORTS + 4)) entries (128 in the
+default build) and takes a push from every cycle with a last-beat pulse, which
+cannot be held back. It cannot overflow as long as no port has more than two
+frames whose last beat has been accepted but whose record is not yet in the
+record queue. The bound checker asserts that no push meets a full FIFO.

@@ -1,0 +1,235 @@
+Stream filters, gates and meters
+--------------------------------
+
+The back half of gg_psfp takes the items coming back from the lookup on
+``lkp_psfp_item`` and passes each one on to the shaper on ``psfp_ats_item``
+exactly six cycles later, in the same order and without stalling. For a frame
+it reads the stream filter named by ``fwd.stream``, checks the frame against
+the blocked state, the maximum SDU, the stream gate and the flow meter in that
+order, and fills in ``fwd.prio``, ``fwd.ats_en``, ``fwd.ats_inst`` and, for a
+metered frame, ``fwd.color``. The first check that fails sets ``eof.drop``.
+Commits to TBL_FILTER, TBL_SGATE, TBL_SGATE_GCL and TBL_METER take effect in
+item order, and sweep ops keep the gates and meters fresh.
+
+A frame that arrives with ``eof.drop`` already set keeps it. Its ATS fields and
+priority are filled in as usual, but it is neither checked nor metered, and it
+changes no blocked, gate or meter state.
+
+Ports
+~~~~~
+
+==============  =========  =============  ===================================================
+Signal          Direction  Type           Meaning
+==============  =========  =============  ===================================================
+lkp_psfp_item   in         gg_item_t      Item from the lookup, every cycle. Frames are at
+                                          least two cycles apart.
+psfp_ats_item   out        gg_item_t      The same item six cycles later, from a register.
+psfp_csr_rsp    out        gg_rsp_t       Read-back, valid for one cycle, data zero otherwise.
+tb_now          in         gg_time_t      Local time.
+tb_ptp_now      in         gg_ptp_time_t  gPTP time, read by the stream gates only.
+psfp_init_done  out        1 bit          High from the 4,096th cycle after reset and until
+                                          the next reset.
+==============  =========  =============  ===================================================
+
+During the 4,096 cycles after reset every filter, gate list, gate parameter and
+meter entry is cleared to zero. Cycle 0 is the first cycle in which ``rst_n``
+is high, and ``psfp_init_done`` is high from cycle 4,096 on.
+
+Stream filter
+~~~~~~~~~~~~~
+
+TBL_FILTER has NUM_INST entries indexed by the stream handle. A frame with
+``fwd.stream_hit`` = 0 matches no filter. It passes with ``fwd.ats_en`` = 0,
+``fwd.ats_inst`` = 0 and ``fwd.prio`` = ``fwd.rx_prio``, and its color is left
+as it came.
+
+=======  ==========  ===============================================================
+Bits     Field       Meaning
+=======  ==========  ===============================================================
+13:0     max_sdu     Largest allowed frame, in bytes of ``eof.len`` (no FCS).
+14       sdu_en      Check max_sdu.
+15       block_en    An oversize frame blocks the stream.
+16       gate_en     Check stream gate gate_id.
+21:17    gate_id     Stream gate.
+22       meter_en    Meter with flow meter meter_id.
+33:23    meter_id    Flow meter. An id of NUM_INST or more is not metered.
+34       ats_en      Copied to ``fwd.ats_en``.
+45:35    ats_inst    Copied to ``fwd.ats_inst`` when ats_en is set, zero otherwise.
+46       blocked     Read-back only. The stream is blocked.
+=======  ==========  ===============================================================
+
+A frame of a blocked stream is dropped with DROP_BLOCKED. Otherwise a frame
+with sdu_en set and ``eof.len`` above max_sdu is dropped with DROP_SDU, and if
+block_en is set the stream becomes blocked, so every later frame of it is
+dropped until the entry is written again. Any write of the entry clears the
+blocked state. ``fwd.prio`` is set to ``fwd.rx_prio`` unless an open gate
+gives another value.
+
+Stream gates
+~~~~~~~~~~~~
+
+There are NUM_SGATES (32) gates when EN_SGATE is set. Each runs its own gate
+control list (gg_gcl, below) of up to SGATE_LIST (16) entries on gPTP time.
+The state of a gate is 5 bits:
+
+=====  ======  ===========================================================
+Bit    Field   Meaning
+=====  ======  ===========================================================
+0      open    The gate passes frames.
+1      ipv_en  An open gate sets ``fwd.prio`` to ipv.
+4:2    ipv     Internal priority value.
+=====  ======  ===========================================================
+
+A frame is judged by the gate state shown in the cycle of its last beat, that
+is the cycle whose ``tb_now`` equals ``eof.t_eof``. A closed gate drops it with
+DROP_GATE. The gate state follows gPTP time two cycles late. If an entry ends
+at gPTP time T and ``tb_ptp_now`` first reaches T in cycle c, the next entry's
+state is shown from cycle c + 2 on.
+
+Each gate remembers its state before the last change and the local time of the
+change. A frame whose ``eof.t_eof`` is earlier than the change time gets the
+old state. This is exact as long as no gate changes twice between a frame's
+last beat and its gate check, so every gate interval must be longer than that
+delay. We require every stream gate interval to be at least 2 us, which covers
+270 cycles of merge backlog and lookup while gg_qm returns credits at the frame
+rate. A sweep op
+with index g below NUM_SGATES marks gate g as settled once its last change is
+older than ``item.now`` - H (H = 2^38 local time units, 4.19 ms). A settled
+gate applies its current state to every frame, so a change time is never
+compared after local time has wrapped.
+
+TBL_SGATE has one entry per gate:
+
+=======  =============  ===================================================================
+Bits     Field          Meaning
+=======  =============  ===================================================================
+0        config_change  Write only. Commit the admin parameters and the admin list.
+1        enable         Run the list. When clear, the gate shows init_state.
+6:2      init_state     State while the gate is not running.
+11:7     length         Entries in the list, 1 to 16.
+63:32    cycle_time     Cycle time in ns.
+127:64   base_time      Base time in ns of gPTP time.
+128      pending        Read-back only. A config change is waiting for its cycle boundary.
+129      running        Read-back only. The oper list is running.
+134:130  state          Read-back only. The state shown now.
+=======  =============  ===================================================================
+
+TBL_SGATE_GCL has 16 entries per gate at index gate x 16 + entry. Bits 31:0
+hold the interval in ns and bits 36:32 the state. Writes and reads reach the
+admin list. Bits 127:1 of a TBL_SGATE write are kept for read-back whatever
+config_change says. Without EN_SGATE all four gate tables read as zero and
+every gate is open.
+
+Flow meters
+~~~~~~~~~~~
+
+There are NUM_INST two-rate three-color meters. Each has a committed bucket C
+and an excess bucket E, both in bytes with 44 fraction bits, and the local time
+of its last update.
+
+=========  ===========  =================================================================
+Bits       Field        Meaning
+=========  ===========  =================================================================
+29:0       cir          Committed rate, bytes per ns with 28 fraction bits.
+55:32      cbs          Committed burst, bytes.
+93:64      eir          Excess rate, bytes per ns with 28 fraction bits.
+119:96     ebs          Excess burst, bytes.
+128        coupling     Overflow of C refills E.
+129        color_aware  A frame with DEI set enters yellow. Otherwise every frame
+                        enters green.
+130        drop_yellow  Yellow frames are dropped with DROP_RED.
+131        mark_red_en  The first red frame makes every later frame red until the
+                        meter is written again.
+=========  ===========  =================================================================
+
+A rate r in bit/s is written as round(r x 2^28 / 8e9). For example, 10 Gb/s
+is 335,544,320 and 1 Mb/s is 33,554, which is 0.001% slow. A write of the entry
+fills both buckets (C = cbs, E = ebs), clears the mark-all-red state and sets
+the last update time to the commit's ``eof.t_eof``, the local time at which
+gg_csr handed the commit over. A read returns the entry as written.
+
+A frame with length L and last update time t = ``eof.t_eof`` is metered as
+follows. All values are exact integers in units of 2^-44 bytes, and no step
+rounds.
+
+#. dt = t - last, in local time units (2^-16 ns). The merge order makes it
+   non-negative.
+#. C' = C + dt x cir. If C' > cbs, then over = C' - cbs and C' = cbs,
+   otherwise over = 0.
+#. E' = E + dt x eir, plus over when coupling is set. If E' > ebs, then
+   E' = ebs.
+#. If the mark-all-red state is set, the frame is red. Otherwise, if it
+   enters green and C' >= L, it is green and C' = C' - L. Otherwise, if
+   E' >= L, it is yellow and E' = E' - L. Otherwise it is red, and the
+   mark-all-red state is set when mark_red_en is set.
+#. C = C', E = E', last = t.
+
+A red frame is dropped with DROP_RED, and so is a yellow frame when
+drop_yellow is set. ``fwd.color`` is set to the color in every case, and a
+yellow frame that is kept leaves with DEI set.
+
+Frames of one meter can follow each other every other cycle, and each sees the
+update of the one before. The sweep op with index m below NUM_INST refills
+meter m to ``item.now`` - H when its last update is older than that, keeping
+every fraction bit. Because the refill is linear and the clamps only cut, two
+refills give the same buckets as one, so the sweep never changes a color.
+It only keeps dt below 2^39 units, where local time would wrap.
+
+Read-back
+~~~~~~~~~
+
+A READ of any of the four tables answers on ``psfp_csr_rsp`` three cycles
+after the item appears on ``lkp_psfp_item``. A READ of an index past the table
+is answered with zero data.
+
+Gate control list engine
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+gg_gcl runs one gate control list, as used by the stream gates and by the
+transmit unit's time-aware gate. DEPTH sets the list length and STATE_W the
+width of a state. The list RAM has two banks. The oper list runs from one, and
+writes and reads of the list reach the other, the admin list. When a config
+change takes effect the banks swap, so the admin bank then holds the old oper
+list until software writes it again. A new list must be written completely
+before its config change, and not while a change is pending.
+
+================  =========  ==============  ================================================
+Signal            Direction  Width           Meaning
+================  =========  ==============  ================================================
+ptp_now           in         gg_ptp_time_t   gPTP time. Only the whole ns are used.
+list_wr_en        in         1               Write admin entry list_wr_index.
+list_wr_index     in         log2(DEPTH)
+list_wr_state     in         STATE_W
+list_wr_interval  in         32              Interval in ns.
+list_rd_en        in         1               Read admin entry list_rd_index.
+list_rd_index     in         log2(DEPTH)
+list_rd_state     out        STATE_W         Valid the cycle after list_rd_en.
+list_rd_interval  out        32              Valid the cycle after list_rd_en.
+config_change     in         1               Take the admin parameters below.
+admin_enable      in         1               Run the list. When clear, or when cycle time
+                                             or length is zero or length is above DEPTH,
+                                             the gate stops at once and shows
+                                             admin_init_state.
+admin_init_state  in         STATE_W
+admin_base_time   in         64              ns.
+admin_cycle_time  in         32              ns.
+admin_length      in         log2(DEPTH+1)   Entries used.
+config_pending    out        1               A change waits for its cycle boundary.
+oper_enable       out        1               The oper list runs.
+oper_index        out        log2(DEPTH)     Current entry.
+gate_state        out        STATE_W         Current state.
+gate_end_time     out        64              gPTP ns at which the current entry ends,
+                                             all ones when not running.
+gate_change       out        1               High in the first cycle a new entry is shown.
+================  =========  ==============  ================================================
+
+A config change takes effect at the first cycle boundary of the new schedule,
+that is at admin_base_time when that is later than the gPTP time at the change,
+and otherwise at base + n x cycle for the smallest n that lies after it. The
+engine finds n with a serial remainder, and the change is ready about 70
+cycles after config_change. A boundary that passes in that time is honored
+late, with the entries stepped through as below. Within a cycle the
+entries follow each other by their intervals. An entry that would run past the
+cycle end is cut there, and the last entry is stretched to it. Each entry must
+last at least five cycles (16 ns at 320 MHz), or the engine falls behind and
+catches up one entry every five cycles.

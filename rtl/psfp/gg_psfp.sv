@@ -56,9 +56,11 @@ module gg_psfp
   /* verilator lint_on UNUSEDSIGNAL */
   psfp_sg_view_t view;
   psfp_stage_t stage_s2;
-  gg_rsp_t filter_rsp_s2;
-  gg_rsp_t gate_rsp_s2;
-  gg_rsp_t meter_rsp_s2;
+  logic [CMD_DATA_W-1:0] filter_rsp_s2;
+  logic [CMD_DATA_W-1:0] gate_rsp_s2;
+  logic [CMD_DATA_W-1:0] meter_rsp_s2;
+  logic read_s1;
+  logic read_s2_q;
 
   // RAM clearing after reset
   assign init_busy = !init_done_q;
@@ -147,13 +149,19 @@ module gg_psfp
       .psfp_ats_item(psfp_ats_item)
   );
 
-  // Read-back
+  // Read-back. Every read of our tables is answered, with zero data for an
+  // index past the table or for gate tables that are not built.
+  assign read_s1 = item_s1.kind == ITEM_CMD && item_s1.cmd.op == CMD_READ &&
+      item_s1.cmd.table_id inside {TBL_FILTER, TBL_SGATE, TBL_SGATE_GCL, TBL_METER};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_s2_q <= 1'b0;
       psfp_csr_rsp <= '0;
     end else begin
-      psfp_csr_rsp.valid <= filter_rsp_s2.valid | gate_rsp_s2.valid | meter_rsp_s2.valid;
-      psfp_csr_rsp.data  <= filter_rsp_s2.data | gate_rsp_s2.data | meter_rsp_s2.data;
+      read_s2_q <= read_s1;
+      psfp_csr_rsp.valid <= read_s2_q;
+      psfp_csr_rsp.data <= read_s2_q ? filter_rsp_s2 | gate_rsp_s2 | meter_rsp_s2 : '0;
     end
   end
 

@@ -27,7 +27,7 @@ module gg_psfp_filter
 
     // Third stage
     output psfp_stage_t stage_s2,
-    output gg_rsp_t     filter_rsp_s2
+    output logic [CMD_DATA_W-1:0] filter_rsp_s2
 );
 
   localparam int FILTER_W = $bits(psfp_filter_t);
@@ -63,7 +63,7 @@ module gg_psfp_filter
   psfp_sg_state_t s2_gate_state;
   logic s2_gate_live;
   gg_item_t s2_item;
-  gg_rsp_t rsp_q;
+  logic [CMD_DATA_W-1:0] rsp_q;
 
   // Filter RAM access
   assign s0_cmd_filter = lkp_psfp_item.kind == ITEM_CMD &&
@@ -160,9 +160,8 @@ module gg_psfp_filter
       s2_view_q <= view;
       rsp_q <= '0;
       if (s1_read_q) begin
-        rsp_q.valid <= 1'b1;
-        rsp_q.data[FILTER_W-1:0] <= ram_rd_data;
-        rsp_q.data[FILTER_W] <= s1_blocked;
+        rsp_q[FILTER_W-1:0] <= ram_rd_data;
+        rsp_q[FILTER_W] <= s1_blocked;
       end
     end
   end

@@ -27,7 +27,7 @@ module gg_psfp_gate
     output psfp_sg_view_t               view,
 
     // Read-back, one cycle after item_s1
-    output gg_rsp_t gate_rsp_s2
+    output logic [CMD_DATA_W-1:0] gate_rsp_s2
 );
 
   localparam int GATE_DATA_W = $bits(psfp_sgate_t) - 1;
@@ -194,15 +194,13 @@ module gg_psfp_gate
   always_comb begin
     gate_rsp_s2 = '0;
     if (rsp_sgate_q) begin
-      gate_rsp_s2.valid = 1'b1;
-      gate_rsp_s2.data[GATE_DATA_W:1] = admin_rd_data;
-      gate_rsp_s2.data[128] = config_pending[rsp_gate_q];
-      gate_rsp_s2.data[129] = oper_enable[rsp_gate_q];
-      gate_rsp_s2.data[134:130] = gate_state[rsp_gate_q];
+      gate_rsp_s2[GATE_DATA_W:1] = admin_rd_data;
+      gate_rsp_s2[128] = config_pending[rsp_gate_q];
+      gate_rsp_s2[129] = oper_enable[rsp_gate_q];
+      gate_rsp_s2[134:130] = gate_state[rsp_gate_q];
     end else if (rsp_gcl_q) begin
-      gate_rsp_s2.valid = 1'b1;
-      gate_rsp_s2.data[31:0] = list_rd_interval[rsp_gate_q];
-      gate_rsp_s2.data[36:32] = list_rd_state[rsp_gate_q];
+      gate_rsp_s2[31:0]  = list_rd_interval[rsp_gate_q];
+      gate_rsp_s2[36:32] = list_rd_state[rsp_gate_q];
     end
   end
 

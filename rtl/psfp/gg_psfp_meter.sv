@@ -27,8 +27,8 @@ module gg_psfp_meter
     input gg_inst_t meter_id_s1,
 
     // Third stage
-    input  psfp_stage_t stage_s2,
-    output gg_rsp_t     meter_rsp_s2,
+    input psfp_stage_t stage_s2,
+    output logic [CMD_DATA_W-1:0] meter_rsp_s2,
 
     output gg_item_t psfp_ats_item
 );
@@ -213,7 +213,7 @@ module gg_psfp_meter
     end
   end
 
-  assign meter_rsp_s2 = '{valid: s2_read_q, data: s2_read_q ? CMD_DATA_W'(cfg_rd_data) : '0};
+  assign meter_rsp_s2 = s2_read_q ? CMD_DATA_W'(cfg_rd_data) : '0;
 
   // Third stage: last update time through the bypass. A sweep one stage ahead
   // is skipped here, because a frame behind it on the same meter cancels it.
