@@ -53,6 +53,30 @@ typedef struct {
   int learn_en;
 } port_in_t;
 
+typedef unsigned __int128 u128_t;
+
+// Meter buckets in 2^-44 bytes
+typedef struct {
+  uint64_t cir;
+  uint64_t eir;
+  u128_t cbs;
+  u128_t ebs;
+  int coupling;
+  int color_aware;
+  int drop_yellow;
+  int mark_red_en;
+  int all_red;
+  u128_t committed;
+  u128_t excess;
+  int64_t last;
+} meter_t;
+
+// Stream gates are modeled only while their list is not running
+typedef struct {
+  int enable;
+  int init_state;
+} sgate_t;
+
 typedef struct {
   int sdu_en;
   int max_sdu;
@@ -118,6 +142,10 @@ typedef struct {
   vlan_entry_t vlan[NUM_VLANS];
   port_in_t port_in[GG_MAX_PORTS];
   filter_t filter[MAX_INST];
+  meter_t meter[MAX_INST];
+  sgate_t sgate[32];
+  int en_sgate;
+  uint64_t gate_running_frames;
   ats_inst_t inst[MAX_INST];
   ats_group_t group[MAX_GROUPS];
   ats_port_group_t port_group[GG_MAX_PORTS * 8];
@@ -245,14 +273,17 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
 
 // Reset of the switch at a cycle: every frame held is lost and time restarts
 void gg_model_reset(long long zero_cycle, int incr) {
-  int ports = model.num_ports, inst = model.num_inst, cells = model.num_cells;
+  int ports = model.num_ports, inst = model.num_inst, cells = model.num_cells, en_sgate = model.en_sgate;
   gg_model_init(ports, inst, cells);
+  model.en_sgate = en_sgate;
   model.base_cycle = zero_cycle;
   model.base_acc = 0;
   model.incr = (uint32_t)incr;
 }
 
 void gg_model_set_max_frame_len(int len) { model.max_frame_len = len; }
+
+void gg_model_set_features(int en_sgate) { model.en_sgate = en_sgate; }
 
 // Table commits, in merge order
 void gg_model_commit(long long cycle, int table, int index, const uint32_t *data) {
@@ -307,17 +338,43 @@ void gg_model_commit(long long cycle, int table, int index, const uint32_t *data
       break;
     }
     case GG_TBL_FILTER: {
-      filter_t *entry = &model.filter[index % MAX_INST];
+      filter_t *entry;
+      if (index >= model.num_inst) break;
+      entry = &model.filter[index];
       entry->max_sdu = (int)field(data, 0, 14);
       entry->sdu_en = (int)field(data, 14, 1);
       entry->block_en = (int)field(data, 15, 1);
-      entry->blocked = (int)field(data, 16, 1);
+      entry->gate_en = (int)field(data, 16, 1);
       entry->gate = (int)field(data, 17, 5);
-      entry->gate_en = (int)field(data, 22, 1);
+      entry->meter_en = (int)field(data, 22, 1);
       entry->meter = (int)field(data, 23, 11);
-      entry->meter_en = (int)field(data, 34, 1);
+      entry->ats_en = (int)field(data, 34, 1);
       entry->ats_inst = (int)field(data, 35, 11);
-      entry->ats_en = (int)field(data, 46, 1);
+      entry->blocked = 0;
+      break;
+    }
+    case GG_TBL_METER: {
+      meter_t *entry;
+      if (index >= model.num_inst) break;
+      entry = &model.meter[index];
+      entry->cir = field(data, 0, 30);
+      entry->cbs = (u128_t)field(data, 32, 24) << 44;
+      entry->eir = field(data, 64, 30);
+      entry->ebs = (u128_t)field(data, 96, 24) << 44;
+      entry->coupling = (int)field(data, 128, 1);
+      entry->color_aware = (int)field(data, 129, 1);
+      entry->drop_yellow = (int)field(data, 130, 1);
+      entry->mark_red_en = (int)field(data, 131, 1);
+      entry->all_red = 0;
+      entry->committed = entry->cbs;
+      entry->excess = entry->ebs;
+      entry->last = now;
+      break;
+    }
+    case GG_TBL_SGATE: {
+      if (index >= 32) break;
+      model.sgate[index].enable = (int)field(data, 1, 1);
+      model.sgate[index].init_state = (int)field(data, 2, 5);
       break;
     }
     case GG_TBL_ATS_INST: {
@@ -528,6 +585,40 @@ static void expect_push(int port, int queue, gg_expect_t *entry) {
   fifo->count++;
 }
 
+// Two-rate three-color meter, exact in 2^-44 bytes
+static void meter_frame(meter_t *meter, gg_decision_t *decision, int dei) {
+  u128_t length = (u128_t)decision->len << 44;
+  u128_t dt = (u128_t)(uint64_t)((int64_t)decision->t_eof - meter->last);
+  u128_t committed = meter->committed + dt * meter->cir;
+  u128_t excess = meter->excess + dt * meter->eir;
+  u128_t over = 0;
+  int green_in = !(meter->color_aware && dei);
+
+  if (committed > meter->cbs) {
+    over = committed - meter->cbs;
+    committed = meter->cbs;
+  }
+  if (meter->coupling) excess += over;
+  if (excess > meter->ebs) excess = meter->ebs;
+
+  if (meter->all_red) {
+    decision->color = 2;
+  } else if (green_in && committed >= length) {
+    decision->color = 0;
+    committed -= length;
+  } else if (excess >= length) {
+    decision->color = 1;
+    excess -= length;
+  } else {
+    decision->color = 2;
+    if (meter->mark_red_en) meter->all_red = 1;
+  }
+  meter->committed = committed;
+  meter->excess = excess;
+  meter->last = (int64_t)decision->t_eof;
+  if (decision->color == 2 || (decision->color == 1 && meter->drop_yellow)) decision->drop = GG_DROP_RED;
+}
+
 // Receive side
 void gg_model_rx_byte(int port, int value) {
   if (model.rx_len[port] < GG_MAX_FRAME + 8) model.rx_buf[port][model.rx_len[port]] = (uint8_t)value;
@@ -596,17 +687,29 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
       fdb_learn(header.sa, decision.vid, port);
   }
 
-  // filtering and shaping
-  if (decision.drop == GG_DROP_NONE && decision.stream_hit) {
+  // filtering, gates and metering
+  if (decision.stream_hit) {
     filter_t *filter = &model.filter[decision.stream % MAX_INST];
-    if (filter->blocked) decision.drop = GG_DROP_BLOCKED;
-    else if (filter->sdu_en && len > filter->max_sdu) {
-      decision.drop = GG_DROP_SDU;
-      if (filter->block_en) filter->blocked = 1;
-    }
-    if (decision.drop == GG_DROP_NONE && filter->ats_en) {
+    if (filter->ats_en) {
       decision.ats_en = 1;
-      decision.ats_inst = filter->ats_inst % model.num_inst;
+      decision.ats_inst = filter->ats_inst;
+    }
+    if (decision.drop == GG_DROP_NONE) {
+      if (filter->blocked) {
+        decision.drop = GG_DROP_BLOCKED;
+      } else if (filter->sdu_en && len > filter->max_sdu) {
+        decision.drop = GG_DROP_SDU;
+        if (filter->block_en) filter->blocked = 1;
+      }
+      if (decision.drop == GG_DROP_NONE && filter->gate_en && model.en_sgate) {
+        sgate_t *gate = &model.sgate[filter->gate];
+        int state = gate->init_state;
+        if (gate->enable) model.gate_running_frames++;
+        if (!(state & 1)) decision.drop = GG_DROP_GATE;
+        else if (state & 2) decision.prio = (state >> 2) & 7;
+      }
+      if (decision.drop == GG_DROP_NONE && filter->meter_en && filter->meter < model.num_inst)
+        meter_frame(&model.meter[filter->meter], &decision, header.dei);
     }
   }
   if (decision.drop == GG_DROP_NONE) ats_shape(&decision, port);
@@ -637,7 +740,7 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
 
 // Decisions for the bound monitor, oldest first. Returns 0 when none is left.
 int gg_model_next_decision(long long *serial, int *port, int *len, long long *arrival, int *drop,
-                           long long *elig, int *dst_mask, int *ats_en, int *ats_inst) {
+                           long long *elig, int *dst_mask, int *ats_en, int *ats_inst, int *color) {
   gg_decision_t *decision;
   if (model.ring_head == model.ring_tail) return 0;
   decision = &model.ring[model.ring_head % DECISION_RING];
@@ -651,6 +754,7 @@ int gg_model_next_decision(long long *serial, int *port, int *len, long long *ar
   *dst_mask = (int)decision->dst_mask;
   *ats_en = decision->ats_en;
   *ats_inst = decision->ats_inst;
+  *color = decision->color;
   return 1;
 }
 

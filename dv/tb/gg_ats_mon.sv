@@ -14,11 +14,11 @@ module gg_ats_mon
   always @(posedge clk) begin
     if (rst_n && ats_qm_item.kind == ITEM_FRAME) begin
       longint serial, arrival, elig;
-      int port, len, drop, dst_mask, ats_en, ats_inst;
+      int port, len, drop, dst_mask, ats_en, ats_inst, color;
       gg_time_t elig_low;
       frames++;
       if (gg_tb_pkg::gg_model_next_decision(serial, port, len, arrival, drop, elig, dst_mask, ats_en,
-                                            ats_inst) == 0) begin
+                                            ats_inst, color) == 0) begin
         gg_tb_pkg::fail($sformatf("shaper: frame from port %0d, %0d bytes, not expected by the model",
                                   ats_qm_item.eof.port, ats_qm_item.eof.len));
       end else begin
@@ -46,11 +46,15 @@ module gg_ats_mon
                            (ats_en == 0 || int'(ats_qm_item.fwd.ats_inst) == ats_inst),
                            $sformatf("shaper: serial %0d instance %0d/%0d, seen %0d/%0d", serial, ats_en,
                                      ats_inst, ats_qm_item.fwd.ats_en, ats_qm_item.fwd.ats_inst));
+          gg_tb_pkg::check(int'(ats_qm_item.fwd.color) == color,
+                           $sformatf("shaper: serial %0d color %0d, seen %0d", serial, color,
+                                     ats_qm_item.fwd.color));
+          if (ats_en != 0) shaped++;
+        end
+        if (drop == int'(DROP_NONE) || drop == int'(DROP_RESIDENCE))
           gg_tb_pkg::check(ats_qm_item.fwd.elig == elig_low,
                            $sformatf("shaper: serial %0d E %010h, seen %010h", serial, elig_low,
                                      ats_qm_item.fwd.elig));
-          if (ats_en != 0) shaped++;
-        end
         if (drop == int'(DROP_RESIDENCE)) residence_drops++;
       end
     end

@@ -14,7 +14,8 @@ package gg_tb_pkg;
   import "DPI-C" function int gg_model_next_decision(output longint serial, output int port, output int len,
                                                      output longint arrival, output int drop,
                                                      output longint elig, output int dst_mask,
-                                                     output int ats_en, output int ats_inst);
+                                                     output int ats_en, output int ats_inst,
+                                                     output int color);
   import "DPI-C" function int gg_model_pending_decisions();
   import "DPI-C" function void gg_model_tx_byte(int port, int value);
   import "DPI-C" function int gg_model_tx_match(int port);
@@ -32,6 +33,7 @@ package gg_tb_pkg;
   import "DPI-C" function longint gg_model_time_at(longint cycle);
   import "DPI-C" function longint gg_model_cycle_of_time(longint time_value);
   import "DPI-C" function void gg_model_flush();
+  import "DPI-C" function void gg_model_set_features(int en_sgate);
   import "DPI-C" function int gg_model_fdb_set(longint mac, int vid);
   import "DPI-C" function int gg_model_stream_set(longint da, int vid, int pcp);
   import "DPI-C" function void gg_model_set_tolerant(int port, int on);

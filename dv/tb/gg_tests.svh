@@ -43,13 +43,31 @@ function automatic bit [255:0] stream_entry(longint da, int vid, int pcp, int ha
   return data;
 endfunction
 
-function automatic bit [255:0] filter_entry(int ats_inst, int max_sdu = 0, bit block = 0);
+// A negative instance leaves the stream unshaped
+function automatic bit [255:0] filter_entry(int ats_inst, int max_sdu = 0, bit block = 0, int meter = -1);
   bit [255:0] data = '0;
   data[13:0] = max_sdu[13:0];
   data[14] = max_sdu != 0;
   data[15] = block;
+  data[22] = meter >= 0;
+  data[33:23] = meter[10:0];
+  data[34] = ats_inst >= 0;
   data[45:35] = ats_inst[10:0];
-  data[46] = ats_inst >= 0;
+  return data;
+endfunction
+
+// Rates in bytes per ns with 28 fraction bits
+function automatic bit [255:0] meter_entry(longint cir, int cbs, longint eir, int ebs, bit coupling,
+                                           bit color_aware, bit drop_yellow = 0, bit mark_red = 0);
+  bit [255:0] data = '0;
+  data[29:0] = cir[29:0];
+  data[55:32] = cbs[23:0];
+  data[93:64] = eir[29:0];
+  data[119:96] = ebs[23:0];
+  data[128] = coupling;
+  data[129] = color_aware;
+  data[130] = drop_yellow;
+  data[131] = mark_red;
   return data;
 endfunction
 
