@@ -8,7 +8,10 @@ module gg_tb
     parameter int NUM_PORTS = 13
 ) (
     input logic                         clk,
+    // verilator lint_off SYNCASYNCNET
+    // The bound checker samples the reset in its disable condition.
     input logic                         rst_n,
+    // verilator lint_on SYNCASYNCNET
     input gg_cfg_t                      csr_tb_cfg,
     input logic                         csr_tb_ptp_step_valid,
     input logic signed [PTP_TIME_W-1:0] csr_tb_ptp_step,
