@@ -537,8 +537,8 @@ task automatic test_learn_in_flight();
     // a stream entry for the new station is committed while frames arrive
     fork
       begin
-        repeat (120 + 5 * round) @(posedge clk);
         int set = gg_model_stream_set(station, 1, 0);
+        repeat (120 + 5 * round) @(posedge clk);
         regs.table_write(TBL_STREAM_HASH, set * 4 + round % 4, stream_entry(station, 1, 0, 30 + round % 8), 0);
       end
       begin
