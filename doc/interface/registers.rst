@@ -235,7 +235,9 @@ While busy is set, a write to STAGE0 to STAGE7 or to CMD is held off. Its
 AWREADY and WREADY stay low until the command completes, and the write is then
 performed normally. Other registers, and reads of every register, are served as
 usual while a command is in flight. A ``unit_csr_rsp`` that arrives while no
-READ is waiting is ignored.
+READ is waiting is ignored. Every table has exactly one unit that answers a
+READ, and it answers once. A READ that ended in error gives no guarantee for
+the next READ, so software treats that error as a fault of the core.
 
 For example, to set the egress entry of port 3 (TBL_PORT_OUT, id 16) software
 writes the entry to STAGE0 to STAGE7, then writes 0x0010_0003 to CMD. It then
