@@ -223,12 +223,13 @@ gate_end_time     out        64              gPTP ns at which the current entry 
 gate_change       out        1               High in the first cycle a new entry is shown.
 ================  =========  ==============  ================================================
 
-A config change takes effect at the first cycle boundary of the new schedule,
-that is at admin_base_time when that is later than the gPTP time at the change,
-and otherwise at base + n x cycle for the smallest n that lies after it. The
-engine finds n with a serial remainder, and the change is ready about 70
-cycles after config_change. A boundary that passes in that time is honored
-late, with the entries stepped through as below. Within a cycle the
+A config change takes effect at the first cycle boundary of the new schedule
+that is later than t + 512 ns, where t is the gPTP time (whole ns of
+``ptp_now``) one cycle before config_change. That boundary is admin_base_time
+when the base is later, and otherwise base + n x cycle for the smallest such n.
+The engine finds n with a serial remainder in about 70 cycles, which the
+512 ns lead covers. For example, with base 1,000 ns, cycle 250 ns and t =
+10,000 ns, the new list starts at 10,750 ns. Within a cycle the
 entries follow each other by their intervals. An entry that would run past the
 cycle end is cut there, and the last entry is stretched to it. Each entry must
 last at least five cycles (16 ns at 320 MHz), or the engine falls behind and

@@ -50,6 +50,10 @@ module gg_gcl
   localparam int RAM_ADDR_W = INDEX_W + 1;
   localparam int STEP_W = $clog2(NS_W + 1);
 
+  // A change is placed on a boundary at least this far ahead, which covers the
+  // serial remainder and the first fetch, so it is never taken late.
+  localparam logic [NS_W-1:0] CHANGE_LEAD = NS_W'(512);
+
   typedef struct packed {
     logic [STATE_W-1:0]    state;
     logic [INTERVAL_W-1:0] interval;
@@ -106,7 +110,7 @@ module gg_gcl
   cfg_state_e cfg_state_q;
   logic [INTERVAL_W-1:0] pend_cycle_time_q;
   logic [LENGTH_W-1:0] pend_length_q;
-  logic [NS_W-1:0] pend_now_q;
+  logic [NS_W-1:0] pend_from_q;
   logic [NS_W-1:0] dividend_q;
   logic [INTERVAL_W:0] remainder_q;
   logic [STEP_W-1:0] step_q;
@@ -117,6 +121,7 @@ module gg_gcl
   logic [NS_W-1:0] first_cycle_end_q;
 
   logic admin_valid;
+  logic [NS_W-1:0] change_from;
   logic [NS_W-1:0] base_lead;
   logic [INTERVAL_W:0] remainder_shift;
   logic [INTERVAL_W:0] remainder_next;
@@ -171,7 +176,8 @@ module gg_gcl
   // Config change
   assign admin_valid = admin_enable && admin_cycle_time != '0 && admin_length != '0 &&
       admin_length <= LENGTH_W'(DEPTH);
-  assign base_lead = admin_base_time - now_q;
+  assign change_from = now_q + CHANGE_LEAD;
+  assign base_lead = admin_base_time - change_from;
   assign remainder_shift = {remainder_q[INTERVAL_W-1:0], dividend_q[NS_W-1]};
   assign remainder_next = (remainder_shift >= {1'b0, pend_cycle_time_q}) ?
       remainder_shift - {1'b0, pend_cycle_time_q} : remainder_shift;
@@ -182,7 +188,7 @@ module gg_gcl
       cfg_state_q <= CFG_IDLE;
       pend_cycle_time_q <= '0;
       pend_length_q <= '0;
-      pend_now_q <= '0;
+      pend_from_q <= '0;
       dividend_q <= '0;
       remainder_q <= '0;
       step_q <= '0;
@@ -194,8 +200,8 @@ module gg_gcl
     end else if (config_change) begin
       pend_cycle_time_q <= admin_cycle_time;
       pend_length_q <= admin_length;
-      pend_now_q <= now_q;
-      dividend_q <= now_q - admin_base_time;
+      pend_from_q <= change_from;
+      dividend_q <= change_from - admin_base_time;
       remainder_q <= '0;
       step_q <= '0;
       change_time_q <= admin_base_time;
@@ -217,7 +223,7 @@ module gg_gcl
           end
         end
         CFG_FINISH: begin
-          change_time_q <= pend_now_q - NS_W'(remainder_q) + NS_W'(pend_cycle_time_q);
+          change_time_q <= pend_from_q - NS_W'(remainder_q) + NS_W'(pend_cycle_time_q);
           cfg_state_q   <= CFG_FETCH;
         end
         CFG_FETCH: begin
