@@ -70,7 +70,7 @@ module gg_psfp_filter
       lkp_psfp_item.cmd.table_id == TBL_FILTER &&
       lkp_psfp_item.cmd.index < CMD_INDEX_W'(NUM_INST);
   assign s0_frame_hit = lkp_psfp_item.kind == ITEM_FRAME && lkp_psfp_item.fwd.stream_hit &&
-      lkp_psfp_item.fwd.stream < INST_W'(NUM_INST);
+      (INST_W + 1)'(lkp_psfp_item.fwd.stream) < (INST_W + 1)'(NUM_INST);
 
   assign ram_rd_en = s0_frame_hit || (s0_cmd_filter && lkp_psfp_item.cmd.op == CMD_READ);
   assign ram_rd_addr = s0_frame_hit ? IDX_W'(lkp_psfp_item.fwd.stream) :

@@ -163,7 +163,7 @@ module gg_psfp_meter
   assign s1_sweep = item_s1.kind == ITEM_SWEEP && item_s1.sweep_index < CMD_INDEX_W'(NUM_INST);
   assign s1_cmd = item_s1.kind == ITEM_CMD && item_s1.cmd.table_id == TBL_METER &&
       item_s1.cmd.index < CMD_INDEX_W'(NUM_INST);
-  assign s1_read = (meter_rd_s1 && meter_id_s1 < INST_W'(NUM_INST)) || s1_sweep ||
+  assign s1_read = (meter_rd_s1 && (INST_W + 1)'(meter_id_s1) < (INST_W + 1)'(NUM_INST)) || s1_sweep ||
       (s1_cmd && item_s1.cmd.op == CMD_READ);
   always_comb begin
     if (item_s1.kind == ITEM_FRAME) begin
@@ -218,7 +218,7 @@ module gg_psfp_meter
   // Third stage: last update time through the bypass. A sweep one stage ahead
   // is skipped here, because a frame behind it on the same meter cancels it.
   assign s2_item = stage_s2.item;
-  assign s2_frame = stage_s2.metered && stage_s2.meter_id < INST_W'(NUM_INST);
+  assign s2_frame = stage_s2.metered && (INST_W + 1)'(stage_s2.meter_id) < (INST_W + 1)'(NUM_INST);
   assign s2_sweep = s2_item.kind == ITEM_SWEEP && s2_item.sweep_index < CMD_INDEX_W'(NUM_INST);
   assign s2_cmd = s2_item.kind == ITEM_CMD && s2_item.cmd.table_id == TBL_METER &&
       s2_item.cmd.op == CMD_WRITE && s2_item.cmd.index < CMD_INDEX_W'(NUM_INST);
