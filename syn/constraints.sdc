@@ -1,0 +1,16 @@
+# Gongga-ATS timing constraints (ASAP7, times in ps)
+set clk_period 3125
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 60 [get_clocks clk]
+
+# Port budgets: the MACs, host DMA and register master are synchronous to clk
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -clock clk -max [expr {0.40 * $clk_period}] $data_inputs
+set_input_delay -clock clk -min 30 $data_inputs
+set_output_delay -clock clk -max [expr {0.40 * $clk_period}] [all_outputs]
+set_output_delay -clock clk -min 30 [all_outputs]
+
+# The reset input is asynchronous and enters through the synchronizer only
+set_input_delay -clock clk -max [expr {0.40 * $clk_period}] [get_ports rst_n]
+set_input_delay -clock clk -min 30 [get_ports rst_n]
+set_false_path -from [get_ports rst_n]
