@@ -1,0 +1,259 @@
+Cell buffer
+-----------
+
+gg_bm holds NUM_CELLS cells of 128 bytes. A cell is four 256-bit words, and
+word k of every cell lives in one-port bank k at the cell's index. Three kinds
+of cell op share the banks: write ops from the receive ports, read ops from the
+transmit ports and the ops of the discard walker. At most one op starts per
+cycle, and an op moves from bank to bank one cycle apart, so two ops never meet
+on a bank and every port streams its words on consecutive cycles. Beside the
+banks, gg_bm keeps the cell links, a read count per cell, the free list and the
+admission counters. Cell allocation has its own path and does not use an op
+slot.
+
+Ports
+~~~~~
+
+=====================  ===  ======================================================
+Signal                 Dir  Meaning
+=====================  ===  ======================================================
+bm_init_done           out  Read counts cleared, high from cycle N after reset
+csr_dcmd_valid, _dcmd  in   Direct table command, TBL_BM_ADMIT only
+bm_csr_rsp             out  Read-back of a TBL_BM_ADMIT entry
+rx_bm_alloc_req        in   Per receive port, asks for one cell
+bm_rx_alloc_gnt        out  Allocation answered in this cycle
+bm_rx_alloc_ok         out  With the grant: 1 cell given, 0 refused
+bm_rx_alloc_cell       out  With the grant and ok: the cell
+rx_bm_wr_req, _wr      in   Write op request (gg_wr_req_t)
+bm_rx_wr_gnt           out  Write op granted
+rx_bm_wr_data          in   Word k of an op granted in cycle T, in cycle T + 1 + k
+tx_bm_rd_req, _rd      in   Read op request (gg_rd_req_t)
+bm_tx_rd_gnt           out  Read op granted
+bm_tx_rd_valid, _data  out  Word k of a read op granted in cycle T, in cycle T + 3 + k
+bm_tx_link_valid       out  Link of the cell read, in cycle T + 3
+bm_tx_link             out  The link, valid with ``bm_tx_link_valid``
+qm_bm_disc_valid       in   Discard request (gg_disc_t)
+bm_qm_disc_ready       out  Discard walker idle
+bm_qm_free_cells       out  Free cells F, from a flop
+=====================  ===  ======================================================
+
+Grants depend on the requests of the same cycle. Requests must not depend on
+the grants. Every field of the selected request is sampled in its grant cycle.
+
+Cell ops
+~~~~~~~~
+
+An op granted in cycle T uses bank k in cycle T + 1 + k for every k below its
+``words`` field, which must be 1 to 4. Words past ``words`` are neither written
+nor read.
+
+A write op writes ``rx_bm_wr_data`` of cycle T + 1 + k into word k of
+``cell_index``. If ``link_en`` is set it also writes link[``prev_cell``] =
+``cell_index`` in cycle T + 1.
+
+A read op returns word k on ``bm_tx_rd_data`` with ``bm_tx_rd_valid`` in cycle
+T + 3 + k, so the read latency from grant to first word is three cycles. In
+cycle T + 3 it also returns link[``cell_index``] on ``bm_tx_link`` with
+``bm_tx_link_valid``. For the last cell of a frame the link holds whatever an
+earlier frame left there.
+
+The table shows an op of four words granted in cycle 10.
+
+=====  ==========================  ==========================
+Cycle  Write op                    Read op
+=====  ==========================  ==========================
+10     grant                       grant
+11     bank 0 written, link write  bank 0 read, link read
+12     bank 1 written              bank 1 read
+13     bank 2 written              bank 2 read, word 0 out
+14     bank 3 written              bank 3 read, word 1 out
+15                                 word 2 out
+16                                 word 3 out
+=====  ==========================  ==========================
+
+A port that was granted an op of w words in cycle T is not granted another op
+of the same kind (write for a receive port, read for a transmit port) before
+cycle T + w. A requester may therefore keep its request high, and its words
+never overlap. The read count and the free list are updated in cycle T + 2 of
+a read or walker op.
+
+Arbitration
+~~~~~~~~~~~
+
+A request is eligible when it is high, ``bm_init_done`` is high and its port is
+outside the spacing window above. In every cycle the op slot goes to the first
+class in this list that has an eligible request:
+
+1. read ops with ``first`` = 1,
+2. write ops and read ops with ``first`` = 0, alternately,
+3. the discard walker.
+
+Alternation uses one turn flag, which starts with writes. A write grant passes
+the turn to reads and a grant of a read with ``first`` = 0 passes it to writes.
+When both classes of step 2 have an eligible request, the one holding the turn
+wins. When only one has, it wins and takes the turn as above.
+
+Within first reads, other reads and writes, three separate round-robin pointers
+choose the port. After a grant to port p, the ports above p come first in that
+class, in ascending order, followed by the ports from 0 up to p.
+
+Because frame records leave gg_rx only after the last write op of their frame
+was granted, and a read uses the same bank stagger, a read never overtakes the
+write of its cell.
+
+Read counts and freeing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every cell has a read count, which is zero while the cell is free. Each read op
+and each walker op adds one to the count of its cell. Let c be the op's
+``copies``, with c = 0 taken as 1. The op that brings the count to c frees the
+cell: the count goes back to zero, the cell goes to the tail of the free list,
+F grows by one and the use count of the op's ``in_port`` drops by one. So the
+reader must give the frame's copy count and ingress port with every op, and a
+cell is freed exactly once after all of its copies have read it or been
+discarded.
+
+Ops on the same cell count correctly in any spacing, also in adjacent cycles,
+because the count of the op right behind is forwarded to the next op. Data and
+link of a freed cell are left as they are.
+
+Discard walker
+~~~~~~~~~~~~~~
+
+The walker takes a discard request (``head_cell``, ``cell_cnt``, ``copies``,
+``in_port``) when ``bm_qm_disc_ready`` is high. Ready is high when
+``bm_init_done`` is high and the walker is idle. A request with
+``cell_cnt`` = 0 is taken and changes nothing. Otherwise the walker issues one
+op per cell, starting at ``head_cell`` and following the links, and each op
+counts like a read op with the request's ``copies`` and ``in_port``. Walker ops
+touch no data bank. The walker has the lowest priority and issues at most one
+op every three cycles, because it waits for the link of the cell before. Ready
+rises again in the cycle after the grant of its last op.
+
+Allocation
+~~~~~~~~~~
+
+At most one allocation is answered per cycle. The eligible receive ports are
+served round-robin, with the same pointer rule as the op classes, and every
+answer (given or refused) moves the pointer. In the grant cycle
+``bm_rx_alloc_ok`` tells whether a cell was given and ``bm_rx_alloc_cell``
+carries it. The cell output is shared by all ports and is meaningful only with
+a grant and ok.
+
+After reset, cells are handed out in ascending order from cell 0, from a
+counter of never-used cells, until all NUM_CELLS cells have been used once.
+From then on they come from the free list in the order they were freed. A
+four-entry queue of ready cells sits in front of both and refills one cell per
+cycle.
+
+Admission
+~~~~~~~~~
+
+Admission runs at every allocation. All values below are those held at the
+start of the grant cycle.
+
+==========  ================================================================
+Symbol      Meaning
+==========  ================================================================
+F           free cells, as on ``bm_qm_free_cells``
+U(p)        cells held by ingress port p (given to it and not yet freed)
+R(p)        reserve of port p from TBL_BM_ADMIT
+s(p)        share shift of port p from TBL_BM_ADMIT
+V           unused reserve, the sum over all ports of max(R(q) − U(q), 0)
+S           free shared cells, max(F − V, 0)
+==========  ================================================================
+
+A request of port p is given a cell when
+
+    F > 0 and (U(p) < R(p) or U(p) − R(p) < floor(S / 2^s(p)))
+
+and refused otherwise. A refusal is answered at once. A request that would be
+given a cell is only granted while the ready queue holds a cell. The queue can
+be empty with F > 0 for at most two cycles after a cell is freed into an empty
+buffer, and the request just waits for them.
+
+The cells held by a port include its spare cells in gg_rx. Each port keeps its
+reserve against every other port, because unused reserve never counts as
+shared. Example: in the default build (4,096 cells, 13 ports, reserve 16 and
+shift 1 everywhere) twelve idle ports hold two spare cells each, so V = 168.
+A thirteenth port flooding alone holds 16 + x cells, and S = 3,888 − x. It is
+given cells while x < floor((3,888 − x) / 2), so it stops at 1,312 cells and
+leaves the other ports their reserve and more than half of the shared cells.
+
+``bm_qm_free_cells`` shows F from a flop. It drops in the cycle after a given
+allocation and rises in cycle T + 3 of a freeing op granted in cycle T.
+
+TBL_BM_ADMIT
+~~~~~~~~~~~~
+
+TBL_BM_ADMIT is a direct table with one entry per ingress port, at index p.
+
+=======  ===========  =========  ==============================================
+Bits     Field        Reset      Meaning
+=======  ===========  =========  ==============================================
+13:0     reserve      16         R(p), cells the port always gets
+19:16    share_shift  1          s(p), the port may use S / 2^s(p) shared cells
+others   \-           0          ignored on write, zero on read
+=======  ===========  =========  ==============================================
+
+A WRITE takes effect at the end of its command cycle, so an allocation answered
+in that cycle still sees the old entry. A WRITE to an index of NUM_PORTS or
+above changes nothing. A READ in cycle C is answered in cycle C + 1 with
+``bm_csr_rsp.valid`` and the entry, or with zero data for an index of
+NUM_PORTS or above. A new reserve may be below the cells a port holds already.
+That port is then refused until it has freed enough cells, and nothing else
+changes.
+
+The reset values let the switch run without any table write, as long as the
+sum of the reserves stays below NUM_CELLS.
+
+Initialization
+~~~~~~~~~~~~~~
+
+After reset the unit writes zero to every read count, one cell per cycle, and
+raises ``bm_init_done`` in exactly N = gg_init_cycles(NUM_CELLS) cycles,
+counting cycle 0 as the first cycle after the internal reset is released.
+Until then no allocation, op or discard is granted. Links and data are never
+cleared, because every link is written before it is read.
+
+RAMs
+~~~~
+
+=================  ===========================  ===========
+RAM                Words × bits (default)       Ports
+=================  ===========================  ===========
+data, four banks   4 × 4,096 × 256              one-port
+link               4,096 × 12                   1R1W
+read count         4,096 × 5                    1R1W
+free list          4,096 × 12                   1R1W
+=================  ===========================  ===========
+
+Every RAM output goes straight into a flop or into one level of selection
+before a flop. Read data leave the bank, are registered once and then reach
+their port through a four-way selection.
+
+Assertions
+~~~~~~~~~~
+
+gg_bm_chk is bound into gg_bm and keeps a shadow bitmap of the cells held.
+
+===========================  =======================================================
+Assertion                    Property
+===========================  =======================================================
+a_no_double_alloc            A cell is never given while it is held.
+a_free_held                  A freed cell was held.
+a_count_on_held              Read and walker ops act on held cells only.
+a_count_below_copies         The count before an op is below the op's copy count.
+a_list_no_underflow          The free list is never read while empty.
+a_list_no_overflow           The free list never holds more than NUM_CELLS cells.
+a_conservation               F plus the held cells is always NUM_CELLS.
+a_port_counts                The use counts of all ports add up to the held cells.
+a_unused_reserve             V equals its definition over all ports.
+a_free_shared                S equals max(F − V, 0).
+a_one_op                     At most one op is granted per cycle.
+a_one_word_per_port          No port gets two read words in one cycle.
+===========================  =======================================================
+
+The checker also holds the handshake rules: grants only with requests, one
+allocation per cycle, nothing granted before ``bm_init_done``, and a ready
+queue that never overflows or underflows.

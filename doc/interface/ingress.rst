@@ -1,0 +1,192 @@
+Receive ports
+-------------
+
+Each port has its own gg_rx. It takes one 64-bit beat per cycle from the MAC,
+packs four beats into a 256-bit word and stages the words in an eight-word ring
+until gg_bm has taken the write op of their cell. A frame is stored in 128-byte
+cells, and each cell comes from a small queue of cells that the port has already
+allocated, so a cell start never waits for gg_bm. While the beats go by, the
+unit parses the header. At the last beat it closes the frame's end-of-frame
+record, which goes to the merge in gg_psfp once the frame's last write op has
+been granted.
+
+Frame byte ``i`` is stored in cell ``i / 128`` of the frame, in word
+``(i mod 128) / 32`` of that cell, at bits ``8j+7:8j`` with ``j = i mod 32``.
+Bytes of the last word past the end of the frame are undefined.
+
+Ports
+~~~~~
+
+=====================  ===  =====================================================
+Signal                 Dir  Meaning
+=====================  ===  =====================================================
+s_tvalid, s_tready     in   MAC client handshake, one beat per cycle at most
+s_tdata, s_tkeep       in   Beat, byte 0 of the beat in bits 7:0
+s_tlast, s_tuser       in   Last beat of the frame, MAC error at the last beat
+s_tdest                in   Host port only: bit 4 direct flag, bits 3:0 port
+rx_bm_alloc_req        out  Asks gg_bm for one cell
+bm_rx_alloc_gnt        in   Allocation answered, with ``bm_rx_alloc_ok`` and cell
+rx_bm_wr_req, _wr      out  Write op of one cell (gg_wr_req_t)
+bm_rx_wr_gnt           in   Write op taken
+rx_bm_wr_data          out  Word k of the taken op in cycle T + 1 + k
+rx_psfp_last           out  Pulse in the cycle the last beat is accepted
+rx_psfp_eof_valid      out  End-of-frame record offered (gg_eof_t)
+psfp_rx_eof_ready      in   Record taken
+rx_tb_ts_valid, _ts    out  PTP event arrival timestamp, one-cycle pulse
+=====================  ===  =====================================================
+
+MAC interface
+~~~~~~~~~~~~~
+
+Every beat but the last carries eight bytes, and its ``s_tkeep`` is ignored.
+On the last beat ``s_tkeep`` must have its ones packed from bit 0 (for example
+``0x07`` for three bytes), and only their number is used. ``s_tuser`` is sampled
+on the last beat only.
+
+``s_tready`` comes from a flop. It is low until ``init_done`` and, after that,
+only when one of the staging queues is full in the cycle before: the word ring
+(8 words), the write-op queue (8 ops) or the record queue (4 records). At one
+beat per cycle, back-to-back 64-byte frames included, it therefore stays high
+as long as each write op is granted within 12 cycles of its request and each
+record is taken within 16 cycles of being offered. A beat is never refused
+because a cell is missing, so a full buffer never stops the MAC.
+
+Header parse
+~~~~~~~~~~~~
+
+The fields come from fixed byte offsets of the frame, with the most significant
+byte first. Bytes 12 and 13 decide whether the frame is tagged (0x8100). Only
+one tag is parsed, and a second tag is seen as the EtherType 0x8100. The
+payload starts at byte 14, or at byte 18 for a tagged frame.
+
+====================  ==========================  =========================
+Field                 Untagged                    Tagged
+====================  ==========================  =========================
+da                    bytes 0 to 5                bytes 0 to 5
+sa                    bytes 6 to 11               bytes 6 to 11
+vlan_tagged           0                           1
+pcp, dei, vid         0                           byte 14 bits 7:5, bit 4,
+                                                  then bits 3:0 and byte 15
+etype                 bytes 12, 13                bytes 16, 17
+ptp                   etype is 0x88F7             etype is 0x88F7
+ptp_msg_type          byte 14 bits 3:0            byte 18 bits 3:0
+ptp_seq_id            bytes 44, 45                bytes 48, 49
+====================  ==========================  =========================
+
+``ptp_msg_type`` and ``ptp_seq_id`` are zero when ``ptp`` is 0. A field whose
+bytes lie past the end of the frame is undefined, and so is the whole header of
+a runt.
+
+On the host port (the last port) the record also carries ``s_tdest`` of the
+first beat, bit 4 as ``direct`` and bits 3:0 as ``direct_port``. Every other
+port sets both to zero.
+
+Timestamps
+~~~~~~~~~~
+
+Let F be the cycle in which the first beat of a frame is accepted and L the
+cycle of its last beat. The record's ``arrival`` is ``tb_now`` of cycle F and
+its ``t_eof`` is ``tb_now`` of cycle L. ``rx_psfp_last`` is high in cycle L
+for every frame, errored ones included.
+
+In cycle L + 1, ``rx_tb_ts_valid`` pulses for a frame that is PTP, has a
+``ptp_msg_type`` below 8 and ends with drop reason ``DROP_NONE``. The event
+carries ``ptp_msg_type``, ``ptp_seq_id`` and ``tb_ptp_now`` of cycle F.
+
+Cells and write ops
+~~~~~~~~~~~~~~~~~~~
+
+The port keeps up to two allocated spare cells. It holds
+``rx_bm_alloc_req`` high whenever ``init_done`` is high and it has fewer than
+two spares. A refused request is simply asked again in the next cycle. Beat
+``16k`` of a frame (k = 0, 1, ...) starts cell k and takes the oldest spare.
+Spare cells belong to the port in gg_bm's accounting, and they stay with the
+port from one frame to the next. With two spares, a port at one beat per cycle
+sees a missing cell only after a refusal, or when an allocation request waits
+15 cycles or more for its grant with 64-byte frames (31 with frames of 128
+bytes or more).
+
+A cell gets exactly one write op. It is queued when the cell's fourth word is
+staged or when the frame stops being stored (its last beat, or the beat at
+which it turns oversize). The op carries the cell, the number of words the
+cell holds (1 to 4, a partial last word counts as one) and, for every cell of
+the frame but the first, ``link_en`` = 1 with ``prev_cell`` set to the frame's
+previous cell. Ops are requested in the order they were queued. After a grant
+in cycle T for an op of w words, word k is driven in cycle T + 1 + k and
+``rx_bm_wr_req`` stays low until cycle T + w.
+
+Errors
+~~~~~~
+
+The unit finds four reasons to drop a frame. When several apply, the record
+carries the first one in this list:
+
+===================  ===========================================================
+Reason               Condition
+===================  ===========================================================
+DROP_RX_ERROR        ``s_tuser`` high on the last beat
+DROP_RX_OVERSIZE     length above ``max_frame_len``
+DROP_RX_RUNT         length below 14 bytes, or below 18 bytes when tagged
+DROP_RX_NOBUF        a cell start found no spare cell
+===================  ===========================================================
+
+A frame with ``s_tuser`` or a runt is stored like a good frame. An oversize
+frame is stored up to the beat that takes its byte count above
+``max_frame_len``. That beat and every later one are dropped, and the open cell
+gets its write op with the words staged so far. A frame that finds no spare
+cell at a cell start loses that beat and the rest of the frame, without any
+backpressure, and it keeps the cells it already has. In both cases the port
+goes on counting bytes to the last beat.
+
+Every frame, errored or not, yields exactly one record. The record of an
+errored frame lists every cell the frame was given, so gg_qm can hand them to
+the discard walker. Its ``cell_cnt`` can be zero, for example when the very
+first beat found no spare cell.
+
+End-of-frame record
+~~~~~~~~~~~~~~~~~~~
+
+=============  ==============================================================
+Field          Value
+=============  ==============================================================
+port           PORT_ID
+head_cell      first cell of the frame, zero when ``cell_cnt`` is zero
+tail_cell      last cell of the frame, zero when ``cell_cnt`` is zero
+cell_cnt       cells given to the frame
+len            bytes from the first to the last beat, at most 16,383
+arrival        ``tb_now`` of cycle F
+t_eof          ``tb_now`` of cycle L
+hdr            parsed header
+direct         host port: ``s_tdest[4]`` of the first beat, else 0
+direct_port    host port: ``s_tdest[3:0]`` of the first beat, else 0
+drop           reason from the table above, or DROP_NONE
+=============  ==============================================================
+
+Records leave in frame order. A record is offered from the cycle after the
+grant of the frame's last write op, and never before cycle L + 1. Without
+waiting for gg_bm, a frame with cells is therefore offered in cycle L + 2 at
+the earliest and a frame without cells in cycle L + 1. Once offered, the record
+stays valid and unchanged until ``psfp_rx_eof_ready`` takes it.
+
+Example: a 64-byte untagged frame accepted in cycles 100 to 107 has one cell
+with two words. Its write op is queued at the end of cycle 107 and requested in
+cycle 108. If gg_bm grants it in cycle 108, the words are on
+``rx_bm_wr_data`` in cycles 109 and 110 and the record is offered from cycle
+109, with ``arrival`` taken in cycle 100 and ``t_eof`` in cycle 107.
+
+Reset
+~~~~~
+
+A reset drops the frame being received, the staged words, the queued records
+and the spare cells. After reset ``s_tready`` rises in the cycle after
+``init_done``.
+
+Assertions
+~~~~~~~~~~
+
+gg_rx_chk is bound into every gg_rx. It checks that the spare, op and record
+queues never overflow or underflow, that the ring never takes a word when full,
+that grants come only with requests, that every write op has one to four words
+and is requested only after the previous op's words are out, that ``s_tready``
+stays low before ``init_done``, that a record stays stable while it waits, and
+that a record without a drop reason has at least one cell.
