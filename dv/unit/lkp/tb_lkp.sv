@@ -589,9 +589,9 @@ module tb_lkp;
         bit [11:0] vid = $urandom_range(0, 2) == 0 ? 12'd7 : 12'd1;
         gg_drop_e drop = $urandom_range(0, 15) == 0 ? DROP_RX_ERROR : DROP_NONE;
         bit direct = port == HOST && $urandom_range(0, 3) == 0;
+        if (stim.size() != 0 && stim[$].kind == ITEM_FRAME) push(nop());
         push(frame(port, da, sa, is_tagged, vid, 3'($urandom), drop, direct,
                    $urandom_range(0, 15)));
-        push(nop());
       end else if (r < 63) begin
         int port = $urandom_range(0, NUM_PORTS);
         push(cmd(CMD_WRITE, TBL_PORT_IN, port, port_data($urandom_range(0, 1) ? 12'd1 : 12'd7,
