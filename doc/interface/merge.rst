@@ -22,8 +22,9 @@ Signal              Direction  Type                        Meaning
 rx_psfp_last        in         NUM_PORTS bits              One-cycle pulse per port in the cycle a
                                                            frame's last beat is accepted.
 rx_psfp_eof_valid   in         NUM_PORTS bits              EOF record offered.
-psfp_rx_eof_ready   out        NUM_PORTS bits              Low only while the port's record queue
-                                                           (four records) is full.
+psfp_rx_eof_ready   out        NUM_PORTS bits              Low before ``psfp_init_done`` and while
+                                                           the port's record queue (four records)
+                                                           is full.
 rx_psfp_eof         in         gg_eof_t per port           The record.
 csr_psfp_cmd_valid  in         1 bit                       Ordered table commit offered.
 psfp_csr_cmd_ready  out        1 bit                       Low before ``psfp_init_done`` and while

@@ -89,7 +89,8 @@ module gg_psfp_chk
 
   a_quiet_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !psfp_init_done |-> psfp_lkp_item.kind == ITEM_NOP && !psfp_csr_cmd_ready);
+    !psfp_init_done |-> psfp_lkp_item.kind == ITEM_NOP && !psfp_csr_cmd_ready &&
+      psfp_rx_eof_ready == '0);
 
   a_sweep_rate :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -110,7 +110,7 @@ module gg_psfp_merge
     );
   end
 
-  assign psfp_rx_eof_ready = ~eof_full;
+  assign psfp_rx_eof_ready = init_done ? ~eof_full : '0;
 
   // Order entry for this cycle
   assign cmd_accept = csr_psfp_cmd_valid && psfp_csr_cmd_ready;
