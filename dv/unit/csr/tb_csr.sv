@@ -1,0 +1,847 @@
+// Register block and time base testbench
+`timescale 1ns / 1ps
+module tb_csr;
+  import gg_pkg::*;
+
+  parameter int NUM_PORTS = 13;
+  parameter int NUM_INST = 512;
+  parameter int NUM_CELLS = 4096;
+  localparam int INIT_CYCLES = gg_init_cycles(NUM_CELLS);
+  localparam int KINDS = 16;
+
+  localparam logic [15:0] A_ID = 16'h0000, A_BUILD = 16'h0004, A_STATUS = 16'h000c;
+  localparam logic [15:0] A_IRQS = 16'h0010, A_IRQE = 16'h0014, A_MFL = 16'h0020;
+  localparam logic [15:0] A_TINC = 16'h0028, A_PINC = 16'h002c;
+  localparam logic [15:0] A_STEP0 = 16'h0030, A_STEP1 = 16'h0034, A_STEP2 = 16'h0038;
+  localparam logic [15:0] A_NOW0 = 16'h0040, A_NOW1 = 16'h0044;
+  localparam logic [15:0] A_PNOW0 = 16'h0048, A_PNOW1 = 16'h004c, A_PNOW2 = 16'h0050;
+  localparam logic [15:0] A_STAGE = 16'h0060, A_CMD = 16'h0080, A_CNTC = 16'h0090;
+  localparam logic [15:0] A_CNTS = 16'h0094, A_CNTD = 16'h0100, A_TSIN = 16'h0140;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  always #1.5625 clk = ~clk;
+
+  int unsigned cyc;
+  int errors;
+  int checks;
+
+  // DUT signals
+  logic rst_n_sync;
+  logic awvalid = 0, awready, wvalid = 0, wready, bvalid, bready = 0;
+  logic [15:0] awaddr = 0, araddr = 0;
+  logic [31:0] wdata = 0, rdata;
+  logic [1:0] bresp, rresp;
+  logic arvalid = 0, arready, rvalid, rready = 0;
+  logic irq;
+  gg_cfg_t csr_cfg;
+  logic psfp_valid, psfp_ready = 0, dcmd_valid;
+  gg_cmd_t psfp_cmd, dcmd;
+  gg_rsp_t rsp = '0;
+  logic step_valid;
+  logic signed [PTP_TIME_W-1:0] step;
+  logic pop_in, pop_out, ts_valid_in, ts_valid_out;
+  gg_port_t ts_port_in, ts_port_out;
+  gg_ts_evt_t ts_in, ts_out;
+  logic [1:0] ts_ovf;
+  gg_time_t tb_now;
+  logic [7:0] tb_epoch;
+  gg_ptp_time_t tb_ptp_now;
+  logic learn_fail = 0;
+  logic in_evt_valid = 0;
+  gg_in_evt_t in_evt = '0;
+  logic [NUM_PORTS-1:0] drop_valid = '0, tx_valid = '0;
+  gg_len_t drop_len = '0;
+  gg_len_t [NUM_PORTS-1:0] tx_len = '0;
+  logic [NUM_PORTS-1:0] rx_ts_valid = '0, tx_ts_valid = '0;
+  gg_ts_evt_t [NUM_PORTS-1:0] rx_ts = '0, tx_ts = '0;
+  logic csr_init_done;
+
+  gg_rst_sync u_sync (
+      .clk(clk),
+      .rst_n_in(rst_n),
+      .rst_n_out(rst_n_sync)
+  );
+
+  gg_tb #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_tb (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .csr_tb_cfg(csr_cfg),
+      .csr_tb_ptp_step_valid(step_valid),
+      .csr_tb_ptp_step(step),
+      .rx_tb_ts_valid(rx_ts_valid),
+      .rx_tb_ts(rx_ts),
+      .tx_tb_ts_valid(tx_ts_valid),
+      .tx_tb_ts(tx_ts),
+      .csr_tb_ts_pop_in(pop_in),
+      .csr_tb_ts_pop_out(pop_out),
+      .tb_csr_ts_valid_in(ts_valid_in),
+      .tb_csr_ts_valid_out(ts_valid_out),
+      .tb_csr_ts_port_in(ts_port_in),
+      .tb_csr_ts_port_out(ts_port_out),
+      .tb_csr_ts_in(ts_in),
+      .tb_csr_ts_out(ts_out),
+      .tb_csr_ts_overflow(ts_ovf),
+      .tb_now(tb_now),
+      .tb_epoch(tb_epoch),
+      .tb_ptp_now(tb_ptp_now)
+  );
+
+  gg_csr #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_INST (NUM_INST),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_csr (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .init_done(csr_init_done),
+      .csr_init_done(csr_init_done),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(awready),
+      .s_axil_awaddr(awaddr),
+      .s_axil_awprot(3'b000),
+      .s_axil_wvalid(wvalid),
+      .s_axil_wready(wready),
+      .s_axil_wdata(wdata),
+      .s_axil_wstrb(4'hf),
+      .s_axil_bvalid(bvalid),
+      .s_axil_bready(bready),
+      .s_axil_bresp(bresp),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready),
+      .s_axil_araddr(araddr),
+      .s_axil_arprot(3'b000),
+      .s_axil_rvalid(rvalid),
+      .s_axil_rready(rready),
+      .s_axil_rdata(rdata),
+      .s_axil_rresp(rresp),
+      .irq(irq),
+      .csr_cfg(csr_cfg),
+      .csr_psfp_cmd_valid(psfp_valid),
+      .psfp_csr_cmd_ready(psfp_ready),
+      .csr_psfp_cmd(psfp_cmd),
+      .csr_dcmd_valid(dcmd_valid),
+      .csr_dcmd(dcmd),
+      .unit_csr_rsp(rsp),
+      .tb_now(tb_now),
+      .tb_epoch(tb_epoch),
+      .tb_ptp_now(tb_ptp_now),
+      .csr_tb_ptp_step_valid(step_valid),
+      .csr_tb_ptp_step(step),
+      .csr_tb_ts_pop_in(pop_in),
+      .csr_tb_ts_pop_out(pop_out),
+      .tb_csr_ts_valid_in(ts_valid_in),
+      .tb_csr_ts_valid_out(ts_valid_out),
+      .tb_csr_ts_port_in(ts_port_in),
+      .tb_csr_ts_port_out(ts_port_out),
+      .tb_csr_ts_in(ts_in),
+      .tb_csr_ts_out(ts_out),
+      .tb_csr_ts_overflow(ts_ovf),
+      .lkp_csr_learn_fail(learn_fail),
+      .qm_csr_in_evt_valid(in_evt_valid),
+      .qm_csr_in_evt(in_evt),
+      .qm_csr_drop_valid(drop_valid),
+      .qm_csr_drop_len(drop_len),
+      .tx_csr_evt_valid(tx_valid),
+      .tx_csr_evt_len(tx_len)
+  );
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("cycle %0d: %s", cyc, what);
+    end
+  endtask
+
+  // Cycle k runs from rising edge k to k + 1; cycle 0 is the first with the
+  // synchronized reset high. Inputs change 0.1 ns after an edge and are
+  // judged at the falling edge.
+  always @(posedge clk) begin
+    if (!rst_n_sync) cyc <= 0;
+    else cyc <= cyc + 1;
+  end
+
+  task automatic step_in();
+    @(posedge clk);
+    #0.1;
+  endtask
+
+  // Random ready timing knob
+  int ready_bias = 50;
+
+  // AXI4-Lite master
+  task automatic axi_write(input logic [15:0] addr, input logic [31:0] data,
+                           output logic [1:0] resp, output int unsigned hs);
+    int aw_delay = $urandom_range(0, 2);
+    int w_delay = $urandom_range(0, 2);
+    int t = 0;
+    step_in();
+    awaddr = addr;
+    wdata  = data;
+    while (1) begin
+      if (t >= aw_delay) awvalid = 1;
+      if (t >= w_delay) wvalid = 1;
+      @(negedge clk);
+      if (awvalid && wvalid && awready) break;
+      check(!awready && !wready, "ready without both valids");
+      step_in();
+      t++;
+    end
+    hs = cyc;
+    step_in();
+    awvalid = 0;
+    wvalid  = 0;
+    while (1) begin
+      bready = ($urandom_range(0, 99) < ready_bias);
+      @(negedge clk);
+      if (bvalid && bready) break;
+      step_in();
+    end
+    resp = bresp;
+    step_in();
+    bready = 0;
+  endtask
+
+  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp, output int unsigned hs);
+    repeat ($urandom_range(0, 2)) step_in();
+    step_in();
+    araddr  = addr;
+    arvalid = 1;
+    while (1) begin
+      @(negedge clk);
+      if (arready) break;
+      step_in();
+    end
+    hs = cyc;
+    step_in();
+    arvalid = 0;
+    while (1) begin
+      rready = ($urandom_range(0, 99) < ready_bias);
+      @(negedge clk);
+      if (rvalid && rready) break;
+      step_in();
+    end
+    data = rdata;
+    resp = rresp;
+    step_in();
+    rready = 0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    int unsigned hs;
+    axi_write(addr, data, resp, hs);
+    check(resp == 2'b00, $sformatf("write 0x%04x response %0d", addr, resp));
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    int unsigned hs;
+    axi_read(addr, data, resp, hs);
+    check(resp == 2'b00, $sformatf("read 0x%04x response %0d", addr, resp));
+  endtask
+
+  // Local and gPTP time model
+  logic [47:0] now_model;
+  logic [7:0] epoch_model;
+  logic [87:0] ptp_model;
+  logic [31:0] incr_model;
+  logic [31:0] pincr_model;
+  logic [79:0] step_reg_model;
+  int unsigned step_apply_cycle;
+  bit time_started;
+  logic [47:0] now_hist[int];
+  logic [79:0] ptp_hist[int];
+
+  always @(negedge clk) begin
+    if (!rst_n_sync) begin
+      now_model = 0;
+      epoch_model = 0;
+      ptp_model = 0;
+      incr_model = 32'h0320_0000;
+      pincr_model = 32'h0320_0000;
+      step_reg_model = 0;
+      step_apply_cycle = '1;
+      time_started = 0;
+    end else begin
+      logic [48:0] sum;
+      if (!time_started) begin
+        check(cyc == 0, "time started off cycle 0");
+        time_started = 1;
+      end
+      now_hist[cyc] = {epoch_model, now_model[47:8]};
+      ptp_hist[cyc] = ptp_model[87:8];
+      check(tb_now == now_model[47:8], $sformatf("tb_now %h, expected %h", tb_now, now_model[47:8]
+            ));
+      check(tb_epoch == epoch_model, "tb_epoch");
+      check(tb_ptp_now == ptp_model[87:8], $sformatf(
+            "tb_ptp_now %h, expected %h", tb_ptp_now, ptp_model[87:8]));
+      sum = {1'b0, now_model} + 49'(incr_model);
+      now_model = sum[47:0];
+      epoch_model = epoch_model + 8'(sum[48]);
+      ptp_model = ptp_model + 88'(pincr_model) +
+          ((cyc == step_apply_cycle) ? {step_reg_model, 8'h00} : 88'h0);
+      if (awvalid && wvalid && awready) begin
+        case (awaddr)
+          A_TINC:  incr_model = wdata;
+          A_PINC:  pincr_model = wdata;
+          A_STEP0: step_reg_model[31:0] = wdata;
+          A_STEP1: step_reg_model[63:32] = wdata;
+          A_STEP2: begin
+            step_reg_model[79:64] = wdata[15:0];
+            step_apply_cycle = cyc + 1;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Table owners
+  logic [255:0] table_model[int];
+  int unsigned cmd_write_cycle;
+  bit cmd_offered;
+  int rsp_due = -1;
+  logic [255:0] rsp_data;
+  bit psfp_stall;
+
+  function automatic int key(int table_id, int index);
+    return table_id * 65536 + index;
+  endfunction
+
+  function automatic logic [255:0] entry_of(int table_id, int index);
+    if (table_model.exists(key(table_id, index))) return table_model[key(table_id, index)];
+    return {8{32'(key(table_id, index)) ^ 32'hdead_0000}};
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n_sync) begin
+      if (awvalid && wvalid && awready && awaddr == A_CMD) begin
+        cmd_write_cycle = cyc;
+        cmd_offered = 0;
+      end
+      if (psfp_valid && !cmd_offered) begin
+        check(cyc == cmd_write_cycle + 1, "ordered command not offered in H + 1");
+        cmd_offered = 1;
+      end
+      if (dcmd_valid) begin
+        check(cyc == cmd_write_cycle + 1, "direct command not issued in H + 1");
+        check(!gg_table_ordered(dcmd.table_id), "direct command for an ordered table");
+        if (dcmd.op == CMD_WRITE) table_model[key(dcmd.table_id, dcmd.index)] = dcmd.data;
+        else begin
+          rsp_due  = cyc + $urandom_range(1, 8);
+          rsp_data = entry_of(dcmd.table_id, dcmd.index);
+        end
+      end
+      if (psfp_valid && psfp_ready) begin
+        check(gg_table_ordered(psfp_cmd.table_id), "ordered command for a direct table");
+        if (psfp_cmd.op == CMD_WRITE)
+          table_model[key(psfp_cmd.table_id, psfp_cmd.index)] = psfp_cmd.data;
+        else begin
+          rsp_due  = cyc + $urandom_range(3, 40);
+          rsp_data = entry_of(psfp_cmd.table_id, psfp_cmd.index);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    #0.1;
+    psfp_ready = psfp_stall ? 1'b0 : ($urandom_range(0, 3) == 0);
+    if (rsp_due >= 0 && cyc == rsp_due) begin
+      rsp = '{valid: 1'b1, data: rsp_data};
+      rsp_due = -1;
+    end else begin
+      rsp = '0;
+    end
+  end
+
+  // Counter events and their model
+  longint unsigned port_frames[NUM_PORTS][KINDS];
+  longint unsigned port_octets[NUM_PORTS][KINDS];
+  longint unsigned stream_cnt[NUM_INST][8];
+  longint unsigned snap_port_frames[NUM_PORTS][KINDS];
+  longint unsigned snap_port_octets[NUM_PORTS][KINDS];
+  longint unsigned snap_stream_cnt[NUM_INST][8];
+  int traffic_mode;  // 0 off, 1 random, 2 worst case
+  int refused_total;
+
+  always @(posedge clk) begin
+    #0.1;
+    if (traffic_mode == 0 || !rst_n_sync || !csr_init_done) begin
+      in_evt_valid = 0;
+      drop_valid = '0;
+      tx_valid = '0;
+    end else begin
+      in_evt_valid = !in_evt_valid && (traffic_mode == 2 || $urandom_range(0, 1));
+      in_evt.in_port = PORT_W'($urandom_range(0, NUM_PORTS - 1));
+      in_evt.len = LEN_W'($urandom_range(0, 1) ? $urandom_range(60, 70) : $urandom_range(1, 16383));
+      in_evt.drop = gg_drop_e'($urandom_range(0, 11));
+      in_evt.stream_hit = $urandom_range(0, 3) != 0;
+      in_evt.stream = INST_W
+          '($urandom_range(0, 3) == 0 ? $urandom_range(0, NUM_INST - 1) : $urandom_range(0, 7));
+      in_evt.color = gg_color_e'($urandom_range(0, 2));
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        drop_valid[p] = traffic_mode == 2 ? ($urandom_range(0, 7) != 0) : $urandom_range(0, 1);
+        tx_valid[p] = traffic_mode == 2 ? ($urandom_range(0, 3) != 0) : ($urandom_range(0, 7) == 0);
+        tx_len[p] = LEN_W'($urandom_range(1, 16383));
+      end
+      drop_len = LEN_W'($urandom_range(1, 16383));
+    end
+  end
+
+  int unsigned snap_write_cycle;
+  int unsigned snap_longest;
+  bit snap_open;
+  always @(negedge clk) begin
+    if (awvalid && wvalid && awready && awaddr == A_CNTC && wdata[0]) begin
+      snap_write_cycle = cyc;
+      snap_open = 1;
+    end else if (snap_open && !u_csr.snap_busy && !u_csr.snap_start_q) begin
+      snap_open = 0;
+      if (cyc - snap_write_cycle > snap_longest) snap_longest = cyc - snap_write_cycle;
+      check(
+          cyc - snap_write_cycle <= ((2 * NUM_INST > 64 * NUM_PORTS) ? 2 * NUM_INST :
+                                       64 * NUM_PORTS) + 8,
+          "snapshot took too long");
+    end
+  end
+  always @(negedge clk) begin
+    if (!rst_n_sync) begin
+      foreach (port_frames[p, k]) begin
+        port_frames[p][k] = 0;
+        port_octets[p][k] = 0;
+        snap_port_frames[p][k] = 0;
+        snap_port_octets[p][k] = 0;
+      end
+      foreach (stream_cnt[s, c]) begin
+        stream_cnt[s][c] = 0;
+        snap_stream_cnt[s][c] = 0;
+      end
+    end else begin
+      check(!(in_evt_valid || drop_valid != 0 || tx_valid != 0) || csr_init_done,
+            "event before init");
+      if (in_evt_valid) begin
+        port_frames[in_evt.in_port][in_evt.drop]++;
+        port_octets[in_evt.in_port][in_evt.drop] += in_evt.len;
+        if (in_evt.stream_hit) begin
+          stream_cnt[in_evt.stream][0]++;
+          case (in_evt.drop)
+            DROP_NONE: stream_cnt[in_evt.stream][1]++;
+            DROP_SDU: stream_cnt[in_evt.stream][2]++;
+            DROP_BLOCKED: stream_cnt[in_evt.stream][3]++;
+            DROP_GATE: stream_cnt[in_evt.stream][4]++;
+            DROP_RED: stream_cnt[in_evt.stream][5]++;
+            DROP_RESIDENCE: stream_cnt[in_evt.stream][6]++;
+            default: ;
+          endcase
+          if (in_evt.color == COLOR_YELLOW) stream_cnt[in_evt.stream][7]++;
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (drop_valid[p]) begin
+          port_frames[p][13]++;
+          port_octets[p][13] += drop_len;
+          refused_total++;
+        end
+        if (tx_valid[p]) begin
+          port_frames[p][12]++;
+          port_octets[p][12] += tx_len[p];
+        end
+      end
+      if (awvalid && wvalid && awready && awaddr == A_CNTC && wdata[0]) begin
+        snap_port_frames = port_frames;
+        snap_port_octets = port_octets;
+        snap_stream_cnt  = stream_cnt;
+      end
+    end
+  end
+
+  task automatic wait_status_clear(input logic [31:0] mask, input int limit);
+    logic [31:0] value;
+    int n = 0;
+    do begin
+      rd(A_STATUS, value);
+      n++;
+      if (n > limit) begin
+        check(0, $sformatf("status 0x%08x stuck", value));
+        return;
+      end
+    end while (value & mask);
+  endtask
+
+  task automatic check_snapshot(input int streams_to_read);
+    logic [31:0] lo, hi;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < KINDS; k++) begin
+        wr(A_CNTS, p * KINDS + k);
+        rd(A_CNTD + 0, lo);
+        rd(A_CNTD + 4, hi);
+        check({hi, lo} == snap_port_frames[p][k], $sformatf(
+              "port %0d kind %0d frames %0d, expected %0d", p, k, {hi, lo}, snap_port_frames[p][k]
+              ));
+        rd(A_CNTD + 8, lo);
+        rd(A_CNTD + 12, hi);
+        check({hi, lo} == snap_port_octets[p][k], $sformatf(
+              "port %0d kind %0d octets %0d, expected %0d", p, k, {hi, lo}, snap_port_octets[p][k]
+              ));
+      end
+    end
+    for (int i = 0; i < streams_to_read; i++) begin
+      int s = (i < 8) ? i : $urandom_range(0, NUM_INST - 1);
+      wr(A_CNTS, 32'h8000_0000 | s);
+      for (int c = 0; c < 8; c++) begin
+        rd(A_CNTD + 8 * c, lo);
+        rd(A_CNTD + 8 * c + 4, hi);
+        check({hi, lo} == snap_stream_cnt[s][c], $sformatf(
+              "stream %0d counter %0d is %0d, expected %0d", s, c, {hi, lo}, snap_stream_cnt[s][c]
+              ));
+      end
+    end
+  endtask
+
+  task automatic take_snapshot();
+    wait_status_clear(32'h4, 100);
+    wr(A_CNTC, 1);
+    wait_status_clear(32'h4, 2000);
+  endtask
+
+  // Timestamp FIFO model
+  typedef struct packed {
+    gg_port_t   port;
+    gg_ts_evt_t evt;
+  } ts_entry_t;
+  ts_entry_t ts_queue[$];
+  ts_entry_t ts_popped[$];
+  logic [NUM_PORTS-1:0] rx_ts_valid_q;
+  gg_ts_evt_t [NUM_PORTS-1:0] rx_ts_q;
+  int ts_drops;
+  bit ts_traffic;
+
+  always @(posedge clk) begin
+    #0.1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rx_ts_valid[p] = ts_traffic && ($urandom_range(0, 15) == 0);
+      rx_ts[p] = '{
+          msg_type: 4'($urandom),
+          seq_id: 16'($urandom),
+          ts: {$urandom, $urandom, $urandom}
+      };
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n_sync) begin
+      ts_queue.delete();
+      rx_ts_valid_q = '0;
+    end else begin
+      int free;
+      free = 16 - ts_queue.size();
+      check(ts_valid_in == (ts_queue.size() != 0), "timestamp valid");
+      if (ts_queue.size() != 0)
+        check(ts_port_in == ts_queue[0].port && ts_in == ts_queue[0].evt, "timestamp head");
+      if (pop_in) begin
+        check(ts_queue.size() > 0, "pop of an empty timestamp FIFO");
+        check(ts_valid_in && ts_port_in == ts_queue[0].port && ts_in == ts_queue[0].evt,
+              "timestamp head differs");
+        ts_popped.push_back(ts_queue.pop_front());
+      end
+      // a pop in this cycle does not make room
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (rx_ts_valid_q[p]) begin
+          if (free > 0) begin
+            ts_queue.push_back('{port: PORT_W'(p), evt: rx_ts_q[p]});
+            free--;
+          end else ts_drops++;
+        end
+      end
+      rx_ts_valid_q = rx_ts_valid;
+      rx_ts_q = rx_ts;
+    end
+  end
+
+  // Watchdog
+  initial begin
+    #5ms;
+    $fatal(1, "watchdog expired at cycle %0d", cyc);
+  end
+
+  // Tests
+  initial begin
+    logic [31:0] value, value2;
+    logic [1:0] resp;
+    int unsigned hs, hs2;
+    traffic_mode = 0;
+    ts_traffic   = 0;
+    psfp_stall   = 0;
+    repeat (5) @(posedge clk);
+
+    // Access offered in the first cycle after reset
+    #0.3 rst_n = 1;
+    @(posedge rst_n_sync);
+    #0.1;
+    fork
+      begin
+        awaddr  = A_IRQE;
+        wdata   = 32'h7f;
+        awvalid = 1;
+        wvalid  = 1;
+        while (1) begin
+          @(negedge clk);
+          if (awready) break;
+          check(cyc < INIT_CYCLES, "no write handshake after init");
+        end
+        check(cyc == INIT_CYCLES, $sformatf("first write accepted in cycle %0d", cyc));
+        step_in();
+        awvalid = 0;
+        wvalid  = 0;
+        bready  = 1;
+        @(negedge clk);
+        check(bvalid && bresp == 0, "first write response");
+        step_in();
+        bready = 0;
+      end
+      begin
+        araddr  = A_IRQE;
+        arvalid = 1;
+        while (1) begin
+          @(negedge clk);
+          if (arready) break;
+        end
+        check(cyc == INIT_CYCLES, $sformatf("first read accepted in cycle %0d", cyc));
+        step_in();
+        arvalid = 0;
+        rready  = 1;
+        @(negedge clk);
+        check(!rvalid, "read data early");
+        @(negedge clk);
+        check(!rvalid, "read data early");
+        @(negedge clk);
+        check(rvalid && rdata == 32'h7f, $sformatf("read with write in one cycle got %h", rdata));
+        step_in();
+        rready = 0;
+      end
+    join
+    check(csr_init_done, "init done");
+
+    $display("cycle %0d: %s", cyc, "Identification");
+    // Identification, reset values, unmapped addresses
+    rd(A_ID, value);
+    check(value == 32'h4747_0100, "ID");
+    rd(A_BUILD, value);
+    check(value == {16'(NUM_INST), 8'd0, 8'(NUM_PORTS)}, "BUILD");
+    rd(A_MFL, value);
+    check(value == 1518, "MAX_FRAME_LEN reset");
+    rd(A_TINC, value);
+    check(value == 32'h0320_0000, "TIME_INCR reset");
+    axi_read(16'h003c, value, resp, hs);
+    check(resp == 2'b10 && value == 0, "unmapped read");
+    axi_write(16'h0200, 32'h1234, resp, hs);
+    check(resp == 2'b10, "unmapped write");
+    axi_write(A_ID, 32'h1234, resp, hs);
+    check(resp == 2'b00, "read-only write");
+    rd(A_ID, value);
+    check(value == 32'h4747_0100, "ID after write");
+    check(csr_cfg.max_frame_len == 1518, "cfg max_frame_len");
+
+    $display("cycle %0d: %s", cyc, "Read and write together");
+    // Read and write together, random timing
+    begin
+      logic [31:0] old_value;
+      int same_cycle;
+      rd(A_MFL, old_value);
+      for (int i = 0; i < 200; i++) begin
+        logic [31:0] data;
+        logic [ 1:0] resp2;
+        data = $urandom;
+        ready_bias = $urandom_range(20, 100);
+        fork
+          axi_write(A_MFL, data, resp, hs);
+          axi_read(A_MFL, value, resp2, hs2);
+        join
+        if (hs == hs2) same_cycle++;
+        check(value == ((hs2 >= hs) ? {18'h0, data[13:0]} : old_value), $sformatf(
+              "read at %0d with write at %0d returned %h", hs2, hs, value));
+        old_value = {18'h0, data[13:0]};
+      end
+      check(same_cycle > 10, $sformatf("only %0d reads met a write", same_cycle));
+    end
+    ready_bias = 60;
+
+    $display("cycle %0d: %s", cyc, "Local time increment");
+    // Local time increment and atomic reads
+    wr(A_TINC, 32'h0320_1234);
+    wr(A_TINC, 32'hff00_0000);
+    for (int i = 0; i < 4; i++) begin
+      axi_read(A_NOW0, value, resp, hs);
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+      rd(A_NOW1, value2);
+      check({value2[15:0], value} == now_hist[hs+1], $sformatf(
+            "local time read %h, expected %h", {value2[15:0], value}, now_hist[hs+1]));
+    end
+    wr(A_PINC, 32'h0400_0001);
+    wr(A_STEP0, 32'h0001_0000);
+    wr(A_STEP1, 32'h0000_0002);
+    wr(A_STEP2, 32'h0000_0000);
+    wr(A_STEP0, 32'hffff_0000);
+    wr(A_STEP1, 32'hffff_ffff);
+    wr(A_STEP2, 32'h0000_ffff);
+    for (int i = 0; i < 4; i++) begin
+      logic [31:0] value3;
+      axi_read(A_PNOW0, value, resp, hs);
+      rd(A_PNOW1, value2);
+      rd(A_PNOW2, value3);
+      check({value3[15:0], value2, value} == ptp_hist[hs+1], "gPTP time read");
+    end
+
+    $display("cycle %0d: %s", cyc, "Table commands");
+    // Table commands
+    wr(A_IRQS, 32'h7f);
+    for (int i = 0; i < 60; i++) begin
+      int table_id;
+      int index;
+      logic [255:0] entry;
+      logic [31:0] got;
+      table_id = ($urandom_range(0, 1)) ? $urandom_range(0, 11) : $urandom_range(16, 22);
+      index = $urandom_range(0, 15);
+      entry = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      for (int k = 0; k < 8; k++) wr(A_STAGE + 4 * k, entry[32*k+:32]);
+      psfp_stall = $urandom_range(0, 3) == 0;
+      wr(A_CMD, (table_id << 16) | index);
+      if (psfp_stall) begin
+        // staging writes wait for the command
+        fork
+          begin
+            axi_write(A_STAGE, 32'h5555_aaaa, resp, hs);
+          end
+          begin
+            repeat (30) @(posedge clk);
+            psfp_stall = 0;
+          end
+        join
+        check(!gg_table_ordered(gg_table_e'(table_id)) || hs > cmd_write_cycle + 30,
+              "staging write not held during a busy command");
+        wr(A_STAGE, entry[31:0]);
+      end
+      wait_status_clear(32'h2, 200);
+      check(entry_of(table_id, index) == entry, "table write did not arrive");
+      for (int k = 0; k < 8; k++) wr(A_STAGE + 4 * k, 32'h0);
+      wr(A_CMD, 32'h0100_0000 | (table_id << 16) | index);
+      wait_status_clear(32'h2, 200);
+      for (int k = 0; k < 8; k++) begin
+        rd(A_STAGE + 4 * k, got);
+        check(got == entry[32*k+:32], $sformatf(
+              "read back table %0d index %0d word %0d", table_id, index, k));
+      end
+      rd(A_CMD, value);
+      check(value[30] == 0 && value[31] == 0, "CMD error or busy");
+    end
+    rd(A_IRQS, value);
+    check(value[0], "CMD_DONE not set");
+    wr(A_CMD, (13 << 16) | 1);
+    wait_status_clear(32'h2, 20);
+    rd(A_STATUS, value);
+    check(value[3], "unknown table did not set the error");
+
+    $display("cycle %0d: %s", cyc, "Interrupt");
+    // Interrupt
+    wr(A_IRQS, 32'h7f);
+    wr(A_IRQE, 32'h01);
+    rd(A_IRQS, value);
+    check(value[0] == 0, "CMD_DONE cleared");
+    check(!irq, "irq with no cause");
+    wr(A_CMD, (16 << 16) | 2);
+    wait_status_clear(32'h2, 20);
+    repeat (2) @(posedge clk);
+    check(irq, "irq for CMD_DONE");
+    wr(A_IRQS, 32'h01);
+    repeat (2) @(posedge clk);
+    check(!irq, "irq after clear");
+
+    $display("cycle %0d: %s", cyc, "Timestamp FIFO with");
+    // Timestamp FIFO with random reports and software pops
+    ts_traffic = 1;
+    for (int i = 0; i < 150; i++) begin
+      rd(A_TSIN, value);
+      if (value[31]) begin
+        ts_entry_t e;
+        logic [31:0] t0, t1, t2;
+        check(ts_popped.size() > 0, "pop not seen");
+        e = ts_popped.pop_front();
+        check(value == {1'b1, 3'b0, e.port, 4'b0, e.evt.msg_type, e.evt.seq_id}, "TS_IN_INFO");
+        rd(A_TSIN + 4, t0);
+        rd(A_TSIN + 8, t1);
+        rd(A_TSIN + 12, t2);
+        check({t2[15:0], t1, t0} == e.evt.ts, "TS_IN time");
+      end
+    end
+    ts_traffic = 0;
+    rd(A_IRQS, value);
+    check(ts_drops > 0 && value[4], "timestamp overflow not flagged");
+
+    $display("cycle %0d: %s", cyc, "Counters: snapshots");
+    // Counters: snapshots under random and worst-case traffic
+    traffic_mode = 1;
+    repeat (300) @(posedge clk);
+    take_snapshot();
+    check_snapshot(12);
+    traffic_mode = 2;
+    repeat (500) @(posedge clk);
+    take_snapshot();
+    check_snapshot(12);
+    traffic_mode = 0;
+    repeat (50) @(posedge clk);
+    take_snapshot();
+    check_snapshot(20);
+    rd(A_IRQS, value);
+    check(value[1], "SNAP_DONE not set");
+
+    // Epoch wrap with the fast increment
+    while (epoch_model == 0) @(negedge clk);
+    @(negedge clk);
+    check(tb_epoch == 1, "epoch after the first wrap");
+
+    // Reset in mid-traffic, access in the first cycle after it
+    $display("cycle %0d: reset in mid-traffic", cyc);
+    traffic_mode = 2;
+    ts_traffic   = 1;
+    repeat (100) @(posedge clk);
+    #0.7 rst_n = 0;
+    repeat (3) @(posedge clk);
+    #0.3 rst_n = 1;
+    @(posedge rst_n_sync);
+    #0.1;
+    araddr  = A_TINC;
+    arvalid = 1;
+    while (1) begin
+      @(negedge clk);
+      if (arready) break;
+      check(!irq, "irq during initialization");
+    end
+    check(cyc == INIT_CYCLES, $sformatf("read after reset accepted in cycle %0d", cyc));
+    step_in();
+    arvalid = 0;
+    rready  = 1;
+    repeat (3) @(negedge clk);
+    check(rvalid && rdata == 32'h0320_0000, "TIME_INCR after reset");
+    step_in();
+    rready = 0;
+    ts_traffic = 0;
+    repeat (100) @(posedge clk);
+    traffic_mode = 0;
+    repeat (50) @(posedge clk);
+    take_snapshot();
+    check_snapshot(8);
+
+    $display("refused copies %0d, timestamp drops %0d, longest snapshot %0d, checks %0d",
+             refused_total, ts_drops, snap_longest, checks);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("%0d errors", errors);
+    $finish;
+  end
+
+endmodule
