@@ -36,6 +36,8 @@ module gg_psfp_merge
   localparam int COMMIT_W = $bits(gg_cmd_t) + TIME_W;
   localparam int CREDIT_W = $clog2(QM_IN_CREDITS + 1);
   localparam int SWEEP_W = (SWEEP_COUNT > 1) ? $clog2(SWEEP_COUNT) : 1;
+  // A forced sweep after seven quiet cycles keeps the gap at eight or less,
+  // because a frame can delay it by one cycle only.
   localparam int SWEEP_FORCE = 7;
   localparam int SWEEP_FILL = 4;
   localparam int GAP_W = 3;

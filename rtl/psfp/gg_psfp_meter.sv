@@ -60,7 +60,7 @@ module gg_psfp_meter
     psfp_meter_state_t state;
   } hist_t;
 
-  // Second stage: RAM reads and config writes
+  // RAM reads and config writes
   logic s1_sweep;
   logic s1_cmd;
   logic s1_read;
@@ -74,7 +74,7 @@ module gg_psfp_meter
   logic [IDX_W-1:0] state_wr_addr;
   psfp_meter_state_t state_wr_data;
 
-  // Third stage: interval
+  // Update interval
   logic s2_read_q;
   gg_item_t s2_item;
   logic s2_frame;
@@ -88,13 +88,13 @@ module gg_psfp_meter
   gg_time_t s2_new_last;
   logic s3_cancel;
 
-  // Fourth stage: partial products
+  // Partial products
   stage_t s3_q;
   gg_time_t s3_dt_q;
   logic [PARTS-1:0][PART_W-1:0] s3_cir_part;
   logic [PARTS-1:0][PART_W-1:0] s3_eir_part;
 
-  // Fifth stage: refill sums
+  // Refill sums
   stage_t s4_q;
   logic [PARTS-1:0][PART_W-1:0] s4_cir_part_q;
   logic [PARTS-1:0][PART_W-1:0] s4_eir_part_q;
@@ -107,7 +107,7 @@ module gg_psfp_meter
   sum_t s4_len;
   sum_t s4_cbs;
 
-  // Sixth stage: color and write-back
+  // Color and write-back
   // The RAM copy of the state is dead once the bypass has chosen
   /* verilator lint_off UNUSEDSIGNAL */
   stage_t s5_q;
@@ -215,8 +215,8 @@ module gg_psfp_meter
 
   assign meter_rsp_s2 = s2_read_q ? CMD_DATA_W'(cfg_rd_data) : '0;
 
-  // Third stage: last update time through the bypass. A sweep one stage ahead
-  // is skipped here, because a frame behind it on the same meter cancels it.
+  // Last update time through the bypass. A sweep one stage ahead is skipped
+  // here, because a metered frame right behind it on its meter cancels it.
   assign s2_item = stage_s2.item;
   assign s2_frame = stage_s2.metered && (INST_W + 1)'(stage_s2.meter_id) < (INST_W + 1)'(NUM_INST);
   assign s2_sweep = s2_item.kind == ITEM_SWEEP && s2_item.sweep_index < CMD_INDEX_W'(NUM_INST);
@@ -274,7 +274,7 @@ module gg_psfp_meter
     end
   end
 
-  // Fourth stage: partial products of the refill
+  // Partial products of the refill
   assign s3_cir_part = partials(s3_dt_q, s3_q.cfg.cir);
   assign s3_eir_part = partials(s3_dt_q, s3_q.cfg.eir);
 
@@ -291,7 +291,8 @@ module gg_psfp_meter
     end
   end
 
-  // Fifth stage: bucket through the bypass, then refill sums
+  // Bucket through the bypass. One stage ahead only a command can matter,
+  // because a sweep there on the same meter was cancelled by this frame.
   always_comb begin
     s4_state = s4_q.ram_state;
     for (int h = HIST - 1; h >= 0; h--) begin
@@ -332,7 +333,7 @@ module gg_psfp_meter
     end
   end
 
-  // Sixth stage: clamp, couple, color
+  // Clamp, couple and color
   assign s5_len = s5_q.frame ? bytes_to_bucket(BURST_W'(s5_q.item.eof.len)) : '0;
   assign s5_cbs = bytes_to_bucket(s5_q.cfg.cbs);
   assign s5_ebs = bytes_to_bucket(s5_q.cfg.ebs);
