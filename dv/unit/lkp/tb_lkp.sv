@@ -11,6 +11,8 @@ module tb_lkp;
   // Plusargs: number of random items, aging period, scenario selection
   int num_items;
   int age_period;
+  int mid_reset;
+  int resets;
   bit do_directed;
   bit do_random;
   bit do_aging;
@@ -720,26 +722,24 @@ module tb_lkp;
     cycle++;
   endtask
 
-  initial begin
+  // Reset for three cycles, then check that clearing takes INIT_MIN_CYCLES.
+  // Whatever was in flight is lost, so the model forgets it too.
+  task automatic reset_and_init();
     int init_cycles;
-    if (!$value$plusargs("items=%d", num_items)) num_items = 4000;
-    if (!$value$plusargs("age=%d", age_period)) age_period = 0;
-    do_directed = $test$plusargs("directed");
-    do_random = $test$plusargs("random");
-    do_aging = $test$plusargs("aging");
-    cfg = '0;
-    cfg.age_period = 32'(age_period);
-    cycle = 0;
-    since_reset = 0;
-    in_item = nop();
-    model_reset();
-    pipe.push_back(nop());
-    pipe.push_back(nop());
     rst_n = 1'b0;
+    in_item <= nop();
+    model_reset();
+    exp_item.delete();
+    exp_frame_drop_in.delete();
+    exp_rsp.delete();
+    exp_fail.delete();
+    last_seen.delete();
+    pipe.delete();
+    pipe.push_back(nop());
+    pipe.push_back(nop());
+    since_reset = 0;
     repeat (3) run_cycle();
     run_cycle(1);
-
-    // Initialization takes exactly INIT_MIN_CYCLES
     init_cycles = 1;
     while (!lkp_init_done && init_cycles < INIT_MIN_CYCLES + 10) begin
       run_cycle();
@@ -749,11 +749,32 @@ module tb_lkp;
       errors++;
       $error("init took %0d cycles", init_cycles - 1);
     end
+    resets++;
+  endtask
+
+  initial begin
+    int run_count;
+    if (!$value$plusargs("items=%d", num_items)) num_items = 4000;
+    if (!$value$plusargs("age=%d", age_period)) age_period = 0;
+    if (!$value$plusargs("midreset=%d", mid_reset)) mid_reset = 0;
+    do_directed = $test$plusargs("directed");
+    do_random = $test$plusargs("random");
+    do_aging = $test$plusargs("aging");
+    cfg = '0;
+    cfg.age_period = 32'(age_period);
+    cycle = 0;
+    in_item = nop();
+    reset_and_init();
 
     if (do_directed) directed();
     if (do_random) random_items(num_items);
     if (do_aging) aging_items();
-    while (stim.size() != 0) run_cycle();
+    run_count = 0;
+    while (stim.size() != 0) begin
+      run_cycle();
+      run_count++;
+      if (run_count == mid_reset) reset_and_init();
+    end
     repeat (LATENCY + 4) run_cycle();
 
     $display("items %0d frames %0d unicast %0d floods %0d learned %0d moves %0d fails %0d",
@@ -774,6 +795,10 @@ module tb_lkp;
     if (do_random && (dependent == 0 || fails == 0 || moves == 0 || reads == 0)) begin
       errors++;
       $error("random run did not reach every case");
+    end
+    if (mid_reset != 0 && resets != 2) begin
+      errors++;
+      $error("reset in mid-traffic did not happen");
     end
     if (do_aging && aged != 1) begin
       errors++;
