@@ -5,3 +5,5 @@ rtl/tx/gg_tx.sv
 rtl/tx/gg_txsel_cbs.sv
 rtl/tx/gg_txsel_tas.sv
 rtl/tx/gg_txsel.sv
+rtl/tx/gg_tx_chk.sv
+rtl/tx/gg_txsel_chk.sv

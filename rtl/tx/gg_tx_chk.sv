@@ -1,0 +1,124 @@
+// Transmit path checker: MAC handshake, read requests, queues and start window
+module gg_tx_chk
+  import gg_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    init_done,
+    input logic                    m_tvalid,
+    input logic                    m_tready,
+    input logic       [BEAT_W-1:0] m_tdata,
+    input logic       [KEEP_W-1:0] m_tkeep,
+    input logic                    m_tlast,
+    input logic                    m_tuser,
+    input logic                    tx_bm_rd_req,
+    input logic                    bm_tx_rd_gnt,
+    input gg_rd_req_t              tx_bm_rd,
+    input logic                    qm_tx_copy_valid,
+    input logic                    copy_full,
+    input logic                    bm_tx_rd_valid,
+    input logic                    word_full,
+    input logic                    setup_push,
+    input logic                    frame_empty,
+    input logic                    txsel_tx_start_valid,
+    input logic                    txsel_tx_start_retime,
+    input logic                    tx_txsel_ready,
+    input logic                    start_hold_q,
+    input logic                    start_release,
+    input logic                    start_valid_q
+);
+
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // MAC interface
+  a_valid_after_init :
+  assert property (@(posedge clk) disable iff (!active_q) m_tvalid |-> init_done);
+  a_beat_stable :
+  assert property (@(posedge clk) disable iff (!active_q)
+      m_tvalid && !m_tready |=> m_tvalid && $stable(
+      m_tdata
+  ) && $stable(
+      m_tkeep
+  ) && $stable(
+      m_tlast
+  ));
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!active_q)
+      m_tvalid && m_tready && !m_tlast |=> m_tvalid);
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (!active_q) m_tvalid && !m_tlast |-> m_tkeep == '1);
+  a_keep_last :
+  assert property (@(posedge clk) disable iff (!active_q)
+      m_tvalid && m_tlast |-> m_tkeep[0] && ((m_tkeep & (m_tkeep + 1'b1)) == '0));
+  a_tuser_low :
+  assert property (@(posedge clk) disable iff (!active_q) !m_tuser);
+  a_frame_known :
+  assert property (@(posedge clk) disable iff (!active_q) m_tvalid |-> !frame_empty);
+
+  // Buffer reads
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!active_q)
+      tx_bm_rd_req && !bm_tx_rd_gnt |=> tx_bm_rd_req && $stable(
+      tx_bm_rd
+  ));
+  a_rd_words :
+  assert property (@(posedge clk) disable iff (!active_q)
+      tx_bm_rd_req |-> tx_bm_rd.words inside {[1 : WORDS_PER_CELL]});
+  a_gnt_req :
+  assert property (@(posedge clk) disable iff (!active_q) bm_tx_rd_gnt |-> tx_bm_rd_req);
+
+  // Queues
+  a_copy_room :
+  assert property (@(posedge clk) disable iff (!active_q) qm_tx_copy_valid |-> !copy_full);
+  a_word_room :
+  assert property (@(posedge clk) disable iff (!active_q) bm_tx_rd_valid |-> !word_full);
+
+  // Start window
+  a_commit_ready :
+  assert property (@(posedge clk) disable iff (!active_q)
+      txsel_tx_start_valid && !txsel_tx_start_retime |-> tx_txsel_ready);
+  a_retime_held :
+  assert property (@(posedge clk) disable iff (!active_q)
+      txsel_tx_start_retime |-> start_valid_q && start_hold_q);
+  a_release_window :
+  assert property (@(posedge clk) disable iff (!active_q)
+      start_release |-> start_valid_q && !start_hold_q);
+  c_setup :
+  cover property (@(posedge clk) setup_push);
+
+endmodule
+
+bind gg_tx gg_tx_chk u_gg_tx_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .init_done            (init_done),
+    .m_tvalid             (m_tvalid),
+    .m_tready             (m_tready),
+    .m_tdata              (m_tdata),
+    .m_tkeep              (m_tkeep),
+    .m_tlast              (m_tlast),
+    .m_tuser              (m_tuser),
+    .tx_bm_rd_req         (tx_bm_rd_req),
+    .bm_tx_rd_gnt         (bm_tx_rd_gnt),
+    .tx_bm_rd             (tx_bm_rd),
+    .qm_tx_copy_valid     (qm_tx_copy_valid),
+    .copy_full            (copy_full),
+    .bm_tx_rd_valid       (bm_tx_rd_valid),
+    .word_full            (word_full),
+    .setup_push           (setup_push),
+    .frame_empty          (frame_empty),
+    .txsel_tx_start_valid (txsel_tx_start_valid),
+    .txsel_tx_start_retime(txsel_tx_start_retime),
+    .tx_txsel_ready       (tx_txsel_ready),
+    .start_hold_q         (start_hold_q),
+    .start_release        (start_release),
+    .start_valid_q        (start_valid_q)
+);

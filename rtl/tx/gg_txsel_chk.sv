@@ -1,0 +1,85 @@
+// Transmission selection checker: dequeue spacing, heads and start windows
+module gg_txsel_chk
+  import gg_pkg::*;
+  import gg_tx_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input gg_head_t  [NUM_CLASSES-1:0] qm_txsel_head,
+    input logic                        txsel_qm_deq_valid,
+    input gg_class_t                   deq_class,
+    input logic                        tx_txsel_ready,
+    input logic                        txsel_tx_start_valid,
+    input logic                        txsel_tx_start_retime,
+    input gg_etime_t                   txsel_tx_start_time,
+    input logic                        txsel_tx_start_bounded,
+    input gg_etime_t                   txsel_tx_start_latest,
+    input logic                        held_q,
+    input logic                        pending_q
+);
+
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Heads as stage B saw them
+  gg_head_t [NUM_CLASSES-1:0] head_d1_q;
+  gg_head_t [NUM_CLASSES-1:0] head_d2_q;
+
+  always_ff @(posedge clk) begin
+    head_d1_q <= qm_txsel_head;
+    head_d2_q <= head_d1_q;
+  end
+
+  // Dequeues
+  a_deq_spacing :
+  assert property (@(posedge clk) disable iff (!active_q)
+      txsel_qm_deq_valid |=> !txsel_qm_deq_valid [* (QM_HEAD_LAT - 1)]);
+  a_deq_ready :
+  assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> $past(
+      tx_txsel_ready
+  ));
+  a_deq_head :
+  assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> head_d2_q[deq_class].valid);
+  a_deq_start :
+  assert property (@(posedge clk) disable iff (!active_q)
+      txsel_qm_deq_valid == (txsel_tx_start_valid && !txsel_tx_start_retime));
+
+  // Start windows
+  a_start_after_elig :
+  assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> !gg_etime_after(
+      head_d2_q[deq_class].elig, txsel_tx_start_time
+  ));
+  a_window_order :
+  assert property (@(posedge clk) disable iff (!active_q)
+      txsel_tx_start_valid && txsel_tx_start_bounded |-> !gg_etime_after(
+      txsel_tx_start_time, txsel_tx_start_latest
+  ));
+  a_retime_held :
+  assert property (@(posedge clk) disable iff (!active_q) txsel_tx_start_retime |-> $past(
+      held_q
+  ) && pending_q);
+
+endmodule
+
+bind gg_txsel gg_txsel_chk u_gg_txsel_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .qm_txsel_head         (qm_txsel_head),
+    .txsel_qm_deq_valid    (txsel_qm_deq_valid),
+    .deq_class             (txsel_qm_deq.tclass),
+    .tx_txsel_ready        (tx_txsel_ready),
+    .txsel_tx_start_valid  (txsel_tx_start_valid),
+    .txsel_tx_start_retime (txsel_tx_start_retime),
+    .txsel_tx_start_time   (txsel_tx_start_time),
+    .txsel_tx_start_bounded(txsel_tx_start_bounded),
+    .txsel_tx_start_latest (txsel_tx_start_latest),
+    .held_q                (held_q),
+    .pending_q             (pending_q)
+);
