@@ -117,6 +117,7 @@ module gg_qm
   qm_entry_t alloc_entry;
 
   // Dequeue
+  logic grant_any;
   logic grant_valid;
   gg_port_t grant_port;
   gg_class_t grant_class;
@@ -292,7 +293,7 @@ module gg_qm
       .WIDTH($bits(gg_desc_t))
   ) u_desc (
       .clk    (clk),
-      .rd_en  (grant_valid),
+      .rd_en  (grant_any),
       .rd_addr(grant_cell[CELL_IDX_W-1:0]),
       .rd_data(desc_rd_data),
       .wr_en  (s1_fire && s1_to_queues),
@@ -396,6 +397,7 @@ module gg_qm
       .txsel_qm_deq_valid(txsel_qm_deq_valid),
       .txsel_qm_deq      (txsel_qm_deq),
       .qm_txsel_head     (qm_txsel_head),
+      .grant_any         (grant_any),
       .grant_valid       (grant_valid),
       .grant_port        (grant_port),
       .grant_class       (grant_class),

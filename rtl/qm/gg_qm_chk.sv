@@ -153,6 +153,6 @@ bind gg_qm gg_qm_chk #(
     .tx_qm_release_valid           (tx_qm_release_valid),
     .tx_qm_release                 (tx_qm_release),
     .txsel_qm_deq_valid_any_pending(|(txsel_qm_deq_valid & u_queues.pend_q)),
-    .grant_any                     (u_queues.gnt_any),
+    .grant_any                     (grant_any),
     .grant_valid                   (grant_valid)
 );

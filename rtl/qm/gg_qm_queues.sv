@@ -27,6 +27,7 @@ module gg_qm_queues
     output gg_head_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] qm_txsel_head,
 
     // Granted dequeue
+    output logic      grant_any,
     output logic      grant_valid,
     output gg_port_t  grant_port,
     output gg_class_t grant_class,
@@ -131,6 +132,7 @@ module gg_qm_queues
   assign g_single = tail_q[gnt_index][g_qid] == g_head.entry;
   assign g_link = g_ok && !g_single;
 
+  assign grant_any = gnt_any;
   assign grant_valid = g_ok;
   assign grant_port = g_port;
   assign grant_class = g_deq.tclass;
@@ -150,7 +152,7 @@ module gg_qm_queues
       .WIDTH($bits(qm_link_t))
   ) u_link (
       .clk    (clk),
-      .rd_en  (g_link),
+      .rd_en  (gnt_any),
       .rd_addr(g_head.entry[ADDR_W-1:0]),
       .rd_data(link_rd_data),
       .wr_en  (enq_link),
