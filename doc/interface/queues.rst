@@ -224,7 +224,10 @@ Figure                                               Idle       Worst case
 Hiding the heads means gg_txsel never acts on a stale head. A port loses at
 most NUM_PORTS - 1 cycles to it, which is still below the 21.5 cycles of a
 64-byte frame at 10 Gb/s. Sixteen ports each dequeuing once every 21 cycles
-are served with no backlog.
+are served with no backlog. Note that a hidden head does not mean an empty
+class, so gg_txsel must not act on the gap as it would on an empty queue (for
+example by clearing a positive shaper credit) until ``QM_HEAD_LAT`` + NUM_PORTS
+- 1 cycles after its dequeue.
 
 Special cases
 ~~~~~~~~~~~~~
