@@ -218,9 +218,7 @@ module gg_txsel
   // Time-aware gate
   logic tas_running;
   logic [NUM_CLASSES-1:0] tas_gates_cur;
-  logic [NUM_CLASSES-1:0] tas_gates_next;
   gg_etime_t tas_cur_end;
-  gg_etime_t tas_next_end;
   gg_rsp_t tas_csr_rsp;
 
   if (EN_TAS) begin : g_tas
@@ -237,18 +235,14 @@ module gg_txsel
         .tas_csr_rsp   (tas_csr_rsp),
         .tas_running   (tas_running),
         .tas_gates_cur (tas_gates_cur),
-        .tas_cur_end   (tas_cur_end),
-        .tas_gates_next(tas_gates_next),
-        .tas_next_end  (tas_next_end)
+        .tas_cur_end   (tas_cur_end)
     );
   end else begin : g_no_tas
     localparam int GCL_ENTRY_W = $clog2(TAS_LIST);
 
-    assign tas_running = 1'b0;
+    assign tas_running   = 1'b0;
     assign tas_gates_cur = '1;
-    assign tas_gates_next = '1;
-    assign tas_cur_end = '0;
-    assign tas_next_end = '0;
+    assign tas_cur_end   = '0;
 
     logic unused_ptp;
     assign unused_ptp = ^tb_ptp_now;
@@ -278,44 +272,23 @@ module gg_txsel
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_judge
     logic valid;
     logic eligible;
-    logic in_cur;
-    logic in_next;
-    logic gate_open;
-    logic gate_wait;
-    gg_etime_t run_end;
-    gg_etime_t frame_end;
+    logic gate_fits;
     gg_etime_t elig;
 
+    // The engine shows only the current entry, so a frame must end within it
     assign valid = held_q ? pending_class_q == gg_class_t'(c) : head_q[c].valid;
     assign elig = held_q ? now_ext : head_q[c].elig;
     assign eligible = !gg_etime_after(elig, judge_q);
-    assign in_cur = gg_etime_after(tas_cur_end, judge_q);
-    assign in_next = gg_etime_after(tas_next_end, judge_q);
-    assign frame_end = judge_q + ETIME_W'(duration_q[c]);
-
-    always_comb begin
-      gate_open = tas_gates_cur[c];
-      gate_wait = 1'b0;
-      run_end   = tas_cur_end;
-      if (tas_running) begin
-        if (in_cur) begin
-          run_end = (tas_gates_cur[c] && tas_gates_next[c]) ? tas_next_end : tas_cur_end;
-        end else if (in_next) begin
-          gate_open = tas_gates_next[c];
-          gate_wait = !tas_gates_cur[c];
-          run_end   = tas_next_end;
-        end else begin
-          gate_open = 1'b0;
-        end
-      end
-    end
-
-    assign class_ok[c] = valid && eligible && (held_q || credit_ok[c]) && gate_open &&
-        (!tas_running || !gg_etime_after(
-        frame_end, run_end
+    assign gate_fits = !tas_running || (gg_etime_after(
+        tas_cur_end, judge_q
+    ) && !gg_etime_after(
+        judge_q + ETIME_W'(duration_q[c]), tas_cur_end
     ));
-    assign not_before[c] = (gate_wait && gg_etime_after(tas_cur_end, elig)) ? tas_cur_end : elig;
-    assign latest[c] = run_end - ETIME_W'(duration_q[c]);
+
+    assign class_ok[c] = valid && eligible && (held_q || credit_ok[c]) && tas_gates_cur[c] &&
+        gate_fits;
+    assign not_before[c] = elig;
+    assign latest[c] = tas_cur_end - ETIME_W'(duration_q[c]);
   end
 
   // Strict priority
