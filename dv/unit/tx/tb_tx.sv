@@ -1,0 +1,777 @@
+// Testbench of one port's selector and transmit path with queue, buffer and MAC models
+module tb_tx #(
+    parameter bit EN_CBS = 1'b1,
+    parameter bit EN_TAS = 1'b1
+);
+  import gg_pkg::*;
+  import gg_tx_pkg::*;
+
+  localparam int RD_LAT = 3;
+  localparam longint INCR = 204800;  // 3.125 ns
+  localparam int PORT = 2;
+
+  logic clk = 0;
+  logic rst_n = 1;
+  // A falling edge resets flops that start from random values
+  initial #1 rst_n = 0;
+  always #1 clk = ~clk;
+
+  string test_name;
+  int gnt_pct = 100;
+  int ready_pct = 100;
+  longint cycle = 0;
+  int errors = 0;
+  int checks = 0;
+
+  // Time
+  gg_time_t tb_now;
+  logic [EPOCH_W-1:0] tb_epoch;
+  gg_ptp_time_t tb_ptp_now;
+  longint now_units;  // unwrapped local time
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_now <= '0;
+      tb_epoch <= '0;
+      tb_ptp_now <= PTP_TIME_W'(1000) << 16;
+      now_units <= 0;
+    end else begin
+      {tb_epoch, tb_now} <= {tb_epoch, tb_now} + ETIME_W'(INCR);
+      tb_ptp_now <= tb_ptp_now + PTP_TIME_W'(INCR);
+      now_units <= now_units + INCR;
+    end
+  end
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT signals
+  logic csr_dcmd_valid = 0;
+  gg_cmd_t csr_dcmd = '0;
+  gg_rsp_t txsel_csr_rsp, tx_csr_rsp;
+  gg_head_t [NUM_CLASSES-1:0] qm_head;
+  logic deq_valid;
+  gg_deq_t deq;
+  logic copy_valid;
+  gg_copy_t copy;
+  logic start_valid, start_retime, start_bounded;
+  gg_etime_t start_time, start_latest;
+  logic [TPB_W-1:0] tpb;
+  logic tx_ready, tx_started, tx_miss, tx_busy;
+  gg_class_t tx_busy_class;
+  gg_etime_t tx_busy_end;
+  logic release_valid;
+  gg_release_t release_rec;
+  logic rd_req, rd_gnt, rd_valid, link_valid;
+  gg_rd_req_t rd;
+  gg_word_t   rd_data;
+  gg_cell_t   link;
+  logic m_tvalid, m_tready, m_tlast, m_tuser;
+  logic [BEAT_W-1:0] m_tdata;
+  logic [KEEP_W-1:0] m_tkeep;
+  logic [PORT_W-1:0] m_tid;
+  logic evt_valid, ts_valid;
+  gg_len_t evt_len;
+  gg_ts_evt_t ts;
+  logic init_done = 0;
+
+  gg_txsel #(
+      .PORT_ID(PORT),
+      .EN_CBS (EN_CBS),
+      .EN_TAS (EN_TAS)
+  ) u_txsel (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .tb_now                (tb_now),
+      .tb_epoch              (tb_epoch),
+      .tb_ptp_now            (tb_ptp_now),
+      .csr_dcmd_valid        (csr_dcmd_valid),
+      .csr_dcmd              (csr_dcmd),
+      .txsel_csr_rsp         (txsel_csr_rsp),
+      .qm_txsel_head         (qm_head),
+      .txsel_qm_deq_valid    (deq_valid),
+      .txsel_qm_deq          (deq),
+      .tx_txsel_ready        (tx_ready),
+      .tx_txsel_started      (tx_started),
+      .tx_txsel_miss         (tx_miss),
+      .tx_txsel_busy         (tx_busy),
+      .tx_txsel_busy_class   (tx_busy_class),
+      .tx_txsel_busy_end     (tx_busy_end),
+      .txsel_tx_start_valid  (start_valid),
+      .txsel_tx_start_retime (start_retime),
+      .txsel_tx_start_time   (start_time),
+      .txsel_tx_start_bounded(start_bounded),
+      .txsel_tx_start_latest (start_latest),
+      .txsel_tx_tpb          (tpb)
+  );
+
+  gg_tx #(
+      .PORT_ID(PORT)
+  ) u_tx (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .init_done             (init_done),
+      .tb_now                (tb_now),
+      .tb_epoch              (tb_epoch),
+      .tb_ptp_now            (tb_ptp_now),
+      .csr_dcmd_valid        (csr_dcmd_valid),
+      .csr_dcmd              (csr_dcmd),
+      .tx_csr_rsp            (tx_csr_rsp),
+      .qm_tx_copy_valid      (copy_valid),
+      .qm_tx_copy            (copy),
+      .txsel_tx_start_valid  (start_valid),
+      .txsel_tx_start_retime (start_retime),
+      .txsel_tx_start_time   (start_time),
+      .txsel_tx_start_bounded(start_bounded),
+      .txsel_tx_start_latest (start_latest),
+      .txsel_tx_tpb          (tpb),
+      .tx_txsel_ready        (tx_ready),
+      .tx_txsel_started      (tx_started),
+      .tx_txsel_miss         (tx_miss),
+      .tx_txsel_busy         (tx_busy),
+      .tx_txsel_busy_class   (tx_busy_class),
+      .tx_txsel_busy_end     (tx_busy_end),
+      .tx_qm_release_valid   (release_valid),
+      .tx_qm_release         (release_rec),
+      .tx_bm_rd_req          (rd_req),
+      .tx_bm_rd              (rd),
+      .bm_tx_rd_gnt          (rd_gnt),
+      .bm_tx_rd_valid        (rd_valid),
+      .bm_tx_rd_data         (rd_data),
+      .bm_tx_link_valid      (link_valid),
+      .bm_tx_link            (link),
+      .m_tvalid              (m_tvalid),
+      .m_tready              (m_tready),
+      .m_tdata               (m_tdata),
+      .m_tkeep               (m_tkeep),
+      .m_tlast               (m_tlast),
+      .m_tuser               (m_tuser),
+      .m_tid                 (m_tid),
+      .tx_csr_evt_valid      (evt_valid),
+      .tx_csr_evt_len        (evt_len),
+      .tx_tb_ts_valid        (ts_valid),
+      .tx_tb_ts              (ts)
+  );
+
+  // Frames
+  class frame_c;
+    int id;
+    int cls;
+    int len;
+    byte data[];
+    bit vtag;
+    bit untag;
+    int vid;
+    int prio;
+    bit yellow;
+    longint elig;  // local time units, unwrapped
+    longint avail_cycle;
+    int in_port;
+    int head_cell;
+    int cells;
+    bit ptp;
+    int msg;
+    int seq;
+    longint start_units;
+    longint start_cycle;
+  endclass
+
+  frame_c queue_q[NUM_CLASSES][$];
+  frame_c expect_q[$];
+  frame_c sent_q[$];
+  gg_word_t cell_mem[int];
+  int cell_link[int];
+  int next_cell = 0;
+  int frame_ids = 0;
+  bit [2:0] pcp_remap[8];
+  int rate_mbps = 10000;
+
+  function automatic frame_c make_frame(int cls, int len, bit vtag, bit untag, longint elig);
+    frame_c f = new();
+    f.id = frame_ids++;
+    f.cls = cls;
+    f.len = len;
+    f.vtag = vtag;
+    f.untag = untag;
+    f.vid = $urandom_range(1, 4094);
+    f.prio = $urandom_range(0, 7);
+    f.yellow = $urandom_range(0, 3) == 0;
+    f.elig = elig;
+    f.avail_cycle = 0;
+    f.in_port = $urandom_range(0, 12);
+    f.data = new[len];
+    foreach (f.data[i]) f.data[i] = byte'($urandom);
+    if (vtag) begin
+      f.data[12] = 8'h81;
+      f.data[13] = 8'h00;
+    end
+    f.ptp = 0;
+    return f;
+  endfunction
+
+  function automatic void make_ptp(frame_c f);
+    int base = f.vtag ? 16 : 12;
+    f.ptp = 1;
+    f.msg = $urandom_range(0, 15);
+    f.seq = $urandom_range(0, 65535);
+    f.data[base] = 8'h88;
+    f.data[base+1] = 8'hf7;
+    f.data[base+2] = byte'({4'h1, 4'(f.msg)});
+    f.data[base+2+30] = byte'(f.seq >> 8);
+    f.data[base+2+31] = byte'(f.seq);
+  endfunction
+
+  // Store the frame in cells and queue it
+  function automatic void enqueue(frame_c f);
+    int ncell = (f.len + 127) / 128;
+    int prev = -1;
+    for (int c = 0; c < ncell; c++) begin
+      int idx;
+      idx = next_cell;
+      next_cell = (next_cell + 1 + $urandom_range(0, 1)) % 16384;
+      for (int w = 0; w < 4; w++) begin
+        gg_word_t word;
+        for (int b = 0; b < 32; b++) begin
+          int pos;
+          pos = c * 128 + w * 32 + b;
+          word[b*8+:8] = (pos < f.len) ? f.data[pos] : 8'hxx;
+        end
+        cell_mem[idx*4+w] = word;
+      end
+      if (prev >= 0) cell_link[prev] = idx;
+      else f.head_cell = idx;
+      prev = idx;
+    end
+    cell_link[prev] = $urandom_range(0, 4095);
+    f.cells = ncell;
+    queue_q[f.cls].push_back(f);
+  endfunction
+
+  function automatic void edited(frame_c f, ref byte out[$]);
+    bit out_tagged = !f.untag;
+    int body = f.vtag ? 16 : 12;
+    bit dei = f.yellow || (f.vtag && f.data[14][4]);
+    out = {};
+    for (int i = 0; i < 12; i++) out.push_back(f.data[i]);
+    if (out_tagged) begin
+      out.push_back(8'h81);
+      out.push_back(8'h00);
+      out.push_back(byte'({pcp_remap[f.prio], dei, 4'(f.vid >> 8)}));
+      out.push_back(byte'(f.vid));
+    end
+    for (int i = body; i < f.len; i++) out.push_back(f.data[i]);
+  endfunction
+
+  // Queue model: heads registered from the class queues
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (queue_q[c].size() > 0 && queue_q[c][0].avail_cycle <= cycle) begin
+        qm_head[c].valid <= 1'b1;
+        qm_head[c].len <= LEN_W'(queue_q[c][0].len);
+        qm_head[c].elig <= ETIME_W'(queue_q[c][0].elig);
+        qm_head[c].shaped_queue <= '0;
+      end else begin
+        qm_head[c] <= '0;
+      end
+    end
+  end
+
+  frame_c copy_pipe[$];
+  longint copy_due[$];
+  longint last_deq = -100;
+
+  always @(posedge clk) begin
+    if (deq_valid) begin
+      frame_c f;
+      if (cycle - last_deq < QM_HEAD_LAT) begin
+        $error("dequeues %0d cycles apart", cycle - last_deq);
+        errors++;
+      end
+      last_deq = cycle;
+      if (queue_q[deq.tclass].size() == 0) begin
+        $error("dequeue of empty class %0d", deq.tclass);
+        errors++;
+      end else begin
+        f = queue_q[deq.tclass].pop_front();
+        copy_pipe.push_back(f);
+        copy_due.push_back(cycle + 3);
+        expect_q.push_back(f);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    copy_valid <= 1'b0;
+    if (copy_due.size() > 0 && copy_due[0] <= cycle) begin
+      automatic frame_c f = copy_pipe.pop_front();
+      void'(copy_due.pop_front());
+      copy_valid <= 1'b1;
+      copy <= '0;
+      copy.head_cell <= CELL_W'(f.head_cell);
+      copy.tclass <= CLASS_W'(f.cls);
+      copy.desc.cell_cnt <= CELL_CNT_W'(f.cells);
+      copy.desc.len <= LEN_W'(f.len);
+      copy.desc.elig <= ETIME_W'(f.elig);
+      copy.desc.copies <= COPY_W'(2);
+      copy.desc.in_port <= PORT_W'(f.in_port);
+      copy.desc.vid <= VID_W'(f.vid);
+      copy.desc.prio <= PCP_W'(f.prio);
+      copy.desc.vlan_tagged <= f.vtag;
+      copy.desc.color <= f.yellow ? COLOR_YELLOW : COLOR_GREEN;
+      copy.desc.untag_mask <= f.untag ? MAX_PORTS'(1 << PORT) : MAX_PORTS'(16'h0001);
+    end
+  end
+
+  // Buffer model: fixed latency reads, link two cycles after the grant
+  gg_word_t word_due[longint];
+  int link_due[longint];
+  longint next_slot = 0;
+
+  always @(posedge clk) begin
+    rd_valid   <= 1'b0;
+    link_valid <= 1'b0;
+    if (word_due.exists(cycle + 1)) begin
+      rd_valid <= 1'b1;
+      rd_data  <= word_due[cycle+1];
+      word_due.delete(cycle + 1);
+    end
+    if (link_due.exists(cycle + 1)) begin
+      link_valid <= 1'b1;
+      link <= CELL_W'(link_due[cycle+1]);
+      link_due.delete(cycle + 1);
+    end
+  end
+
+  // Grant decided on the request alone
+  logic gnt_roll;
+  always @(posedge clk) gnt_roll <= $urandom_range(1, 100) <= gnt_pct;
+  logic rd_gnt_comb;
+  assign rd_gnt_comb = rd_req && gnt_roll;
+  assign rd_gnt = rd_gnt_comb;
+
+  always @(posedge clk) begin
+    if (rd_req && rd_gnt_comb) begin
+      automatic int idx = int'(rd.cell_index);
+      if (!cell_mem.exists(idx * 4)) begin
+        $error("read of unknown cell %0d", idx);
+        errors++;
+      end else begin
+        // Words of one port never overlap, so an op waits for the one before it
+        if (next_slot < cycle + RD_LAT) next_slot = cycle + RD_LAT;
+        for (int k = 0; k < int'(rd.words); k++) word_due[next_slot+k] = cell_mem[idx*4+k];
+        next_slot += rd.words;
+        link_due[cycle+2] = cell_link[idx];
+      end
+      if (rd.copies != 2) begin
+        $error("copy count %0d", rd.copies);
+        errors++;
+      end
+    end
+  end
+
+  // MAC model
+  logic ready_roll;
+  always @(posedge clk) ready_roll <= $urandom_range(1, 100) <= ready_pct;
+  logic mac_hold = 0;
+  assign m_tready = ready_roll && !mac_hold;
+
+  byte rx_bytes[$];
+  int beats_in_frame = 0;
+  int frames_done = 0;
+  int ts_expected = 0;
+  int ts_seen = 0;
+  longint start_cycles[$];
+  bit in_frame = 0;
+  bit valid_seen_in_frame = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && in_frame && !m_tvalid) begin
+      $error("tvalid fell inside a frame");
+      errors++;
+    end
+    if (m_tvalid && !init_done) begin
+      $error("tvalid before init_done");
+      errors++;
+    end
+    if (m_tvalid && m_tready) begin
+      frame_c f;
+      if (expect_q.size() == 0) begin
+        $error("beat with no frame expected");
+        errors++;
+      end else begin
+        f = expect_q[0];
+        if (beats_in_frame == 0) begin
+          f.start_units = now_units;
+          f.start_cycle = cycle;
+          start_cycles.push_back(cycle);
+          if (now_units < f.elig) begin
+            $error("frame %0d started %0d units before E", f.id, f.elig - now_units);
+            errors++;
+          end
+          checks++;
+        end
+        if (m_tid != PORT_W'(f.in_port) || m_tuser) begin
+          $error("tid %0d tuser %0d on frame %0d", m_tid, m_tuser, f.id);
+          errors++;
+        end
+        if (!m_tlast && m_tkeep != 8'hff) begin
+          $error("partial keep inside frame");
+          errors++;
+        end
+        for (int b = 0; b < 8; b++) if (m_tkeep[b]) rx_bytes.push_back(m_tdata[b*8+:8]);
+        beats_in_frame++;
+        in_frame = !m_tlast;
+        if (m_tlast) begin
+          byte exp_bytes[$];
+          edited(f, exp_bytes);
+          if (exp_bytes.size() != rx_bytes.size()) begin
+            $error("frame %0d len %0d vtag %0d untag %0d: got %0d bytes, expected %0d", f.id,
+                   f.len, f.vtag, f.untag, rx_bytes.size(), exp_bytes.size());
+            errors++;
+          end else begin
+            foreach (exp_bytes[i]) begin
+              if (exp_bytes[i] !== rx_bytes[i]) begin
+                $error("frame %0d len %0d vtag %0d untag %0d byte %0d: %h expected %h", f.id,
+                       f.len, f.vtag, f.untag, i, rx_bytes[i], exp_bytes[i]);
+                errors++;
+                break;
+              end
+            end
+          end
+          checks++;
+          if (f.ptp && f.msg < 8) ts_expected++;
+          rx_bytes = {};
+          beats_in_frame = 0;
+          frames_done++;
+          sent_q.push_back(expect_q.pop_front());
+        end
+      end
+    end
+  end
+
+  // Release, counter event and timestamp
+  int releases = 0;
+  int misses = 0;
+  always @(posedge clk) if (tx_miss) misses++;
+  always @(posedge clk) begin
+    if (release_valid && init_done) begin
+      automatic frame_c f = sent_q[sent_q.size()-1];
+      if (release_rec.tclass != CLASS_W'(f.cls) || release_rec.cell_cnt != CELL_CNT_W'(f.cells)) begin
+        $error("release class %0d cells %0d for frame %0d", release_rec.tclass,
+               release_rec.cell_cnt, f.id);
+        errors++;
+      end
+      releases++;
+    end
+    if (evt_valid && init_done) begin
+      automatic frame_c f = sent_q[sent_q.size()-1];
+      automatic int exp_len = f.len + (f.untag ? (f.vtag ? -4 : 0) : (f.vtag ? 0 : 4));
+      if (int'(evt_len) != exp_len) begin
+        $error("event length %0d expected %0d", evt_len, exp_len);
+        errors++;
+      end
+    end
+    if (ts_valid && init_done) begin
+      automatic frame_c f = sent_q[sent_q.size()-1];
+      ts_seen++;
+      if (!f.ptp || ts.msg_type != 4'(f.msg) || ts.seq_id != 16'(f.seq)) begin
+        $error("timestamp event msg %0d seq %0d for frame %0d", ts.msg_type, ts.seq_id, f.id);
+        errors++;
+      end
+    end
+  end
+
+  // Commands
+  task automatic write_cmd(gg_table_e table_id, int index, logic [CMD_DATA_W-1:0] data);
+    @(negedge clk);
+    csr_dcmd_valid = 1'b1;
+    csr_dcmd = '{op: CMD_WRITE, table_id: table_id, index: CMD_INDEX_W'(index), data: data};
+    @(negedge clk);
+    csr_dcmd_valid = 1'b0;
+  endtask
+
+  task automatic read_cmd(gg_table_e table_id, int index, output logic [CMD_DATA_W-1:0] data);
+    int waited = 0;
+    @(negedge clk);
+    csr_dcmd_valid = 1'b1;
+    csr_dcmd = '{op: CMD_READ, table_id: table_id, index: CMD_INDEX_W'(index), data: '0};
+    @(negedge clk);
+    csr_dcmd_valid = 1'b0;
+    while (!txsel_csr_rsp.valid && waited < 8) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!txsel_csr_rsp.valid) begin
+      $error("no read response");
+      errors++;
+    end
+    data = txsel_csr_rsp.data;
+  endtask
+
+  task automatic set_port(int rate);
+    gg_port_out_t e = '0;
+    rate_mbps = rate;
+    for (int p = 0; p < 8; p++) begin
+      pcp_remap[p] = 3'($urandom);
+      e.pcp_remap[p*3+:3] = pcp_remap[p];
+    end
+    e.rate_mbps = 16'(rate);
+    e.tx_enable = 1'b1;
+    write_cmd(TBL_PORT_OUT, PORT, CMD_DATA_W'(e));
+    repeat (40) @(negedge clk);
+  endtask
+
+  task automatic wait_done(int frames, int limit);
+    int waited = 0;
+    while (frames_done < frames && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (frames_done < frames) begin
+      $error("watchdog: %0d of %0d frames sent", frames_done, frames);
+      errors++;
+    end
+  endtask
+
+  // Tests
+  task automatic test_line();
+    int n = 200;
+    longint first, last;
+    real per_frame;
+    set_port(10000);
+    for (int i = 0; i < n; i++) enqueue(make_frame(0, 64, 0, 1, 0));
+    wait_done(n, 20000);
+    first = start_cycles[10];
+    last = start_cycles[n-1];
+    per_frame = real'(last - first) / real'(n - 11);
+    $display("line: %0.2f cycles per 64-byte frame (10 Gb/s needs 21.5)", per_frame);
+    if (per_frame > 21.0) begin
+      $error("below line rate");
+      errors++;
+    end
+    checks++;
+  endtask
+
+  task automatic test_random(int n);
+    set_port(10000);
+    for (int i = 0; i < n; i++) begin
+      int len;
+      bit vtag;
+      bit untag;
+      frame_c f;
+      len = (i < 64) ? 60 + i % 16 : $urandom_range(18, 1600);
+      vtag = (i < 64) ? i[4] : $urandom_range(0, 1);
+      untag = (i < 64) ? i[5] : $urandom_range(0, 1);
+      f = make_frame(0, len, vtag, untag, 0);
+      if (len > 70 && $urandom_range(0, 3) == 0) make_ptp(f);
+      enqueue(f);
+    end
+    wait_done(n, 400000);
+    if (ts_seen != ts_expected) begin
+      $error("%0d timestamp events, expected %0d", ts_seen, ts_expected);
+      errors++;
+    end
+    checks++;
+  endtask
+
+  // Class 7 that arrives just after a not yet eligible class 5 head goes first
+  task automatic test_preselect();
+    frame_c x, y;
+    set_port(1000);
+    repeat (20) @(negedge clk);
+    x = make_frame(5, 1518, 0, 1, now_units + 32 * INCR);
+    enqueue(x);
+    repeat (1) @(negedge clk);
+    y = make_frame(7, 64, 0, 1, now_units);
+    y.avail_cycle = cycle + 1;
+    enqueue(y);
+    wait_done(2, 20000);
+    if (sent_q.size() != 2 || sent_q[0] != y) begin
+      $error("class 7 frame did not go first");
+      errors++;
+    end else if (y.start_cycle - y.avail_cycle > 16) begin
+      $error("class 7 frame waited %0d cycles", y.start_cycle - y.avail_cycle);
+      errors++;
+    end
+    checks++;
+    $display("preselect: class 7 start %0d cycles after its head, class 5 start %0d after E",
+             y.start_cycle - y.avail_cycle, (x.start_units - x.elig) / INCR);
+  endtask
+
+  // Idle port, preselected head starts close to E
+  task automatic test_elig();
+    set_port(10000);
+    for (int i = 0; i < 20; i++) begin
+      frame_c f;
+      repeat (200) @(negedge clk);
+      f = make_frame(6, 200, 1, 0, now_units + 40 * INCR);
+      enqueue(f);
+      wait_done(i + 1, 2000);
+      if (f.start_units - f.elig > 3 * INCR) begin
+        $error("start %0d cycles after E", (f.start_units - f.elig) / INCR);
+        errors++;
+      end
+      checks++;
+    end
+  endtask
+
+  // Credit-based shaper: class 2 at a quarter of 1 Gb/s, always backlogged
+  task automatic test_cbs();
+    logic [CMD_DATA_W-1:0] entry, back;
+    longint idle_slope, send_slope;
+    real credit, last_t;
+    int n = 40;
+    set_port(1000);
+    idle_slope = longint'(250.0e6 * 3.125e-9 * 65536.0);
+    send_slope = -longint'(750.0e6 * 3.125e-9 * 65536.0);
+    entry = '0;
+    entry[31:0] = 32'(idle_slope);
+    entry[63:32] = 32'(send_slope);
+    entry[95:64] = 32'(20000);
+    entry[127:96] = -32'sd20000;
+    entry[128] = 1'b1;
+    write_cmd(TBL_CBS, PORT * 8 + 2, entry);
+    read_cmd(TBL_CBS, PORT * 8 + 2, back);
+    if (back != entry) begin
+      $error("CBS read-back %h", back);
+      errors++;
+    end
+    checks++;
+    for (int i = 0; i < n; i++) enqueue(make_frame(2, 300, 0, 1, 0));
+    wait_done(n, 200000);
+    // Reference credit in bits from the estimated transmission intervals
+    credit = 0;
+    for (int i = 0; i < n; i++) begin
+      real t0;
+      real dur;
+      t0  = real'(sent_q[i].start_units) / 65536.0;
+      // ns at 1 Gb/s, whole cycles as the shaper counts them
+      dur = $ceil(real'(300 + 24) * 8.0 / 3.125) * 3.125;
+      if (i > 0) begin
+        credit += (t0 - last_t) * 0.25;
+        if (credit < -0.25 * 3.125 * 24 - 2.0) begin
+          $error("frame %0d started with credit %0.1f bits", i, credit);
+          errors++;
+        end
+        if (credit > 0.25 * 3.125 * 60) begin
+          $error("frame %0d held back with credit %0.1f bits", i, credit);
+          errors++;
+        end
+        checks++;
+      end
+      credit -= dur * 0.75;
+      last_t = t0 + dur;
+    end
+    begin
+      real span;
+      span = real'(sent_q[n-1].start_units - sent_q[0].start_units) / 65536.0;
+      $display("cbs: %0.1f Mb/s over %0d frames (idle slope 250)", (n - 1) * 324 * 8 / span * 1000,
+               n);
+    end
+  endtask
+
+  // Time-aware gate: class 3 open 3 us of every 6 us, frames must fit their window
+  task automatic test_tas(bit stall);
+    logic [CMD_DATA_W-1:0] entry, back;
+    longint base_ns;
+    int n = 30;
+    set_port(10000);
+    entry = '0;
+    entry[7:0] = 8'b0000_1000;
+    entry[39:8] = 32'd3000;
+    write_cmd(TBL_TAS_GCL, PORT * 64 + 0, entry);
+    entry[7:0] = 8'b0000_0001;
+    write_cmd(TBL_TAS_GCL, PORT * 64 + 1, entry);
+    read_cmd(TBL_TAS_GCL, PORT * 64 + 1, back);
+    if (back[39:0] != entry[39:0]) begin
+      $error("GCL read-back %h", back[39:0]);
+      errors++;
+    end
+    base_ns = (tb_ptp_now >> 16) + 2000;
+    entry = '0;
+    entry[63:0] = 64'(base_ns);
+    entry[95:64] = 32'd6000;
+    entry[102:96] = 7'd2;
+    entry[110:103] = 8'hf7;
+    entry[111] = 1'b1;
+    entry[112] = 1'b1;
+    write_cmd(TBL_TAS, PORT, entry);
+    for (int i = 0; i < n; i++) begin
+      enqueue(make_frame(3, $urandom_range(64, 1500), 0, 1, 0));
+      if (stall && i % 3 == 0) enqueue(make_frame(0, 1500, 0, 1, 0));
+    end
+    if (stall) ready_pct = 48;
+    fork
+      begin
+        while (stall && frames_done < n) begin
+          @(negedge clk);
+          if (mac_hold) mac_hold = $urandom_range(0, 300) != 0;
+          else if (m_tvalid && m_tlast && expect_q.size() > 0 && expect_q[0].cls == 0 && !m_tready)
+            mac_hold = 1'b0;
+          else if (m_tvalid && m_tlast && expect_q.size() > 0 && expect_q[0].cls == 0)
+            mac_hold = $urandom_range(0, 1) == 1;
+        end
+        mac_hold = 0;
+      end
+      wait_done(stall ? n + n / 3 : n, 400000);
+    join
+    $display("tas: %0d missed windows", misses);
+    if (stall && misses == 0) begin
+      $error("no window was missed, the stall case was not reached");
+      errors++;
+    end
+    foreach (sent_q[i]) begin
+      automatic frame_c f = sent_q[i];
+      if (f.cls == 3) begin
+        longint ptp_ns, pos, end_pos;
+        ptp_ns = (f.start_units / 65536) + 1000;  // gPTP starts 1000 ns ahead
+        pos = (ptp_ns - base_ns) % 6000;
+        end_pos = pos + (f.len + 24) * 8 / 10;
+        if (ptp_ns < base_ns || pos >= 3000 || end_pos > 3000) begin
+          $error("class 3 frame len %0d starts at %0d ns of the cycle, ends at %0d", f.len, pos,
+                 end_pos);
+          errors++;
+        end
+        checks++;
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($value$plusargs("gnt=%d", gnt_pct));
+    void'($value$plusargs("ready=%d", ready_pct));
+    for (int p = 0; p < 8; p++) pcp_remap[p] = 3'(p);
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    repeat (5) @(negedge clk);
+    init_done = 1;
+    case (test_name)
+      "line": test_line();
+      "random": test_random(400);
+      "preselect": test_preselect();
+      "elig": test_elig();
+      "cbs": test_cbs();
+      "tas": test_tas(0);
+      "tas_stall": test_tas(1);
+      default: begin
+        $error("unknown test %s", test_name);
+        errors++;
+      end
+    endcase
+    repeat (20) @(negedge clk);
+    if (releases != frames_done) begin
+      $error("%0d releases for %0d frames", releases, frames_done);
+      errors++;
+    end
+    if (errors == 0 && checks > 0)
+      $display("TEST PASSED (%0d checks, %0d frames)", checks, frames_done);
+    else $error("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #20000000;
+    $error("cycle watchdog");
+    $finish;
+  end
+
+endmodule
