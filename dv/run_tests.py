@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the self-checking tests listed in dv/**/tests.list."""
 import argparse
+import concurrent.futures
 import glob
 import os
 import shlex
@@ -78,6 +79,7 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--known", default="dv/known_failures.list")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     os.chdir(root)
@@ -90,9 +92,14 @@ def main():
     if not tests:
         print("no tests selected")
         return 1
+    if "SIM_CMD" not in os.environ:
+        print("the simulator command is not set: run the tests through make")
+        return 1
     passed = failed = expected = 0
-    for test in tests:
-        ok, seconds, log_path = run(test, args.build, args.timeout)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run, test, args.build, args.timeout) for test in tests]
+        results = [future.result() for future in futures]
+    for test, (ok, seconds, log_path) in zip(tests, results):
         if ok:
             passed += 1
             state = "PASS"

@@ -255,7 +255,7 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
   model.num_cells = num_cells;
   model.host_port = num_ports - 1;
   model.incr_frac = 24;
-  model.max_frame_len = 1522;
+  model.max_frame_len = 1518;
   for (int inst = 0; inst < MAX_INST; inst++) model.inst[inst].bucket_empty = -SWEEP_HORIZON;
   for (int group = 0; group < MAX_GROUPS; group++) model.group[group].elig = -SWEEP_HORIZON;
   for (int port = 0; port < GG_MAX_PORTS; port++) {

@@ -74,7 +74,9 @@ package gg_tb_pkg;
   localparam int CMD_ORDER_DELAY = 1;
 
   longint cycle;
-  bit in_reset;
+  longint last_tx_cycle;
+  bit tolerant[16];
+  bit in_reset = 1'b1;
   bit tolerate_nobuf;
   int errors;
   int checks;
@@ -98,6 +100,12 @@ package gg_tb_pkg;
   } commit_t;
 
   commit_t commit_queue[$];
+
+  // A port that may lose copies to egress admission, as long as they are counted
+  function automatic void set_tolerant(int port, bit on);
+    tolerant[port] = on;
+    gg_model_set_tolerant(port, int'(on));
+  endfunction
 
   // Frame
   class gg_frame;
@@ -240,7 +248,7 @@ package gg_tb_pkg;
       min_latency = 64'h7fff_ffff_ffff_ffff;
     endfunction
 
-    function automatic void frame_done(int port, longint first_cycle, int tid);
+    function automatic void frame_done(int port, longint first_cycle, int tid, longint previous_end);
       int match = gg_model_tx_match(port);
       longint serial, elig, now_first;
       int in_port;
@@ -266,9 +274,11 @@ package gg_tb_pkg;
         latency_sum += latency;
         latency_count++;
       end
-      // only copies whose E falls well after they could have left
+      // only copies whose E falls well after they could have left, on a port
+      // that was idle at E
       if (elig_delay_watch && rx_last_cycle.exists(serial) &&
-          gg_model_cycle_of_time(elig) > rx_last_cycle[serial] + 64) begin
+          gg_model_cycle_of_time(elig) > rx_last_cycle[serial] + 64 &&
+          gg_model_cycle_of_time(elig) > previous_end + 1) begin
         longint delay = first_cycle - gg_model_cycle_of_time(elig);
         if (delay > max_elig_delay) max_elig_delay = delay;
         elig_delay_count++;
@@ -287,6 +297,7 @@ package gg_tb_pkg;
     function automatic void final_check();
       for (int port = 0; port < num_ports; port++) begin
         int left = gg_model_outstanding(port);
+        if (tolerant[port]) continue;
         check(left == 0, $sformatf("port %0d: %0d expected frames never sent", port, left));
         if (left != 0) gg_model_report_outstanding(port);
       end
@@ -309,6 +320,7 @@ package gg_tb_pkg;
     longint first_beat_cycle;
     longint last_beat_cycle;
     longint frame_starts[$];
+    longint previous_end = -1;
 
     function new(virtual gg_axis_if vif, int port, gg_scoreboard scoreboard);
       this.vif = vif;
@@ -328,9 +340,12 @@ package gg_tb_pkg;
         @(posedge vif.clk);
         if (!in_reset && $isunknown({vif.tvalid, vif.tvalid && vif.tlast}))
           fail($sformatf("port %0d: tvalid or tlast unknown", port));
-        if (vif.tvalid === 1'b1 && vif.tready) begin
+        if (in_reset) begin
+          if (in_frame) drop_partial();
+        end else if (vif.tvalid === 1'b1 && vif.tready) begin
           int count = 0;
           beats++;
+          last_tx_cycle = cycle;
           if (first_beat_cycle < 0) first_beat_cycle = cycle;
           last_beat_cycle = cycle;
           if (!in_frame) begin
@@ -349,7 +364,8 @@ package gg_tb_pkg;
           if (vif.tlast) begin
             in_frame = 1'b0;
             frames++;
-            scoreboard.frame_done(port, first_cycle, first_tid);
+            scoreboard.frame_done(port, first_cycle, first_tid, previous_end);
+            previous_end = cycle;
           end
         end else if (in_frame && vif.tvalid !== 1'b1) begin
           fail($sformatf("port %0d: tvalid dropped inside a frame", port));

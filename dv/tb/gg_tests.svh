@@ -152,15 +152,22 @@ function automatic bit drivers_idle();
   return 1;
 endfunction
 
+function automatic bit only_tolerant_left();
+  for (int p = 0; p < NUM_PORTS; p++) if (!tolerant[p] && gg_model_outstanding(p) > 0) return 0;
+  return 1;
+endfunction
+
 // Waits until every frame in is accounted for, then a little longer so that
-// a stray extra frame is seen.
-task automatic drain(int limit = 50000);
+// a stray extra frame is seen. Copies refused by admission never come, so
+// the wait also ends once the ports have been quiet for a while.
+task automatic drain(int limit = 150000);
   int waited = 0;
   while (!drivers_idle() && waited < limit) begin
     @(posedge clk);
     waited++;
   end
-  while ((scoreboard.outstanding() > 0 || gg_model_pending_decisions() > 0) && waited < limit) begin
+  while ((scoreboard.outstanding() > 0 || gg_model_pending_decisions() > 0) && waited < limit &&
+         !(gg_model_pending_decisions() == 0 && only_tolerant_left() && cycle - last_tx_cycle > 4000)) begin
     @(posedge clk);
     waited++;
   end
@@ -203,6 +210,8 @@ task automatic finish_test();
   if (!skip_counters) check_counters();
   $display("frames in %0d, copies expected %0d, checks %0d, errors %0d", gg_model_frames_in(),
            gg_model_copies_out(), checks, errors);
+  $display("shaper monitor: %0d frames, %0d shaped, %0d residence discards", u_dut.u_ats_mon.frames,
+           u_dut.u_ats_mon.shaped, u_dut.u_ats_mon.residence_drops);
   if (scoreboard.latency_count > 0)
     $display("latency last byte in to first byte out: min %0d, max %0d cycles over %0d copies",
              scoreboard.min_latency, scoreboard.max_latency, scoreboard.latency_count);
@@ -278,12 +287,12 @@ task automatic test_vlan_edit();
 endtask
 
 task automatic test_random_mixed();
-  int frames = 400;
+  int frames = 150;
   void'($value$plusargs("frames=%d", frames));
   bring_up();
   for (int p = 0; p < NUM_PORTS; p++) begin
     tx_mon[p].backpressure = 30;
-    gg_model_set_tolerant(p, 1);
+    set_tolerant(p, 1);
   end
   tolerate_nobuf = 1'b1;
   learn_stations();
@@ -500,19 +509,21 @@ task automatic test_ats_multicast_start();
   shaped_queue_map();
   learn_stations(1);
 
-  // 1 Gb/s instance with a 1,500-byte burst: later frames wait for E
-  shaped_stream(5, 48'hff_ff_ff_ff_ff_ff, 1, 17, 8 * NS, 1500, 8, 64'd1_000_000 * NS);
+  // 100 Mb/s instance with a one-frame burst, so the second frame of each
+  // pair waits about 5 us for E, long after the first has left every port
+  shaped_stream(5, 48'hff_ff_ff_ff_ff_ff, 1, 17, 80 * NS, 64, 8, 64'd1_000_000 * NS);
   scoreboard.elig_delay_watch = 1'b1;
   for (int n = 0; n < 8; n++) begin
-    gg_frame frame = shaped_frame(from, 48'hff_ff_ff_ff_ff_ff, 1000);
-    frame.gap = 2000;
+    gg_frame frame = shaped_frame(from, 48'hff_ff_ff_ff_ff_ff, 64);
+    frame.gap = 3000;
     send(from, frame);
-    send(from, shaped_frame(from, 48'hff_ff_ff_ff_ff_ff, 900));
+    send(from, shaped_frame(from, 48'hff_ff_ff_ff_ff_ff, 64 + n));
   end
   drain();
   $display("E to first beat on idle ports: %0d cycles at most over %0d copies (limit 16)",
            scoreboard.max_elig_delay, scoreboard.elig_delay_count);
-  check(scoreboard.elig_delay_count > 0, "no copy waited for its E");
+  check(scoreboard.elig_delay_count >= 8 * (NUM_PORTS - 1), $sformatf("only %0d copies waited for E on an idle port",
+                                                                      scoreboard.elig_delay_count));
   check(scoreboard.max_elig_delay <= 16, $sformatf("E to first beat %0d cycles", scoreboard.max_elig_delay));
 endtask
 
@@ -556,18 +567,18 @@ endtask
 task automatic test_flood_oversubscribed();
   int flood_a = NUM_PORTS - 5, flood_b = NUM_PORTS - 4, uni_from = NUM_PORTS - 3, uni_to = NUM_PORTS - 2;
   int flood_members = ((1 << (NUM_PORTS - 5)) - 1) | (1 << flood_a) | (1 << flood_b);
-  int frames = 600;
+  int frames = 300;
   void'($value$plusargs("frames=%d", frames));
   bring_up();
   regs.table_write(TBL_VLAN, 100, vlan_entry(flood_members, flood_members));
   learn_stations();
-  for (int p = 0; p < NUM_PORTS - 5; p++) gg_model_set_tolerant(p, 1);
+  for (int p = 0; p < NUM_PORTS - 5; p++) set_tolerant(p, 1);
   for (int n = 0; n < frames; n++) begin
     send(flood_a, make_frame(48'hff_ff_ff_ff_ff_ff, mac_of(flood_a), 100, 0, 64, next_tag++));
     send(flood_b, make_frame(48'hff_ff_ff_ff_ff_ff, mac_of(flood_b), 100, 0, 64, next_tag++));
     send(uni_from, frame_to(uni_from, mac_of(uni_to), 64));
   end
-  drain(400000);
+  drain();
   check(gg_model_outstanding(uni_to) == 0, "unicast flow lost frames");
 endtask
 

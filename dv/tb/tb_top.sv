@@ -198,6 +198,10 @@ module tb_top
     repeat (cycles) @(posedge clk);
     gg_model_flush();
     commit_queue.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      scoreboard.received[p] = 0;
+      set_tolerant(p, 1'b0);
+    end
     @(negedge clk);
     rst_n = 1'b1;
     @(posedge clk);

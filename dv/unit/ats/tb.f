@@ -1,0 +1,3 @@
+-f rtl/gg.f
+dv/unit/ats/ats_model.sv
+dv/unit/ats/tb_ats.sv
