@@ -149,8 +149,7 @@ cycle.
 Admission
 ~~~~~~~~~
 
-Admission runs at every allocation. All values below are those held at the
-start of the grant cycle.
+Admission runs at every allocation, with these values:
 
 ==========  ================================================================
 Symbol      Meaning
@@ -161,16 +160,25 @@ R(p)        reserve of port p from TBL_BM_ADMIT
 s(p)        share shift of port p from TBL_BM_ADMIT
 V           unused reserve, the sum over all ports of max(R(q) − U(q), 0)
 S           free shared cells, max(F − V, 0)
+L(p)        limit of port p, R(p) + floor(S / 2^s(p))
 ==========  ================================================================
 
-A request of port p is given a cell when
+A request of port p answered in cycle T is given a cell when
 
-    F > 0 and (U(p) < R(p) or U(p) − R(p) < floor(S / 2^s(p)))
+    F > 0 and U(p) < L(p)
 
-and refused otherwise. A refusal is answered at once. A request that would be
-given a cell is only granted while the ready queue holds a cell. The queue can
-be empty with F > 0 for at most two cycles after a cell is freed into an empty
-buffer, and the request just waits for them.
+and refused otherwise. F and U(p) are the values at the start of cycle T. L(p)
+is a register, loaded at the end of every cycle, so it is computed from R(p),
+s(p), F and V as they were at the start of cycle T − 1. We let the limit trail
+by one cycle to keep the allocation path short. Because at most one cell is
+given per cycle, a port can end up at most one cell above the limit that
+current values would give. After reset L(p) starts from the reset values of
+the table and F = NUM_CELLS.
+
+A refusal is answered at once. A request that would be given a cell is only
+granted while the ready queue holds a cell. The queue can be empty with F > 0
+for at most two cycles after a cell is freed into an empty buffer, and the
+request just waits for them.
 
 The cells held by a port include its spare cells in gg_rx. Each port keeps its
 reserve against every other port, because unused reserve never counts as
@@ -179,6 +187,8 @@ shift 1 everywhere) twelve idle ports hold two spare cells each, so V = 168.
 A thirteenth port flooding alone holds 16 + x cells, and S = 3,888 − x. It is
 given cells while x < floor((3,888 − x) / 2), so it stops at 1,312 cells and
 leaves the other ports their reserve and more than half of the shared cells.
+A port below its reserve is never refused while F > 0, because L(p) is at
+least the reserve it was computed from.
 
 ``bm_qm_free_cells`` shows F from a flop. It drops in the cycle after a given
 allocation and rises in cycle T + 3 of a freeing op granted in cycle T.
@@ -196,8 +206,8 @@ Bits     Field        Reset      Meaning
 others   \-           0          ignored on write, zero on read
 =======  ===========  =========  ==============================================
 
-A WRITE takes effect at the end of its command cycle, so an allocation answered
-in that cycle still sees the old entry. A WRITE to an index of NUM_PORTS or
+A WRITE takes effect at the end of its command cycle. The limit of the port
+follows one cycle later, as described under admission. A WRITE to an index of NUM_PORTS or
 above changes nothing. A READ in cycle C is answered in cycle C + 1 with
 ``bm_csr_rsp.valid`` and the entry, or with zero data for an index of
 NUM_PORTS or above. A new reserve may be below the cells a port holds already.
@@ -213,8 +223,11 @@ Initialization
 After reset the unit writes zero to every read count, one cell per cycle, and
 raises ``bm_init_done`` in exactly N = gg_init_cycles(NUM_CELLS) cycles,
 counting cycle 0 as the first cycle after the internal reset is released.
-Until then no allocation, op or discard is granted. Links and data are never
-cleared, because every link is written before it is read.
+Until then no op is granted and ``bm_qm_disc_ready`` stays low. Allocations
+are answered from cycle 0, because they touch none of the RAMs being cleared,
+so the receive ports can fetch their spare cells before they accept any beat.
+Links and data are never cleared, because every link is written before it is
+read.
 
 RAMs
 ~~~~
@@ -249,7 +262,7 @@ a_list_no_overflow           The free list never holds more than NUM_CELLS cells
 a_conservation               F plus the held cells is always NUM_CELLS.
 a_port_counts                The use counts of all ports add up to the held cells.
 a_unused_reserve             V equals its definition over all ports.
-a_free_shared                S equals max(F − V, 0).
+a_share_limit                L(p) equals its definition over last cycle's values.
 a_one_op                     At most one op is granted per cycle.
 a_one_word_per_port          No port gets two read words in one cycle.
 ===========================  =======================================================

@@ -97,8 +97,8 @@ Cells and write ops
 ~~~~~~~~~~~~~~~~~~~
 
 The port keeps up to two allocated spare cells. It holds
-``rx_bm_alloc_req`` high whenever ``init_done`` is high and it has fewer than
-two spares. A refused request is simply asked again in the next cycle. Beat
+``rx_bm_alloc_req`` high whenever it has fewer than two spares, also during
+initialization, so every port has both spares by the time ``s_tready`` rises. A refused request is simply asked again in the next cycle. Beat
 ``16k`` of a frame (k = 0, 1, ...) starts cell k and takes the oldest spare.
 Spare cells belong to the port in gg_bm's accounting, and they stay with the
 port from one frame to the next. With two spares, a port at one beat per cycle

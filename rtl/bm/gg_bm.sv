@@ -51,6 +51,7 @@ module gg_bm
   localparam logic [CELL_W-1:0] RESERVE_RESET = CELL_W'(16);
   localparam logic [SHIFT_W-1:0] SHIFT_RESET = SHIFT_W'(1);
   localparam logic [CNT_W-1:0] RESERVE_TOTAL = CNT_W'(NUM_PORTS * 16);
+  localparam logic [CNT_W-1:0] LIMIT_SHARED_RESET = (CNT_W'(NUM_CELLS) - RESERVE_TOTAL) >> 1;
 
   typedef enum logic [1:0] {
     OP_WRITE = 2'd0,
@@ -159,7 +160,8 @@ module gg_bm
 
   // Cell accounting
   logic [CNT_W-1:0] free_count_q;
-  logic [CNT_W-1:0] free_shared_q;
+  logic [NUM_PORTS-1:0][CNT_W:0] limit_q;
+  logic [CNT_W-1:0] free_shared;
   logic [UNUSED_W-1:0] unused_q;
   logic [NUM_PORTS-1:0] admit;
   logic [NUM_PORTS-1:0] alloc_take;
@@ -174,10 +176,9 @@ module gg_bm
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      admit[p] = (used_q[p] < CNT_W'(reserve_q[p])) ||
-          ((used_q[p] - CNT_W'(reserve_q[p])) < (free_shared_q >> shift_q[p]));
+      admit[p] = {1'b0, used_q[p]} < limit_q[p];
       alloc_take[p] = admit[p] && free_count_q != '0;
-      alloc_elig[p] = rx_bm_alloc_req[p] && init_done_q && !(alloc_take[p] && ready_empty);
+      alloc_elig[p] = rx_bm_alloc_req[p] && !(alloc_take[p] && ready_empty);
     end
   end
 
@@ -331,17 +332,25 @@ module gg_bm
     free_count_next = free_count_q - CNT_W'(alloc_ok) + CNT_W'(free_s2);
   end
 
+  // The share limit is registered from this cycle's state to keep the allocation path short, so
+  // it trails the use counts by one cycle.
+  assign free_shared = (UNUSED_W'(free_count_q) > unused_q) ?
+      CNT_W'(UNUSED_W'(free_count_q) - unused_q) : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count_q <= CNT_W'(NUM_CELLS);
       unused_q <= UNUSED_W'(RESERVE_TOTAL);
-      free_shared_q <= (CNT_W'(NUM_CELLS) > RESERVE_TOTAL) ? CNT_W'(NUM_CELLS) - RESERVE_TOTAL : '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        limit_q[p] <= (CNT_W + 1)'(RESERVE_RESET) + (CNT_W + 1)'(LIMIT_SHARED_RESET);
+      end
       used_q <= '0;
     end else begin
       free_count_q <= free_count_next;
       unused_q <= unused_next;
-      free_shared_q <= (UNUSED_W'(free_count_next) > unused_next) ?
-          CNT_W'(UNUSED_W'(free_count_next) - unused_next) : '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        limit_q[p] <= (CNT_W + 1)'(reserve_q[p]) + (CNT_W + 1)'(free_shared >> shift_q[p]);
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if ((alloc_ok && alloc_port == PIDX_W'(p)) != (free_s2 && free_port_s2 == PIDX_W'(p))) begin
           used_q[p] <= (alloc_ok && alloc_port == PIDX_W'(p)) ? used_q[p] + 1'b1 : used_q[p] - 1'b1;

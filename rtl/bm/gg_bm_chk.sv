@@ -41,7 +41,8 @@ module gg_bm_chk
     input logic [NUM_PORTS-1:0][CNT_W-1:0] used_q,
     input logic [NUM_PORTS-1:0][CELL_W-1:0] reserve_q,
     input logic [CNT_W+PORT_W-1:0] unused_q,
-    input logic [CNT_W-1:0] free_shared_q
+    input logic [NUM_PORTS-1:0][CNT_W:0] limit_q,
+    input logic [NUM_PORTS-1:0][3:0] shift_q
 );
 
   // Checks start one cycle after reset so that no reset net is sampled synchronously
@@ -108,7 +109,7 @@ module gg_bm_chk
   ));
   a_no_gnt_in_init :
   assert property (@(posedge clk) disable iff (!active_q)
-      !init_done_q |-> (bm_rx_alloc_gnt == '0 && bm_rx_wr_gnt == '0 && bm_tx_rd_gnt == '0 &&
+      !init_done_q |-> (bm_rx_wr_gnt == '0 && bm_tx_rd_gnt == '0 &&
       !bm_qm_disc_ready));
 
   // Cell conservation
@@ -145,10 +146,17 @@ module gg_bm_chk
   assert property (@(posedge clk) disable iff (!active_q) unused_q == unused_sum(
       used_q, reserve_q
   ));
-  a_free_shared :
-  assert property (@(posedge clk) disable iff (!active_q)
-      free_shared_q == ((CNT_W + PORT_W)'(free_count_q) > unused_q ?
-      CNT_W'((CNT_W + PORT_W)'(free_count_q) - unused_q) : '0));
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_limit
+    logic [CNT_W+PORT_W-1:0] shared;
+    assign shared = ((CNT_W + PORT_W)'(free_count_q) > unused_q) ?
+        (CNT_W + PORT_W)'(free_count_q) - unused_q : '0;
+
+    a_share_limit :
+    assert property (@(posedge clk) disable iff (!active_q)
+        active_q |=> limit_q[p] == (CNT_W + 1)'($past(
+        (CNT_W + PORT_W)'(reserve_q[p]) + (shared >> shift_q[p])
+    )));
+  end
   a_free_port_used :
   assert property (@(posedge clk) disable iff (!active_q) free_s2 |-> used_q[free_port_s2] != '0);
 
@@ -198,5 +206,6 @@ bind gg_bm gg_bm_chk #(
     .used_q          (used_q),
     .reserve_q       (reserve_q),
     .unused_q        (unused_q),
-    .free_shared_q   (free_shared_q)
+    .limit_q         (limit_q),
+    .shift_q         (shift_q)
 );

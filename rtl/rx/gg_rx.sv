@@ -204,7 +204,8 @@ module gg_rx
   logic spare_push;
 
   assign spare_push = bm_rx_alloc_gnt && bm_rx_alloc_ok;
-  assign rx_bm_alloc_req = init_done && spare_count < 2'(SPARE_DEPTH);
+  // Spares are fetched during initialization too, so every port has its cells when tready rises
+  assign rx_bm_alloc_req = spare_count < 2'(SPARE_DEPTH);
 
   gg_fifo #(
       .WIDTH(CELL_W),
