@@ -3,7 +3,7 @@ Stream filters, gates and meters
 
 The back half of gg_psfp takes the items coming back from the lookup on
 ``lkp_psfp_item`` and passes each one on to the shaper on ``psfp_ats_item``
-exactly six cycles later, in the same order and without stalling. For a frame
+exactly five cycles later, in the same order and without stalling. For a frame
 it reads the stream filter named by ``fwd.stream``, checks the frame against
 the blocked state, the maximum SDU, the stream gate and the flow meter in that
 order, and fills in ``fwd.prio``, ``fwd.ats_en``, ``fwd.ats_inst`` and, for a
@@ -23,7 +23,7 @@ Signal          Direction  Type           Meaning
 ==============  =========  =============  ===================================================
 lkp_psfp_item   in         gg_item_t      Item from the lookup, every cycle. Frames are at
                                           least two cycles apart.
-psfp_ats_item   out        gg_item_t      The same item six cycles later, from a register.
+psfp_ats_item   out        gg_item_t      The same item five cycles later, from a register.
 psfp_csr_rsp    out        gg_rsp_t       Read-back, valid for one cycle, data zero otherwise.
 tb_now          in         gg_time_t      Local time.
 tb_ptp_now      in         gg_ptp_time_t  gPTP time, read by the stream gates only.

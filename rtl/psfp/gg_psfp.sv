@@ -1,7 +1,7 @@
 // Merge, stream filters, stream gates and flow meters of the ingress path.
 // The merge issues frames, commits and sweep ops in EOF order to the lookup,
 // and the items come back to the filter, gate and meter stages, which leave
-// them on the way to the shaper six cycles later.
+// them on the way to the shaper five cycles later.
 module gg_psfp
   import gg_pkg::*;
   import gg_psfp_pkg::*;

@@ -39,7 +39,7 @@ module gg_psfp_chk
     input logic [10:0] meter_s5
 );
 
-  localparam int LATENCY = 6;
+  localparam int LATENCY = 5;
   localparam int SWEEP_GAP_MAX = 8;
 
   logic [3:0] sweep_gap_q;
@@ -170,10 +170,10 @@ bind gg_psfp gg_psfp_chk #(
     .eof_pop           (u_merge.eof_pop),
     .eof_empty         (u_merge.eof_empty),
     .credits           (6'(u_merge.credits_q)),
-    .meter_wr_s4       (u_meter.s4_q.wr),
-    .meter_cmd_s4      (u_meter.s4_q.cmd),
-    .meter_s4          (11'(u_meter.s4_q.meter)),
-    .meter_wr_s5       (u_meter.s5_q.wr),
-    .meter_cmd_s5      (u_meter.s5_q.cmd),
-    .meter_s5          (11'(u_meter.s5_q.meter))
+    .meter_wr_s4       (u_meter.s3_q.wr),
+    .meter_cmd_s4      (u_meter.s3_q.cmd),
+    .meter_s4          (11'(u_meter.s3_q.meter)),
+    .meter_wr_s5       (u_meter.s4_q.wr),
+    .meter_cmd_s5      (u_meter.s4_q.cmd),
+    .meter_s5          (11'(u_meter.s4_q.meter))
 );

@@ -2,9 +2,9 @@
 // meter's last update times its rate, with every fraction bit kept, so a
 // refill done in pieces by the sweep equals one done at once. We read the
 // meter at the filter's second stage, form the interval with a bypass of the
-// last update time, multiply in 16-bit pieces, and close the bucket loop over
-// two stages with a bypass of the last three results, which lets frames of
-// one meter follow each other every other cycle.
+// last update time and multiply it in 16-bit pieces in the next, and close
+// the bucket loop over two stages with a bypass of the last two results,
+// which lets frames of one meter follow each other every other cycle.
 module gg_psfp_meter
   import gg_pkg::*;
   import gg_psfp_pkg::*;
@@ -35,7 +35,7 @@ module gg_psfp_meter
 
   localparam int CFG_W = $bits(psfp_meter_cfg_t);
   localparam int STATE_W = $bits(psfp_meter_state_t);
-  localparam int HIST = 3;
+  localparam int HIST = 2;
   localparam int PART_W = 32;
   localparam int PARTS = 6;
 
@@ -74,7 +74,7 @@ module gg_psfp_meter
   logic [IDX_W-1:0] state_wr_addr;
   psfp_meter_state_t state_wr_data;
 
-  // Update interval
+  // Update interval and partial products
   logic s2_read_q;
   gg_item_t s2_item;
   logic s2_frame;
@@ -87,56 +87,52 @@ module gg_psfp_meter
   gg_time_t s2_dt;
   gg_time_t s2_new_last;
   logic s3_cancel;
-
-  // Partial products
-  stage_t s3_q;
-  gg_time_t s3_dt_q;
-  logic [PARTS-1:0][PART_W-1:0] s3_cir_part;
-  logic [PARTS-1:0][PART_W-1:0] s3_eir_part;
+  logic [PARTS-1:0][PART_W-1:0] s2_cir_part;
+  logic [PARTS-1:0][PART_W-1:0] s2_eir_part;
 
   // Refill sums
-  stage_t s4_q;
-  logic [PARTS-1:0][PART_W-1:0] s4_cir_part_q;
-  logic [PARTS-1:0][PART_W-1:0] s4_eir_part_q;
+  stage_t s3_q;
+  logic [PARTS-1:0][PART_W-1:0] s3_cir_part_q;
+  logic [PARTS-1:0][PART_W-1:0] s3_eir_part_q;
   // The last update time travels in the stage record instead
   /* verilator lint_off UNUSEDSIGNAL */
-  psfp_meter_state_t s4_state;
+  psfp_meter_state_t s3_state;
   /* verilator lint_on UNUSEDSIGNAL */
-  sum_t s4_cir_refill;
-  sum_t s4_eir_refill;
-  sum_t s4_len;
-  sum_t s4_cbs;
+  sum_t s3_cir_refill;
+  sum_t s3_eir_refill;
+  sum_t s3_len;
+  sum_t s3_cbs;
 
   // Color and write-back
   // The RAM copy of the state is dead once the bypass has chosen
   /* verilator lint_off UNUSEDSIGNAL */
-  stage_t s5_q;
+  stage_t s4_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  sum_t s5_commit_sum_q;
-  sum_t s5_commit_over_q;
-  sum_t s5_commit_left_q;
-  sum_t s5_excess_sum_q;
-  logic s5_mark_red_q;
-  sum_t s5_len;
-  sum_t s5_cbs;
-  sum_t s5_ebs;
-  logic s5_commit_full;
-  sum_t s5_overflow;
-  sum_t s5_excess_total;
-  sum_t s5_excess_over;
-  sum_t s5_excess_left;
-  logic s5_excess_full;
-  logic s5_green_fit;
-  logic s5_yellow_fit;
-  logic s5_in_yellow;
+  sum_t s4_commit_sum_q;
+  sum_t s4_commit_over_q;
+  sum_t s4_commit_left_q;
+  sum_t s4_excess_sum_q;
+  logic s4_mark_red_q;
+  sum_t s4_len;
+  sum_t s4_cbs;
+  sum_t s4_ebs;
+  logic s4_commit_full;
+  sum_t s4_overflow;
+  sum_t s4_excess_total;
+  sum_t s4_excess_over;
+  sum_t s4_excess_left;
+  logic s4_excess_full;
+  logic s4_green_fit;
+  logic s4_yellow_fit;
+  logic s4_in_yellow;
   // Clamped to the burst size, so the top bits are always zero
   /* verilator lint_off UNUSEDSIGNAL */
-  sum_t s5_commit_ref;
-  sum_t s5_excess_ref;
+  sum_t s4_commit_ref;
+  sum_t s4_excess_ref;
   /* verilator lint_on UNUSEDSIGNAL */
-  gg_color_e s5_color;
-  psfp_meter_state_t s5_state;
-  gg_item_t s5_item;
+  gg_color_e s4_color;
+  psfp_meter_state_t s4_state;
+  gg_item_t s4_item;
 
   hist_t [HIST-1:0] hist_q;
   gg_item_t out_item_q;
@@ -237,9 +233,6 @@ module gg_psfp_meter
     if (hist_q[0].wr && hist_q[0].meter == s2_meter) begin
       s2_last = hist_q[0].state.last_time;
     end
-    if (s5_q.wr && s5_q.meter == s2_meter) begin
-      s2_last = s5_q.last_time;
-    end
     if (s4_q.wr && s4_q.meter == s2_meter) begin
       s2_last = s4_q.last_time;
     end
@@ -254,10 +247,15 @@ module gg_psfp_meter
   assign s2_new_last = s2_cmd ? s2_item.eof.t_eof : s2_ref;
   assign s3_cancel = s2_frame && s3_q.sweep && s3_q.meter == s2_meter;
 
+  // Partial products of the refill
+  assign s2_cir_part = partials(s2_dt, cfg_rd_data.cir);
+  assign s2_eir_part = partials(s2_dt, cfg_rd_data.eir);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3_q <= '0;
-      s3_dt_q <= '0;
+      s3_cir_part_q <= '0;
+      s3_eir_part_q <= '0;
     end else begin
       s3_q <= '{
           item: s2_item,
@@ -270,135 +268,120 @@ module gg_psfp_meter
           cfg: s2_cmd ? psfp_meter_cfg_t'(s2_item.cmd.data[CFG_W-1:0]) : cfg_rd_data,
           ram_state: state_rd_data
       };
-      s3_dt_q <= s2_dt;
-    end
-  end
-
-  // Partial products of the refill
-  assign s3_cir_part = partials(s3_dt_q, s3_q.cfg.cir);
-  assign s3_eir_part = partials(s3_dt_q, s3_q.cfg.eir);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s4_q <= '0;
-      s4_cir_part_q <= '0;
-      s4_eir_part_q <= '0;
-    end else begin
-      s4_q <= s3_q;
-      s4_q.wr <= s3_q.wr && !s3_cancel;
-      s4_cir_part_q <= s3_cir_part;
-      s4_eir_part_q <= s3_eir_part;
+      s3_cir_part_q <= s2_cir_part;
+      s3_eir_part_q <= s2_eir_part;
     end
   end
 
   // Bucket through the bypass. One stage ahead only a command can matter,
   // because a sweep there on the same meter was cancelled by this frame.
   always_comb begin
-    s4_state = s4_q.ram_state;
+    s3_state = s3_q.ram_state;
     for (int h = HIST - 1; h >= 0; h--) begin
-      if (hist_q[h].wr && hist_q[h].meter == s4_q.meter) begin
-        s4_state = hist_q[h].state;
+      if (hist_q[h].wr && hist_q[h].meter == s3_q.meter) begin
+        s3_state = hist_q[h].state;
       end
     end
-    if (s5_q.wr && s5_q.cmd && s5_q.meter == s4_q.meter) begin
-      s4_state = '{
+    if (s4_q.wr && s4_q.cmd && s4_q.meter == s3_q.meter) begin
+      s3_state = '{
           mark_red: 1'b0,
-          last_time: s5_q.last_time,
-          excess: BUCKET_W'(bytes_to_bucket(s5_q.cfg.ebs)),
-          commit: BUCKET_W'(bytes_to_bucket(s5_q.cfg.cbs))
+          last_time: s4_q.last_time,
+          excess: BUCKET_W'(bytes_to_bucket(s4_q.cfg.ebs)),
+          commit: BUCKET_W'(bytes_to_bucket(s4_q.cfg.cbs))
       };
     end
   end
 
-  assign s4_cir_refill = refill(s4_cir_part_q);
-  assign s4_eir_refill = refill(s4_eir_part_q);
-  assign s4_len = s4_q.frame ? bytes_to_bucket(BURST_W'(s4_q.item.eof.len)) : '0;
-  assign s4_cbs = bytes_to_bucket(s4_q.cfg.cbs);
+  assign s3_cir_refill = refill(s3_cir_part_q);
+  assign s3_eir_refill = refill(s3_eir_part_q);
+  assign s3_len = s3_q.frame ? bytes_to_bucket(BURST_W'(s3_q.item.eof.len)) : '0;
+  assign s3_cbs = bytes_to_bucket(s3_q.cfg.cbs);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s5_q <= '0;
-      s5_commit_sum_q <= '0;
-      s5_commit_over_q <= '0;
-      s5_commit_left_q <= '0;
-      s5_excess_sum_q <= '0;
-      s5_mark_red_q <= 1'b0;
+      s4_q <= '0;
+      s4_commit_sum_q <= '0;
+      s4_commit_over_q <= '0;
+      s4_commit_left_q <= '0;
+      s4_excess_sum_q <= '0;
+      s4_mark_red_q <= 1'b0;
     end else begin
-      s5_q <= s4_q;
-      s5_commit_sum_q <= sum_t'(s4_state.commit) + s4_cir_refill;
-      s5_commit_over_q <= sum_t'(s4_state.commit) + s4_cir_refill - s4_cbs;
-      s5_commit_left_q <= sum_t'(s4_state.commit) + s4_cir_refill - s4_len;
-      s5_excess_sum_q <= sum_t'(s4_state.excess) + s4_eir_refill;
-      s5_mark_red_q <= s4_state.mark_red;
+      s4_q <= s3_q;
+      s4_q.wr <= s3_q.wr && !s3_cancel;
+      s4_commit_sum_q <= sum_t'(s3_state.commit) + s3_cir_refill;
+      s4_commit_over_q <= sum_t'(s3_state.commit) + s3_cir_refill - s3_cbs;
+      s4_commit_left_q <= sum_t'(s3_state.commit) + s3_cir_refill - s3_len;
+      s4_excess_sum_q <= sum_t'(s3_state.excess) + s3_eir_refill;
+      s4_mark_red_q <= s3_state.mark_red;
     end
   end
 
   // Clamp, couple and color
-  assign s5_len = s5_q.frame ? bytes_to_bucket(BURST_W'(s5_q.item.eof.len)) : '0;
-  assign s5_cbs = bytes_to_bucket(s5_q.cfg.cbs);
-  assign s5_ebs = bytes_to_bucket(s5_q.cfg.ebs);
-  assign s5_commit_full = !s5_commit_over_q[SUM_W-1];
-  assign s5_commit_ref = s5_commit_full ? s5_cbs : s5_commit_sum_q;
-  assign s5_green_fit = s5_len <= s5_cbs && !s5_commit_left_q[SUM_W-1];
-  assign s5_overflow = (s5_q.cfg.coupling && s5_commit_full) ? s5_commit_over_q : '0;
-  assign s5_excess_total = s5_excess_sum_q + s5_overflow;
-  assign s5_excess_over = s5_excess_sum_q + s5_overflow - s5_ebs;
-  assign s5_excess_left = s5_excess_sum_q + s5_overflow - s5_len;
-  assign s5_excess_full = !s5_excess_over[SUM_W-1];
-  assign s5_excess_ref = s5_excess_full ? s5_ebs : s5_excess_total;
-  assign s5_yellow_fit = s5_len <= s5_ebs && !s5_excess_left[SUM_W-1];
-  assign s5_in_yellow = s5_q.cfg.color_aware && s5_q.item.eof.hdr.dei;
+  assign s4_len = s4_q.frame ? bytes_to_bucket(BURST_W'(s4_q.item.eof.len)) : '0;
+  assign s4_cbs = bytes_to_bucket(s4_q.cfg.cbs);
+  assign s4_ebs = bytes_to_bucket(s4_q.cfg.ebs);
+  assign s4_commit_full = !s4_commit_over_q[SUM_W-1];
+  assign s4_commit_ref = s4_commit_full ? s4_cbs : s4_commit_sum_q;
+  assign s4_green_fit = s4_len <= s4_cbs && !s4_commit_left_q[SUM_W-1];
+  assign s4_overflow = (s4_q.cfg.coupling && s4_commit_full) ? s4_commit_over_q : '0;
+  assign s4_excess_total = s4_excess_sum_q + s4_overflow;
+  assign s4_excess_over = s4_excess_sum_q + s4_overflow - s4_ebs;
+  assign s4_excess_left = s4_excess_sum_q + s4_overflow - s4_len;
+  assign s4_excess_full = !s4_excess_over[SUM_W-1];
+  assign s4_excess_ref = s4_excess_full ? s4_ebs : s4_excess_total;
+  assign s4_yellow_fit = s4_len <= s4_ebs && !s4_excess_left[SUM_W-1];
+  assign s4_in_yellow = s4_q.cfg.color_aware && s4_q.item.eof.hdr.dei;
 
   always_comb begin
-    s5_color = COLOR_RED;
-    s5_state = '{
-        mark_red: s5_mark_red_q,
-        last_time: s5_q.last_time,
-        excess: BUCKET_W'(s5_excess_ref),
-        commit: BUCKET_W'(s5_commit_ref)
+    s4_color = COLOR_RED;
+    s4_state = '{
+        mark_red: s4_mark_red_q,
+        last_time: s4_q.last_time,
+        excess: BUCKET_W'(s4_excess_ref),
+        commit: BUCKET_W'(s4_commit_ref)
     };
-    if (s5_q.cmd) begin
-      s5_state.mark_red = 1'b0;
-      s5_state.commit   = BUCKET_W'(s5_cbs);
-      s5_state.excess   = BUCKET_W'(s5_ebs);
-    end else if (s5_q.frame) begin
-      if (s5_mark_red_q) begin
-        s5_color = COLOR_RED;
-      end else if (!s5_in_yellow && s5_green_fit) begin
-        s5_color = COLOR_GREEN;
-        s5_state.commit = s5_commit_full ? BUCKET_W'(s5_cbs - s5_len) : BUCKET_W'(s5_commit_left_q);
-      end else if (s5_yellow_fit) begin
-        s5_color = COLOR_YELLOW;
-        s5_state.excess = s5_excess_full ? BUCKET_W'(s5_ebs - s5_len) : BUCKET_W'(s5_excess_left);
+    if (s4_q.cmd) begin
+      s4_state.mark_red = 1'b0;
+      s4_state.commit   = BUCKET_W'(s4_cbs);
+      s4_state.excess   = BUCKET_W'(s4_ebs);
+    end else if (s4_q.frame) begin
+      if (s4_mark_red_q) begin
+        s4_color = COLOR_RED;
+      end else if (!s4_in_yellow && s4_green_fit) begin
+        s4_color = COLOR_GREEN;
+        s4_state.commit = s4_commit_full ? BUCKET_W'(s4_cbs - s4_len) : BUCKET_W'(s4_commit_left_q);
+      end else if (s4_yellow_fit) begin
+        s4_color = COLOR_YELLOW;
+        s4_state.excess = s4_excess_full ? BUCKET_W'(s4_ebs - s4_len) : BUCKET_W'(s4_excess_left);
       end else begin
-        s5_color = COLOR_RED;
-        s5_state.mark_red = s5_q.cfg.mark_red_en;
+        s4_color = COLOR_RED;
+        s4_state.mark_red = s4_q.cfg.mark_red_en;
       end
     end
   end
 
   always_comb begin
-    s5_item = s5_q.item;
-    if (s5_q.frame) begin
-      s5_item.fwd.color = s5_color;
-      if (s5_color == COLOR_RED || (s5_color == COLOR_YELLOW && s5_q.cfg.drop_yellow)) begin
-        s5_item.eof.drop = DROP_RED;
+    s4_item = s4_q.item;
+    if (s4_q.frame) begin
+      s4_item.fwd.color = s4_color;
+      if (s4_color == COLOR_RED || (s4_color == COLOR_YELLOW && s4_q.cfg.drop_yellow)) begin
+        s4_item.eof.drop = DROP_RED;
       end
     end
   end
 
   // Write-back
-  assign state_wr_en   = init_busy || s5_q.wr;
-  assign state_wr_addr = init_busy ? init_index : s5_q.meter;
-  assign state_wr_data = init_busy ? '0 : s5_state;
+  assign state_wr_en   = init_busy || s4_q.wr;
+  assign state_wr_addr = init_busy ? init_index : s4_q.meter;
+  assign state_wr_data = init_busy ? '0 : s4_state;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hist_q <= '0;
       out_item_q <= '0;
     end else begin
-      hist_q <= {hist_q[HIST-2:0], hist_t'{wr: s5_q.wr, meter: s5_q.meter, state: s5_state}};
-      out_item_q <= s5_item;
+      hist_q <= {hist_q[HIST-2:0], hist_t'{wr: s4_q.wr, meter: s4_q.meter, state: s4_state}};
+      out_item_q <= s4_item;
     end
   end
 
