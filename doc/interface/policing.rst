@@ -27,7 +27,7 @@ psfp_ats_item   out        gg_item_t      The same item five cycles later, from 
 psfp_csr_rsp    out        gg_rsp_t       Read-back, valid for one cycle, data zero otherwise.
 tb_now          in         gg_time_t      Local time.
 tb_ptp_now      in         gg_ptp_time_t  gPTP time, read by the stream gates only.
-psfp_init_done  out        1 bit          High from the 4,096th cycle after reset and until
+psfp_init_done  out        1 bit          High from cycle 4,096 after reset (below) until
                                           the next reset.
 ==============  =========  =============  ===================================================
 
