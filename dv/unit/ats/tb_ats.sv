@@ -10,14 +10,12 @@ module tb_ats;
   localparam int NUM_GROUPS = NUM_INST / 2;
   localparam int PORT_ENTRIES = NUM_PORTS * 8;
   localparam longint NS = 64'd65536;
-  localparam longint H = 64'd1 << SWEEP_HORIZON_LOG2;
 
   // Configuration bounds kept by every scenario. The sweep gap is one cycle
   // tighter than the rule of eight so that a late sweep is never legal by a hair.
   localparam int SWEEP_GAP = 6;
   localparam longint MARGIN_MAX = 64'd1 << 35;
   localparam longint INCR_MAX = (64'd1 << 35) / (8 * NUM_INST);
-  localparam longint STATE_MAX = 7 * (64'd1 << 35);
   localparam int MAX_LEN = 1518;
   localparam longint RES_MAX = 64'd1 << 36;
   localparam longint BURST_MAX = 64'd1 << 36;
@@ -526,7 +524,10 @@ module tb_ats;
     expect_value("first E", longint'(last_expected.fwd.elig), (now - incr - 20 * incr) & TIME_MASK);
 
     incr = INCR_MAX;
+    while (now < model.group_time[10] + 6_000_000 * NS) idle(64);
+    read_all();
     while (now < model.group_time[10] + 11_000_000 * NS) idle(64);
+    read_all();
     read(TBL_ATS_INST, 20);
     read(TBL_ATS_GROUP, 10);
     room(3);
@@ -540,6 +541,13 @@ module tb_ats;
     drive(make_frame(3, 3, 1, 20, 64), 0);
     read(TBL_ATS_INST, 20);
     incr = INCR_NOMINAL;
+  endtask
+
+  // Read back every entry while the sweep runs, so each clamp shows
+  task automatic read_all();
+    for (int i = 0; i < NUM_INST; i++) read(TBL_ATS_INST, i);
+    for (int g = 0; g < NUM_GROUPS; g++) read(TBL_ATS_GROUP, g);
+    for (int k = 0; k < PORT_ENTRIES; k++) read(TBL_ATS_PORT_GROUP, k);
   endtask
 
   //--------------------------------------------------------------------------
