@@ -39,7 +39,8 @@ Stream filter
 ~~~~~~~~~~~~~
 
 TBL_FILTER has NUM_INST entries indexed by the stream handle. A frame with
-``fwd.stream_hit`` = 0 matches no filter. It passes with ``fwd.ats_en`` = 0,
+``fwd.stream_hit`` = 0, or with a handle of NUM_INST or more, matches no
+filter. It passes with ``fwd.ats_en`` = 0,
 ``fwd.ats_inst`` = 0 and ``fwd.prio`` = ``fwd.rx_prio``, and its color is left
 as it came.
 
@@ -234,3 +235,8 @@ entries follow each other by their intervals. An entry that would run past the
 cycle end is cut there, and the last entry is stretched to it. Each entry must
 last at least five cycles (16 ns at 320 MHz), or the engine falls behind and
 catches up one entry every five cycles.
+
+The engine does not notice a step of gPTP time. After a forward step it
+catches up as above, and after a backward step it holds the current entry
+until its end time comes again, so software commits the schedule again after
+every step.
