@@ -196,6 +196,7 @@ task automatic check_counters();
     regs.port_counter(p, CNT_TX, frames, octets);
     check(frames == scoreboard.received[p],
           $sformatf("port %0d: TX counter %0d, frames seen %0d", p, frames, scoreboard.received[p]));
+    if (refused > 0) $display("port %0d: %0d copies refused by egress admission", p, refused);
     regs.port_counter(p, CNT_REFUSED, frames, octets);
     check(frames == refused, $sformatf("port %0d: REFUSED counter %0d, copies missing %0d", p, frames,
                                        refused));
