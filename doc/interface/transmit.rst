@@ -91,6 +91,8 @@ cycle:
   until its estimated end), by the send slope, not below lo_credit;
 * while the class waits (its head is valid, or its dequeued frame has not
   started), by the idle slope, not above hi_credit;
+* for 19 cycles (QM_HEAD_LAT + 15) after a dequeue of the class, while gg_qm
+  may hide the port's heads, the credit holds;
 * otherwise a negative credit recovers by the idle slope up to zero, and a
   positive credit is cleared.
 
@@ -315,6 +317,11 @@ dequeue), a buffer model (first word 3 cycles after the grant) and a MAC model.
    * - preselected head, E to first beat
      - 3 cycles
      - at most 3 cycles
-   * - class 5 at 250 Mb/s, 1 Gb/s port
+   * - class 2 at 250 Mb/s, 1 Gb/s port
      - 250 Mb/s
      - 249.9 Mb/s
+
+At the top level the switch tests measure an idle store-and-forward latency of
+38 cycles (limit 48), at most 2 cycles from E to the first beat for a shaped
+multicast frame to 13 idle ports (limit 16), and line rate for 64-byte frames
+on every port.

@@ -180,7 +180,31 @@ module gg_txsel
   logic [NUM_CLASSES-1:0] class_sending;
   gg_rsp_t cbs_csr_rsp;
 
+  // After a dequeue gg_qm hides the port's heads until they are up to date,
+  // which takes up to QM_HEAD_LAT + MAX_PORTS - 1 cycles. We hold the credit
+  // of the dequeued class over that gap, so a hidden head is not taken for an
+  // empty queue.
+  localparam int HIDE_CYCLES = QM_HEAD_LAT + MAX_PORTS - 1;
+  localparam int HIDE_W = $clog2(HIDE_CYCLES + 1);
+
+  logic [HIDE_W-1:0] hide_left_q;
+  gg_class_t hide_class_q;
+  logic [NUM_CLASSES-1:0] class_hidden;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hide_left_q  <= '0;
+      hide_class_q <= '0;
+    end else if (txsel_qm_deq_valid) begin
+      hide_left_q  <= HIDE_W'(HIDE_CYCLES);
+      hide_class_q <= txsel_qm_deq.tclass;
+    end else if (hide_left_q != '0) begin
+      hide_left_q <= hide_left_q - 1'b1;
+    end
+  end
+
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cbs_state
+    assign class_hidden[c]  = hide_left_q != '0 && hide_class_q == gg_class_t'(c);
     assign class_waiting[c] = head_q[c].valid || (pending_q && pending_class_q == gg_class_t'(c));
     assign class_sending[c] = tx_txsel_busy && tx_txsel_busy_class == gg_class_t'(c);
   end
@@ -197,13 +221,14 @@ module gg_txsel
         .cbs_csr_rsp   (cbs_csr_rsp),
         .class_waiting (class_waiting),
         .class_sending (class_sending),
+        .class_hidden  (class_hidden),
         .credit_ok     (credit_ok)
     );
   end else begin : g_no_cbs
     assign credit_ok = '1;
 
     logic unused_cbs;
-    assign unused_cbs = ^{class_waiting, class_sending};
+    assign unused_cbs = ^{class_waiting, class_sending, class_hidden};
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cbs_csr_rsp <= '0;

@@ -18,6 +18,7 @@ module gg_txsel_cbs
 
     input  logic [NUM_CLASSES-1:0] class_waiting,
     input  logic [NUM_CLASSES-1:0] class_sending,
+    input  logic [NUM_CLASSES-1:0] class_hidden,
     output logic [NUM_CLASSES-1:0] credit_ok
 );
 
@@ -93,6 +94,8 @@ module gg_txsel_cbs
         credit_q[c] <= (send_step < lo_limit) ? lo_limit : send_step;
       end else if (class_waiting[c]) begin
         credit_q[c] <= (idle_step > hi_limit) ? hi_limit : idle_step;
+      end else if (class_hidden[c]) begin
+        credit_q[c] <= credit_q[c];
       end else if (credit_q[c] < 0) begin
         credit_q[c] <= (idle_step > 0) ? '0 : idle_step;
       end else begin
