@@ -211,6 +211,11 @@ task automatic finish_test();
   if (!skip_counters) check_counters();
   $display("frames in %0d, copies expected %0d, checks %0d, errors %0d", gg_model_frames_in(),
            gg_model_copies_out(), checks, errors);
+  for (int code = 1; code < DROP_CODES; code++) begin
+    longint total = 0;
+    for (int p = 0; p < NUM_PORTS; p++) total += gg_model_drops(p, code);
+    if (total > 0) $display("dropped with reason %0d: %0d frames", code, total);
+  end
   $display("shaper monitor: %0d frames, %0d shaped, %0d residence discards", u_dut.u_ats_mon.frames,
            u_dut.u_ats_mon.shaped, u_dut.u_ats_mon.residence_drops);
   if (scoreboard.latency_count > 0)
@@ -267,6 +272,82 @@ task automatic test_flood_learn();
   drain();
   send(2, frame_to(2, mac_of(1), 70));
   send(0, make_frame(48'hff_ff_ff_ff_ff_ff, mac_of(0), -1, 0, 64, next_tag++));
+endtask
+
+function automatic bit [255:0] sgate_entry(int init_state);
+  bit [255:0] data = '0;
+  data[0] = 1'b1;
+  data[6:2] = init_state[4:0];
+  return data;
+endfunction
+
+// Maximum SDU with blocking, meters with both colors in and out, and stream
+// gates held in one state
+task automatic test_policing();
+  int from = NUM_PORTS - 5, to = NUM_PORTS - 4;
+  longint rate_100m = 3355443;
+  gg_frame frame;
+  bring_up();
+  learn_stations(1);
+
+  // maximum SDU, then blocked until the filter is written again
+  regs.table_write(TBL_FILTER, 1, filter_entry(-1, 200, 1'b1));
+  regs.table_write(TBL_STREAM_TCAM, 0, stream_entry(mac_of(to), 1, 1, 1));
+  for (int n = 0; n < 6; n++) send(from, frame_to(from, mac_of(to), n == 2 ? 300 : 150, 1, 1));
+  drain();
+  regs.table_write(TBL_FILTER, 1, filter_entry(-1, 200, 1'b1));
+  for (int n = 0; n < 3; n++) send(from, frame_to(from, mac_of(to), 150, 1, 1));
+  drain();
+
+  // color-aware coupled meter at 100 Mb/s, some frames entering yellow
+  regs.table_write(TBL_METER, 2, meter_entry(rate_100m, 3000, rate_100m, 2000, 1'b1, 1'b1));
+  regs.table_write(TBL_FILTER, 2, filter_entry(-1, 0, 1'b0, 2));
+  regs.table_write(TBL_STREAM_TCAM, 1, stream_entry(mac_of(to), 1, 2, 2));
+  for (int n = 0; n < 30; n++) begin
+    frame = make_frame(mac_of(to), mac_of(from), 1, 2, 500, next_tag++, 16'h88b5, n % 3 == 0);
+    frame.gap = (n % 10 == 9) ? 2000 : 0;
+    send(from, frame);
+  end
+  drain();
+
+  // color-blind meter that drops yellow and marks all red after the first red
+  regs.table_write(TBL_METER, 3, meter_entry(rate_100m, 1500, rate_100m, 1500, 1'b0, 1'b0, 1'b1, 1'b1));
+  regs.table_write(TBL_FILTER, 3, filter_entry(-1, 0, 1'b0, 3));
+  regs.table_write(TBL_STREAM_TCAM, 2, stream_entry(mac_of(to), 1, 3, 3));
+  for (int n = 0; n < 12; n++) send(from, frame_to(from, mac_of(to), 400, 1, 3));
+  drain();
+
+  // stream gates: one closed, one open with an internal priority
+  regs.table_write(TBL_SGATE, 5, sgate_entry(0));
+  regs.table_write(TBL_SGATE, 6, sgate_entry(5'b011_11));
+  regs.table_write(TBL_FILTER, 4, filter_entry(-1) | (256'(1) << 16) | (256'(5) << 17));
+  regs.table_write(TBL_FILTER, 5, filter_entry(-1) | (256'(1) << 16) | (256'(6) << 17));
+  regs.table_write(TBL_STREAM_TCAM, 3, stream_entry(mac_of(to), 1, 4, 4));
+  regs.table_write(TBL_STREAM_TCAM, 4, stream_entry(mac_of(to), 1, 5, 5));
+  for (int n = 0; n < 4; n++) begin
+    send(from, frame_to(from, mac_of(to), 100, 1, 4));
+    send(from, frame_to(from, mac_of(to), 100, 1, 5));
+  end
+endtask
+
+// Host frames sent straight to one port, and link-local frames to the host
+task automatic test_host_direct();
+  gg_frame frame;
+  bring_up();
+  learn_stations();
+  for (int n = 0; n < 3; n++)
+    for (int to = 0; to < 16; to++) begin
+      frame = frame_to(HOST, mac_of(200 + to), 64 + 16 * n + to);
+      frame.tdest = 16 | to;
+      send(HOST, frame);
+      frame = frame_to(HOST, mac_of(to % NUM_PORTS), 70);
+      frame.tdest = to;
+      send(HOST, frame);
+    end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    send(p, frame_to(p, 48'h01_80_c2_00_00_00 | (p % 16), 64));
+    send(p, frame_to(p, 48'h01_80_c2_00_00_10, 64));
+  end
 endtask
 
 task automatic test_vlan_edit();
@@ -588,6 +669,8 @@ task automatic run_test(string name);
     "smoke": test_smoke();
     "flood_learn": test_flood_learn();
     "vlan_edit": test_vlan_edit();
+    "host_direct": test_host_direct();
+    "policing": test_policing();
     "random_mixed": test_random_mixed();
     "rx_errors": test_rx_errors();
     "reset_traffic": test_reset_traffic();

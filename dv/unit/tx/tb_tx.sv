@@ -735,6 +735,43 @@ module tb_tx #(
     end
   endtask
 
+  // Reset in mid-frame: every frame held is dropped, and a read in the first
+  // cycle after reset and later frames behave as after power-up
+  task automatic test_reset();
+    logic [CMD_DATA_W-1:0] back;
+    int sent_before;
+    set_port(10000);
+    for (int i = 0; i < 30; i++) enqueue(make_frame(i % 8, $urandom_range(64, 1500), 0, 1, 0));
+    while (frames_done < 5) @(negedge clk);
+    while (!(m_tvalid && beats_in_frame > 2)) @(negedge clk);
+    rst_n = 0;
+    init_done = 0;
+    repeat (3) @(negedge clk);
+    foreach (queue_q[c]) queue_q[c] = {};
+    expect_q = {};
+    copy_pipe = {};
+    copy_due = {};
+    word_due.delete();
+    link_due.delete();
+    rx_bytes = {};
+    beats_in_frame = 0;
+    in_frame = 0;
+    sent_before = frames_done;
+    releases = frames_done;
+    rst_n = 1;
+    read_cmd(TBL_CBS, PORT * 8 + 1, back);
+    if (back != '0) begin
+      $error("shaper entry not cleared by reset");
+      errors++;
+    end
+    checks++;
+    repeat (5) @(negedge clk);
+    init_done = 1;
+    set_port(10000);
+    for (int i = 0; i < 40; i++) enqueue(make_frame(i % 8, $urandom_range(18, 1500), i[0], i[1], 0));
+    wait_done(sent_before + 40, 100000);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     void'($value$plusargs("gnt=%d", gnt_pct));
@@ -747,6 +784,7 @@ module tb_tx #(
     case (test_name)
       "line": test_line();
       "random": test_random(400);
+      "reset": test_reset();
       "preselect": test_preselect();
       "elig": test_elig();
       "cbs": test_cbs();

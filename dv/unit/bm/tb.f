@@ -1,0 +1,3 @@
+-f rtl/gg.f
+dv/unit/bm/bm_model.sv
+dv/unit/bm/tb_bm.sv
