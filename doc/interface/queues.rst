@@ -146,7 +146,9 @@ count is zero. Only one discard request is held at a time. While it waits for
 ``bm_qm_disc_ready`` the admission stage holds the next frame.
 
 Every frame gives one ``qm_csr_in_evt`` in the cycle after it passes admission,
-whether it is queued or dropped. Its ``drop`` field is the reason carried in
+whether it is queued or dropped. Frames pass admission at most every other
+cycle, the rate at which the merge issues them, so two counter events are never
+in adjacent cycles. Its ``drop`` field is the reason carried in
 ``eof.drop``. Refusals by egress admission show only in ``qm_csr_drop_valid``.
 
 Descriptor and eligibility time

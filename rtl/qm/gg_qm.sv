@@ -266,9 +266,10 @@ module gg_qm
 
   // A frame leaves the decode stage only when both the replicator and the
   // discard output can take it, so the stall does not wait on the admission
-  // result.
+  // result. Frames pass at most every other cycle, the merge's own rate, to
+  // keep counter events two cycles apart.
   assign disc_free = !qm_bm_disc_valid || bm_qm_disc_ready;
-  assign s1_fire = s1_valid_q && r_ready && disc_free;
+  assign s1_fire = s1_valid_q && r_ready && disc_free && !qm_csr_in_evt_valid;
   assign s1_to_queues = s1_admitted != '0;
   assign s1_to_disc = !s1_to_queues && s1_frame_q.cell_cnt != '0;
 

@@ -63,6 +63,10 @@ module gg_qm_chk
     end
   end
 
+  // Counter events
+  a_in_evt_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_fire |=> !s1_fire);
+
   // Input queue
   a_inq_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) inq_push |-> !inq_full);
