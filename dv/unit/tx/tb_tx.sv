@@ -748,9 +748,9 @@ module tb_tx #(
     init_done = 0;
     repeat (3) @(negedge clk);
     foreach (queue_q[c]) queue_q[c] = {};
-    expect_q = {};
+    expect_q  = {};
     copy_pipe = {};
-    copy_due = {};
+    copy_due  = {};
     word_due.delete();
     link_due.delete();
     rx_bytes = {};
@@ -768,7 +768,8 @@ module tb_tx #(
     repeat (5) @(negedge clk);
     init_done = 1;
     set_port(10000);
-    for (int i = 0; i < 40; i++) enqueue(make_frame(i % 8, $urandom_range(18, 1500), i[0], i[1], 0));
+    for (int i = 0; i < 40; i++)
+      enqueue(make_frame(i % 8, $urandom_range(18, 1500), i[0], i[1], 0));
     wait_done(sent_before + 40, 100000);
   endtask
 
