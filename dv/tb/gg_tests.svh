@@ -557,10 +557,10 @@ task automatic test_ats_rewrite();
   shaped_queue_map();
   learn_stations(1);
   shaped_stream(3, mac_of(to), 1, 13, 16 * NS, 1500, 6, 64'd1_000_000 * NS);
-  for (int round = 0; round < 6; round++) begin
+  for (int round = 0; round < 10; round++) begin
     for (int n = 0; n < 12; n++) send(from, shaped_frame(from, mac_of(to), 64 + 40 * n));
     repeat (150 + 37 * round) @(posedge clk);
-    regs.table_write(TBL_ATS_INST, 13, ats_inst_entry(int'((8 + 4 * round) * NS), 500 + 300 * round, 6, 0), 0);
+    regs.table_write(TBL_ATS_INST, 13, ats_inst_entry(int'((8 + 4 * (round % 6)) * NS), 500 + 300 * (round % 6), 6, 0), 0);
     regs.wait_cmd();
     drain();
   end

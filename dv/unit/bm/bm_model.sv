@@ -40,6 +40,7 @@ package bm_model_pkg;
     int init_cycles;
     int errors;
     int checks;
+    bit trace;
 
     // Admission table and counters. The exact values leave out frees whose
     // time depends on when the walker ran; those cells sit in maybe_free.
@@ -50,6 +51,8 @@ package bm_model_pkg;
     int limit_min[];
     int limit_max[];
     int due_free[longint][$];
+    int settling;
+    int settling_of[];
     int due_alloc[longint][$];
 
     // Cells
@@ -115,6 +118,7 @@ package bm_model_pkg;
       reserve = new[num_ports];
       shift = new[num_ports];
       use_exact = new[num_ports];
+      settling_of = new[num_ports];
       limit_min = new[num_ports];
       limit_max = new[num_ports];
       wr_free_at = new[num_ports];
@@ -141,10 +145,12 @@ package bm_model_pkg;
         reserve[p] = 16;
         shift[p] = 1;
         use_exact[p] = 0;
+        settling_of[p] = 0;
         wr_free_at[p] = 0;
         rd_free_at[p] = 0;
       end
       free_exact = num_cells;
+      settling = 0;
       foreach (held[x]) begin
         held[x] = 0;
         gen[x] = 0;
@@ -185,12 +191,13 @@ package bm_model_pkg;
       return -1;
     endfunction
 
+    // Walker frees that may already show: undecided ones and settled ones not yet due
     function int maybe_count();
-      return maybe_free.num();
+      return maybe_free.num() + settling;
     endfunction
 
     function int maybe_of(int port);
-      int n = 0;
+      int n = settling_of[port];
       foreach (maybe_free[x]) if (owner[x] == port) n++;
       return n;
     endfunction
@@ -237,9 +244,13 @@ package bm_model_pkg;
         maybe_free[x] = 1;
     endfunction
 
-    function void free_now(int x, longint visible);
+    function void free_now(int x, longint visible, bit walker);
       held[x] = 0;
-      due_free[visible].push_back(owner[x]);
+      due_free[visible].push_back(walker ? owner[x] + MAXP : owner[x]);
+      if (walker) begin
+        settling++;
+        settling_of[owner[x]]++;
+      end
       frees++;
     endfunction
 
@@ -248,7 +259,7 @@ package bm_model_pkg;
       last_read[x] = int'(cycle);
       if (walker_done[x] == walker_total[x]) begin
         if (reads_done[x] + walker_done[x] == need[x]) begin
-          free_now(x, cycle + 3);
+          free_now(x, cycle + 3, 0);
           known_fifo.push_back(x);
         end
       end else begin
@@ -266,7 +277,7 @@ package bm_model_pkg;
           if (last_read[x] + 3 > visible) visible = last_read[x] + 3;
           maybe_free.delete(x);
           floating_free[x] = 1;
-          free_now(x, visible);
+          free_now(x, visible, 1);
         end
       end
       walker_busy = 0;
@@ -337,16 +348,22 @@ package bm_model_pkg;
 
       // Counters as they stand at the start of this cycle
       if (due_alloc.exists(cycle)) begin
-        foreach (due_alloc[cycle][i]) begin
+        foreach (due_alloc[cycle, i]) begin
           free_exact--;
           use_exact[due_alloc[cycle][i]]++;
         end
         due_alloc.delete(cycle);
       end
       if (due_free.exists(cycle)) begin
-        foreach (due_free[cycle][i]) begin
+        foreach (due_free[cycle, i]) begin
+          int p = due_free[cycle][i];
+          if (p >= MAXP) begin
+            p -= MAXP;
+            settling--;
+            settling_of[p]--;
+          end
           free_exact++;
-          use_exact[due_free[cycle][i]]--;
+          use_exact[p]--;
         end
         due_free.delete(cycle);
       end
@@ -354,6 +371,7 @@ package bm_model_pkg;
       checks++;
       if (out.init_done !== init_expected)
         fail($sformatf("cycle %0d: init done %b, expected %b", cycle, out.init_done, init_expected));
+      if (trace) $display("%0d: F %0d exact %0d maybe %0d ready %b disc %b cnt %0d alloc %b ok %b rd %b", cycle, out.free_cells, free_exact, maybe_count(), out.disc_ready, in.disc_valid, in.disc.cell_cnt, out.alloc_gnt, out.alloc_ok, out.rd_gnt);
       if (int'(out.free_cells) < free_exact || int'(out.free_cells) > free_exact + maybe_count())
         fail($sformatf("cycle %0d: free cells %0d, expected %0d (up to %0d walker frees pending)",
                        cycle, out.free_cells, free_exact, maybe_count()));

@@ -475,6 +475,7 @@ module tb_bm;
     do_random = $test$plusargs("random");
 
     model = new(NUM_PORTS, NUM_CELLS);
+    model.trace = $test$plusargs("trace");
     defaults();
     generate_frames = 0;
     sweep_alloc = 0;
