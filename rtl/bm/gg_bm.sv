@@ -51,7 +51,8 @@ module gg_bm
   localparam logic [CELL_W-1:0] RESERVE_RESET = CELL_W'(16);
   localparam logic [SHIFT_W-1:0] SHIFT_RESET = SHIFT_W'(1);
   localparam logic [CNT_W-1:0] RESERVE_TOTAL = CNT_W'(NUM_PORTS * 16);
-  localparam logic [CNT_W-1:0] LIMIT_SHARED_RESET = (CNT_W'(NUM_CELLS) - RESERVE_TOTAL) >> 1;
+  localparam logic [CNT_W-1:0] LIMIT_SHARED_RESET =
+      (CNT_W'(NUM_CELLS) > RESERVE_TOTAL) ? (CNT_W'(NUM_CELLS) - RESERVE_TOTAL) >> 1 : '0;
 
   typedef enum logic [1:0] {
     OP_WRITE = 2'd0,
