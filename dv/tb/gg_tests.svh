@@ -226,15 +226,20 @@ task automatic finish_test();
   $finish;
 endtask
 
-// Random unicast among learned stations, at a fraction of line rate
-task automatic random_traffic(int frames, int max_len, int vid = -1, int gap_max = 0);
+// Random unicast among learned stations. A VID of -2 mixes untagged frames
+// and frames tagged in VLAN 1.
+task automatic random_traffic(int frames, int max_len, int vid = -2, int gap_max = 0);
   for (int n = 0; n < frames; n++) begin
     int from = $urandom_range(NUM_PORTS - 1);
     int to = $urandom_range(NUM_PORTS - 2);
     int len = $urandom_range(max_len, 60);
     gg_frame frame;
+    int frame_vid = vid;
     if (to >= from) to++;
-    frame = frame_to(from, mac_of(to), len, vid, $urandom_range(7));
+
+    // half the frames tagged with a random priority, so that every class is used
+    if (vid == -2) frame_vid = $urandom_range(1) ? 1 : -1;
+    frame = frame_to(from, mac_of(to), len, frame_vid, $urandom_range(7));
     frame.gap = $urandom_range(gap_max);
     send(from, frame);
   end

@@ -348,14 +348,14 @@ package bm_model_pkg;
 
       // Counters as they stand at the start of this cycle
       if (due_alloc.exists(cycle)) begin
-        foreach (due_alloc[cycle, i]) begin
+        for (int i = 0; i < due_alloc[cycle].size(); i++) begin
           free_exact--;
           use_exact[due_alloc[cycle][i]]++;
         end
         due_alloc.delete(cycle);
       end
       if (due_free.exists(cycle)) begin
-        foreach (due_free[cycle, i]) begin
+        for (int i = 0; i < due_free[cycle].size(); i++) begin
           int p = due_free[cycle][i];
           if (p >= MAXP) begin
             p -= MAXP;
