@@ -91,7 +91,7 @@ Bits        Field          Reset      Meaning
                                       shift.
 ==========  =============  =========  ==================================================
 
-After reset ``TBL_PORT_OUT`` holds ``rate_mbps`` = 0, ``prio_to_class`` and
+After reset ``TBL_PORT_OUT`` holds ``rate_mbps`` = 10,000, ``prio_to_class`` and
 ``pcp_remap`` both mapping priority p to p, and ``tx_enable`` = 1. Every entry
 of ``TBL_SQ_MAP`` is 0.
 

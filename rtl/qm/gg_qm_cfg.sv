@@ -19,9 +19,10 @@ module gg_qm_cfg
   localparam int PORT_OUT_W = 16 + 2 * NUM_CLASSES * PCP_W + 1;
   localparam int SQ_ENTRIES = NUM_PORTS * NUM_CLASSES;
 
-  // Identity priority-to-class and PCP maps, transmit enabled
+  // Identity priority-to-class and PCP maps, transmit enabled, and the
+  // 10,000 Mb/s rate that transmission selection assumes after reset
   localparam logic [NUM_CLASSES*CLASS_W-1:0] IDENTITY_MAP = 24'o76543210;
-  localparam logic [PORT_OUT_W-1:0] PORT_OUT_RESET = {1'b1, IDENTITY_MAP, IDENTITY_MAP, 16'd0};
+  localparam logic [PORT_OUT_W-1:0] PORT_OUT_RESET = {1'b1, IDENTITY_MAP, IDENTITY_MAP, 16'd10000};
 
   localparam qm_admit_t ADMIT_RESET = '{
       entry_shift: 4'd1,
