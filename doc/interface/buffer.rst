@@ -127,8 +127,9 @@ The walker takes a discard request (``head_cell``, ``cell_cnt``, ``copies``,
 op per cell, starting at ``head_cell`` and following the links, and each op
 counts like a read op with the request's ``copies`` and ``in_port``. Walker ops
 touch no data bank. The walker has the lowest priority and issues at most one
-op every three cycles, because it waits for the link of the cell before. Ready
-rises again in the cycle after the grant of its last op.
+op every two cycles, because the link of a cell leaves the link RAM two cycles
+after the cell's grant. Ready rises again in the cycle after the grant of its
+last op.
 
 Allocation
 ~~~~~~~~~~

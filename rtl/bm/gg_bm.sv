@@ -470,7 +470,9 @@ module gg_bm
   // Discard walker
   logic walker_active_q;
   logic walker_wait_q;
+  logic walker_link;
   logic [CIDX_W-1:0] walker_cell_q;
+  logic [CIDX_W-1:0] walker_cell;
   logic [CELL_CNT_W-1:0] walker_left_q;
   logic [COPY_W-1:0] walker_copies_q;
   gg_port_t walker_in_port_q;
@@ -480,7 +482,12 @@ module gg_bm
 
   assign bm_qm_disc_ready = init_done_q && !walker_active_q;
   assign disc_take = qm_bm_disc_valid && bm_qm_disc_ready;
-  assign walker_req = walker_active_q && !walker_wait_q;
+
+  // The link of the cell just walked leaves the RAM two cycles after the grant. We request
+  // with it straight away and keep it in case the slot goes to someone else.
+  assign walker_link = walker_wait_q && bank_op_q[1].valid && bank_op_q[1].kind == OP_DISC;
+  assign walker_req = walker_active_q && (!walker_wait_q || walker_link);
+  assign walker_cell = walker_link ? link_rd_data : walker_cell_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -499,7 +506,10 @@ module gg_bm
         walker_in_port_q <= qm_bm_disc.in_port;
       end
 
-      // The next cell index comes out of the link RAM two cycles after the grant
+      if (walker_link) begin
+        walker_wait_q <= 1'b0;
+        walker_cell_q <= link_rd_data;
+      end
       if (sel_disc) begin
         walker_left_q <= walker_left_q - 1'b1;
         if (walker_left_q == CELL_CNT_W'(1)) begin
@@ -507,10 +517,6 @@ module gg_bm
         end else begin
           walker_wait_q <= 1'b1;
         end
-      end
-      if (walker_wait_q && bank_op_q[1].valid && bank_op_q[1].kind == OP_DISC) begin
-        walker_wait_q <= 1'b0;
-        walker_cell_q <= link_rd_data;
       end
     end
   end
@@ -555,7 +561,7 @@ module gg_bm
     end else if (sel_disc) begin
       op_next.valid = 1'b1;
       op_next.kind = OP_DISC;
-      op_next.cell_index = walker_cell_q;
+      op_next.cell_index = walker_cell;
       op_next.copies = walker_copies_q;
       op_next.in_port = walker_in_port_q;
     end
