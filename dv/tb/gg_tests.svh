@@ -335,6 +335,69 @@ task automatic test_policing();
   end
 endtask
 
+// Register map, responses, the local time read-out and table read-back
+task automatic expect_read(logic [15:0] addr, logic [31:0] value, logic [1:0] resp = 2'b00);
+  logic [31:0] data;
+  logic [1:0] got;
+  axil.read(addr, data, got);
+  check(got == resp && data == value,
+        $sformatf("read of %04h: %08h response %0d, expected %08h response %0d", addr, data, got, value, resp));
+endtask
+
+task automatic test_registers();
+  logic [31:0] low, high;
+  logic [1:0] resp;
+  bit [255:0] entry;
+  longint expected;
+  bring_up();
+
+  // identification and reset values
+  expect_read(REG_ID, ID_VALUE);
+  expect_read(REG_BUILD, 32'(NUM_PORTS) | (32'(NUM_INST) << 16));
+  expect_read(REG_BUILD_CELLS, 32'(NUM_CELLS));
+  expect_read(REG_STATUS, 32'h1);
+  expect_read(REG_MAX_FRAME_LEN, 32'd1518);
+  expect_read(REG_TIME_INCR, TIME_INCR_RESET);
+  expect_read(REG_IRQ_ENABLE, 32'h0);
+
+  // read-write, read-only and unlisted addresses
+  regs.write(REG_IRQ_ENABLE, 32'h0000_007f);
+  expect_read(REG_IRQ_ENABLE, 32'h0000_007f);
+  regs.write(REG_IRQ_ENABLE, 32'h0);
+  axil.write(REG_ID, 32'h1234_5678, resp);
+  check(resp == 2'b00, $sformatf("write to ID got response %0d", resp));
+  expect_read(REG_ID, ID_VALUE);
+  axil.write(16'h0200, 32'h1, resp);
+  check(resp == 2'b10, $sformatf("write to an unlisted address got response %0d", resp));
+  expect_read(16'h0200, 32'h0, 2'b10);
+
+  // local time of the cycle after the AR handshake
+  for (int n = 0; n < 4; n++) begin
+    regs.read(REG_NOW0, low);
+    expected = gg_model_time_at(axil.last_read_cycle + 1);
+    regs.read(REG_NOW1, high);
+    check({high[7:0], low} == expected[39:0] && high[15:8] == expected[47:40],
+          $sformatf("NOW reads %02h_%02h_%08h, expected %012h", high[15:8], high[7:0], low, expected[47:0]));
+    repeat ($urandom_range(300)) @(posedge clk);
+  end
+
+  // table read-back, and a learned entry as the lookup reports it
+  regs.table_write(TBL_VLAN, 77, vlan_entry(32'h0123, 32'h0101));
+  regs.table_read(TBL_VLAN, 77, entry);
+  check(entry == vlan_entry(32'h0123, 32'h0101), $sformatf("VLAN 77 reads back %064h", entry));
+  learn_stations();
+  begin
+    int set = gg_model_fdb_set(mac_of(5), 1);
+    regs.table_read(TBL_FDB, set * 4, entry);
+    check(entry == fdb_entry(mac_of(5), 1, 1 << 5, 1'b0, 5), $sformatf("learned entry reads %064h", entry));
+  end
+
+  // an unknown table fails at once
+  axil.write(REG_CMD, 32'h000c_0000, resp);
+  regs.read(REG_STATUS, low);
+  check(low[3], "command to table 12 does not set cmd_error");
+endtask
+
 // Host frames sent straight to one port, and link-local frames to the host
 task automatic test_host_direct();
   gg_frame frame;
@@ -676,6 +739,7 @@ task automatic run_test(string name);
     "vlan_edit": test_vlan_edit();
     "host_direct": test_host_direct();
     "policing": test_policing();
+    "registers": test_registers();
     "random_mixed": test_random_mixed();
     "rx_errors": test_rx_errors();
     "reset_traffic": test_reset_traffic();

@@ -409,7 +409,18 @@ module tb_bm;
   task automatic drain();
     generate_frames = 0;
     tx_pause = 0;
-    while (!quiet()) @(posedge clk);
+    for (int n = 0; !quiet(); n++) begin
+      if (n == 200_000) begin
+        $display("stuck: stored %0d discards %0d walker %b pending %b", stored.size(),
+                 disc_queue.size(), model.walker_busy, model.pending());
+        for (int p = 0; p < NUM_PORTS; p++)
+          $display("  port %0d: rx %b cells %0d written %0d planned %0d refused %b tx %b queue %0d",
+                   p, rx_active[p], rx_cells[p].size(), rx_written[p], rx_planned[p],
+                   rx_refused[p], tx_busy[p], tx_queue[p].size());
+        $fatal(1, "drain did not finish");
+      end
+      @(posedge clk);
+    end
     repeat (8) @(posedge clk);
   endtask
 
@@ -448,7 +459,14 @@ module tb_bm;
     sweep_given = 0;
     sweep_refused = 0;
     sweep_alloc = 1;
-    while (sweep_given < NUM_CELLS && cycle < watchdog) @(posedge clk);
+    for (int n = 0; sweep_given < NUM_CELLS; n++) begin
+      if (n == 20 * NUM_CELLS) begin
+        $display("sweep stuck: given %0d refused %0d free cells %0d", sweep_given, sweep_refused,
+                 bm_qm_free_cells);
+        $fatal(1, "sweep did not finish");
+      end
+      @(posedge clk);
+    end
     repeat (20) @(posedge clk);
     sweep_alloc = 0;
     if (sweep_given != NUM_CELLS || int'(bm_qm_free_cells) != 0) begin
@@ -511,6 +529,7 @@ module tb_bm;
       run_phase(3000);
       drain();
 
+      $display("cycle %0d: flood", cycle);
       // One port floods while the transmit side stalls
       defaults();
       admit(3, 4, 2);
@@ -521,6 +540,7 @@ module tb_bm;
       drain();
       expect_empty("after the flood");
 
+      $display("cycle %0d: table traffic", cycle);
       // Table reads and writes mixed with traffic
       defaults();
       csr_rate = 50;
@@ -551,6 +571,7 @@ module tb_bm;
 
     drain();
     expect_empty("after traffic");
+    $display("cycle %0d: sweep", cycle);
     sweep_port = $urandom_range(NUM_PORTS - 1);
     sweep_all();
 
