@@ -551,7 +551,7 @@ module gg_tx
     end
   end
 
-  // Seen only by the bound checker
+  // Status for the bound checker, and port fields that other units decode
   logic unused_status;
   assign unused_status = ^{copy_full, copy_count, word_full, len_count, edit_count, frame_count,
                            frame_empty, txsel_tx_start_retime, port_out_wr.reserved,

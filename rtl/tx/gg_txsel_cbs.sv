@@ -37,6 +37,11 @@ module gg_txsel_cbs
   cbs_entry_t entry_q[NUM_CLASSES];
   logic signed [CREDIT_W-1:0] idle_lead_q[NUM_CLASSES];
   logic signed [CREDIT_W-1:0] send_lead_q[NUM_CLASSES];
+  logic signed [CREDIT_W-1:0] hi_bound_q[NUM_CLASSES];
+  logic signed [CREDIT_W-1:0] lo_bound_q[NUM_CLASSES];
+  logic signed [CREDIT_W-1:0] idle_neg_q[NUM_CLASSES];
+  logic signed [CREDIT_W-1:0] idle_wr;
+  logic signed [CREDIT_W-1:0] send_wr;
   logic signed [CREDIT_W-1:0] credit_q[NUM_CLASSES];
   cbs_entry_t entry_wr;
   logic hit;
@@ -47,18 +52,28 @@ module gg_txsel_cbs
       csr_dcmd.index[CMD_INDEX_W-1:CLASS_W] == (CMD_INDEX_W - CLASS_W)'(PORT_ID);
   assign wr_class = csr_dcmd.index[CLASS_W-1:0];
 
-  // Entry write and lead constants
+  assign idle_wr = CREDIT_W'($signed({1'b0, entry_wr.idle_slope}));
+  assign send_wr = CREDIT_W'(entry_wr.send_slope);
+
+  // Entry write and constants. The clamp bounds are moved by one step, so the
+  // credit loop compares the old credit while it adds.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         entry_q[c]     <= '0;
         idle_lead_q[c] <= '0;
+        hi_bound_q[c]  <= '0;
+        lo_bound_q[c]  <= '0;
+        idle_neg_q[c]  <= '0;
         send_lead_q[c] <= '0;
       end
     end else if (hit && csr_dcmd.op == CMD_WRITE) begin
       entry_q[wr_class]     <= entry_wr;
-      idle_lead_q[wr_class] <= CREDIT_W'($signed({1'b0, entry_wr.idle_slope})) * LEAD_CYCLES;
-      send_lead_q[wr_class] <= CREDIT_W'(entry_wr.send_slope) * LEAD_CYCLES;
+      idle_lead_q[wr_class] <= idle_wr * LEAD_CYCLES;
+      send_lead_q[wr_class] <= send_wr * LEAD_CYCLES;
+      hi_bound_q[wr_class]  <= (CREDIT_W'(entry_wr.hi_credit) <<< TIME_FRAC_W) - idle_wr;
+      lo_bound_q[wr_class]  <= (CREDIT_W'(entry_wr.lo_credit) <<< TIME_FRAC_W) - send_wr;
+      idle_neg_q[wr_class]  <= -idle_wr;
     end
   end
 
@@ -91,13 +106,13 @@ module gg_txsel_cbs
       end else if (!entry_q[c].enable) begin
         credit_q[c] <= '0;
       end else if (class_sending[c]) begin
-        credit_q[c] <= (send_step < lo_limit) ? lo_limit : send_step;
+        credit_q[c] <= (credit_q[c] < lo_bound_q[c]) ? lo_limit : send_step;
       end else if (class_waiting[c]) begin
-        credit_q[c] <= (idle_step > hi_limit) ? hi_limit : idle_step;
+        credit_q[c] <= (credit_q[c] > hi_bound_q[c]) ? hi_limit : idle_step;
       end else if (class_hidden[c]) begin
         credit_q[c] <= credit_q[c];
       end else if (credit_q[c] < 0) begin
-        credit_q[c] <= (idle_step > 0) ? '0 : idle_step;
+        credit_q[c] <= (credit_q[c] > idle_neg_q[c]) ? '0 : idle_step;
       end else begin
         credit_q[c] <= '0;
       end
