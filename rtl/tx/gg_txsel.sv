@@ -112,7 +112,7 @@ module gg_txsel
   assign unused_port_out = ^{port_out_wr.reserved, port_out_wr.tx_enable, port_out_wr.pcp_remap,
                              port_out_wr.prio_to_class};
 
-  // Frame held in gg_tx after a missed window
+  // Committed frame until its first beat, and whether it missed its window
   logic pending_q;
   gg_class_t pending_class_q;
   gg_len_t pending_len_q;
