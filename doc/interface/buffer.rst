@@ -74,7 +74,7 @@ Cycle  Write op                    Read op
 A port that was granted an op of w words in cycle T is not granted another op
 of the same kind (write for a receive port, read for a transmit port) before
 cycle T + w. A requester may therefore keep its request high, and its words
-never overlap. The read count and the free list are updated in cycle T + 2 of
+never overlap. The read count and the free list are updated in cycle T + 3 of
 a read or walker op.
 
 Arbitration
@@ -113,9 +113,10 @@ reader must give the frame's copy count and ingress port with every op, and a
 cell is freed exactly once after all of its copies have read it or been
 discarded.
 
-Ops on the same cell count correctly in any spacing, also in adjacent cycles,
-because the count of the op right behind is forwarded to the next op. Data and
-link of a freed cell are left as they are.
+Ops on the same cell count correctly in any spacing, also in adjacent cycles.
+The count is read in cycle T + 1, registered, and updated in cycle T + 3, so
+the new counts of the two ops just ahead are forwarded to the op that follows
+them. Data and link of a freed cell are left as they are.
 
 Discard walker
 ~~~~~~~~~~~~~~
@@ -192,7 +193,7 @@ A port below its reserve is never refused while F > 0, because L(p) is at
 least the reserve it was computed from.
 
 ``bm_qm_free_cells`` shows F from a flop. It drops in the cycle after a given
-allocation and rises in cycle T + 3 of a freeing op granted in cycle T.
+allocation and rises in cycle T + 4 of a freeing op granted in cycle T.
 
 TBL_BM_ADMIT
 ~~~~~~~~~~~~
@@ -242,9 +243,10 @@ read count         4,096 × 5                    1R1W
 free list          4,096 × 12                   1R1W
 =================  ===========================  ===========
 
-Every RAM output goes straight into a flop or into one level of selection
-before a flop. Read data leave the bank, are registered once and then reach
-their port through a four-way selection.
+The outputs of the banks, the read count RAM and the free list go straight
+into flops. Read data are registered once and then reach their port through a
+four-way selection. The link RAM output feeds the link register of the readers
+and, through two multiplexers, the op register of the walker.
 
 Assertions
 ~~~~~~~~~~

@@ -217,8 +217,8 @@ module gg_bm
   logic [CIDX_W-1:0] list_wr_ptr_q;
   logic [CIDX_W:0] list_count_q;
   logic [CIDX_W-1:0] list_rd_data;
-  logic free_s2;
-  logic [CIDX_W-1:0] free_cell_s2;
+  logic free_s3;
+  logic [CIDX_W-1:0] free_cell_s3;
 
   function automatic logic [CIDX_W-1:0] next_ptr(logic [CIDX_W-1:0] ptr);
     return (ptr == CIDX_W'(NUM_CELLS - 1)) ? '0 : ptr + 1'b1;
@@ -252,9 +252,9 @@ module gg_bm
       .rd_en  (fetch),
       .rd_addr(list_rd_ptr_q),
       .rd_data(list_rd_data),
-      .wr_en  (free_s2),
+      .wr_en  (free_s3),
       .wr_addr(list_wr_ptr_q),
-      .wr_data(free_cell_s2)
+      .wr_data(free_cell_s3)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,17 +272,17 @@ module gg_bm
       if (fetch) begin
         list_rd_ptr_q <= next_ptr(list_rd_ptr_q);
       end
-      if (free_s2) begin
+      if (free_s3) begin
         list_wr_ptr_q <= next_ptr(list_wr_ptr_q);
       end
-      if (fetch != free_s2) begin
-        list_count_q <= free_s2 ? list_count_q + 1'b1 : list_count_q - 1'b1;
+      if (fetch != free_s3) begin
+        list_count_q <= free_s3 ? list_count_q + 1'b1 : list_count_q - 1'b1;
       end
     end
   end
 
   // Admission counters
-  logic [PIDX_W-1:0] free_port_s2;
+  logic [PIDX_W-1:0] free_port_s3;
   logic [NUM_PORTS-1:0][CELL_W-1:0] reserve_next;
   logic same_port;
   logic signed [UNUSED_W:0] unused_delta;
@@ -308,12 +308,12 @@ module gg_bm
         alloc_used = used_q[p];
         alloc_reserve = reserve_next[p];
       end
-      if (free_port_s2 == PIDX_W'(p)) begin
+      if (free_port_s3 == PIDX_W'(p)) begin
         free_used = used_q[p];
         free_reserve = reserve_next[p];
       end
     end
-    same_port = alloc_ok && free_s2 && alloc_port == free_port_s2;
+    same_port = alloc_ok && free_s3 && alloc_port == free_port_s3;
 
     // The table delta uses the old use count and the event deltas the new reserve, which sums
     // to the exact change when a write meets an allocation or a free of the same port.
@@ -325,12 +325,12 @@ module gg_bm
     if (alloc_ok && !same_port && alloc_used < CNT_W'(alloc_reserve)) begin
       unused_delta = unused_delta - 1'b1;
     end
-    if (free_s2 && !same_port && free_used <= CNT_W'(free_reserve)) begin
+    if (free_s3 && !same_port && free_used <= CNT_W'(free_reserve)) begin
       unused_delta = unused_delta + 1'b1;
     end
     unused_next = UNUSED_W'($signed({1'b0, unused_q}) + unused_delta);
 
-    free_count_next = free_count_q - CNT_W'(alloc_ok) + CNT_W'(free_s2);
+    free_count_next = free_count_q - CNT_W'(alloc_ok) + CNT_W'(free_s3);
   end
 
   // The share limit is registered from this cycle's state to keep the allocation path short, so
@@ -353,7 +353,7 @@ module gg_bm
         limit_q[p] <= (CNT_W + 1)'(reserve_q[p]) + (CNT_W + 1)'(free_shared >> shift_q[p]);
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if ((alloc_ok && alloc_port == PIDX_W'(p)) != (free_s2 && free_port_s2 == PIDX_W'(p))) begin
+        if ((alloc_ok && alloc_port == PIDX_W'(p)) != (free_s3 && free_port_s3 == PIDX_W'(p))) begin
           used_q[p] <= (alloc_ok && alloc_port == PIDX_W'(p)) ? used_q[p] + 1'b1 : used_q[p] - 1'b1;
         end
       end
@@ -691,29 +691,44 @@ module gg_bm
   // Read counts
   logic count_rd_en;
   logic [COPY_W-1:0] count_rd_data;
-  logic count_op_s2;
-  logic count_op_s3_q;
-  logic [CIDX_W-1:0] count_cell_s3_q;
-  logic [COPY_W-1:0] count_new_s3_q;
-  logic [COPY_W-1:0] count_old_s2;
-  logic [COPY_W-1:0] count_inc_s2;
-  logic [COPY_W-1:0] copies_s2;
-  logic [COPY_W-1:0] count_new_s2;
+  logic [COPY_W-1:0] count_rd_q;
+  logic count_op_s3;
+  logic count_op_s4_q;
+  logic [CIDX_W-1:0] count_cell_s4_q;
+  logic [COPY_W-1:0] count_new_s4_q;
+  logic count_op_s5_q;
+  logic [CIDX_W-1:0] count_cell_s5_q;
+  logic [COPY_W-1:0] count_new_s5_q;
+  logic [COPY_W-1:0] count_old_s3;
+  logic [COPY_W-1:0] count_inc_s3;
+  logic [COPY_W-1:0] copies_s3;
+  logic [COPY_W-1:0] count_new_s3;
   logic count_wr_en;
   logic [CIDX_W-1:0] count_wr_addr;
 
   assign count_rd_en = bank_op_q[0].valid && bank_op_q[0].kind != OP_WRITE;
-  assign count_op_s2 = bank_op_q[1].valid && bank_op_q[1].kind != OP_WRITE;
-  assign count_old_s2 = (count_op_s3_q && count_cell_s3_q == bank_op_q[1].cell_index) ?
-      count_new_s3_q : count_rd_data;
-  assign count_inc_s2 = count_old_s2 + 1'b1;
-  assign copies_s2 = (bank_op_q[1].copies == '0) ? COPY_W'(1) : bank_op_q[1].copies;
-  assign free_s2 = count_op_s2 && count_inc_s2 >= copies_s2;
-  assign count_new_s2 = free_s2 ? '0 : count_inc_s2;
-  assign free_cell_s2 = bank_op_q[1].cell_index;
-  assign free_port_s2 = PIDX_W'(bank_op_q[1].in_port);
-  assign count_wr_en = count_op_s2 || init_clear;
-  assign count_wr_addr = init_clear ? CIDX_W'(init_count_q) : bank_op_q[1].cell_index;
+  assign count_op_s3 = bank_op_q[2].valid && bank_op_q[2].kind != OP_WRITE;
+
+  // The RAM read is registered before use, so the two ops ahead have not written their counts
+  // yet when this one read. Their results are forwarded, the nearer one first.
+  always_comb begin
+    if (count_op_s4_q && count_cell_s4_q == bank_op_q[2].cell_index) begin
+      count_old_s3 = count_new_s4_q;
+    end else if (count_op_s5_q && count_cell_s5_q == bank_op_q[2].cell_index) begin
+      count_old_s3 = count_new_s5_q;
+    end else begin
+      count_old_s3 = count_rd_q;
+    end
+  end
+
+  assign count_inc_s3 = count_old_s3 + 1'b1;
+  assign copies_s3 = (bank_op_q[2].copies == '0) ? COPY_W'(1) : bank_op_q[2].copies;
+  assign free_s3 = count_op_s3 && count_inc_s3 >= copies_s3;
+  assign count_new_s3 = free_s3 ? '0 : count_inc_s3;
+  assign free_cell_s3 = bank_op_q[2].cell_index;
+  assign free_port_s3 = PIDX_W'(bank_op_q[2].in_port);
+  assign count_wr_en = count_op_s3 || init_clear;
+  assign count_wr_addr = init_clear ? CIDX_W'(init_count_q) : bank_op_q[2].cell_index;
 
   gg_ram_1r1w #(
       .DEPTH(NUM_CELLS),
@@ -725,18 +740,28 @@ module gg_bm
       .rd_data(count_rd_data),
       .wr_en  (count_wr_en),
       .wr_addr(count_wr_addr),
-      .wr_data(init_clear ? '0 : count_new_s2)
+      .wr_data(init_clear ? '0 : count_new_s3)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_op_s3_q   <= 1'b0;
-      count_cell_s3_q <= '0;
-      count_new_s3_q  <= '0;
+      count_rd_q <= '0;
+      count_op_s4_q <= 1'b0;
+      count_cell_s4_q <= '0;
+      count_new_s4_q <= '0;
+      count_op_s5_q <= 1'b0;
+      count_cell_s5_q <= '0;
+      count_new_s5_q <= '0;
     end else begin
-      count_op_s3_q   <= count_op_s2;
-      count_cell_s3_q <= bank_op_q[1].cell_index;
-      count_new_s3_q  <= count_new_s2;
+      if (bank_op_q[1].valid && bank_op_q[1].kind != OP_WRITE) begin
+        count_rd_q <= count_rd_data;
+      end
+      count_op_s4_q   <= count_op_s3;
+      count_cell_s4_q <= bank_op_q[2].cell_index;
+      count_new_s4_q  <= count_new_s3;
+      count_op_s5_q   <= count_op_s4_q;
+      count_cell_s5_q <= count_cell_s4_q;
+      count_new_s5_q  <= count_new_s4_q;
     end
   end
 

@@ -25,12 +25,12 @@ module gg_bm_chk
 
     input logic alloc_ok,
     input logic [CIDX_W-1:0] ready_cell,
-    input logic free_s2,
-    input logic [CIDX_W-1:0] free_cell_s2,
-    input logic [PIDX_W-1:0] free_port_s2,
-    input logic count_op_s2,
-    input logic [COPY_W-1:0] count_old_s2,
-    input logic [COPY_W-1:0] copies_s2,
+    input logic free_s3,
+    input logic [CIDX_W-1:0] free_cell_s3,
+    input logic [PIDX_W-1:0] free_port_s3,
+    input logic count_op_s3,
+    input logic [COPY_W-1:0] count_old_s3,
+    input logic [COPY_W-1:0] copies_s3,
     input logic fetch,
     input logic [CIDX_W:0] list_count_q,
     input logic ready_empty,
@@ -70,10 +70,10 @@ module gg_bm_chk
       if (alloc_ok) begin
         held_q[ready_cell] <= 1'b1;
       end
-      if (free_s2) begin
-        held_q[free_cell_s2] <= 1'b0;
+      if (free_s3) begin
+        held_q[free_cell_s3] <= 1'b0;
       end
-      held_count_q <= held_count_q + CNT_W'(alloc_ok) - CNT_W'(free_s2);
+      held_count_q <= held_count_q + CNT_W'(alloc_ok) - CNT_W'(free_s3);
     end
   end
 
@@ -116,14 +116,14 @@ module gg_bm_chk
   a_no_double_alloc :
   assert property (@(posedge clk) disable iff (!active_q) alloc_ok |-> !held_q[ready_cell]);
   a_free_held :
-  assert property (@(posedge clk) disable iff (!active_q) free_s2 |-> held_q[free_cell_s2]);
+  assert property (@(posedge clk) disable iff (!active_q) free_s3 |-> held_q[free_cell_s3]);
   a_alloc_free_differ :
   assert property (@(posedge clk) disable iff (!active_q)
-      alloc_ok && free_s2 |-> ready_cell != free_cell_s2);
+      alloc_ok && free_s3 |-> ready_cell != free_cell_s3);
   a_count_below_copies :
-  assert property (@(posedge clk) disable iff (!active_q) count_op_s2 |-> count_old_s2 < copies_s2);
+  assert property (@(posedge clk) disable iff (!active_q) count_op_s3 |-> count_old_s3 < copies_s3);
   a_count_on_held :
-  assert property (@(posedge clk) disable iff (!active_q) count_op_s2 |-> held_q[free_cell_s2]);
+  assert property (@(posedge clk) disable iff (!active_q) count_op_s3 |-> held_q[free_cell_s3]);
   a_list_no_underflow :
   assert property (@(posedge clk) disable iff (!active_q) fetch |-> list_count_q != '0);
   a_list_no_overflow :
@@ -158,7 +158,7 @@ module gg_bm_chk
     )));
   end
   a_free_port_used :
-  assert property (@(posedge clk) disable iff (!active_q) free_s2 |-> used_q[free_port_s2] != '0);
+  assert property (@(posedge clk) disable iff (!active_q) free_s3 |-> used_q[free_port_s3] != '0);
 
   // Op spacing keeps every reader at one word per cycle
   for (genvar j = 0; j < NUM_BANKS; j++) begin : g_word_j
@@ -190,12 +190,12 @@ bind gg_bm gg_bm_chk #(
     .sel_disc        (sel_disc),
     .alloc_ok        (alloc_ok),
     .ready_cell      (ready_cell),
-    .free_s2         (free_s2),
-    .free_cell_s2    (free_cell_s2),
-    .free_port_s2    (free_port_s2),
-    .count_op_s2     (count_op_s2),
-    .count_old_s2    (count_old_s2),
-    .copies_s2       (copies_s2),
+    .free_s3         (free_s3),
+    .free_cell_s3    (free_cell_s3),
+    .free_port_s3    (free_port_s3),
+    .count_op_s3     (count_op_s3),
+    .count_old_s3    (count_old_s3),
+    .copies_s3       (copies_s3),
     .fetch           (fetch),
     .list_count_q    (list_count_q),
     .ready_empty     (ready_empty),
