@@ -43,9 +43,10 @@ On the last beat ``s_tkeep`` must have its ones packed from bit 0 (for example
 ``0x07`` for three bytes), and only their number is used. ``s_tuser`` is sampled
 on the last beat only.
 
-``s_tready`` comes from a flop. It is low until ``init_done`` and, after that,
-only when one of the staging queues is full in the cycle before: the word ring
-(8 words), the write-op queue (8 ops) or the record queue (4 records). At one
+``s_tready`` comes from a flop. It is high in cycle c when ``init_done`` was
+high in cycle c − 1 and, after the pushes and pops of cycle c − 1, none of the
+staging queues is full: the word ring holds fewer than 8 words, the write-op
+queue fewer than 8 ops and the record queue fewer than 4 records. At one
 beat per cycle, back-to-back 64-byte frames included, it therefore stays high
 as long as each write op is granted within 12 cycles of its request and each
 record is taken within 16 cycles of being offered. A beat is never refused
