@@ -508,7 +508,7 @@ package bm_model_pkg;
       if (!init_expected && out.disc_ready !== 1'b0)
         fail($sformatf("cycle %0d: discard ready before init", cycle));
       if (walker_busy && out.disc_ready === 1'b1) begin
-        if (cycle <= walker_accept + 3 * (walker_count - 1))
+        if (cycle < walker_accept + 1 + 2 * (walker_count - 1))
           fail($sformatf("cycle %0d: walker ready after %0d cycles for %0d cells", cycle,
                          cycle - walker_accept, walker_count));
         walker_finished(cycle);

@@ -453,6 +453,7 @@ module tb_bm;
 
   // Every cell is handed out exactly once, then refused, then freed again
   task automatic sweep_all();
+    defaults();
     admit(sweep_port, NUM_CELLS > 16383 ? 16383 : NUM_CELLS, 0);
     for (int p = 0; p < NUM_PORTS; p++) if (p != sweep_port) admit(p, 0, 0);
     repeat (3) @(posedge clk);
