@@ -1,2 +1,3 @@
+rtl/bm/gg_bm_sched.sv
 rtl/bm/gg_bm.sv
 rtl/bm/gg_bm_chk.sv

@@ -1,8 +1,8 @@
 // Cell buffer. We start at most one cell op per cycle, and each op walks across the four banks
-// one bank per cycle, so ops never meet on a bank. A cell's read count is a read-modify-write in
-// the second and third op stages, with a bypass for the op right behind. Allocation is a separate
-// path fed by a small queue of ready cells, filled from a never-used counter after reset and from
-// the free list RAM once that counter has run out.
+// one bank per cycle, so ops never meet on a bank. Read and walker ops update the cell's read
+// count three cycles after their grant, with the counts of the two ops ahead forwarded. Cells are
+// handed out from a small ready queue, filled from a never-used counter after reset and from the
+// free list RAM once that counter has run out.
 module gg_bm
   import gg_pkg::*;
 #(
@@ -362,110 +362,40 @@ module gg_bm
 
   assign bm_qm_free_cells = free_count_q;
 
-  // Op requests
-  logic [NUM_PORTS-1:0][WORD_CNT_W-1:0] wr_busy_q;
-  logic [NUM_PORTS-1:0][WORD_CNT_W-1:0] rd_busy_q;
-  logic [NUM_PORTS-1:0] first_req;
-  logic [NUM_PORTS-1:0] other_req;
-  logic [NUM_PORTS-1:0] write_req;
-  logic [NUM_PORTS-1:0] first_gnt;
-  logic [NUM_PORTS-1:0] other_gnt;
-  logic [NUM_PORTS-1:0] write_gnt;
-  logic [PIDX_W-1:0] first_port;
-  logic [PIDX_W-1:0] other_port;
-  logic [PIDX_W-1:0] write_port;
-  logic first_any;
-  logic other_any;
-  logic write_any;
-  logic sel_first;
-  logic sel_other;
+  // Op scheduler
   logic sel_write;
+  logic sel_read;
   logic sel_disc;
-  logic turn_write_q;
   logic walker_req;
+  logic [PIDX_W-1:0] write_port;
+  logic [PIDX_W-1:0] read_port;
+  gg_wr_req_t write_sel;
+  gg_rd_req_t read_sel;
+  logic unused_first;
 
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      first_req[p] = init_done_q && tx_bm_rd_req[p] && tx_bm_rd[p].first && rd_busy_q[p] == '0;
-      other_req[p] = init_done_q && tx_bm_rd_req[p] && !tx_bm_rd[p].first && rd_busy_q[p] == '0;
-      write_req[p] = init_done_q && rx_bm_wr_req[p] && wr_busy_q[p] == '0;
-    end
-  end
+  assign unused_first = read_sel.first;
 
-  gg_rr_arb #(
-      .N(NUM_PORTS)
-  ) u_first_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (first_req),
-      .advance  (sel_first),
-      .gnt      (first_gnt),
-      .gnt_index(first_port),
-      .gnt_valid(first_any)
+  gg_bm_sched #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_sched (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_done   (init_done_q),
+      .rx_bm_wr_req(rx_bm_wr_req),
+      .rx_bm_wr    (rx_bm_wr),
+      .bm_rx_wr_gnt(bm_rx_wr_gnt),
+      .tx_bm_rd_req(tx_bm_rd_req),
+      .tx_bm_rd    (tx_bm_rd),
+      .bm_tx_rd_gnt(bm_tx_rd_gnt),
+      .walker_req  (walker_req),
+      .sel_write   (sel_write),
+      .sel_read    (sel_read),
+      .sel_disc    (sel_disc),
+      .write_port  (write_port),
+      .read_port   (read_port),
+      .write_sel   (write_sel),
+      .read_sel    (read_sel)
   );
-
-  gg_rr_arb #(
-      .N(NUM_PORTS)
-  ) u_other_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (other_req),
-      .advance  (sel_other),
-      .gnt      (other_gnt),
-      .gnt_index(other_port),
-      .gnt_valid(other_any)
-  );
-
-  gg_rr_arb #(
-      .N(NUM_PORTS)
-  ) u_write_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (write_req),
-      .advance  (sel_write),
-      .gnt      (write_gnt),
-      .gnt_index(write_port),
-      .gnt_valid(write_any)
-  );
-
-  // Class priority
-  assign sel_first = first_any;
-  assign sel_write = !first_any && write_any && (!other_any || turn_write_q);
-  assign sel_other = !first_any && other_any && (!write_any || !turn_write_q);
-  assign sel_disc = !first_any && !write_any && !other_any && walker_req;
-
-  assign bm_rx_wr_gnt = sel_write ? write_gnt : '0;
-  assign bm_tx_rd_gnt = sel_first ? first_gnt : (sel_other ? other_gnt : '0);
-
-  function automatic logic [WORD_CNT_W-1:0] busy_of(logic [WORD_CNT_W-1:0] words);
-    return (words == '0) ? '0 : words - 1'b1;
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_write_q <= 1'b1;
-      wr_busy_q <= '0;
-      rd_busy_q <= '0;
-    end else begin
-      if (sel_write) begin
-        turn_write_q <= 1'b0;
-      end else if (sel_other) begin
-        turn_write_q <= 1'b1;
-      end
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (bm_rx_wr_gnt[p]) begin
-          wr_busy_q[p] <= busy_of(rx_bm_wr[p].words);
-        end else if (wr_busy_q[p] != '0) begin
-          wr_busy_q[p] <= wr_busy_q[p] - 1'b1;
-        end
-        if (bm_tx_rd_gnt[p]) begin
-          rd_busy_q[p] <= busy_of(tx_bm_rd[p].words);
-        end else if (rd_busy_q[p] != '0) begin
-          rd_busy_q[p] <= rd_busy_q[p] - 1'b1;
-        end
-      end
-    end
-  end
 
   // Discard walker
   logic walker_active_q;
@@ -523,22 +453,6 @@ module gg_bm
 
   // Op selection
   op_t op_next;
-  logic [PIDX_W-1:0] read_port;
-  logic [NUM_PORTS-1:0] read_gnt;
-  gg_wr_req_t write_sel;
-  gg_rd_req_t read_sel;
-
-  assign read_port = sel_first ? first_port : other_port;
-  assign read_gnt  = sel_first ? first_gnt : other_gnt;
-
-  always_comb begin
-    write_sel = '0;
-    read_sel  = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      write_sel = write_sel | (write_gnt[p] ? rx_bm_wr[p] : '0);
-      read_sel  = read_sel | (read_gnt[p] ? tx_bm_rd[p] : '0);
-    end
-  end
 
   always_comb begin
     op_next = '0;
@@ -550,7 +464,7 @@ module gg_bm
       op_next.prev = CIDX_W'(write_sel.prev_cell);
       op_next.link_en = write_sel.link_en;
       op_next.words = write_sel.words;
-    end else if (sel_first || sel_other) begin
+    end else if (sel_read) begin
       op_next.valid = 1'b1;
       op_next.kind = OP_READ;
       op_next.port = read_port;

@@ -1,0 +1,144 @@
+// Cell op scheduler: request eligibility, class priority and round-robin
+module gg_bm_sched
+  import gg_pkg::*;
+#(
+    parameter int NUM_PORTS = 13,
+    localparam int PIDX_W = $clog2(NUM_PORTS)
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       init_done,
+    input  logic       [NUM_PORTS-1:0] rx_bm_wr_req,
+    input  gg_wr_req_t [NUM_PORTS-1:0] rx_bm_wr,
+    output logic       [NUM_PORTS-1:0] bm_rx_wr_gnt,
+    input  logic       [NUM_PORTS-1:0] tx_bm_rd_req,
+    input  gg_rd_req_t [NUM_PORTS-1:0] tx_bm_rd,
+    output logic       [NUM_PORTS-1:0] bm_tx_rd_gnt,
+    input  logic                       walker_req,
+    output logic                       sel_write,
+    output logic                       sel_read,
+    output logic                       sel_disc,
+    output logic       [   PIDX_W-1:0] write_port,
+    output logic       [   PIDX_W-1:0] read_port,
+    output gg_wr_req_t                 write_sel,
+    output gg_rd_req_t                 read_sel
+);
+
+  // Eligible requests
+  logic [NUM_PORTS-1:0][WORD_CNT_W-1:0] wr_busy_q;
+  logic [NUM_PORTS-1:0] read_gnt;
+  logic [NUM_PORTS-1:0][WORD_CNT_W-1:0] rd_busy_q;
+  logic [NUM_PORTS-1:0] first_req;
+  logic [NUM_PORTS-1:0] other_req;
+  logic [NUM_PORTS-1:0] write_req;
+  logic [NUM_PORTS-1:0] first_gnt;
+  logic [NUM_PORTS-1:0] other_gnt;
+  logic [NUM_PORTS-1:0] write_gnt;
+  logic [PIDX_W-1:0] first_port;
+  logic [PIDX_W-1:0] other_port;
+  logic first_any;
+  logic other_any;
+  logic write_any;
+  logic sel_first;
+  logic sel_other;
+  logic turn_write_q;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      first_req[p] = init_done && tx_bm_rd_req[p] && tx_bm_rd[p].first && rd_busy_q[p] == '0;
+      other_req[p] = init_done && tx_bm_rd_req[p] && !tx_bm_rd[p].first && rd_busy_q[p] == '0;
+      write_req[p] = init_done && rx_bm_wr_req[p] && wr_busy_q[p] == '0;
+    end
+  end
+
+  gg_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_first_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (first_req),
+      .advance  (sel_first),
+      .gnt      (first_gnt),
+      .gnt_index(first_port),
+      .gnt_valid(first_any)
+  );
+
+  gg_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_other_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (other_req),
+      .advance  (sel_other),
+      .gnt      (other_gnt),
+      .gnt_index(other_port),
+      .gnt_valid(other_any)
+  );
+
+  gg_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_write_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (write_req),
+      .advance  (sel_write),
+      .gnt      (write_gnt),
+      .gnt_index(write_port),
+      .gnt_valid(write_any)
+  );
+
+  // Class priority
+  assign sel_read = sel_first || sel_other;
+  assign sel_first = first_any;
+  assign sel_write = !first_any && write_any && (!other_any || turn_write_q);
+  assign sel_other = !first_any && other_any && (!write_any || !turn_write_q);
+  assign sel_disc = !first_any && !write_any && !other_any && walker_req;
+
+  assign bm_rx_wr_gnt = sel_write ? write_gnt : '0;
+  assign bm_tx_rd_gnt = sel_first ? first_gnt : (sel_other ? other_gnt : '0);
+
+  function automatic logic [WORD_CNT_W-1:0] busy_of(logic [WORD_CNT_W-1:0] words);
+    return (words == '0) ? '0 : words - 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_write_q <= 1'b1;
+      wr_busy_q <= '0;
+      rd_busy_q <= '0;
+    end else begin
+      if (sel_write) begin
+        turn_write_q <= 1'b0;
+      end else if (sel_other) begin
+        turn_write_q <= 1'b1;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (bm_rx_wr_gnt[p]) begin
+          wr_busy_q[p] <= busy_of(rx_bm_wr[p].words);
+        end else if (wr_busy_q[p] != '0) begin
+          wr_busy_q[p] <= wr_busy_q[p] - 1'b1;
+        end
+        if (bm_tx_rd_gnt[p]) begin
+          rd_busy_q[p] <= busy_of(tx_bm_rd[p].words);
+        end else if (rd_busy_q[p] != '0) begin
+          rd_busy_q[p] <= rd_busy_q[p] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Fields of the granted requests
+
+  assign read_port = sel_first ? first_port : other_port;
+  assign read_gnt  = sel_first ? first_gnt : other_gnt;
+
+  always_comb begin
+    write_sel = '0;
+    read_sel  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      write_sel = write_sel | (write_gnt[p] ? rx_bm_wr[p] : '0);
+      read_sel  = read_sel | (read_gnt[p] ? tx_bm_rd[p] : '0);
+    end
+  end
+
+endmodule
