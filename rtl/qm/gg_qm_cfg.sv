@@ -72,18 +72,24 @@ module gg_qm_cfg
     read_data = '0;
     unique case (csr_dcmd.table_id)
       TBL_PORT_OUT: begin
-        if (port_index_ok) begin
-          read_data = CMD_DATA_W'(port_out_q[csr_dcmd.index]);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (csr_dcmd.index == CMD_INDEX_W'(p)) begin
+            read_data = CMD_DATA_W'(port_out_q[p]);
+          end
         end
       end
       TBL_SQ_MAP: begin
-        if (sq_index_ok) begin
-          read_data = CMD_DATA_W'(sq_map_q[csr_dcmd.index]);
+        for (int i = 0; i < SQ_ENTRIES; i++) begin
+          if (csr_dcmd.index == CMD_INDEX_W'(i)) begin
+            read_data = CMD_DATA_W'(sq_map_q[i]);
+          end
         end
       end
       TBL_QM_ADMIT: begin
-        if (port_index_ok) begin
-          read_data = CMD_DATA_W'(admit_q[csr_dcmd.index]);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (csr_dcmd.index == CMD_INDEX_W'(p)) begin
+            read_data = CMD_DATA_W'(admit_q[p]);
+          end
         end
       end
       default: read_data = '0;
