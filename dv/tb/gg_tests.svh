@@ -567,10 +567,40 @@ task automatic test_ats_two_ports();
   for (int n = 0; n < 40; n++) begin
     gg_frame first = shaped_frame(from_a, mac_of(to), 64 + 8 * (n % 5));
     gg_frame second = shaped_frame(from_b, mac_of(to), first.len());
-    first.gap = 60;
-    second.gap = 60 + (n % 4);
+
+    // equal frames on two idle ports of one speed end 0, 1 or 2 cycles apart
+    second.gap = n % 3;
     send(from_a, first);
     send(from_b, second);
+    while (!rx_drv[from_a].idle() || !rx_drv[from_b].idle()) @(posedge clk);
+    repeat (20 + n % 7) @(posedge clk);
+  end
+  drain();
+
+  // the stimulus must really end frames of both ports in one or adjacent cycles
+  begin
+    int same = 0, adjacent = 0;
+    for (int i = 0; i < rx_end_cycles[from_a].size(); i++)
+      for (int j = 0; j < rx_end_cycles[from_b].size(); j++) begin
+        if (rx_end_cycles[from_a][i] == rx_end_cycles[from_b][j]) same++;
+        if (rx_end_cycles[from_b][j] - rx_end_cycles[from_a][i] == 1) adjacent++;
+      end
+    $display("frames of one instance ending in one cycle: %0d pairs, in adjacent cycles: %0d pairs", same, adjacent);
+    check(same > 0 && adjacent > 0, "no frames of the instance ended in one or adjacent cycles");
+  end
+endtask
+
+// Unshaped frames in a port default group, between shaped frames of the same group
+task automatic test_ats_default_group();
+  int from = NUM_PORTS - 5, to = 4;
+  bring_up();
+  shaped_queue_map();
+  learn_stations(1);
+  shaped_stream(6, mac_of(to), 1, 19, 16 * NS, 1000, 9, 64'd40_000 * NS);
+  regs.table_write(TBL_ATS_PORT_GROUP, from * 8 + shaped_pcp, ats_port_group_entry(9, 1'b1));
+  for (int n = 0; n < 40; n++) begin
+    if (n % 3 == 0) send(from, frame_to(from, mac_of(to + 1), 200 + 10 * n, 1, shaped_pcp));
+    else send(from, shaped_frame(from, mac_of(to), 100 + 20 * n));
   end
 endtask
 
@@ -723,6 +753,7 @@ task automatic test_flood_oversubscribed();
   regs.table_write(TBL_VLAN, 100, vlan_entry(flood_members, flood_members));
   learn_stations();
   for (int p = 0; p < NUM_PORTS - 5; p++) set_tolerant(p, 1);
+  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].frames = 0;
   for (int n = 0; n < frames; n++) begin
     send(flood_a, make_frame(48'hff_ff_ff_ff_ff_ff, mac_of(flood_a), 100, 0, 64, next_tag++));
     send(flood_b, make_frame(48'hff_ff_ff_ff_ff_ff, mac_of(flood_b), 100, 0, 64, next_tag++));
@@ -730,6 +761,12 @@ task automatic test_flood_oversubscribed();
   end
   drain();
   check(gg_model_outstanding(uni_to) == 0, "unicast flow lost frames");
+  check(tx_mon[uni_to].frames == frames, $sformatf("unicast flow: %0d of %0d frames", tx_mon[uni_to].frames, frames));
+  begin
+    longint refused = 0;
+    for (int p = 0; p < NUM_PORTS - 5; p++) refused += gg_model_refused(p, 0) + gg_model_outstanding(p);
+    check(refused > 0, "the flood was never refused, so the ports were not oversubscribed");
+  end
 endtask
 
 task automatic run_test(string name);
@@ -748,6 +785,7 @@ task automatic run_test(string name);
     "ats_two_ports": test_ats_two_ports();
     "ats_idle_wrap": test_ats_idle_wrap();
     "ats_residence": test_ats_residence();
+    "ats_default_group": test_ats_default_group();
     "ats_rewrite": test_ats_rewrite();
     "ats_error_multicast": test_ats_error_multicast();
     "ats_multicast_start": test_ats_multicast_start();

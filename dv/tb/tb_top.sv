@@ -127,6 +127,7 @@ module tb_top
   // their last beat, ascending port within a cycle, and a commit after the
   // frames of its cycle.
   bit rx_in_frame[NUM_PORTS];
+  longint rx_end_cycles[NUM_PORTS][$];
   longint rx_first_cycle[NUM_PORTS];
   int rx_first_tdest;
   bit model_on;
@@ -150,6 +151,7 @@ module tb_top
             serial = gg_model_rx_frame(p, rx_first_cycle[p], cycle, int'(rx_tuser[p]),
                                        p == HOST ? rx_first_tdest : 0);
             scoreboard.rx_last_cycle[serial] = cycle;
+            rx_end_cycles[p].push_back(cycle);
             rx_in_frame[p] = 1'b0;
           end
         end

@@ -735,6 +735,57 @@ module tb_tx #(
     end
   endtask
 
+  // A class 3 frame that just fits behind a class 0 frame, which the MAC then
+  // holds 100 cycles past its estimated end: the class 3 frame must wait for
+  // the next window
+  task automatic test_tas_late();
+    logic [CMD_DATA_W-1:0] entry;
+    longint base_ns, a_end, hold_until, b_cycle, b_pos, b_len, a_end_pos;
+    frame_c a, b;
+    set_port(10000);
+    entry = '0;
+    entry[7:0] = 8'b0000_1001;
+    entry[39:8] = 32'd3000;
+    write_cmd(TBL_TAS_GCL, PORT * 64 + 0, entry);
+    entry[7:0] = 8'b0000_0001;
+    write_cmd(TBL_TAS_GCL, PORT * 64 + 1, entry);
+    base_ns = (tb_ptp_now >> 16) + 2000;
+    entry = '0;
+    entry[63:0] = 64'(base_ns);
+    entry[95:64] = 32'd6000;
+    entry[102:96] = 7'd2;
+    entry[110:103] = 8'hf7;
+    entry[111] = 1'b1;
+    entry[112] = 1'b1;
+    write_cmd(TBL_TAS, PORT, entry);
+    while ((tb_ptp_now >> 16) < base_ns + 6250) @(negedge clk);
+    a = make_frame(0, 1600, 0, 1, 0);
+    enqueue(a);
+    while (!(tx_started)) @(negedge clk);
+    @(negedge clk);
+    a_end = longint'(tx_busy_end);
+    a_end_pos = (a_end / 65536 + 1000 - base_ns) % 6000;
+    b_len = (3000 - 60 - a_end_pos) * 10 / 8 - 24;
+    if (b_len > 1500) b_len = 1500;
+    b = make_frame(3, int'(b_len), 0, 1, 0);
+    enqueue(b);
+    hold_until = a_end + 100 * INCR;
+    while (!(m_tvalid && m_tlast)) @(negedge clk);
+    mac_hold = 1;
+    while (now_units < hold_until) @(negedge clk);
+    mac_hold = 0;
+    wait_done(2, 20000);
+    b_cycle = (b.start_units / 65536 + 1000 - base_ns) / 6000;
+    b_pos = (b.start_units / 65536 + 1000 - base_ns) % 6000;
+    $display("tas_late: class 0 ends at %0d ns of the cycle, class 3 of %0d bytes missed %0d window(s), starts at %0d ns of cycle %0d",
+             a_end_pos, b_len, misses, b_pos, b_cycle);
+    if (misses == 0 || b_cycle < 2 || b_pos + (b_len + 24) * 8 / 10 > 3000) begin
+      $error("class 3 frame did not wait for a window that holds it");
+      errors++;
+    end
+    checks++;
+  endtask
+
   // Reset in mid-frame: every frame held is dropped, and a read in the first
   // cycle after reset and later frames behave as after power-up
   task automatic test_reset();
@@ -786,6 +837,7 @@ module tb_tx #(
       "line": test_line();
       "random": test_random(400);
       "reset": test_reset();
+      "tas_late": test_tas_late();
       "preselect": test_preselect();
       "elig": test_elig();
       "cbs": test_cbs();
