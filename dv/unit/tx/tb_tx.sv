@@ -776,9 +776,10 @@ module tb_tx #(
     mac_hold = 0;
     wait_done(2, 20000);
     b_cycle = (b.start_units / 65536 + 1000 - base_ns) / 6000;
-    b_pos = (b.start_units / 65536 + 1000 - base_ns) % 6000;
-    $display("tas_late: class 0 ends at %0d ns of the cycle, class 3 of %0d bytes missed %0d window(s), starts at %0d ns of cycle %0d",
-             a_end_pos, b_len, misses, b_pos, b_cycle);
+    b_pos   = (b.start_units / 65536 + 1000 - base_ns) % 6000;
+    $display(
+        "tas_late: class 0 ends at %0d ns of the cycle, class 3 of %0d bytes missed %0d window(s), starts at %0d ns of cycle %0d",
+        a_end_pos, b_len, misses, b_pos, b_cycle);
     if (misses == 0 || b_cycle < 2 || b_pos + (b_len + 24) * 8 / 10 > 3000) begin
       $error("class 3 frame did not wait for a window that holds it");
       errors++;
