@@ -596,6 +596,29 @@ module tb_tx #(
              y.start_cycle - y.avail_cycle, (x.start_units - x.elig) / INCR);
   endtask
 
+  // A class 5 head with an earlier E replaces a not yet eligible one as the
+  // class head, as the shaped queues' minimum tree would do
+  task automatic test_preselect_ats();
+    frame_c x, y;
+    set_port(1000);
+    repeat (20) @(negedge clk);
+    x = make_frame(5, 1518, 0, 1, now_units + 32 * INCR);
+    enqueue(x);
+    repeat (1) @(negedge clk);
+    y = make_frame(5, 64, 0, 1, now_units);
+    enqueue(y);
+    void'(queue_q[5].pop_back());
+    queue_q[5].push_front(y);
+    wait_done(2, 20000);
+    if (sent_q.size() != 2 || sent_q[0] != y) begin
+      $error("earlier class 5 head did not go first");
+      errors++;
+    end
+    checks++;
+    $display("preselect_ats: earlier head starts %0d cycles after its E",
+             (y.start_units - y.elig) / INCR);
+  endtask
+
   // Idle port, preselected head starts close to E
   task automatic test_elig();
     set_port(10000);
@@ -838,6 +861,7 @@ module tb_tx #(
       "line": test_line();
       "random": test_random(400);
       "reset": test_reset();
+      "preselect_ats": test_preselect_ats();
       "tas_late": test_tas_late();
       "preselect": test_preselect();
       "elig": test_elig();
