@@ -55,11 +55,18 @@ so the model never reads the design's time. The model does not run the ordered
 sweep, since by the specification it changes no result.
 
 For each frame the model decides the drop reason, the destination mask, the
-stream, the ATS instance and E. E follows the eligibility rule of the
+stream, the meter color, the ATS instance and E. E follows the eligibility rule of the
 requirements with L/CIR = ceil(L × tpb) and the burst time rounded down. A
 residence-time discard leaves instance and group untouched. Each copy that
 will be sent is queued for its egress port under its class and, for the ATS
 classes, its shaped queue, after the VLAN edit of that port.
+
+Some behaviour is left out of the model, and the tests keep clear of it.
+FDB aging is not modeled, because a visit waits for the next idle pipeline
+slot, so tests leave AGE_PERIOD at zero. A stream gate is modeled only while
+its list is not running (it shows its init_state). The credit-based shaper,
+the time-aware gate and the PTP timestamp FIFOs are not modeled, and no
+top-level test enables them.
 
 Admission in the buffer and the queues is not modeled. Tests that avoid
 congestion expect every copy. Tests that may congest mark egress ports as
@@ -91,8 +98,9 @@ Tests
 -----
 
 Every test ends with the checks above and prints ``TEST PASSED`` only when
-all of them ran with no error. Tests are listed in ``dv/tb/tests.list`` and
-run by ``make test``.
+all of them ran with no error. The runner also needs a zero exit status, which
+the simulator withholds when a bound checker assertion of the design fails.
+Tests are listed in ``dv/tb/tests.list`` and run by ``make test``.
 
 ==========================  ==============================================================  ==========
 Test                        What it does                                                    Review
@@ -100,8 +108,20 @@ Test                        What it does                                        
 top_smoke                   Stations learn from broadcasts, then unicast between ports.
 top_flood_learn             Unknown destinations flood, every pair of stations, a station
                             that moves.
-top_vlan_edit               Tagged, priority-tagged and untagged frames, VLANs with
-                            member and untagged masks, a port VID, PCP remap on egress.
+top_vlan_edit               Tagged, priority-tagged and untagged frames, VLANs with member
+                            and untagged masks, a port VID, PCP remap on egress.
+top_host_direct             Host frames with TDEST sent to one port each (its own port and
+                            port numbers past NUM_PORTS included), link-local frames to
+                            the host from every port.
+top_policing                Maximum SDU with blocking and unblocking, a color-aware
+                            coupled meter with yellow frames passed with DEI set, a
+                            color-blind meter that drops yellow and marks all red, stream
+                            gates held closed and held open with an internal priority.
+top_policing_min            The same on the build without gates, shaper and time-aware
+                            gate.
+top_registers               Reset values, read-only and unlisted addresses, the local time
+                            read through NOW0 and NOW1, table read-back of a written and a
+                            learned entry, an unknown table id.
 top_random_mixed            Random unicast of 60 to 1,518 bytes on every port with 30 %
                             backpressure on every egress port.
 top_rx_errors               tuser errors, oversize, runt and tagged runt frames on every
@@ -115,11 +135,14 @@ top_line_rate               64-byte frames at line rate on every port, each egre
 top_latency                 Single frames into an idle switch. Last byte in to first byte
                             out must be at most 48 cycles, reports the worst figure.
 top_ats_two_ports           One instance fed from two 10 Gb/s ports whose frames end in
-                            the same or adjacent cycles.
-top_ats_idle_wrap           Instance idle for 10 ms, past half the time wrap, with L/CIR   DR-3
+                            the same or adjacent cycles. The test checks that both cases
+                            occurred.
+top_ats_idle_wrap           Instance idle for 10 ms, past half the time wrap, with L/CIR    DR-3
                             of 1.2 ms above a burst time of 160 µs.
 top_ats_residence           A burst overruns the maximum residence time. Discards leave
                             the instance untouched, later frames compare exactly.
+top_ats_default_group       Unshaped frames in a port default group between shaped frames
+                            of the same group, with residence discards.
 top_ats_rewrite             CIR and CBS rewritten while the instance's frames are in the
                             pipeline.
 top_ats_error_multicast     A 1,500-byte frame with tuser broadcast on a shaped stream
@@ -135,6 +158,24 @@ top_random_*                The random test at NUM_PORTS 4 and 16, NUM_INST 64 a
                             NUM_CELLS 1,024 and 16,384, and with EN_SGATE, EN_CBS and
                             EN_TAS all 0.
 ==========================  ==============================================================  ==========
+
+Cover points
+------------
+
+Each cover point below is checked by the test that names it, which fails when
+the stimulus missed it.
+
+==============================================  ===========================
+Cover point                                     Test
+==============================================  ===========================
+frames of one instance end in one cycle         top_ats_two_ports
+frames of one instance end in adjacent cycles   top_ats_two_ports
+residence-time discard                          top_ats_residence
+copy waits for E on an idle port (every port)   top_ats_multicast_start
+egress copy refused by admission                top_flood_oversubscribed
+first access offered in the first cycle after   every test (bring-up)
+reset, taken in the cycle init_done rises
+==============================================  ===========================
 
 Running
 -------
