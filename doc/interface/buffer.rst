@@ -208,11 +208,11 @@ Bits     Field        Reset      Meaning
 others   \-           0          ignored on write, zero on read
 =======  ===========  =========  ==============================================
 
-A WRITE takes effect at the end of its command cycle. The limit of the port
-follows one cycle later, as described under admission. A WRITE to an index of NUM_PORTS or
-above changes nothing. A READ in cycle C is answered in cycle C + 1 with
-``bm_csr_rsp.valid`` and the entry, or with zero data for an index of
-NUM_PORTS or above. A new reserve may be below the cells a port holds already.
+The command is registered before use. A WRITE in cycle C takes effect at the
+end of cycle C + 1, and the port's limit follows one cycle later, as described
+under admission. A WRITE to an index of NUM_PORTS or above changes nothing. A
+READ in cycle C is answered in cycle C + 2 with ``bm_csr_rsp.valid`` and the
+entry, or with zero data for an index of NUM_PORTS or above. A new reserve may be below the cells a port holds already.
 That port is then refused until it has freed enough cells, and nothing else
 changes.
 

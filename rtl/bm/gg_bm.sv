@@ -105,13 +105,28 @@ module gg_bm
   logic [SHIFT_W-1:0] tbl_shift_old;
   logic [CNT_W-1:0] tbl_used;
 
-  assign tbl_in_range = csr_dcmd.index < CMD_INDEX_W'(NUM_PORTS);
-  assign tbl_port = PIDX_W'(csr_dcmd.index);
-  assign tbl_write = csr_dcmd_valid && csr_dcmd.table_id == TBL_BM_ADMIT &&
-      csr_dcmd.op == CMD_WRITE && tbl_in_range;
-  assign tbl_read = csr_dcmd_valid && csr_dcmd.table_id == TBL_BM_ADMIT && csr_dcmd.op == CMD_READ;
-  assign tbl_reserve = csr_dcmd.data[CELL_W-1:0];
-  assign tbl_shift = csr_dcmd.data[16+:SHIFT_W];
+  // Commands are registered first, because a write feeds the unused reserve sum in the same
+  // cycle as it is applied and that path does not fit behind the command bus.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_write <= 1'b0;
+      tbl_read <= 1'b0;
+      tbl_port <= '0;
+      tbl_in_range <= 1'b0;
+      tbl_reserve <= '0;
+      tbl_shift <= '0;
+    end else begin
+      tbl_write <= csr_dcmd_valid && csr_dcmd.table_id == TBL_BM_ADMIT &&
+          csr_dcmd.op == CMD_WRITE && csr_dcmd.index < CMD_INDEX_W'(NUM_PORTS);
+      tbl_read <= csr_dcmd_valid && csr_dcmd.table_id == TBL_BM_ADMIT && csr_dcmd.op == CMD_READ;
+      if (csr_dcmd_valid) begin
+        tbl_port <= PIDX_W'(csr_dcmd.index);
+        tbl_in_range <= csr_dcmd.index < CMD_INDEX_W'(NUM_PORTS);
+        tbl_reserve <= csr_dcmd.data[CELL_W-1:0];
+        tbl_shift <= csr_dcmd.data[16+:SHIFT_W];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
