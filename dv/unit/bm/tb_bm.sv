@@ -350,6 +350,12 @@ module tb_bm;
     bm_out_t out;
     if (!rst_n) begin
       cycle <= 0;
+      drv = '{default: '0};
+      rx_bm_alloc_req <= '0;
+      rx_bm_wr_req <= '0;
+      tx_bm_rd_req <= '0;
+      qm_bm_disc_valid <= 1'b0;
+      csr_dcmd_valid <= 1'b0;
     end else begin
       out.init_done = bm_init_done;
       out.alloc_gnt = MAXP'(bm_rx_alloc_gnt);
@@ -405,6 +411,29 @@ module tb_bm;
       busy |= rx_active[p] || tx_busy[p] || tx_queue[p].size() != 0;
     return !busy;
   endfunction
+
+  // Reset in mid-traffic drops every frame, and the model starts over
+  task automatic mid_reset();
+    generate_frames = 0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rx_active[p] = 0;
+      rx_cells[p].delete();
+      rx_sched[p].delete();
+      tx_busy[p] = 0;
+      tx_queue[p].delete();
+    end
+    stored.delete();
+    stored_at.delete();
+    disc_queue.delete();
+    csr_force = 0;
+    model.reset();
+    rst_n <= 1'b1;
+    repeat (20) @(posedge clk);
+    expect_empty("after a reset");
+  endtask
 
   task automatic drain();
     generate_frames = 0;
@@ -486,12 +515,14 @@ module tb_bm;
   initial begin
     bit do_directed;
     bit do_random;
+    bit do_reset;
     int phases;
 
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3_000_000;
     if (!$value$plusargs("phases=%d", phases)) phases = 8;
     do_directed = $test$plusargs("directed");
     do_random = $test$plusargs("random");
+    do_reset = $test$plusargs("midreset");
 
     model = new(NUM_PORTS, NUM_CELLS);
     model.trace = $test$plusargs("trace");
@@ -548,6 +579,15 @@ module tb_bm;
       run_phase(5000);
       drain();
       for (int p = 0; p < NUM_PORTS; p++) admit(p, 16, 1);
+    end
+
+    if (do_reset) begin
+      defaults();
+      frame_rate = 30;
+      run_phase(3000);
+      mid_reset();
+      run_phase(3000);
+      drain();
     end
 
     if (do_random) begin
