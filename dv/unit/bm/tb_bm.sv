@@ -134,6 +134,23 @@ module tb_bm;
   int frames_done;
   int frames_refused;
 
+  function automatic bm_in_t no_requests();
+    bm_in_t none;
+    none.alloc_req = '0;
+    none.wr_req = '0;
+    none.rd_req = '0;
+    for (int p = 0; p < MAXP; p++) begin
+      none.wr[p] = '0;
+      none.rd[p] = '0;
+      for (int k = 0; k < WORDS_PER_CELL; k++) none.wr_words[p][k] = '0;
+    end
+    none.disc_valid = 1'b0;
+    none.disc = '0;
+    none.csr_valid = 1'b0;
+    none.csr = '0;
+    return none;
+  endfunction
+
   function automatic gg_word_t random_word();
     return {8{$urandom}};
   endfunction
@@ -261,7 +278,7 @@ module tb_bm;
     end
 
     // Plan the next cycle
-    next = '{default: '0};
+    next = no_requests();
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (!rx_active[p] && generate_frames && !sweep_alloc && $urandom_range(99) < frame_rate) begin
         rx_active[p] = 1;
@@ -326,7 +343,8 @@ module tb_bm;
       next.csr.data[13:0] = 14'($urandom_range(40));
       next.csr.data[19:16] = 4'($urandom_range(4));
     end else begin
-      next.csr = '{op: CMD_READ, table_id: TBL_BM_ADMIT, index: 16'($urandom), data: '0};
+      next.csr = '0;
+      next.csr.index = 16'($urandom);
     end
     drv = next;
   endfunction
@@ -337,7 +355,10 @@ module tb_bm;
 
   task automatic admit(int port, int reserve, int share_shift);
     @(posedge clk);
-    csr_forced = '{op: CMD_WRITE, table_id: TBL_BM_ADMIT, index: 16'(port), data: '0};
+    csr_forced = '0;
+    csr_forced.op = CMD_WRITE;
+    csr_forced.table_id = TBL_BM_ADMIT;
+    csr_forced.index = 16'(port);
     csr_forced.data[13:0] = 14'(reserve);
     csr_forced.data[19:16] = 4'(share_shift);
     csr_force = 1;
@@ -350,7 +371,7 @@ module tb_bm;
     bm_out_t out;
     if (!rst_n) begin
       cycle <= 0;
-      drv = '{default: '0};
+      drv = no_requests();
       rx_bm_alloc_req <= '0;
       rx_bm_wr_req <= '0;
       tx_bm_rd_req <= '0;
@@ -532,7 +553,7 @@ module tb_bm;
     csr_force = 0;
     sweep_port = 0;
     errors = 0;
-    drv = '{default: '0};
+    drv = no_requests();
     for (int p = 0; p < NUM_PORTS; p++)
       for (int k = 0; k < WORDS_PER_CELL; k++) rx_plan[p][k] = random_word();
     rst_n = 1'b0;
