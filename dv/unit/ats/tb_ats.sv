@@ -11,8 +11,11 @@ module tb_ats;
   localparam int PORT_ENTRIES = NUM_PORTS * 8;
   localparam longint NS = 64'd65536;
 
-  // Configuration bounds kept by every scenario. The sweep gap is one cycle
-  // tighter than the rule of eight so that a late sweep is never legal by a hair.
+  // Configuration bounds kept by every scenario. Random instances keep the L/CIR
+  // of a 1,518-byte frame within 2^35 and the burst time within 2^36, and every
+  // group R within 2^36, so R + 2 x lmax + burst stays at 6 x 2^35, below
+  // H - S = 7 x 2^35. The sweep gap is one cycle tighter than the rule of
+  // eight so that a late sweep is never legal by a hair.
   localparam int SWEEP_GAP = 6;
   localparam longint MARGIN_MAX = 64'd1 << 35;
   localparam longint INCR_MAX = (64'd1 << 35) / (8 * NUM_INST);

@@ -1,0 +1,131 @@
+Unit testbenches
+================
+
+The shaper and the cell buffer each have a testbench of their own, because
+their corner cases are hard to reach through the whole switch. Each testbench
+drives the unit's ports directly and checks every output, cycle by cycle,
+against a model written from the interface specification alone. Expected
+values never come from the design. The bound checker of the unit runs in every
+test, so a failed assertion fails the test as well.
+
+A test passes when the simulator exits with zero status and prints
+``TEST PASSED``. Every testbench has a cycle watchdog (``+watchdog=N``) and
+fails a test whose stimulus missed its main cases. ``make test TESTS=unit_ats``
+and ``make test TESTS=unit_bm`` run the two suites.
+
+Shaper
+------
+
+``dv/unit/ats/tb_ats.sv`` drives one ``gg_item_t`` into ``gg_ats`` in every
+cycle and compares the item that leaves five cycles later. The model
+(``ats_model.sv``) keeps B and G as unwrapped 64-bit times, applies the
+eligibility rule in item order and does not run the sweep. It keeps the sweep
+clamp only in separate read-back copies of B and G, because a READ shows the
+clamped value while E must not depend on it.
+
+Every frame item is compared bit for bit, so E, the drop reason and all other
+fields are checked. Commands and sweeps are compared with ``fwd.elig`` and
+``eof.drop`` left out, and NOP items by kind only, because the specification
+gives no values for those fields. Every cycle also checks ``ats_csr_rsp``,
+which must be zero except in the cycle a READ leaves. The unused fields of
+every item carry random data.
+
+Stimulus stays inside the configuration bounds. A sweep op comes at least every
+seventh cycle, the local time increment is at most 2^35 / (8 x NUM_INST), the
+arrival margin at most 2^35 units and frames are at most 1,518 bytes. Random
+instances keep the L/CIR of the longest frame within 2^35 units and the burst
+time within 2^36, and every group keeps R within 2^36. One directed instance
+has its own, larger figures, given below.
+
+==========================  ================================================================
+Case                        Stimulus
+==========================  ================================================================
+worked example              The five frames of the shaping example in adjacent cycles, with
+                            reads of B and G after the discard and at the end. The model's
+                            E, B and G must equal the table as well.
+adjacent frames             One instance from two ingress ports in adjacent cycles, three
+                            instances of one group in adjacent cycles, with reads between.
+commits in flight           tpb, CBS, group and R rewritten between frames of the same
+                            instance in adjacent cycles, with and without reset bits.
+residence discard           Two discards, reads of B and G, then a frame whose E shows that
+                            B was left alone.
+upstream drops              Every upstream drop reason on a shaped and an unshaped frame,
+                            between frames of the same instance.
+default groups              Unshaped frames in an enabled and a disabled port default group
+                            between shaped frames of that group.
+table edges                 WRITE and READ at and past the end of all three tables, and
+                            commands of other tables.
+idle past half the wrap     tpb of 800 ns per byte, CBS of 200 bytes (burst time 160 µs)
+                            and R of 1 ms. A 1,500-byte frame, 11 ms of sweeps only, then
+                            another frame must get E = a and B = a − 160 µs + 1.2 ms. Every
+                            entry is read back twice during the idle time.
+random                      Frames (a tenth unshaped, a twelfth dropped upstream), commits,
+                            reads, sweeps and NOPs, mostly on eight busy instances. The
+                            time increment changes every 2,000 items.
+reset in mid-traffic        Random traffic, reset, init again, reads of the reset state and
+                            random traffic.
+==========================  ================================================================
+
+================================  ==================================================  ==========
+Test                              Contents                                            Result
+================================  ==================================================  ==========
+ats_directed                      directed cases, then a reset in mid-traffic         pass
+ats_random, _seed2, _seed3        100,000 random items each, seed 3 with a reset      pass
+ats_random_inst64                 60,000 random items at NUM_INST = 64                pass
+ats_random_inst2048               60,000 random items at NUM_INST = 2,048             pass
+ats_randinit                      directed and random from a random start state       pass
+================================  ==================================================  ==========
+
+The init check requires ``ats_init_done`` to rise at the 4,096th edge after the
+reset is released. Every test takes less than ten seconds.
+
+Cell buffer
+-----------
+
+``dv/unit/bm/tb_bm.sv`` plays all receive ports, all transmit ports, the
+discard requests of the queue manager and the register block. Each receive
+port builds frames of up to 40 cells, asks for one cell at a time while at
+most two are unwritten, and drives the words of each write op in the cycles
+the specification gives, with random data in every other cycle. A finished
+frame is dropped, or read by one or more transmit ports, some of its copies
+flushed through the walker. A frame cut short by a refused allocation is
+always discarded. Transmit ports read one copy at a time, with random gaps.
+
+The model (``bm_model.sv``) is checked in every cycle. It predicts the grant
+of every allocation and op from the priority order, the turn flag, the three
+round-robin pointers and the spacing of each port, and the admission decision
+from the formula with the one-cycle-old limit. It records the owner, copy
+count and read count of every cell, the data of every word and every link,
+and checks read data word by word, links, ``bm_qm_free_cells``, init timing
+and table read-back.
+
+Cells come from the never-used counter in ascending order and then from the
+free list in the order they were freed. The walker's op timing is not
+specified beyond its spacing, so a cell that a walker op may free is
+undecided until the walker is idle again. Until then the model accepts F in a
+range, accepts either admission decision where the two extremes differ, and
+lets such a cell be handed out at any point of the free-list order. All other
+cells must come out in exact order.
+
+At the end of each test every frame is drained and the model must hold no
+cell and F must be NUM_CELLS. Then one port with its reserve raised to the
+buffer size takes every cell, each cell exactly once, is refused once the
+buffer is empty, and all cells are discarded again.
+
+================================  ==================================================  ==========
+Test                              Contents                                            Result
+================================  ==================================================  ==========
+bm_directed                       multicast copies starting together (adjacent reads  pass
+                                  of one cell), a flood with the transmit side
+                                  stalled, table traffic, reset in mid-traffic
+bm_random                         ten random phases of load, frame size, drops,       pass
+                                  flushes, multicast, gaps and stalls
+bm_random_seed2                   the same with another seed and a reset              pass
+bm_cells1024                      directed and random at NUM_CELLS = 1,024            pass
+bm_cells16384                     random at NUM_CELLS = 16,384                        pass
+bm_randinit                       directed and random from a random start state       pass
+================================  ==================================================  ==========
+
+The model starts the round-robin pointers so that port 0 comes first after
+reset, which the specification does not state. Every test takes less than
+twenty seconds.
