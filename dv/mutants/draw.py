@@ -2,8 +2,10 @@
 """Draw one-line RTL faults for the mutation table.
 
 Lines are drawn with shuf from a fixed random source, half from control logic
-and half from datapath logic, across the units' RTL files. Each drawn line gets
-the first operator of the fixed list that applies to it. Rows are appended to
+and half from datapath logic, across the units' RTL files. A line with an
+arithmetic operator counts as datapath and gets the first operator of the data
+list that applies; any other line counts as control and gets the first operator
+of the control list that applies. Rows are appended to
 the table; rows already in it are never redrawn.
 """
 import argparse
@@ -14,8 +16,15 @@ import re
 import subprocess
 import sys
 
-# Fixed operator list, in order of preference: (name, pattern, replacement)
-OPERATORS = [
+# Fixed operator lists, in order of preference: (name, pattern, replacement)
+DATA_OPERATORS = [
+    ("plus-to-minus", r"(?<=\w|\))\s\+\s(?=[\w(])", " - "),
+    ("minus-to-plus", r"(?<=\w|\))\s-\s(?=[\w(])", " + "),
+    ("xor-to-or", r"(?<=\w|\))\s\^\s(?=[\w(])", " | "),
+    ("shift-left-to-right", r"\s<<\s", " >> "),
+    ("shift-right-to-left", r"\s>>\s", " << "),
+]
+CONTROL_OPERATORS = [
     ("and-to-or", r"&&", "||"),
     ("or-to-and", r"\|\|", "&&"),
     ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
@@ -24,14 +33,11 @@ OPERATORS = [
     ("gt-to-ge", r"(?<![>\s-])\s>\s(?![=>])", " >= "),
     ("one-to-zero", r"1'b1", "1'b0"),
     ("zero-to-one", r"1'b0", "1'b1"),
-    ("plus-to-minus", r"(?<=\w|\))\s\+\s(?=[\w(])", " - "),
-    ("minus-to-plus", r"(?<=\w|\))\s-\s(?=[\w(])", " + "),
-    ("xor-to-or", r"(?<=\w|\))\s\^\s(?=[\w(])", " | "),
     ("drop-not", r"!(?=[\w(])", ""),
 ]
 
-CONTROL_HINTS = re.compile(r"\b(if|case|valid|ready|req|gnt|en|done|state|full|empty|pop|push|drop)\b|_(en|valid|ready|req|gnt)\b|==|!=|&&|\|\|")
-SKIP = re.compile(r"^\s*(//|input|output|module|endmodule|import|parameter|localparam|typedef|`|assert|cover|assume|property|endproperty|\)|\(|$)")
+# Reset branches and declarations are left out: a fault there is caught by any test
+SKIP = re.compile(r"^\s*(//|input|output|inout|module|endmodule|import|parameter|localparam|typedef|logic|`|assert|cover|assume|property|endproperty|\)|\(|$)|rst_n")
 
 
 def candidates(files):
@@ -40,14 +46,22 @@ def candidates(files):
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 code = text.split("//", 1)[0].rstrip()
-                if SKIP.match(code) or not code.strip():
+                if SKIP.search(code) or not code.strip():
                     continue
-                for name, pattern, replacement in OPERATORS:
+                found = None
+                for name, pattern, replacement in DATA_OPERATORS:
                     if re.search(pattern, code):
-                        kind = "control" if CONTROL_HINTS.search(code) else "data"
-                        new = re.sub(pattern, replacement, code, count=1)
-                        rows.append((path, number, kind, name, code.strip(), new.strip()))
+                        found = ("data", name, pattern, replacement)
                         break
+                if found is None:
+                    for name, pattern, replacement in CONTROL_OPERATORS:
+                        if re.search(pattern, code):
+                            found = ("control", name, pattern, replacement)
+                            break
+                if found:
+                    kind, name, pattern, replacement = found
+                    new = re.sub(pattern, replacement, code, count=1)
+                    rows.append((path, number, kind, name, code.strip(), new.strip()))
     return rows
 
 
