@@ -7,6 +7,7 @@ fails. A mutant that does not elaborate is reported as not built and is no
 kill. Only rows whose unit is listed in enabled_units.txt run.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import shlex
@@ -65,6 +66,7 @@ def main():
     parser.add_argument("--table", default=os.path.join(ROOT, "dv/mutants/mutants.csv"))
     parser.add_argument("--enabled", default=os.path.join(ROOT, "dv/mutants/enabled_units.txt"))
     parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -77,38 +79,35 @@ def main():
         print("no mutants selected")
         return 1
 
-    killed = survived = unbuilt = waived = 0
-    for row in rows:
+    def one(row):
         dest = os.path.join(args.build, row["id"])
         copy_tree(dest)
         words = test_line(row["test"])
         if words is None:
-            print(f"{row['id']}: test {row['test']!r} not found")
-            survived += 1
-            continue
+            return "missing", f"test {row['test']!r} not found"
         if not apply(dest, row):
-            print(f"{row['id']}: line gone, row must leave the table")
-            unbuilt += 1
-            continue
+            return "unbuilt", "line gone, row must leave the table"
         if not elaborates(dest, words[1], words[2]):
-            print(f"{row['id']}: does not build, row must leave the table")
-            unbuilt += 1
-            continue
+            return "unbuilt", "does not build, row must leave the table"
         result = subprocess.run([sys.executable, "dv/run_tests.py", "--build",
                                  os.path.join(dest, "build"), "--known", "/dev/null",
-                                 row["test"]], cwd=dest, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, text=True)
-        if result.returncode != 0:
-            killed += 1
-            state = "killed"
-        elif row.get("waiver"):
-            waived += 1
-            state = f"survived, waived: {row['waiver']}"
-        else:
-            survived += 1
-            state = "SURVIVED"
-        print(f"{row['id']} {row['unit']:5s} {row['file']}:{row['line']} {state}", flush=True)
+                                 "--jobs", "1", row["test"]], cwd=dest,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         shutil.rmtree(dest, ignore_errors=True)
+        if result.returncode != 0:
+            return "killed", "killed"
+        if row.get("waiver"):
+            return "waived", f"survived, waived: {row['waiver']}"
+        return "survived", "SURVIVED"
+
+    counts = {"killed": 0, "survived": 0, "waived": 0, "unbuilt": 0, "missing": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(one, rows))
+    for row, (state, text) in zip(rows, results):
+        counts[state] += 1
+        print(f"{row['id']} {row['unit']:5s} {row['file']}:{row['line']} {row['test']}: {text}")
+    killed, survived, waived = counts["killed"], counts["survived"], counts["waived"]
+    unbuilt = counts["unbuilt"] + counts["missing"]
     print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {unbuilt} not built")
     return 1 if survived or unbuilt else 0
 
