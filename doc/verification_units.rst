@@ -128,4 +128,4 @@ bm_randinit                       directed and random from a random start state 
 
 The model starts the round-robin pointers so that port 0 comes first after
 reset, which the specification does not state. Every test takes less than
-twenty seconds.
+forty seconds.

@@ -46,6 +46,8 @@ package bm_model_pkg;
     // time depends on when the walker ran; those cells sit in maybe_free.
     int reserve[];
     int shift[];
+    bit csr_held_valid;
+    gg_cmd_t csr_held;
     int free_exact;
     int use_exact[];
     int limit_min[];
@@ -151,6 +153,7 @@ package bm_model_pkg;
       end
       free_exact = num_cells;
       settling = 0;
+      csr_held_valid = 0;
       foreach (held[x]) begin
         held[x] = 0;
         gen[x] = 0;
@@ -259,7 +262,7 @@ package bm_model_pkg;
       last_read[x] = int'(cycle);
       if (walker_done[x] == walker_total[x]) begin
         if (reads_done[x] + walker_done[x] == need[x]) begin
-          free_now(x, cycle + 3, 0);
+          free_now(x, cycle + 4, 0);
           known_fifo.push_back(x);
         end
       end else begin
@@ -273,8 +276,8 @@ package bm_model_pkg;
         if (gen[x] != walker_gens[i] || !held[x]) continue;
         walker_done[x]++;
         if (walker_done[x] == walker_total[x] && reads_done[x] + walker_done[x] == need[x]) begin
-          longint visible = cycle + 2;
-          if (last_read[x] + 3 > visible) visible = last_read[x] + 3;
+          longint visible = cycle + 3;
+          if (last_read[x] + 4 > visible) visible = last_read[x] + 4;
           maybe_free.delete(x);
           floating_free[x] = 1;
           free_now(x, visible, 1);
@@ -547,15 +550,22 @@ package bm_model_pkg;
         fail($sformatf("cycle %0d: response %h without a read", cycle, out.rsp));
       end
 
-      // The limit register loads from this cycle's values, the table at the end
+      // The limit register loads from this cycle's values. A command is
+      // registered first, so a WRITE lands at the end of the cycle after it.
       update_limits();
+      if (csr_held_valid) begin
+        int index = int'(csr_held.index);
+        if (index < num_ports) begin
+          reserve[index] = int'(csr_held.data[13:0]);
+          shift[index] = int'(csr_held.data[19:16]);
+        end
+      end
+      csr_held_valid = 0;
       if (in.csr_valid && in.csr.table_id == TBL_BM_ADMIT) begin
         int index = int'(in.csr.index);
         if (in.csr.op == CMD_WRITE) begin
-          if (index < num_ports) begin
-            reserve[index] = int'(in.csr.data[13:0]);
-            shift[index] = int'(in.csr.data[19:16]);
-          end
+          csr_held_valid = 1;
+          csr_held = in.csr;
         end else begin
           gg_rsp_t rsp = '0;
           rsp.valid = 1'b1;
@@ -563,7 +573,7 @@ package bm_model_pkg;
             rsp.data[13:0] = 14'(reserve[index]);
             rsp.data[19:16] = 4'(shift[index]);
           end
-          exp_rsp[cycle+1] = rsp;
+          exp_rsp[cycle+2] = rsp;
         end
       end
     endfunction
