@@ -15,3 +15,17 @@ export SIM_CMD SIM_SEED_OPT SIM_TOP_OPT SIM_PARAM_OPT SIM_RANDINIT_OPT
 
 SIM_ELAB_CMD := poppy elab
 export SIM_ELAB_CMD
+
+# Synthesis of one top with the slow-corner libraries, macros last
+SYNTH_VARS := SYNTH_TOP SYNTH_DIR SYNTH_FILELIST SYNTH_LIBS SYNTH_SDC SYNTH_DONT_USE \
+  SYNTH_THREADS SYNTH_PARAMS SYNTH_KEEP_NETS SYNTH_STAGES SYNTH_MEM_MAX_BITS
+SYNTH_CMD = $(foreach v,$(SYNTH_VARS),$(v)='$($(v))') gatesyn tools/synth.tcl
+
+# Layout under OpenROAD-flow-scripts, with the router's own binary
+LAYOUT_VARS = OPENROAD_EXE=$(shell command -v laypnr)
+
+# Equivalence of the routed netlist to the RTL
+EQUIV_CMD := tools/eqcheck.sh
+
+# Gate-level runs: cell models without their timing blocks
+GATE_SIM_FLAGS := -nospecify
