@@ -1,5 +1,9 @@
 # Gongga-ATS build and test targets. Tool commands live in tools/flow.mk.
 include tools/flow.mk
+include syn/asap7.mk
+
+FLOW_HOME ?= /opt/orfs/flow
+NPROC := $(shell nproc)
 
 BUILD ?= build
 FILELIST := rtl/gg.f
@@ -9,7 +13,8 @@ BUILDS := full min
 params_full :=
 params_min := $(MIN_PARAMS)
 
-.PHONY: all check lint elab test clean
+.PHONY: all check lint elab test synth synth-run pnr pnr-synth pnr-layout pnr-signoff \
+  pnr-equivalence pnr-gate-list pnr-gate-test pnr-gate-reset clean
 
 all: check
 
@@ -34,6 +39,90 @@ elab:
 
 test:
 	python3 dv/run_tests.py --build $(BUILD)/test $(TESTS)
+
+mutants:
+	python3 dv/mutants/run.py --build $(BUILD)/mutants
+
+# Full-size synthesis and timing at the slow corner
+JOBS ?= 4
+SYNTH_COMMON = SYNTH_LIBS='$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' \
+  SYNTH_SDC=syn/constraints.sdc SYNTH_DONT_USE='$(ASAP7_DONT_USE)' SYNTH_THREADS=$(JOBS)
+
+synth: SYNTH_TOP = $(TOP)
+synth: SYNTH_DIR = $(BUILD)/synth
+synth: SYNTH_FILELIST = $(BUILD)/synth/design.f
+synth:
+	mkdir -p $(SYNTH_DIR)
+	python3 syn/filelist.py $(FILELIST) > $(SYNTH_FILELIST)
+	$(MAKE) --no-print-directory synth-run $(SYNTH_COMMON) SYNTH_TOP=$(SYNTH_TOP) \
+	  SYNTH_DIR=$(SYNTH_DIR) SYNTH_FILELIST=$(SYNTH_FILELIST)
+	python3 syn/timing_summary.py $(SYNTH_DIR)
+
+synth-run:
+	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
+
+# Reduced build through synthesis, layout, equivalence and gate-level runs
+PNR_PARAMS := NUM_PORTS=4 NUM_INST=64 NUM_CELLS=1024 EN_SGATE=0 EN_CBS=0 EN_TAS=0
+PNR_DIR = $(BUILD)/pnr
+PNR_NETLIST = $(CURDIR)/$(PNR_DIR)/synth/$(TOP).v
+PNR_KEEP_NETS := rst_n_sync ats_qm_item*
+ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/orfs \
+  NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(PNR_NETLIST) $(LAYOUT_VARS)
+ORFS_RESULTS = $(PNR_DIR)/orfs/results/asap7/$(TOP)/base
+ORFS_REPORTS = $(PNR_DIR)/orfs/reports/asap7/$(TOP)/base
+GATE_SIM_OPTS = $(foreach p,$(PNR_PARAMS),$(SIM_PARAM_OPT)$(p)) $(GATE_SIM_FLAGS)
+
+pnr: pnr-synth pnr-layout pnr-signoff pnr-equivalence pnr-gate-test pnr-gate-reset
+
+pnr-synth:
+	mkdir -p $(PNR_DIR)/synth
+	python3 syn/filelist.py $(FILELIST) > $(PNR_DIR)/synth/design.f
+	$(MAKE) --no-print-directory synth-run $(SYNTH_COMMON) SYNTH_TOP=$(TOP) \
+	  SYNTH_DIR=$(PNR_DIR)/synth SYNTH_FILELIST=$(PNR_DIR)/synth/design.f \
+	  SYNTH_PARAMS='$(PNR_PARAMS)' SYNTH_KEEP_NETS='$(PNR_KEEP_NETS)' \
+	  SYNTH_STAGES=$(PNR_DIR)/synth/stages
+	python3 syn/timing_summary.py $(PNR_DIR)/synth
+
+pnr-layout:
+	test -s $(PNR_NETLIST)
+	$(ORFS) finish > $(PNR_DIR)/layout.log 2>&1 || { tail -40 $(PNR_DIR)/layout.log; exit 1; }
+
+pnr-signoff:
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl > $(PNR_DIR)/signoff.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/signoff.log; exit 1; }
+	cat $(ORFS_REPORTS)/signoff.rpt
+
+pnr-equivalence:
+	$(EQUIV_CMD) $(PNR_DIR)/equivalence $(TOP) $(PNR_DIR)/synth/design.f \
+	  $(ORFS_RESULTS)/6_final.v $(PNR_DIR)/synth/stages '$(PNR_PARAMS)' $(JOBS) \
+	  $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) > $(PNR_DIR)/equivalence.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/equivalence.log; exit 1; }
+	tail -5 $(PNR_DIR)/equivalence.log
+
+# Gate-level runs of the synthesized netlist with the cell and macro models
+pnr-gate-list:
+	mkdir -p $(PNR_DIR)/gate
+	sed 's/^module $(TOP)\b/module $(TOP)_netlist/' $(PNR_NETLIST) > $(PNR_DIR)/gate/netlist.v
+	{ echo rtl/gg_pkg.sv; cat rtl/models/models.f; \
+	  ls $(ASAP7_CELL_MODELS); echo $(PNR_DIR)/gate/netlist.v; \
+	  echo dv/gate/gg_top_gates.sv; } > $(PNR_DIR)/gate/gates.f
+	{ echo -f $(PNR_DIR)/gate/gates.f; grep -v '^-f rtl/gg.f' dv/tb/tb.f; } > $(PNR_DIR)/gate/top.f
+	{ echo -f $(PNR_DIR)/gate/gates.f; echo dv/gate/tb_gate_reset.sv; } > $(PNR_DIR)/gate/reset.f
+
+pnr-gate-test: pnr-gate-list
+	$(SIM_CMD) -f $(PNR_DIR)/gate/top.f $(SIM_TOP_OPT) tb_top $(SIM_SEED_OPT) 1 \
+	  $(GATE_SIM_OPTS) +test=smoke > $(PNR_DIR)/gate/top_smoke.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/gate/top_smoke.log; exit 1; }
+	grep -q '^TEST PASSED' $(PNR_DIR)/gate/top_smoke.log
+	tail -3 $(PNR_DIR)/gate/top_smoke.log
+
+pnr-gate-reset: pnr-gate-list
+	$(SIM_CMD) -f $(PNR_DIR)/gate/reset.f $(SIM_TOP_OPT) tb_gate_reset $(SIM_SEED_OPT) 1 \
+	  $(GATE_SIM_OPTS) > $(PNR_DIR)/gate/reset.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/gate/reset.log; exit 1; }
+	grep -q '^TEST PASSED' $(PNR_DIR)/gate/reset.log
+	tail -3 $(PNR_DIR)/gate/reset.log
 
 clean:
 	rm -rf $(BUILD)

@@ -1,8 +1,8 @@
 // One-port RAM wrapper, one cycle read latency. Arrays up to 4,096 bits are
 // flops; larger ones are tiled from ASAP7 one-port macros.
 module gg_ram_1p #(
-    parameter int DEPTH = 256,
-    parameter int WIDTH = 32,
+    parameter  int DEPTH  = 256,
+    parameter  int WIDTH  = 32,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -40,7 +40,7 @@ module gg_ram_1p #(
       end
     end
   end else begin : g_macros
-    logic [ROWS-1:0][COLS*TILE_WIDTH-1:0] row_rdata;
+    logic [2**ROW_W-1:0][COLS*TILE_WIDTH-1:0] row_rdata;
     logic [COLS*TILE_WIDTH-1:0] wdata_padded;
     logic [TILE_ADDR_W-1:0] tile_addr;
     logic [ROW_W-1:0] row_sel;
@@ -59,6 +59,11 @@ module gg_ram_1p #(
       if (en && !we) begin
         row_sel_q <= row_sel;
       end
+    end
+
+    // Rows past the last tile read as zero, so every row select is in range
+    for (genvar row = ROWS; row < 2 ** ROW_W; row++) begin : g_spare_row
+      assign row_rdata[row] = '0;
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row

@@ -2,8 +2,8 @@
 // address written in the same cycle returns the old data. Arrays up to 4,096
 // bits are flops; larger ones are tiled from ASAP7 1R1W register files.
 module gg_ram_1r1w #(
-    parameter int DEPTH = 256,
-    parameter int WIDTH = 32,
+    parameter  int DEPTH  = 256,
+    parameter  int WIDTH  = 32,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -38,7 +38,7 @@ module gg_ram_1r1w #(
       end
     end
   end else begin : g_macros
-    logic [ROWS-1:0][COLS*TILE_WIDTH-1:0] row_rdata;
+    logic [2**ROW_W-1:0][COLS*TILE_WIDTH-1:0] row_rdata;
     logic [COLS*TILE_WIDTH-1:0] wr_data_padded;
     logic [ROW_W-1:0] rd_row;
     logic [ROW_W-1:0] wr_row;
@@ -57,6 +57,11 @@ module gg_ram_1r1w #(
       if (rd_en) begin
         rd_row_q <= rd_row;
       end
+    end
+
+    // Rows past the last tile read as zero, so every row select is in range
+    for (genvar row = ROWS; row < 2 ** ROW_W; row++) begin : g_spare_row
+      assign row_rdata[row] = '0;
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
