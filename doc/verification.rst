@@ -55,7 +55,8 @@ so the model never reads the design's time. The model does not run the ordered
 sweep, since by the specification it changes no result.
 
 For each frame the model decides the drop reason, the destination mask, the
-stream, the meter color, the ATS instance and E. E follows the eligibility rule of the
+untagged mask, the classified VID and priorities, the stream, the meter color,
+the ATS instance and E. The shaper monitor compares all of them. E follows the eligibility rule of the
 requirements with L/CIR = ceil(L × tpb) and the burst time rounded down. A
 residence-time discard leaves instance and group untouched. Each copy that
 will be sent is queued for its egress port under its class and, for the ATS
@@ -173,6 +174,9 @@ frames of one instance end in adjacent cycles   top_ats_two_ports
 residence-time discard                          top_ats_residence
 copy waits for E on an idle port (every port)   top_ats_multicast_start
 egress copy refused by admission                top_flood_oversubscribed
+short frame to a new station ends up to three   top_learn_in_flight
+cycles before and after the frame that teaches
+it
 first access offered in the first cycle after   every test (bring-up)
 reset, taken in the cycle init_done rises
 ==============================================  ===========================

@@ -740,7 +740,8 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
 
 // Decisions for the bound monitor, oldest first. Returns 0 when none is left.
 int gg_model_next_decision(long long *serial, int *port, int *len, long long *arrival, int *drop,
-                           long long *elig, int *dst_mask, int *ats_en, int *ats_inst, int *color) {
+                           long long *elig, int *dst_mask, int *ats_en, int *ats_inst, int *color,
+                           int *stream_hit, int *stream, int *vid, int *rx_prio, int *prio, int *untag_mask) {
   gg_decision_t *decision;
   if (model.ring_head == model.ring_tail) return 0;
   decision = &model.ring[model.ring_head % DECISION_RING];
@@ -755,6 +756,12 @@ int gg_model_next_decision(long long *serial, int *port, int *len, long long *ar
   *ats_en = decision->ats_en;
   *ats_inst = decision->ats_inst;
   *color = decision->color;
+  *stream_hit = decision->stream_hit;
+  *stream = decision->stream;
+  *vid = decision->vid;
+  *rx_prio = decision->rx_prio;
+  *prio = decision->prio;
+  *untag_mask = (int)decision->untag_mask;
   return 1;
 }
 

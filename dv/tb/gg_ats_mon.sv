@@ -15,10 +15,12 @@ module gg_ats_mon
     if (rst_n && ats_qm_item.kind == ITEM_FRAME) begin
       longint serial, arrival, elig;
       int port, len, drop, dst_mask, ats_en, ats_inst, color;
+      int stream_hit, stream, vid, rx_prio, prio, untag_mask;
       gg_time_t elig_low;
       frames++;
       if (gg_tb_pkg::gg_model_next_decision(serial, port, len, arrival, drop, elig, dst_mask, ats_en,
-                                            ats_inst, color) == 0) begin
+                                            ats_inst, color, stream_hit, stream, vid, rx_prio, prio,
+                                            untag_mask) == 0) begin
         gg_tb_pkg::fail($sformatf("shaper: frame from port %0d, %0d bytes, not expected by the model",
                                   ats_qm_item.eof.port, ats_qm_item.eof.len));
       end else begin
@@ -46,6 +48,15 @@ module gg_ats_mon
                            (ats_en == 0 || int'(ats_qm_item.fwd.ats_inst) == ats_inst),
                            $sformatf("shaper: serial %0d instance %0d/%0d, seen %0d/%0d", serial, ats_en,
                                      ats_inst, ats_qm_item.fwd.ats_en, ats_qm_item.fwd.ats_inst));
+          gg_tb_pkg::check(int'(ats_qm_item.fwd.stream_hit) == stream_hit &&
+                           int'(ats_qm_item.fwd.stream) == stream,
+                           $sformatf("shaper: serial %0d stream %0d/%0d, seen %0d/%0d", serial, stream_hit, stream,
+                                     ats_qm_item.fwd.stream_hit, ats_qm_item.fwd.stream));
+          gg_tb_pkg::check(int'(ats_qm_item.fwd.vid) == vid && int'(ats_qm_item.fwd.rx_prio) == rx_prio &&
+                           int'(ats_qm_item.fwd.prio) == prio && int'(ats_qm_item.fwd.untag_mask) == untag_mask,
+                           $sformatf("shaper: serial %0d VID %0d, priorities %0d/%0d, untagged %04h, seen %0d, %0d/%0d, %04h",
+                                     serial, vid, rx_prio, prio, untag_mask, ats_qm_item.fwd.vid,
+                                     ats_qm_item.fwd.rx_prio, ats_qm_item.fwd.prio, ats_qm_item.fwd.untag_mask));
           gg_tb_pkg::check(int'(ats_qm_item.fwd.color) == color,
                            $sformatf("shaper: serial %0d color %0d, seen %0d", serial, color,
                                      ats_qm_item.fwd.color));

@@ -15,7 +15,10 @@ package gg_tb_pkg;
                                                      output longint arrival, output int drop,
                                                      output longint elig, output int dst_mask,
                                                      output int ats_en, output int ats_inst,
-                                                     output int color);
+                                                     output int color, output int stream_hit,
+                                                     output int stream, output int vid,
+                                                     output int rx_prio, output int prio,
+                                                     output int untag_mask);
   import "DPI-C" function int gg_model_pending_decisions();
   import "DPI-C" function void gg_model_tx_byte(int port, int value);
   import "DPI-C" function int gg_model_tx_match(int port);

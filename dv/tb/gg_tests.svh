@@ -740,6 +740,20 @@ task automatic test_learn_in_flight();
     regs.wait_cmd();
     drain();
   end
+
+  // short frames must end right around the long frame that teaches their DA
+  begin
+    int ahead = 0, behind = 0;
+    for (int i = 0; i < rx_end_cycles[long_port].size(); i++)
+      for (int j = 0; j < rx_end_cycles[short_port].size(); j++) begin
+        longint delta = rx_end_cycles[short_port][j] - rx_end_cycles[long_port][i];
+        if (delta >= -3 && delta <= 0) ahead++;
+        if (delta >= 1 && delta <= 3) behind++;
+      end
+    $display("short frames ending up to 3 cycles before the long frame: %0d, after it: %0d", ahead, behind);
+    $display("commits in the cycle of a frame end or the next: %0d", commits_next_to_frames);
+    check(ahead > 0 && behind > 0, "no short frame ended right before and right after a long one");
+  end
 endtask
 
 // Broadcast floods oversubscribed ports while a unicast flow between two

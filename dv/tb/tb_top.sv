@@ -127,6 +127,8 @@ module tb_top
   // their last beat, ascending port within a cycle, and a commit after the
   // frames of its cycle.
   bit rx_in_frame[NUM_PORTS];
+  longint last_frame_end_cycle = -10;
+  int commits_next_to_frames;
   longint rx_end_cycles[NUM_PORTS][$];
   longint rx_first_cycle[NUM_PORTS];
   int rx_first_tdest;
@@ -152,11 +154,13 @@ module tb_top
                                        p == HOST ? rx_first_tdest : 0);
             scoreboard.rx_last_cycle[serial] = cycle;
             rx_end_cycles[p].push_back(cycle);
+            last_frame_end_cycle = cycle;
             rx_in_frame[p] = 1'b0;
           end
         end
       end
       while (commit_queue.size() > 0 && commit_queue[0].due <= cycle) begin
+        if (cycle - last_frame_end_cycle <= 1) commits_next_to_frames++;
         gg_model_commit(cycle, commit_queue[0].table_id, commit_queue[0].index, commit_queue[0].data);
         void'(commit_queue.pop_front());
       end
