@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Run the SymbiYosys proofs in formal/ and fail unless every one passes."""
+import argparse
+import os
+import subprocess
+import sys
+import time
+
+# Proof folder, unit file lists (checkers left out)
+PROOFS = {
+    "cell_conservation": ["rtl/bm/bm.f"],
+    "queue_order": ["rtl/qm/qm.f"],
+    "ats_conformance": ["rtl/ats/ats.f"],
+}
+COMMON = ["rtl/gg_pkg.sv", "rtl/models/fakeregfile_128x64.sv", "rtl/common/gg_ram_1p_tile.sv", "rtl/common/gg_fifo.sv", "rtl/common/gg_rr_arb.sv",
+          "rtl/common/gg_ram_1p.sv", "rtl/common/gg_ram_1r1w.sv"]
+
+
+def read_list(path):
+    files = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("//", 1)[0].strip()
+            if not line:
+                continue
+            if line.startswith("-f "):
+                files += read_list(line[3:].strip())
+            else:
+                files.append(line)
+    return files
+
+
+def sources(name):
+    files = list(COMMON)
+    for unit_list in PROOFS[name]:
+        files += [f for f in read_list(unit_list) if not f.endswith("_chk.sv")]
+    folder = os.path.join("formal", name)
+    files += sorted(os.path.join(folder, f) for f in os.listdir(folder)
+                    if f.endswith(".sv") and not f.startswith("tb_"))
+    return [os.path.abspath(f) for f in files]
+
+
+def tasks(sby):
+    names = []
+    with open(sby) as handle:
+        inside = False
+        for line in handle:
+            line = line.strip()
+            if line.startswith("["):
+                inside = line == "[tasks]"
+            elif inside and line:
+                names.append(line.split()[0])
+    return names or [None]
+
+
+def run(name, task, build, timeout):
+    label = name + ("_" + task if task else "")
+    work = os.path.join(build, label)
+    sby = os.path.abspath(os.path.join("formal", name, name + ".sby"))
+    start = time.time()
+    try:
+        proc = subprocess.run(["sby", "-f", "-d", os.path.abspath(work), sby] +
+                              ([task] if task else []), cwd=build,
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              timeout=timeout)
+        output = proc.stdout
+    except subprocess.TimeoutExpired as exc:
+        output = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) \
+            else (exc.stdout or "")
+        output += "\nwall-clock limit reached\n"
+    with open(os.path.join(build, label + ".log"), "w") as handle:
+        handle.write(output)
+    status = "ERROR"
+    for line in output.splitlines():
+        if "DONE (" in line:
+            status = line.split("DONE (", 1)[1].split(",", 1)[0].split(")", 1)[0]
+    return status, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("names", nargs="*")
+    parser.add_argument("--build", default="build/formal")
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+    os.chdir(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    names = args.names or list(PROOFS)
+    failed = passed = 0
+    os.makedirs(args.build, exist_ok=True)
+    for name in names:
+        if name not in PROOFS:
+            print(f"unknown proof {name}")
+            return 1
+        with open(os.path.join(args.build, name + ".f"), "w") as handle:
+            handle.write("\n".join(sources(name)) + "\n")
+        for task in tasks(os.path.join("formal", name, name + ".sby")):
+            label = name + ("_" + task if task else "")
+            status, seconds = run(name, task, args.build, args.timeout)
+            if status == "PASS":
+                passed += 1
+            else:
+                failed += 1
+            print(f"{status:8s} {label:32s} {seconds:7.1f} s  {args.build}/{label}.log", flush=True)
+    print(f"formal: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
