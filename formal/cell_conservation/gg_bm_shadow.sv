@@ -79,10 +79,17 @@ module gg_bm_shadow
   assign disc_head = CIDX_W'(disc.head_cell);
   assign disc_next = link_q[disc_head];
 
+  // A frame offered for discard is complete, so no writer touches its cells
+  function automatic logic disc_names(gg_cell_t index);
+    return disc_valid && disc.cell_cnt != '0 && (CIDX_W'(index) == disc_head ||
+        (disc.cell_cnt == 8'd2 && CIDX_W'(index) == disc_next));
+  endfunction
+
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       copies_legal[p] = new_copies[p] != '0 && new_copies[p] <= 3'(NUM_PORTS);
       wr_legal[p] = !wr_req[p] || (cell_in_range(wr[p].cell_index) &&
+          !disc_names(wr[p].cell_index) && !(wr[p].link_en && disc_names(wr[p].prev_cell)) &&
           held_q[CIDX_W'(wr[p].cell_index)] &&
           owner_q[CIDX_W'(wr[p].cell_index)] == PIDX_W'(p) &&
           claimed_q[CIDX_W'(wr[p].cell_index)] == '0 &&
@@ -93,8 +100,7 @@ module gg_bm_shadow
           owner_q[CIDX_W'(wr[p].prev_cell)] == PIDX_W'(p) &&
           claimed_q[CIDX_W'(wr[p].prev_cell)] == '0)));
       rd_legal[p] = !rd_req[p] || (cell_in_range(rd[p].cell_index) &&
-          !(disc_valid && disc.cell_cnt != '0 && CIDX_W'(rd[p].cell_index) == disc_head) &&
-          !(disc_valid && disc.cell_cnt == 8'd2 && CIDX_W'(rd[p].cell_index) == disc_next) &&
+          !disc_names(rd[p].cell_index) &&
           held_q[CIDX_W'(rd[p].cell_index)] && written_q[CIDX_W'(rd[p].cell_index)] &&
           claimed_q[CIDX_W'(rd[p].cell_index)] < copies_q[CIDX_W'(rd[p].cell_index)] &&
           copies_match(rd[p].copies, copies_q[CIDX_W'(rd[p].cell_index)]) &&

@@ -102,7 +102,10 @@ module tb_cell_conservation;
       new_copies[p] = 3'($urandom_range(NUM_PORTS, 1));
       for (int k = 0; k < NUM_CELLS; k++) begin
         writable[k] = u_harness.u_shadow.held_q[k] && u_harness.u_shadow.owner_q[k] == 2'(p) &&
-            u_harness.u_shadow.claimed_q[k] == '0;
+            u_harness.u_shadow.claimed_q[k] == '0 &&
+            !(disc_valid && disc.cell_cnt != '0 && disc.head_cell == CELL_W'(k)) &&
+            !(disc_valid && disc.cell_cnt == 8'd2 &&
+            u_harness.u_shadow.link_q[disc.head_cell[3:0]] == 4'(k));
         readable[k] = u_harness.u_shadow.held_q[k] && u_harness.u_shadow.written_q[k] &&
             u_harness.u_shadow.claimed_q[k] < u_harness.u_shadow.copies_q[k] &&
             !(disc_valid && disc.cell_cnt != '0 && disc.head_cell == CELL_W'(k)) &&

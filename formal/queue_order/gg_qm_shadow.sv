@@ -1,0 +1,188 @@
+// Two tracked frames on one egress port, with the queue order properties
+module gg_qm_shadow
+  import gg_pkg::*;
+  import gg_qm_pkg::*;
+#(
+    parameter int NUM_PORTS = 4,
+    parameter int NUM_CELLS = 16,
+    localparam int CIDX_W = $clog2(NUM_CELLS)
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                    [   CIDX_W-1:0]  first,
+    input logic                    [   CIDX_W-1:0]  second,
+    input logic                    [          1:0]  port,
+    input logic                                     frame_valid,
+    input qm_frame_t                                frame,
+    input logic                    [    SQ_W-1:0]   frame_sq,
+    input gg_etime_t                                frame_elig,
+    input logic                                     evt_valid,
+    input logic                    [NUM_PORTS-1:0]  drop_valid,
+    input logic                    [NUM_PORTS-1:0]  copy_valid,
+    input gg_copy_t                [NUM_PORTS-1:0]  copy,
+    input gg_head_t                [NUM_PORTS-1:0][NUM_CLASSES-1:0] head,
+    input logic     [NUM_PORTS-1:0][PORT_QUEUES-1:0] leaf_valid,
+    input gg_etime_t[NUM_PORTS-1:0][PORT_QUEUES-1:0] leaf_elig
+);
+
+  // What each frame was given, indexed by its head cell
+  logic [NUM_CELLS-1:0][NUM_PORTS-1:0] dst_q;
+  logic [NUM_CELLS-1:0] forward_q;
+  logic [NUM_CELLS-1:0][QID_W-1:0] qid_q;
+  logic [NUM_CELLS-1:0][TIME_W-1:0] elig_q;
+  logic [NUM_CELLS-1:0][LEN_W-1:0] len_q;
+  logic [NUM_CELLS-1:0][NUM_PORTS-1:0] admitted_q;
+  logic [NUM_CELLS-1:0] decided_q;
+  logic [CIDX_W:0] frame_count_q;
+  logic [CIDX_W:0] evt_count_q;
+
+  // Tracked copies on the chosen port
+  logic [1:0] first_seen_q;
+  logic [1:0] second_seen_q;
+  gg_etime_t first_elig_q;
+
+  logic [CIDX_W-1:0] evt_frame;
+  logic [NUM_PORTS-1:0] evt_admitted;
+
+  assign evt_frame = CIDX_W'(evt_count_q);
+  assign evt_admitted = forward_q[evt_frame] ? dst_q[evt_frame] & ~drop_valid : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dst_q <= '0;
+      forward_q <= '0;
+      qid_q <= '0;
+      elig_q <= '0;
+      len_q <= '0;
+      admitted_q <= '0;
+      decided_q <= '0;
+      frame_count_q <= '0;
+      evt_count_q <= '0;
+      first_seen_q <= '0;
+      second_seen_q <= '0;
+      first_elig_q <= '0;
+    end else begin
+      if (frame_valid) begin
+        frame_count_q <= frame_count_q + 1'b1;
+        dst_q[CIDX_W'(frame.head_cell)] <= frame.dst_mask[NUM_PORTS-1:0];
+        forward_q[CIDX_W'(frame.head_cell)] <= frame.drop == DROP_NONE;
+        qid_q[CIDX_W'(frame.head_cell)] <= qm_qid(gg_class_t'(frame.prio), frame_sq);
+        elig_q[CIDX_W'(frame.head_cell)] <= frame.elig;
+        len_q[CIDX_W'(frame.head_cell)] <= frame.len;
+      end
+      if (evt_valid) begin
+        evt_count_q <= evt_count_q + 1'b1;
+        admitted_q[evt_frame] <= evt_admitted;
+        decided_q[evt_frame] <= 1'b1;
+      end
+      if (copy_valid[port] && copy[port].head_cell == CELL_W'(first)) begin
+        first_seen_q <= first_seen_q + 2'd1;
+        first_elig_q <= copy[port].desc.elig;
+      end
+      if (copy_valid[port] && copy[port].head_cell == CELL_W'(second)) begin
+        second_seen_q <= second_seen_q + 2'd1;
+      end
+    end
+  end
+
+  // Copies seen on the chosen port
+  logic copy_first;
+  logic copy_second;
+  logic copy_any;
+  logic [CIDX_W-1:0] copy_frame;
+  logic same_queue;
+  logic shaped_queue;
+  logic elig_in_order;
+
+  assign copy_any = copy_valid[port];
+  assign copy_frame = CIDX_W'(copy[port].head_cell);
+  assign copy_first = copy_any && copy_frame == first;
+  assign copy_second = copy_any && copy_frame == second;
+  assign same_queue = admitted_q[first][port] && admitted_q[second][port] &&
+      qid_q[first] == qid_q[second];
+  assign shaped_queue = qid_q[first] >= QID_W'(FIFO_QUEUES);
+  assign elig_in_order = !gg_time_after(elig_q[first], elig_q[second]);
+
+  // Minimum over the shaped queue heads, two cycles back
+  logic [1:0][NUM_PORTS-1:0][PORT_QUEUES-1:0] leaf_valid_q;
+  logic [1:0][NUM_PORTS-1:0][PORT_QUEUES-1:0][ETIME_W-1:0] leaf_elig_q;
+  logic [NUM_PORTS-1:0][1:0] tree_ok;
+
+  always_ff @(posedge clk) begin
+    leaf_valid_q <= {leaf_valid_q[0], leaf_valid};
+    leaf_elig_q  <= {leaf_elig_q[0], leaf_elig};
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < 2; k++) begin
+        int base;
+        gg_head_t h;
+        base = FIFO_QUEUES + k * SHAPED_QUEUES;
+        h = head[p][k == 0 ? ATS_CLASS_LO : ATS_CLASS_HI];
+        tree_ok[p][k] = !h.valid || (leaf_valid_q[1][p][base+int'(h.shaped_queue)] &&
+            leaf_elig_q[1][p][base+int'(h.shaped_queue)] == h.elig);
+        for (int s = 0; s < SHAPED_QUEUES; s++) begin
+          if (h.valid && leaf_valid_q[1][p][base+s]) begin
+            if (s < int'(h.shaped_queue) && leaf_elig_q[1][p][base+s] <= h.elig) begin
+              tree_ok[p][k] = 1'b0;
+            end
+            if (s > int'(h.shaped_queue) && leaf_elig_q[1][p][base+s] < h.elig) begin
+              tree_ok[p][k] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Properties
+  logic p_copy_admitted;
+  logic p_first_once;
+  logic p_second_once;
+  logic p_order;
+  logic p_elig_order;
+  logic p_desc;
+  logic p_tree;
+
+  assign p_copy_admitted = !copy_any || (decided_q[copy_frame] && admitted_q[copy_frame][port]);
+  assign p_first_once = !copy_first || first_seen_q == '0;
+  assign p_second_once = !copy_second || second_seen_q == '0;
+  assign p_order = !(copy_second && same_queue) || first_seen_q != '0;
+  assign p_elig_order = !(copy_second && same_queue && shaped_queue && elig_in_order) ||
+      copy[port].desc.elig >= first_elig_q;
+  assign p_desc = !copy_any || (copy[port].desc.len == len_q[copy_frame] &&
+      copy[port].desc.copies == COPY_W'($countones(admitted_q[copy_frame])));
+  assign p_tree = &tree_ok;
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      assert (p_copy_admitted);
+      assert (p_first_once);
+      assert (p_second_once);
+      assert (p_order);
+      assert (p_elig_order);
+      assert (p_desc);
+      assert (p_tree);
+    end
+  end
+`else
+  a_copy_admitted: assert property (@(posedge clk) disable iff (!rst_n)
+    copy_any |-> decided_q[copy_frame] && admitted_q[copy_frame][port]);
+  a_first_once: assert property (@(posedge clk) disable iff (!rst_n)
+    copy_first |-> first_seen_q == '0);
+  a_second_once: assert property (@(posedge clk) disable iff (!rst_n)
+    copy_second |-> second_seen_q == '0);
+  a_order: assert property (@(posedge clk) disable iff (!rst_n)
+    copy_second && same_queue |-> first_seen_q != '0);
+  a_elig_order: assert property (@(posedge clk) disable iff (!rst_n)
+    copy_second && same_queue && shaped_queue && elig_in_order |->
+    copy[port].desc.elig >= first_elig_q);
+  a_desc: assert property (@(posedge clk) disable iff (!rst_n)
+    copy_any |-> copy[port].desc.len == len_q[copy_frame] &&
+    copy[port].desc.copies == COPY_W'($countones(admitted_q[copy_frame])));
+  a_tree: assert property (@(posedge clk) disable iff (!rst_n) ##2 p_tree);
+`endif
+
+endmodule

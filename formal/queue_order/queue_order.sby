@@ -1,0 +1,19 @@
+[options]
+mode bmc
+depth 16
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL --top formal_qm -f queue_order.f
+prep -top formal_qm
+chformal -lower
+async2sync
+opt_clean
+sim -clock clk -n 16 -w formal_qm
+setattr -set init 13'b1000000000000 w:dut.init_count_q
+setattr -set init 1'b1 w:dut.init_done_q
+
+[files]
+queue_order.f

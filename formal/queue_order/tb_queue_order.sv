@@ -1,0 +1,149 @@
+// Queue order properties under random legal frames and dequeues
+module tb_queue_order;
+  import gg_pkg::*;
+  import gg_qm_pkg::*;
+
+  localparam int NUM_PORTS = 4;
+  localparam int NUM_CELLS = 16;
+  localparam int FRAMES = NUM_CELLS - 1;
+  localparam int CYCLES = 3000;
+
+  logic clk = 1'b0;
+  logic frame_valid;
+  gg_item_t item_free;
+  logic [19:0] elig_ahead;
+  logic [3:0] now_step;
+  logic cmd_valid;
+  gg_cmd_t cmd;
+  logic [CELL_W:0] free_cells;
+  logic disc_ready;
+  logic [NUM_PORTS-1:0] deq_valid;
+  gg_deq_t [NUM_PORTS-1:0] deq;
+
+  always #5 clk = ~clk;
+
+  formal_qm #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_harness (
+      .clk        (clk),
+      .frame_valid(frame_valid),
+      .item_free  (item_free),
+      .elig_ahead (elig_ahead),
+      .now_step   (now_step),
+      .cmd_valid  (cmd_valid),
+      .cmd        (cmd),
+      .free_cells (free_cells),
+      .disc_ready (disc_ready),
+      .deq_valid  (deq_valid),
+      .deq        (deq)
+  );
+
+  int setup_cycles;
+
+  task automatic drive();
+    gg_head_t head;
+    int c;
+    frame_valid = 1'b0;
+    cmd_valid = 1'b0;
+    item_free = '0;
+    cmd = '0;
+    elig_ahead = 20'($urandom_range(20'hf_ffff));
+    now_step = 4'($urandom_range(15));
+    free_cells = (CELL_W + 1)'($urandom_range(NUM_CELLS, NUM_CELLS / 2));
+    disc_ready = $urandom_range(3) != 0;
+
+    // Shaped queue map first, then frames
+    if (setup_cycles > 0) begin
+      setup_cycles--;
+      cmd_valid = 1'b1;
+      cmd.op = CMD_WRITE;
+      cmd.table_id = TBL_SQ_MAP;
+      cmd.index = CMD_INDEX_W'($urandom_range(NUM_PORTS * 8 - 1));
+      cmd.data[SQ_W-1:0] = SQ_W'($urandom_range(3));
+    end else if (u_harness.seq_q < (CELL_W + 1)'(FRAMES) && $urandom_range(3) == 0) begin
+      frame_valid = 1'b1;
+      item_free.eof.port = PORT_W'($urandom_range(NUM_PORTS - 1));
+      item_free.eof.cell_cnt = 8'($urandom_range(4, 1));
+      item_free.eof.len = LEN_W'($urandom_range(512, 64));
+      item_free.eof.drop = $urandom_range(7) == 0 ? DROP_RED : DROP_NONE;
+      item_free.fwd.dst_mask = MAX_PORTS'($urandom_range(15));
+      item_free.fwd.rx_prio = 3'($urandom_range(7));
+      item_free.fwd.prio = $urandom_range(1) ? 3'($urandom_range(6, 5)) : 3'($urandom_range(7));
+    end
+
+    // Dequeue a valid head of a random class
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      deq_valid[p] = 1'b0;
+      deq[p] = '0;
+      c = $urandom_range(NUM_CLASSES - 1);
+      head = u_harness.head[p][c];
+      if (head.valid && u_harness.deq_age_q[p] >= 3'(QM_HEAD_LAT - 1) &&
+          $urandom_range(1) == 0) begin
+        deq_valid[p] = 1'b1;
+        deq[p].tclass = gg_class_t'(c);
+        deq[p].shaped_queue = head.shaped_queue;
+      end
+    end
+  endtask
+
+  int copies_out;
+  int copies_admitted;
+
+  always @(posedge clk) begin
+    copies_out <= copies_out + $countones(u_harness.copy_valid);
+  end
+
+  initial begin
+    int a;
+    int b;
+    a = $urandom_range(FRAMES - 2);
+    b = $urandom_range(FRAMES - 1, a + 1);
+    u_harness.first = 4'(a);
+    u_harness.second = 4'(b);
+    u_harness.port = 2'($urandom_range(NUM_PORTS - 1));
+    copies_out = 0;
+    setup_cycles = 8;
+    frame_valid = 1'b0;
+    item_free = '0;
+    elig_ahead = '0;
+    now_step = '0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    free_cells = (CELL_W + 1)'(NUM_CELLS);
+    disc_ready = 1'b1;
+    deq_valid = '0;
+    deq = '0;
+    wait (u_harness.qm_init_done);
+    repeat (CYCLES) begin
+      @(negedge clk);
+      drive();
+    end
+    @(negedge clk);
+    frame_valid = 1'b0;
+    deq_valid = '0;
+    repeat (20) @(negedge clk);
+
+    // Every admitted copy left exactly once
+    copies_admitted = 0;
+    for (int f = 0; f < FRAMES; f++) begin
+      if (!u_harness.u_shadow.decided_q[f]) begin
+        $error("frame %0d never passed admission", f);
+      end
+      copies_admitted += $countones(u_harness.u_shadow.admitted_q[f]);
+    end
+    if (copies_out != copies_admitted) begin
+      $error("%0d copies admitted, %0d dequeued", copies_admitted, copies_out);
+    end
+    $display("frames %0d, copies admitted %0d, dequeued %0d", FRAMES, copies_admitted, copies_out);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(10 * (CYCLES + 10000));
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+endmodule
