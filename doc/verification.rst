@@ -103,62 +103,69 @@ all of them ran with no error. The runner also needs a zero exit status, which
 the simulator withholds when a bound checker assertion of the design fails.
 Tests are listed in ``dv/tb/tests.list`` and run by ``make test``.
 
-==========================  ==============================================================  ==========
-Test                        What it does                                                    Review
-==========================  ==============================================================  ==========
-top_smoke                   Stations learn from broadcasts, then unicast between ports.
-top_flood_learn             Unknown destinations flood, every pair of stations, a station
-                            that moves.
-top_vlan_edit               Tagged, priority-tagged and untagged frames, VLANs with member
-                            and untagged masks, a port VID, PCP remap on egress.
-top_host_direct             Host frames with TDEST sent to one port each (its own port and
-                            port numbers past NUM_PORTS included), link-local frames to
-                            the host from every port.
-top_policing                Maximum SDU with blocking and unblocking, a color-aware
-                            coupled meter with yellow frames passed with DEI set, a
-                            color-blind meter that drops yellow and marks all red, stream
-                            gates held closed and held open with an internal priority.
-top_policing_min            The same on the build without gates, shaper and time-aware
-                            gate.
-top_registers               Reset values, read-only and unlisted addresses, the local time
-                            read through NOW0 and NOW1, table read-back of a written and a
-                            learned entry, an unknown table id.
-top_random_mixed            Random unicast of 60 to 1,518 bytes on every port with 30 %
-                            backpressure on every egress port.
-top_rx_errors               tuser errors, oversize, runt and tagged runt frames on every
-                            port between good frames at the length limits.
-top_reset_traffic           Reset in mid-traffic, an access in the first cycle after
-                            reset, then traffic again.
-top_randinit                Random traffic from a random initial state of ``gg_top``.
-top_line_rate               64-byte frames at line rate on every port, each egress port
-                            fed by one ingress port of its speed. Zero loss, reports
-                            throughput per port.
-top_latency                 Single frames into an idle switch. Last byte in to first byte
-                            out must be at most 48 cycles, reports the worst figure.
-top_ats_two_ports           One instance fed from two 10 Gb/s ports whose frames end in
-                            the same or adjacent cycles. The test checks that both cases
-                            occurred.
-top_ats_idle_wrap           Instance idle for 10 ms, past half the time wrap, with L/CIR    DR-3
-                            of 1.2 ms above a burst time of 160 µs.
-top_ats_residence           A burst overruns the maximum residence time. Discards leave
-                            the instance untouched, later frames compare exactly.
-top_ats_default_group       Unshaped frames in a port default group between shaped frames
-                            of the same group, with residence discards.
-top_ats_rewrite             CIR and CBS rewritten while the instance's frames are in the
-                            pipeline.
-top_ats_error_multicast     A 1,500-byte frame with tuser broadcast on a shaped stream
-                            between good ones.
-top_ats_multicast_start     Shaped broadcast to every idle port. E to first beat must be    DR-6
-                            at most 16 cycles on each port.
-top_learn_in_flight         New stations learned from 1,500-byte frames while short frames  DR-2
-                            to them end just before and after, with stream-table commits
-                            in flight.
-top_flood_oversubscribed    64-byte broadcasts from two 10 Gb/s ports flood eight 1 Gb/s    DR-1
-                            ports while a unicast flow between two others loses nothing.
-top_random_*                The random test at NUM_PORTS 4 and 16, NUM_INST 64 and 2,048,
-                            NUM_CELLS 1,024 and 16,384, and with EN_SGATE, EN_CBS and
-                            EN_TAS all 0.
-==========================  ==============================================================  ==========
+==============================  ==============================================================  ======
+Test                            What it does                                                    Review
+==============================  ==============================================================  ======
+top_smoke                       Stations learn from broadcasts, then unicast between ports.
+top_flood_learn                 Unknown destinations flood, every pair of stations, a station
+                                that moves.
+top_vlan_edit                   Tagged, priority-tagged and untagged frames, VLANs with member
+                                and untagged masks, a port VID, PCP remap on egress.
+top_host_direct                 Host frames with TDEST sent to one port each (its own port and
+                                port numbers past NUM_PORTS included), link-local frames to
+                                the host from every port.
+top_policing                    Maximum SDU with blocking and unblocking, a color-aware
+                                coupled meter with yellow frames passed with DEI set, a
+                                color-blind meter that drops yellow and marks all red, stream
+                                gates held closed and held open with an internal priority.
+top_policing_min                The same on the build without gates, shaper and time-aware
+                                gate.
+top_registers                   Reset values, read-only and unlisted addresses, the local time
+                                read through NOW0 and NOW1, table read-back of a written and a
+                                learned entry, an unknown table id.
+top_random_mixed                Random unicast of 60 to 1,518 bytes on every port with 30 %
+                                backpressure on every egress port.
+top_rx_errors                   tuser errors, oversize, runt and tagged runt frames on every
+                                port between good frames at the length limits.
+top_reset_traffic               Reset in mid-traffic, an access in the first cycle after
+                                reset, then traffic again.
+top_randinit                    Random traffic from a random initial state of ``gg_top``.
+top_line_rate                   64-byte frames at line rate on every port, each egress port
+                                fed by one ingress port of its speed. Zero loss, no receive
+                                beat held by tready, at least 99 % of line rate on every
+                                egress port.
+top_latency                     Single frames into an idle switch. Last byte in to first byte
+                                out must be at most 48 cycles, reports the worst figure.
+top_ats_two_ports               One instance fed from two 10 Gb/s ports whose frames end in
+                                the same or adjacent cycles. The test checks that both cases
+                                occurred.
+top_ats_idle_wrap               Instance idle for 10 ms, past half the time wrap, with L/CIR    DR-3
+                                of 1.2 ms above a burst time of 160 µs.
+top_ats_residence               A burst overruns the maximum residence time. Discards leave
+                                the instance untouched, later frames compare exactly.
+top_ats_default_group           Unshaped frames in a port default group between shaped frames
+                                of the same group, with residence discards.
+top_ats_rewrite                 CIR and CBS rewritten while the instance's frames are in the
+                                pipeline.
+top_ats_error_multicast         A 1,500-byte frame with tuser broadcast on a shaped stream
+                                between good ones.
+top_ats_multicast_start         Shaped broadcast to every idle port. E to first beat must be    DR-6
+                                at most 16 cycles on each port.
+top_learn_in_flight             New stations learned from 1,500-byte frames while short frames  DR-2
+                                to them end just before and after, with stream-table commits
+                                in flight.
+top_flood_oversubscribed        64-byte broadcasts from two 10 Gb/s ports flood eight ports     DR-1
+                                that each get twice their rate, while a unicast flow between
+                                two other ports loses nothing and its source never sees tready
+                                low. The flooded ports run at 10 Gb/s so that their queues
+                                drain within the run, and their queue entry limits are cut.
+                                Refused copies must occur and must match the REFUSED counters.
+top_flood_oversubscribed_c1024  The same with NUM_CELLS = 1,024 and the reset admission         DR-1
+                                limits, where the pool of 2,048 queue entries runs short.
+top_random_*                    The random test at NUM_PORTS 4 and 16, NUM_INST 64 and 2,048,
+                                NUM_CELLS 1,024 and 16,384, and with EN_SGATE, EN_CBS and
+                                EN_TAS all 0.
+==============================  ==============================================================  ======
 
 Cover points
 ------------

@@ -55,13 +55,20 @@ module gg_top
 );
 
   // The netlist keeps these two nets by name for the shaper monitor of the
-  // testbench, which is bound into gg_top.
+  // testbench, which is bound into gg_top. Bits that synthesis folded to a
+  // constant are missing from the netlist and read as zero here.
   logic rst_n_sync;
   gg_item_t ats_qm_item;
+  logic [$bits(gg_item_t)-1:0] item_bits;
 
   gg_top_netlist u_netlist (.*);
 
-  assign rst_n_sync  = u_netlist.rst_n_sync;
-  assign ats_qm_item = u_netlist.ats_qm_item;
+  assign rst_n_sync = u_netlist.rst_n_sync;
+
+  always_comb begin
+    item_bits = '0;
+`include "gg_top_kept_item.svh"
+  end
+  assign ats_qm_item = gg_item_t'(item_bits);
 
 endmodule

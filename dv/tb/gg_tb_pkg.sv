@@ -158,6 +158,7 @@ package gg_tb_pkg;
     bit abort;
     bit busy;
     int sent;
+    longint stalls;
 
     function new(virtual gg_axis_if vif, int port, int gbps);
       this.vif = vif;
@@ -210,7 +211,11 @@ package gg_tb_pkg;
           vif.tuser <= frame.tuser && (beat + 1) * 8 >= frame.len();
           vif.tdest <= 5'(frame.tdest);
           vif.tvalid <= 1'b1;
-          do @(posedge vif.clk); while (vif.tready !== 1'b1 && !abort);
+          @(posedge vif.clk);
+          while (vif.tready !== 1'b1 && !abort) begin
+            stalls++;
+            @(posedge vif.clk);
+          end
           vif.tvalid <= 1'b0;
           if (abort) break;
 

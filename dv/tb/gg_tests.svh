@@ -115,9 +115,20 @@ endfunction
 int all_ports_mask;
 int class_identity[8] = '{0, 1, 2, 3, 4, 5, 6, 7};
 
-task automatic config_port_out(int port, int class_of[8] = class_identity, int pcp_of[8] = class_identity);
-  regs.table_write(TBL_PORT_OUT, port, port_out_entry(port_gbps(port) * 1000, class_of, pcp_of));
+task automatic config_port_out(int port, int class_of[8] = class_identity, int pcp_of[8] = class_identity,
+                               int rate_mbps = 0);
+  if (rate_mbps == 0) rate_mbps = port_gbps(port) * 1000;
+  regs.table_write(TBL_PORT_OUT, port, port_out_entry(rate_mbps, class_of, pcp_of));
 endtask
+
+function automatic bit [255:0] qm_admit_entry(int cell_reserve, int cell_shift, int entry_reserve, int entry_shift);
+  bit [255:0] data = '0;
+  data[15:0] = cell_reserve[15:0];
+  data[19:16] = cell_shift[3:0];
+  data[35:20] = entry_reserve[15:0];
+  data[39:36] = entry_shift[3:0];
+  return data;
+endfunction
 
 task automatic default_config();
   all_ports_mask = (1 << NUM_PORTS) - 1;
@@ -218,6 +229,8 @@ task automatic finish_test();
   end
   $display("shaper monitor: %0d frames, %0d shaped, %0d residence discards", u_dut.u_ats_mon.frames,
            u_dut.u_ats_mon.shaped, u_dut.u_ats_mon.residence_drops);
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (rx_drv[p].stalls > 0) $display("port %0d: receive beats held by tready for %0d cycles", p, rx_drv[p].stalls);
   if (scoreboard.latency_count > 0)
     $display("latency last byte in to first byte out: min %0d, max %0d cycles over %0d copies",
              scoreboard.min_latency, scoreboard.max_latency, scoreboard.latency_count);
@@ -512,6 +525,7 @@ task automatic test_line_rate();
              port_gbps(p));
     check(count > 1 && gbps >= 0.99 * port_gbps(p),
           $sformatf("port %0d: %.3f Gb/s below line rate", p, gbps));
+    check(rx_drv[p].stalls == 0, $sformatf("port %0d: receive held by tready for %0d cycles", p, rx_drv[p].stalls));
   end
 endtask
 
@@ -757,14 +771,20 @@ task automatic test_learn_in_flight();
 endtask
 
 // Broadcast floods oversubscribed ports while a unicast flow between two
-// other ports loses nothing
+// other ports loses nothing. The flooded ports run at 10 Gb/s so that their
+// queues drain within the run, and each gets twice that. With +tight_admit
+// their queue entry limits are cut, so the default build refuses copies too.
 task automatic test_flood_oversubscribed();
   int flood_a = NUM_PORTS - 5, flood_b = NUM_PORTS - 4, uni_from = NUM_PORTS - 3, uni_to = NUM_PORTS - 2;
   int flood_members = ((1 << (NUM_PORTS - 5)) - 1) | (1 << flood_a) | (1 << flood_b);
-  int frames = 300;
+  int frames = 600;
   void'($value$plusargs("frames=%d", frames));
   bring_up();
   regs.table_write(TBL_VLAN, 100, vlan_entry(flood_members, flood_members));
+  for (int p = 0; p < NUM_PORTS - 5; p++) begin
+    config_port_out(p, class_identity, class_identity, 10000);
+    if ($test$plusargs("tight_admit")) regs.table_write(TBL_QM_ADMIT, p, qm_admit_entry(16, 1, 16, 6));
+  end
   learn_stations();
   for (int p = 0; p < NUM_PORTS - 5; p++) set_tolerant(p, 1);
   for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].frames = 0;
@@ -776,9 +796,14 @@ task automatic test_flood_oversubscribed();
   drain();
   check(gg_model_outstanding(uni_to) == 0, "unicast flow lost frames");
   check(tx_mon[uni_to].frames == frames, $sformatf("unicast flow: %0d of %0d frames", tx_mon[uni_to].frames, frames));
+
+  // a MAC cannot wait, so the unicast flow must never see tready low
+  check(rx_drv[uni_from].stalls == 0,
+        $sformatf("unicast source held by tready for %0d cycles", rx_drv[uni_from].stalls));
   begin
     longint refused = 0;
     for (int p = 0; p < NUM_PORTS - 5; p++) refused += gg_model_refused(p, 0) + gg_model_outstanding(p);
+    $display("flood copies refused or missing before the counter check: %0d", refused);
     check(refused > 0, "the flood was never refused, so the ports were not oversubscribed");
   end
 endtask
@@ -805,6 +830,15 @@ task automatic run_test(string name);
     "ats_multicast_start": test_ats_multicast_start();
     "learn_in_flight": test_learn_in_flight();
     "flood_oversubscribed": test_flood_oversubscribed();
+    "meter_idle_wrap": test_meter_idle_wrap();
+    "gate_idle_wrap": test_gate_idle_wrap();
+    "head_wait_wrap": test_head_wait_wrap();
+    "cbs_back_to_back": test_cbs_back_to_back();
+    "tas_late_start": test_tas_late_start();
+    "preselect_replace": test_preselect_replace();
+    "default_group": test_default_group();
+    "counter_full_load": test_counter_full_load();
+    "refused_copies_count": test_refused_copies_count();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -233,6 +233,7 @@ module tb_top
   endtask
 
   `include "gg_tests.svh"
+  `include "gg_tests_review.svh"
 
   initial begin
     string name;

@@ -1,0 +1,596 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL under Verilator."""
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import shlex
+import subprocess
+import sys
+import threading
+import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+from run_tests import PASS_MARK, load_tests  # noqa: E402
+
+TARGET = 90.0
+RTL_DIR = "rtl/"
+PLAN = "doc/verification.rst"
+PLAN_SECTION = "Cover points"
+
+VERILATOR_OPTS = [
+    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-initial", "unique", "--timescale", "1ps/1ps",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+]
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+# File lists
+
+def expand_filelist(path, seen=None):
+    """Flatten a file list, keeping options and nested lists in order."""
+    seen = seen or set()
+    if path in seen:
+        sys.exit(f"{path}: file list includes itself")
+    seen = seen | {path}
+    words = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("//", 1)[0].split("#", 1)[0].strip()
+            if not line:
+                continue
+            parts = shlex.split(line)
+            index = 0
+            while index < len(parts):
+                if parts[index] == "-f":
+                    words += expand_filelist(parts[index + 1], seen)
+                    index += 2
+                else:
+                    words.append(parts[index])
+                    index += 1
+    return words
+
+
+# Builds
+
+def build_key(test):
+    return (test["filelist"], test["top"], tuple(sorted(test["params"])))
+
+
+def build_name(key, names):
+    filelist, top, params = key
+    base = top
+    if params:
+        base += "_" + "_".join(re.sub(r"[^A-Za-z0-9]", "", p).lower() for p in params)
+    name = base
+    count = 2
+    while name in names.values():
+        name = f"{base}_{count}"
+        count += 1
+    return name
+
+
+def run_logged(cmd, log, timeout, cwd=None):
+    try:
+        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              errors="replace", timeout=timeout, cwd=cwd)
+        output, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        output = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        output, code = output + "\nwall-clock limit reached\n", -1
+    log.append(" ".join(shlex.quote(w) for w in cmd) + "\n" + output)
+    return code == 0
+
+
+def build(key, folder, slots, timeout):
+    filelist, top, params = key
+    os.makedirs(folder, exist_ok=True)
+    log_path = os.path.join(folder, "build.log")
+    start = time.time()
+    log = []
+
+    # Compile the C model as C, because the generated makefile would compile it as C++
+    sources = []
+    objects = []
+    with slots.take(1):
+        for word in expand_filelist(filelist):
+            if not word.endswith(".c"):
+                sources.append(word)
+                continue
+            obj = os.path.join(os.path.abspath(folder), os.path.basename(word)[:-2] + "_c.o")
+            cmd = ["cc", "-O2", "-fPIC", "-std=gnu11", "-c", word, "-o", obj,
+                   "-I" + VERILATOR_INCLUDE, "-I" + os.path.join(VERILATOR_INCLUDE, "vltstd")]
+            if not run_logged(cmd, log, timeout):
+                write_log(log_path, log)
+                return False, time.time() - start, log_path
+            objects.append(obj)
+        flat = os.path.join(folder, "files.f")
+        with open(flat, "w") as handle:
+            handle.write("\n".join(sources) + "\n")
+
+        # Verilate
+        cmd = ["verilator"] + VERILATOR_OPTS + ["--top-module", top, "-f", flat]
+        cmd += ["-G" + p for p in params]
+        cmd += objects + ["-Mdir", folder, "-o", "sim"]
+        ok = run_logged(cmd, log, timeout)
+
+    # Compile on every slot that is free
+    if ok:
+        with slots.take(None) as count:
+            ok = run_logged(["make", "-C", folder, "-f", f"V{top}.mk", f"-j{count}"], log, timeout)
+    write_log(log_path, log)
+    ok = ok and os.path.exists(os.path.join(folder, "sim"))
+    return ok, time.time() - start, log_path
+
+
+class Slots:
+    """Job slots shared by builds and runs."""
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.cond = threading.Condition()
+
+    class Hold:
+        def __init__(self, slots, want):
+            self.slots = slots
+            self.want = want
+            self.held = 0
+
+        def __enter__(self):
+            with self.slots.cond:
+                self.slots.cond.wait_for(lambda: self.slots.free > 0)
+                self.held = self.slots.free if self.want is None else min(self.want, self.slots.free)
+                self.slots.free -= self.held
+            return self.held
+
+        def __exit__(self, *exc):
+            with self.slots.cond:
+                self.slots.free += self.held
+                self.slots.cond.notify_all()
+
+    def take(self, want):
+        return Slots.Hold(self, want)
+
+
+def write_log(path, parts):
+    with open(path, "w") as handle:
+        handle.write("\n".join(parts))
+
+
+# Test runs
+
+def run_test(test, folder, out, timeout):
+    data = os.path.join(out, test["name"] + ".dat")
+    log_path = os.path.join(out, test["name"] + ".log")
+    if os.path.exists(data):
+        os.remove(data)
+    cmd = [os.path.join(folder, "sim"), "+verilator+seed+" + test["seed"],
+           "+verilator+coverage+file+" + data]
+    # Verilator cannot randomize one module alone, so the whole start state is random.
+    if test["randinit"]:
+        cmd.append("+verilator+rand+reset+2")
+    cmd += test["plusargs"]
+    start = time.time()
+    try:
+        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              errors="replace", timeout=timeout)
+        output, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        output = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        output, code = output + "\nwall-clock limit reached\n", -1
+    with open(log_path, "w") as handle:
+        handle.write(" ".join(shlex.quote(w) for w in cmd) + "\n" + output)
+    ok = code == 0 and PASS_MARK in output and os.path.exists(data)
+    return ok, time.time() - start, log_path, data
+
+
+# Coverage data
+
+def read_points(path):
+    points = []
+    with open(path, errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
+                continue
+            match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
+            if not match:
+                sys.exit(f"{path}:{number}: unparsed coverage line")
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                name, _, value = item.partition("\x02")
+                fields[name] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def write_points(path, points):
+    with open(path, "w") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for fields, count in points:
+            key = "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
+            handle.write(f"C '{key}' {count}\n")
+
+
+def base_module(name):
+    """Parameterized copies of a module get a suffix after a double underscore."""
+    head, dot, rest = name.partition(".")
+    return head.split("__", 1)[0] + dot + rest
+
+
+def normalize(points):
+    """Sum the points of every parameterized copy of a module into one."""
+    merged = {}
+    for fields, count in points:
+        fields = dict(fields)
+        fields["f"] = os.path.relpath(fields.get("f", ""), ROOT) if os.path.isabs(fields.get("f", "")) \
+            else fields.get("f", "")
+        if "page" in fields:
+            kind, _, module = fields["page"].partition("/")
+            fields["page"] = kind + "/" + base_module(module)
+        if "h" in fields:
+            fields["h"] = base_module(fields["h"])
+        key = tuple(sorted(fields.items()))
+        if key in merged:
+            merged[key] = (merged[key][0], merged[key][1] + count)
+        else:
+            merged[key] = (fields, count)
+    return list(merged.values())
+
+
+def unit_of(path):
+    rest = path[len(RTL_DIR):]
+    return rest.split("/", 1)[0] if "/" in rest else "top"
+
+
+# Exclusions
+
+class Exclusion:
+    def __init__(self, selector, reason, where):
+        self.where = where
+        self.reason = reason
+        self.hits = 0
+        self.lines = None
+        self.text = None
+        path, colon, rest = selector.partition(":")
+        self.glob = path
+        if colon:
+            if re.fullmatch(r"\d+(-\d+)?", rest):
+                first, _, last = rest.partition("-")
+                self.lines = (int(first), int(last or first))
+            else:
+                self.text = rest
+
+    def matches(self, fields, source_line):
+        if not fnmatch.fnmatch(fields.get("f", ""), self.glob):
+            return False
+        line = int(fields.get("l", "0"))
+        if self.lines:
+            return self.lines[0] <= line <= self.lines[1]
+        if self.text:
+            return self.text in source_line(fields["f"], line)
+        return True
+
+
+def load_exclusions(path):
+    """Each line is a selector then its reason: a file glob, glob:N, glob:N-M or glob:"text"."""
+    exclusions = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            match = re.match(r'([^\s:"]+)(?::(\d+(?:-\d+)?|"[^"]+"))?\s+(.*)$', line)
+            if not match or not match.group(3).strip():
+                sys.exit(f"{path}:{number}: an exclusion needs a selector and a written reason")
+            selector = match.group(1)
+            if match.group(2):
+                selector += ":" + match.group(2).strip('"')
+            exclusions.append(Exclusion(selector, match.group(3).strip(), f"{path}:{number}"))
+    return exclusions
+
+
+source_cache = {}
+
+
+def source_line(path, number):
+    if path not in source_cache:
+        try:
+            with open(path, errors="replace") as handle:
+                source_cache[path] = handle.read().split("\n")
+        except OSError:
+            source_cache[path] = []
+    lines = source_cache[path]
+    return lines[number - 1] if 0 < number <= len(lines) else ""
+
+
+# Summary through verilator_coverage
+
+def summarize(path):
+    proc = subprocess.run(["verilator_coverage", path], stdout=subprocess.PIPE,
+                          stderr=subprocess.STDOUT, text=True)
+    figures = {}
+    for line in proc.stdout.splitlines():
+        match = re.match(r"\s*(line|branch)\s*:\s*([\d.]+)%\s*\(\s*(\d+)/\s*(\d+)\)", line)
+        if match:
+            figures[match.group(1)] = (int(match.group(3)), int(match.group(4)))
+    if proc.returncode or set(figures) != {"line", "branch"}:
+        sys.exit(f"verilator_coverage gave no line and branch summary for {path}:\n{proc.stdout}")
+    return figures
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+# Cover points of the test plan
+
+def plan_cover_points(path):
+    """Names in the first column of the tables under the plan's cover point heading."""
+    try:
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+    except OSError:
+        return None
+    underline = re.compile(r"([-=~^*+#])\1+$")
+    rule = re.compile(r"=+( +=+)+ *$")
+
+    def heading(index):
+        return (index + 1 < len(lines) and lines[index].strip() and not rule.match(lines[index])
+                and underline.match(lines[index + 1].strip()) is not None
+                and len(lines[index + 1].strip()) >= len(lines[index].strip()))
+
+    start = next((i + 2 for i in range(len(lines)) if lines[i].strip() == PLAN_SECTION and heading(i)), None)
+    if start is None:
+        return None
+    names = []
+    rules = 0
+    width = 0
+    for index in range(start, len(lines)):
+        line = lines[index]
+        if heading(index):
+            break
+        if rule.match(line):
+            rules = rules % 3 + 1
+            width = len(line.split()[0])
+        elif rules == 2 and line[:width].strip():
+            names.append(line[:width].strip().strip("`"))
+    return names
+
+
+def plan_status(name, user_points):
+    hits = [count for fields, count in user_points
+            if fields.get("h") == name or fields.get("h", "").startswith(name + ".")
+            or fields.get("h", "").split(".", 1)[-1] == name]
+    return len(hits), sum(1 for count in hits if count)
+
+
+# Main
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("names", nargs="*", help="tests or groups to run")
+    parser.add_argument("--skip", action="append", default=[], help="tests or groups to leave out")
+    parser.add_argument("--default-build", action="store_true",
+                        help="leave out tests that override parameters")
+    parser.add_argument("--build", default="build/cov")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--exclusions", default="dv/cov/exclusions.txt")
+    parser.add_argument("--known", default="dv/known_failures.list")
+    args = parser.parse_args()
+    os.chdir(ROOT)
+    os.makedirs(args.build, exist_ok=True)
+    started = time.time()
+
+    tests = load_tests(ROOT, args.names)
+    skip = set(args.skip)
+    tests = [t for t in tests if t["name"] not in skip and not (t["groups"] & skip)]
+    if args.default_build:
+        left_out = [t["name"] for t in tests if t["params"]]
+        tests = [t for t in tests if not t["params"]]
+        if left_out:
+            say("left out, parameters overridden: " + " ".join(left_out))
+    if not tests:
+        print("no tests selected")
+        return 1
+    known = set()
+    if os.path.exists(args.known):
+        with open(args.known) as handle:
+            known = {line.split("#", 1)[0].strip() for line in handle} - {""}
+    exclusions = load_exclusions(args.exclusions)
+
+    # One build per file list, top and parameter set
+    groups = {}
+    for test in tests:
+        groups.setdefault(build_key(test), []).append(test)
+    names = {}
+    for key in groups:
+        names[key] = build_name(key, names)
+    say(f"coverage: {len(tests)} tests on {len(groups)} builds, {args.jobs} jobs")
+
+    # Builds and runs share the job slots, and a build's tests start as soon as it is done
+    results = {}
+    build_results = {}
+    out = os.path.join(args.build, "runs")
+    os.makedirs(out, exist_ok=True)
+    slots = Slots(args.jobs)
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=len(groups) + len(tests))
+    pending = []
+    pending_lock = threading.Lock()
+    large_first = sorted(groups, key=lambda k: -len(groups[k]))
+
+    def start_build(key):
+        folder = os.path.join(args.build, names[key])
+        ok, seconds, log_path = build(key, folder, slots, args.timeout)
+        build_results[key] = (ok, seconds, log_path)
+        say(f"{'BUILT' if ok else 'BUILD FAILED':20s} {names[key]:40s} {seconds:7.1f} s  {log_path}")
+        if ok:
+            with pending_lock:
+                for test in groups[key]:
+                    pending.append(pool.submit(start_test, test, folder))
+
+    def start_test(test, folder):
+        with slots.take(1):
+            result = run_test(test, folder, out, args.timeout)
+        results[test["name"]] = result
+        state = "PASS" if result[0] else ("FAIL (known issue)" if test["name"] in known else "FAIL")
+        say(f"{state:20s} {test['name']:40s} {result[1]:7.1f} s  {result[2]}")
+
+    with pending_lock:
+        for key in large_first:
+            pending.append(pool.submit(start_build, key))
+    while True:
+        with pending_lock:
+            waiting = [f for f in pending if not f.done()]
+        if not waiting:
+            break
+        concurrent.futures.wait(waiting)
+    for future in pending:
+        future.result()
+    pool.shutdown()
+
+    # Pass and fail
+    failed_builds = [names[k] for k, r in build_results.items() if not r[0]]
+    failed = [t["name"] for t in tests if t["name"] in results and not results[t["name"]][0]
+              and t["name"] not in known]
+    expected = [t["name"] for t in tests if t["name"] in results and not results[t["name"]][0]
+                and t["name"] in known]
+    not_run = [t["name"] for t in tests if t["name"] not in results]
+    data_files = [results[t["name"]][3] for t in tests if t["name"] in results and results[t["name"]][0]]
+    if not data_files:
+        print("coverage: no test passed, so there is no coverage data")
+        return 1
+
+    # Merge
+    merged = os.path.join(args.build, "merged.dat")
+    proc = subprocess.run(["verilator_coverage", "--write", merged] + data_files,
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if proc.returncode:
+        print(proc.stdout)
+        print("coverage: merging the data failed")
+        return 1
+    points = normalize(read_points(merged))
+
+    # RTL points, exclusions applied
+    units = {}
+    excluded = 0
+    user_points = []
+    for fields, count in points:
+        kind = fields.get("t", "")
+        if kind in ("user", "covergroup"):
+            user_points.append((fields, count))
+            continue
+        if kind not in ("line", "branch") or not fields.get("f", "").startswith(RTL_DIR):
+            continue
+        rule = next((e for e in exclusions if e.matches(fields, source_line)), None)
+        if rule:
+            rule.hits += 1
+            excluded += 1
+            continue
+        units.setdefault(unit_of(fields["f"]), []).append((fields, count))
+    stale = [e for e in exclusions if not e.hits]
+
+    # Per unit and total, counted by verilator_coverage
+    folder = os.path.join(args.build, "units")
+    os.makedirs(folder, exist_ok=True)
+    rows = []
+    for unit in sorted(units):
+        path = os.path.join(folder, unit + ".dat")
+        write_points(path, units[unit])
+        rows.append((unit, summarize(path)))
+    total_path = os.path.join(args.build, "rtl.dat")
+    write_points(total_path, [p for unit in sorted(units) for p in units[unit]])
+    total = summarize(total_path)
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.build, "annotate"), total_path],
+                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+
+    report = []
+    report.append(f"{'unit':10s} {'lines':>16s} {'':>7s} {'branches':>16s} {'':>7s}")
+    low = []
+    for unit, figures in rows + [("total", total)]:
+        line_pct = percent(*figures["line"])
+        branch_pct = percent(*figures["branch"])
+        mark = ""
+        if line_pct < TARGET or branch_pct < TARGET:
+            mark = "  below target"
+            if unit != "total":
+                low.append(unit)
+        report.append(f"{unit:10s} {figures['line'][0]:7d} / {figures['line'][1]:6d} {line_pct:6.1f}% "
+                      f"{figures['branch'][0]:7d} / {figures['branch'][1]:6d} {branch_pct:6.1f}%{mark}")
+    report.append(f"excluded points: {excluded}")
+
+    # Cover points
+    report.append("")
+    report.append("cover points in the coverage data:")
+    for fields, count in sorted(user_points, key=lambda p: (p[0].get("f", ""), p[0].get("h", ""))):
+        report.append(f"  {count:9d}  {fields.get('h', '?'):60s} {fields.get('f', '')}:{fields.get('l', '')}")
+    if not user_points:
+        report.append("  none")
+    plan = plan_cover_points(PLAN)
+    plan_missing = []
+    if plan is None:
+        report.append(f"the test plan has no '{PLAN_SECTION}' section, so its cover points cannot be checked")
+    else:
+        report.append(f"cover points of the test plan ({len(plan)}):")
+        for name in plan:
+            found, hit = plan_status(name, user_points)
+            state = "not in the data" if not found else ("hit" if hit == found else f"{hit} of {found} bins hit")
+            if not found or hit < found:
+                plan_missing.append(name)
+            report.append(f"  {name:60s} {state}")
+
+    # Verdict
+    report.append("")
+    problems = []
+    if failed_builds:
+        problems.append("builds failed: " + " ".join(failed_builds))
+    if failed:
+        problems.append("tests failed: " + " ".join(failed))
+    if not_run:
+        problems.append("tests not run: " + " ".join(not_run))
+    if expected:
+        report.append("known issues, failed as expected and left out of the data: " + " ".join(expected))
+    for rule in stale:
+        problems.append(f"exclusion matches nothing: {rule.where}")
+    for kind in ("line", "branch"):
+        if percent(*total[kind]) < TARGET:
+            problems.append(f"total {kind} coverage {percent(*total[kind]):.1f}% is below {TARGET:.0f}%")
+    if plan is None:
+        problems.append("test plan cover points not found")
+    elif plan_missing:
+        problems.append("test plan cover points not hit: " + " ".join(plan_missing))
+    if low:
+        report.append("units below target: " + " ".join(low))
+    report += problems
+    report.append(f"coverage: {len(data_files)} tests merged, {time.time() - started:.0f} s, "
+                  + ("FAILED" if problems else "PASSED"))
+    text = "\n".join(report)
+    print(text)
+    with open(os.path.join(args.build, "summary.txt"), "w") as handle:
+        handle.write(text + "\n")
+    return 1 if problems else 0
+
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+
+def verilator_include():
+    proc = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"], stdout=subprocess.PIPE, text=True)
+    root = proc.stdout.strip()
+    if proc.returncode or not root:
+        sys.exit("coverage: verilator is not installed")
+    return os.path.join(root, "include")
+
+
+if __name__ == "__main__":
+    VERILATOR_INCLUDE = verilator_include()
+    sys.exit(main())
