@@ -25,10 +25,11 @@ clamped value while E must not depend on it.
 
 Every frame item is compared bit for bit, so E, the drop reason and all other
 fields are checked. Commands and sweeps are compared with ``fwd.elig`` and
-``eof.drop`` left out, and NOP items by kind only, because the specification
-gives no values for those fields. Every cycle also checks ``ats_csr_rsp``,
-which must be zero except in the cycle a READ leaves. The unused fields of
-every item carry random data.
+``eof.drop`` left out, because the specification gives no value for them
+there. NOP items are compared by kind only, except in ats_nop_payload, which
+compares them in full. Every cycle also checks ``ats_csr_rsp``, which must be
+zero except in the cycle a READ leaves. The unused fields of every item carry
+random data.
 
 Stimulus stays inside the configuration bounds. A sweep op comes at least every
 seventh cycle, the local time increment is at most 2^35 / (8 x NUM_INST), the
@@ -74,7 +75,14 @@ ats_random, _seed2, _seed3        100,000 random items each, seed 3 with a reset
 ats_random_inst64                 60,000 random items at NUM_INST = 64                pass
 ats_random_inst2048               60,000 random items at NUM_INST = 2,048             pass
 ats_randinit                      directed and random from a random start state       pass
+ats_nop_payload                   3,000 random items, NOP payloads compared in full   fails
 ================================  ==================================================  ==========
+
+ats_nop_payload is a known issue. The shaper passes commands and sweeps on
+unchanged, but a NOP item leaves with other contents than it came with (with
+unknown values before ``ats_init_done``), where the specification says that
+every field other than ``fwd.elig`` and ``eof.drop`` passes unchanged for all
+items. Either the shaper or the specification must change.
 
 The init check requires ``ats_init_done`` to rise at the 4,096th edge after the
 reset is released. Every test takes less than ten seconds.

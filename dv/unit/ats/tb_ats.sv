@@ -70,6 +70,7 @@ module tb_ats;
   int errors;
   int checks;
   int frame_checks;
+  bit nop_payload;
   int rsp_checks;
 
   // Cycle monitor
@@ -98,7 +99,7 @@ module tb_ats;
       masked.fwd.elig = expected.fwd.elig;
       masked.eof.drop = expected.eof.drop;
     end
-    if (expected.kind == ITEM_NOP) masked = expected.kind == seen.kind ? expected : seen;
+    if (expected.kind == ITEM_NOP && !nop_payload) masked = expected.kind == seen.kind ? expected : seen;
     checks++;
     if (expected.kind == ITEM_FRAME) frame_checks++;
     if (masked !== expected) begin
@@ -628,6 +629,7 @@ module tb_ats;
     do_directed = $test$plusargs("directed");
     do_random = $test$plusargs("random");
     do_reset = $test$plusargs("midreset");
+    nop_payload = $test$plusargs("nop_payload");
 
     model = new(NUM_PORTS, NUM_INST);
     cycle = 0;
