@@ -84,8 +84,10 @@ unknown values before ``ats_init_done``), where the specification says that
 every field other than ``fwd.elig`` and ``eof.drop`` passes unchanged for all
 items. Either the shaper or the specification must change.
 
-The init check requires ``ats_init_done`` to rise at the 4,096th edge after the
-reset is released. Every test takes less than ten seconds.
+Each test counts frames of one instance and of one group in adjacent cycles,
+and instance or group commits that follow a frame still in the shaper, and
+fails when one of them is zero. The init check requires ``ats_init_done`` to
+rise at the 4,096th edge after the reset is released. Every test takes less than ten seconds.
 
 Cell buffer
 -----------

@@ -70,6 +70,12 @@ module tb_ats;
   int errors;
   int checks;
   int frame_checks;
+  int last_frame_inst;
+  int last_frame_group;
+  longint last_frame_cycle;
+  int adjacent_inst;
+  int adjacent_group;
+  int commits_in_flight_seen;
   bit nop_payload;
   int rsp_checks;
 
@@ -190,6 +196,22 @@ module tb_ats;
       since_sweep = 0;
     end else begin
       since_sweep++;
+    end
+
+    // Cover points: state reused by the next item, commits behind a frame
+    if (item.kind == ITEM_FRAME && item.eof.drop == DROP_NONE && item.fwd.ats_en) begin
+      int group = model.inst_group[item.fwd.ats_inst];
+      if (last_frame_inst == int'(item.fwd.ats_inst)) adjacent_inst++;
+      else if (last_frame_group == group) adjacent_group++;
+      last_frame_inst = int'(item.fwd.ats_inst);
+      last_frame_group = group;
+      last_frame_cycle = cycle;
+    end else begin
+      if (item.kind == ITEM_CMD && item.cmd.op == CMD_WRITE && cycle - last_frame_cycle < LATENCY &&
+          item.cmd.table_id inside {TBL_ATS_INST, TBL_ATS_GROUP})
+        commits_in_flight_seen++;
+      last_frame_inst = -1;
+      last_frame_group = -1;
     end
 
     expected = item;
@@ -632,6 +654,9 @@ module tb_ats;
     nop_payload = $test$plusargs("nop_payload");
 
     model = new(NUM_PORTS, NUM_INST);
+    last_frame_inst = -1;
+    last_frame_group = -1;
+    last_frame_cycle = -100;
     cycle = 0;
     errors = 0;
     checks = 0;
@@ -682,7 +707,10 @@ module tb_ats;
     $display("model: passed %0d, discarded %0d, default group %0d, unshaped %0d, upstream %0d",
              model.passed, model.discarded, model.defaulted, model.unshaped, model.upstream);
     $display("model: reads %0d, writes %0d", model.reads, model.writes);
-    if (model.passed == 0 || model.discarded == 0 || model.reads == 0 || frame_checks == 0) begin
+    $display("adjacent frames of one instance %0d, of one group %0d, commits behind a frame %0d",
+             adjacent_inst, adjacent_group, commits_in_flight_seen);
+    if (model.passed == 0 || model.discarded == 0 || model.reads == 0 || frame_checks == 0 ||
+        adjacent_inst == 0 || adjacent_group == 0 || commits_in_flight_seen == 0) begin
       errors++;
       $error("scenario exercised too little");
     end
