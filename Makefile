@@ -13,8 +13,8 @@ BUILDS := full min
 params_full :=
 params_min := $(MIN_PARAMS)
 
-.PHONY: all check lint elab test synth synth-run pnr pnr-synth pnr-layout pnr-signoff \
-  pnr-equivalence pnr-gate-list pnr-gate-test pnr-gate-reset clean
+.PHONY: all check lint elab test synth synth-run pnr pnr-synth pnr-unit pnr-unit-synth \
+  pnr-layout pnr-signoff pnr-equivalence pnr-gate-list pnr-gate-test pnr-gate-reset clean
 
 all: check
 
@@ -61,50 +61,80 @@ synth:
 synth-run:
 	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
 
-# Reduced build through synthesis, layout, equivalence and gate-level runs
+# Reduced build: the whole top is synthesized and run at gate level. It is far
+# past what one layout run takes, so each unit is laid out and proved alone.
 PNR_PARAMS := NUM_PORTS=4 NUM_INST=64 NUM_CELLS=1024 EN_SGATE=0 EN_CBS=0 EN_TAS=0
 PNR_DIR = $(BUILD)/pnr
 PNR_NETLIST = $(CURDIR)/$(PNR_DIR)/synth/$(TOP).v
 PNR_KEEP_NETS := rst_n_sync ats_qm_item*
-ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/orfs \
-  NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(PNR_NETLIST) $(LAYOUT_VARS)
-ORFS_RESULTS = $(PNR_DIR)/orfs/results/asap7/$(TOP)/base
-ORFS_REPORTS = $(PNR_DIR)/orfs/reports/asap7/$(TOP)/base
 GATE_SIM_OPTS = $(foreach p,$(PNR_PARAMS),$(SIM_PARAM_OPT)$(p)) $(GATE_SIM_FLAGS)
 
-pnr: pnr-synth pnr-layout pnr-signoff pnr-equivalence pnr-gate-test pnr-gate-reset
+PNR_UNITS := gg_txsel gg_bm gg_rx gg_tx gg_tb gg_csr gg_ats gg_lkp gg_psfp gg_qm
+unit_params_gg_rx := PORT_ID=0
+unit_params_gg_tx := PORT_ID=0
+unit_params_gg_txsel := PORT_ID=0 EN_CBS=0 EN_TAS=0
+unit_params_gg_bm := NUM_PORTS=4 NUM_CELLS=1024
+unit_params_gg_tb := NUM_PORTS=4
+unit_params_gg_csr := NUM_PORTS=4 NUM_INST=64 NUM_CELLS=1024
+unit_params_gg_ats := NUM_PORTS=4 NUM_INST=64
+unit_params_gg_lkp := NUM_PORTS=4 NUM_INST=64
+unit_params_gg_psfp := NUM_PORTS=4 NUM_INST=64 EN_SGATE=0
+unit_params_gg_qm := NUM_PORTS=4 NUM_CELLS=1024
+
+UNIT ?= gg_bm
+UNIT_DIR = $(PNR_DIR)/units/$(UNIT)
+UNIT_NETLIST = $(CURDIR)/$(UNIT_DIR)/synth/$(UNIT).v
+ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) \
+  WORK_HOME=$(CURDIR)/$(UNIT_DIR)/orfs NUM_CORES=$(JOBS) \
+  SYNTH_NETLIST_FILES=$(UNIT_NETLIST) $(LAYOUT_VARS)
+ORFS_RESULTS = $(UNIT_DIR)/orfs/results/asap7/$(UNIT)/base
+ORFS_REPORTS = $(UNIT_DIR)/orfs/reports/asap7/$(UNIT)/base
+
+pnr: pnr-synth pnr-gate-test pnr-gate-reset
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || exit 1; done
 
 pnr-synth:
 	mkdir -p $(PNR_DIR)/synth
 	python3 syn/filelist.py $(FILELIST) > $(PNR_DIR)/synth/design.f
 	$(MAKE) --no-print-directory synth-run $(SYNTH_COMMON) SYNTH_TOP=$(TOP) \
 	  SYNTH_DIR=$(PNR_DIR)/synth SYNTH_FILELIST=$(PNR_DIR)/synth/design.f \
-	  SYNTH_PARAMS='$(PNR_PARAMS)' SYNTH_KEEP_NETS='$(PNR_KEEP_NETS)' \
-	  SYNTH_STAGES=$(PNR_DIR)/synth/stages
+	  SYNTH_PARAMS='$(PNR_PARAMS)' SYNTH_KEEP_NETS='$(PNR_KEEP_NETS)'
 	python3 syn/timing_summary.py $(PNR_DIR)/synth
 
+pnr-unit: pnr-unit-synth pnr-layout pnr-signoff pnr-equivalence
+
+pnr-unit-synth:
+	mkdir -p $(UNIT_DIR)/synth
+	python3 syn/filelist.py $(FILELIST) > $(UNIT_DIR)/synth/design.f
+	$(MAKE) --no-print-directory synth-run $(SYNTH_COMMON) SYNTH_TOP=$(UNIT) \
+	  SYNTH_DIR=$(UNIT_DIR)/synth SYNTH_FILELIST=$(UNIT_DIR)/synth/design.f \
+	  SYNTH_PARAMS='$(unit_params_$(UNIT))' SYNTH_STAGES=$(UNIT_DIR)/synth/stages
+	python3 syn/timing_summary.py $(UNIT_DIR)/synth
+
 pnr-layout:
-	test -s $(PNR_NETLIST)
-	$(ORFS) finish > $(PNR_DIR)/layout.log 2>&1 || { tail -40 $(PNR_DIR)/layout.log; exit 1; }
+	test -s $(UNIT_NETLIST)
+	$(ORFS) finish > $(UNIT_DIR)/layout.log 2>&1 || { tail -40 $(UNIT_DIR)/layout.log; exit 1; }
 
 pnr-signoff:
-	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl > $(PNR_DIR)/signoff.log 2>&1 \
-	  || { tail -20 $(PNR_DIR)/signoff.log; exit 1; }
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl > $(UNIT_DIR)/signoff.log 2>&1 \
+	  || { tail -20 $(UNIT_DIR)/signoff.log; exit 1; }
 	cat $(ORFS_REPORTS)/signoff.rpt
 
 pnr-equivalence:
-	$(EQUIV_CMD) $(PNR_DIR)/equivalence $(TOP) $(PNR_DIR)/synth/design.f \
-	  $(ORFS_RESULTS)/6_final.v $(PNR_DIR)/synth/stages '$(PNR_PARAMS)' $(JOBS) \
-	  $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) > $(PNR_DIR)/equivalence.log 2>&1 \
-	  || { tail -20 $(PNR_DIR)/equivalence.log; exit 1; }
-	tail -5 $(PNR_DIR)/equivalence.log
+	$(EQUIV_CMD) $(UNIT_DIR)/equivalence $(UNIT) $(UNIT_DIR)/synth/design.f \
+	  $(ORFS_RESULTS)/6_final.v $(UNIT_DIR)/synth/stages '$(unit_params_$(UNIT))' $(JOBS) \
+	  $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) > $(UNIT_DIR)/equivalence.log 2>&1 \
+	  || { tail -20 $(UNIT_DIR)/equivalence.log; exit 1; }
+	tail -5 $(UNIT_DIR)/equivalence.log
 
 # Gate-level runs of the synthesized netlist with the cell and macro models
 pnr-gate-list:
 	mkdir -p $(PNR_DIR)/gate
 	sed 's/^module $(TOP)\b/module $(TOP)_netlist/' $(PNR_NETLIST) > $(PNR_DIR)/gate/netlist.v
-	{ echo rtl/gg_pkg.sv; cat rtl/models/models.f; \
+	python3 syn/gate_nets.py $(PNR_NETLIST) ats_qm_item item_bits \
+	  > $(PNR_DIR)/gate/gg_top_kept_item.svh
+	{ echo +incdir+$(PNR_DIR)/gate; echo rtl/gg_pkg.sv; cat rtl/models/models.f; \
 	  ls $(ASAP7_CELL_MODELS); echo $(PNR_DIR)/gate/netlist.v; \
 	  echo dv/gate/gg_top_gates.sv; } > $(PNR_DIR)/gate/gates.f
 	{ echo -f $(PNR_DIR)/gate/gates.f; grep -v '^-f rtl/gg.f' dv/tb/tb.f; } > $(PNR_DIR)/gate/top.f

@@ -1,7 +1,7 @@
-# Layout of the reduced build on ASAP7
+# Layout of one unit of the reduced build on ASAP7
 export PLATFORM = asap7
-export DESIGN_NAME = gg_top
-export DESIGN_NICKNAME = gg_top
+export DESIGN_NAME ?= gg_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 # The synthesized netlist comes in as SYNTH_NETLIST_FILES from the make call
 export SDC_FILE = $(dir $(DESIGN_CONFIG))constraints.sdc
@@ -26,3 +26,4 @@ export MACRO_PLACE_HALO = 2 2
 # Margins for repair at both corners
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 10
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl

@@ -1,7 +1,10 @@
 # Gongga-ATS timing constraints (ASAP7, times in ps)
 set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 60 [get_clocks clk]
+# Jitter does not apply to a hold check on one edge, so hold keeps a smaller
+# margin than setup.
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port budgets: the MACs, host DMA and register master are synchronous to clk
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]

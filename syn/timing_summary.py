@@ -33,7 +33,7 @@ def build_line_index():
             continue
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
-                match = re.match(r"\s*([A-Za-z_][A-Za-z0-9_]*)\s*(\[[^=]*\])?\s*<=", text)
+                match = re.match(r"\s*([A-Za-z_][A-Za-z0-9_]*)\s*(\[[^=]*\])?(\.[A-Za-z0-9_.]+)?\s*<=", text)
                 if match:
                     index.setdefault(match.group(1), []).append(f"{path}:{number}")
     return index
@@ -46,6 +46,21 @@ def where(pin, index):
     lines = index.get(variable, [])
     if not lines:
         return f"{variable} (no assignment found)"
+
+    # Prefer the unit's folder, then a file named after the innermost instance
+    unit = unit_of(path)
+    instances = [re.sub(r"\[.*$", "", part)[2:] for part in path.split(".")
+                 if part.startswith("u_")]
+
+    def rank(line):
+        score = 0
+        if f"/{unit}/" in line:
+            score -= 2
+        if instances and f"_{instances[-1]}.sv" in line:
+            score -= 3
+        return score
+
+    lines = sorted(lines, key=rank)
     suffix = f" (+{len(lines) - 1})" if len(lines) > 1 else ""
     return f"{variable} {lines[0]}{suffix}"
 
@@ -69,7 +84,7 @@ def main():
     with open(os.path.join(folder, "violators.rpt")) as handle:
         for line in handle:
             line = line.strip()
-            if not line or line.startswith("#"):
+            if not line or line.startswith("#") or line == "no path is found":
                 continue
             match = ENDPOINT.match(line)
             if not match:
@@ -77,7 +92,11 @@ def main():
             violators.append((match.group(1), float(match.group(2)), match.group(3)))
 
     with open(os.path.join(folder, "synth.log")) as handle:
-        relaxed = any("FLOW-042" in line for line in handle)
+        log = handle.read().splitlines()
+    relaxed = any("FLOW-042" in line for line in log)
+    estimate = [line.split("] ", 1)[1] for line in log if "[FLOW-040]" in line]
+    if len(estimate) != 1:
+        sys.exit(f"timing_summary: no layout estimate (FLOW-040) in {folder}/synth.log")
 
     index = build_line_index()
     units = {}
@@ -91,7 +110,8 @@ def main():
             entry["worst"] = slack
             entry["path"] = (start, endpoint)
 
-    lines = [f"worst setup slack {worst_slack:.1f} ps"]
+    lines = [f"layout estimate: {estimate[0]}",
+             f"worst setup slack before buffering {worst_slack:.1f} ps"]
     if relaxed:
         lines.append("FLOW-042: the clock was out of reach, so the build aimed at a longer period")
     lines.append(f"{'unit':8} {'ends':>6} {'worst ps':>9}  start -> end")

@@ -67,7 +67,7 @@ module gg_top
 
   always_comb begin
     item_bits = '0;
-`include "gg_top_kept_item.svh"
+    `include "gg_top_kept_item.svh"
   end
   assign ats_qm_item = gg_item_t'(item_bits);
 
