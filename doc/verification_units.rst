@@ -128,7 +128,7 @@ Test                              Contents                                      
 bm_directed                       multicast copies starting together (adjacent reads  pass
                                   of one cell), a flood with the transmit side
                                   stalled, table traffic, reset in mid-traffic
-bm_random                         ten random phases of load, frame size, drops,       pass
+bm_random                         eight random phases of load, frame size, drops,     pass
                                   flushes, multicast, gaps and stalls
 bm_random_seed2                   the same with another seed and a reset              pass
 bm_cells1024                      directed and random at NUM_CELLS = 1,024            pass
