@@ -75,6 +75,8 @@ ats_random, _seed2, _seed3        100,000 random items each, seed 3 with a reset
 ats_random_inst64                 60,000 random items at NUM_INST = 64                pass
 ats_random_inst2048               60,000 random items at NUM_INST = 2,048             pass
 ats_randinit                      directed and random from a random start state       pass
+ats_ports4                        directed and random at NUM_PORTS = 4                pass
+ats_ports16                       30,000 random items at NUM_PORTS = 16               pass
 ats_nop_payload                   3,000 random items, NOP payloads compared in full   fails
 ================================  ==================================================  ==========
 
@@ -134,6 +136,8 @@ bm_random_seed2                   the same with another seed and a reset        
 bm_cells1024                      directed and random at NUM_CELLS = 1,024            pass
 bm_cells16384                     random at NUM_CELLS = 16,384                        pass
 bm_randinit                       directed and random from a random start state       pass
+bm_ports4                         directed and random at NUM_PORTS = 4                pass
+bm_ports16                        random at NUM_PORTS = 16                            pass
 ================================  ==================================================  ==========
 
 The model starts the round-robin pointers so that port 0 comes first after
