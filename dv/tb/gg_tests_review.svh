@@ -199,76 +199,139 @@ function automatic bit [255:0] queue_limit_entry(int cell_reserve, int cell_shif
   return data;
 endfunction
 
+// Two-rate meter of the policing rules, exact in 2^-44 bytes
+typedef struct {
+  bit [127:0] committed;
+  bit [127:0] excess;
+  longint last;
+  longint cir;
+  longint eir;
+  int cbs;
+  int ebs;
+} meter_state_t;
+
+function automatic bit [127:0] meter_refill(bit [127:0] bucket, longint interval, longint rate, int limit);
+  bit [127:0] filled = bucket + 128'(interval) * 128'(rate);
+  bit [127:0] cap = 128'(limit) << 44;
+  return filled > cap ? cap : filled;
+endfunction
+
+// Color of one frame, green entering unless its DEI is set
+function automatic gg_color_e meter_color(inout meter_state_t state, input longint t_eof, int len, bit dei);
+  bit [127:0] length = 128'(len) << 44;
+  state.committed = meter_refill(state.committed, t_eof - state.last, state.cir, state.cbs);
+  state.excess = meter_refill(state.excess, t_eof - state.last, state.eir, state.ebs);
+  state.last = t_eof;
+  if (!dei && state.committed >= length) begin
+    state.committed -= length;
+    return COLOR_GREEN;
+  end
+  if (state.excess >= length) begin
+    state.excess -= length;
+    return COLOR_YELLOW;
+  end
+  return COLOR_RED;
+endfunction
+
 // A flow meter idle past the local time wrap. The buckets are emptied, time
 // runs at 128 ns per cycle until the interval since the last update is one
 // wrap plus about 10 us, and then runs at the reset rate again for the frames.
+// The committed rate of 500 kb/s refills about 1,050 bytes over that idle, so
+// the bucket is still short of its 1,600 bytes and the refill must be exact.
 task automatic test_meter_idle_wrap();
   int from = NUM_PORTS - 5, to = NUM_PORTS - 4;
   int vid = 30, pcp = 3, handle = 20, meter = 20;
-  longint rate_1m = 33554;
-  int drain_tags[8], conform_tag, burst_tags[8];
+  longint rate_500k = 16777;
+  int tags[$], lengths[$];
+  bit deis[$];
   int burst_dei[8] = '{0, 1, 0, 0, 0, 1, 0, 0};
-  bit [1:0] drain_color[8] = '{COLOR_GREEN, COLOR_GREEN, COLOR_GREEN, COLOR_YELLOW, COLOR_YELLOW, COLOR_RED,
-                                COLOR_RED, COLOR_RED};
-  bit [1:0] burst_color[8] = '{COLOR_GREEN, COLOR_YELLOW, COLOR_GREEN, COLOR_YELLOW, COLOR_RED, COLOR_RED,
-                                COLOR_RED, COLOR_RED};
-  longint last_update, target;
-  int index;
+  meter_state_t state;
+  longint last_update, target, conform_len;
+  int tag, conform, index, colors[3];
   bring_up();
   regs.table_write(TBL_VLAN, vid, vlan_entry(all_ports_mask, 0));
   learn_stations(vid);
 
-  // 1 Mb/s both rates, 1,600 and 1,200 byte buckets, color-aware, uncoupled
-  regs.table_write(TBL_METER, meter, meter_entry(rate_1m, 1600, rate_1m, 1200, 1'b0, 1'b1));
+  // color-aware and uncoupled, 1,600 and 1,200 byte buckets
+  regs.table_write(TBL_METER, meter, meter_entry(rate_500k, 1600, rate_500k, 1200, 1'b0, 1'b1));
   regs.table_write(TBL_FILTER, handle, filter_entry(-1, 0, 1'b0, meter));
   regs.table_write(TBL_STREAM_TCAM, 0, stream_entry(mac_of(to), vid, pcp, handle));
   capture_on = 1'b1;
 
   // empty both buckets
-  for (int n = 0; n < 8; n++) send(from, tagged_frame(from, mac_of(to), 500, vid, pcp, drain_tags[n]));
+  for (int n = 0; n < 8; n++) begin
+    send(from, tagged_frame(from, mac_of(to), 500, vid, pcp, tag));
+    tags.push_back(tag);
+    lengths.push_back(500);
+    deis.push_back(1'b0);
+  end
   drain();
-  last_update = local_time(rx_seen[from][$].last_cycle);
+
+  // both buckets start full, so any update time before the first frame will do
+  state.committed = 128'(1600) << 44;
+  state.excess = 128'(1200) << 44;
+  state.last = local_time(rx_seen[from][0].last_cycle);
+  state.cir = rate_500k;
+  state.eir = rate_500k;
+  state.cbs = 1600;
+  state.ebs = 1200;
+  for (int n = 0; n < 8; n++)
+    void'(meter_color(state, local_time(rx_seen[from][n].last_cycle), lengths[n], deis[n]));
+  last_update = state.last;
 
   // idle one wrap and about 10 us
   target = last_update + WRAP_UNITS + 64'd10_000 * NS;
   regs.set_time_incr(FAST_INCR);
   wait_local_time(target - 64'd30 * FAST_UNITS);
   regs.set_time_incr(TIME_INCR_RESET);
-  $display("meter idle for %0d ns before the conforming frame",
-           (local_time(cycle) - last_update) / NS);
-  send(from, tagged_frame(from, mac_of(to), 500, vid, pcp, conform_tag));
+
+  // just below the committed bucket, which only grows until the frame ends
+  conform_len = longint'(meter_refill(state.committed, local_time(cycle) - state.last, state.cir, state.cbs) >> 44) - 1;
+  $display("meter idle for %0d ns, committed bucket %0d bytes", (local_time(cycle) - last_update) / NS,
+           conform_len + 1);
+  check(conform_len > 500 && conform_len < 1599, $sformatf("committed bucket of %0d bytes after the idle",
+                                                           conform_len + 1));
+  send(from, tagged_frame(from, mac_of(to), int'(conform_len), vid, pcp, tag));
+  conform = tags.size();
+  tags.push_back(tag);
+  lengths.push_back(int'(conform_len));
+  deis.push_back(1'b0);
   drain();
-  check(local_time(rx_seen[from][$].last_cycle) - last_update > WRAP_UNITS,
+  check(local_time(rx_seen[from][conform].last_cycle) - last_update > WRAP_UNITS,
         "the meter was not idle for a whole wrap");
 
   // a burst that runs both buckets dry again, some frames entering yellow
-  for (int n = 0; n < 8; n++)
-    send(from, tagged_frame(from, mac_of(to), 500, vid, pcp, burst_tags[n], burst_dei[n]));
+  for (int n = 0; n < 8; n++) begin
+    send(from, tagged_frame(from, mac_of(to), 300 + 50 * n, vid, pcp, tag, burst_dei[n]));
+    tags.push_back(tag);
+    lengths.push_back(300 + 50 * n);
+    deis.push_back(burst_dei[n]);
+  end
   drain();
 
-  // colors as the meter rules give them, with the refill below one byte
-  for (int n = 0; n < 8; n++) begin
-    index = find_seen(1, to, drain_tags[n]);
-    check((index >= 0) == (drain_color[n] != COLOR_RED),
-          $sformatf("draining frame %0d: %s, expected %s", n, index >= 0 ? "sent" : "dropped",
-                    drain_color[n] == COLOR_RED ? "dropped" : "sent"));
-    if (index >= 0)
-      check(tx_seen[to][index].dei == (drain_color[n] == COLOR_YELLOW),
-            $sformatf("draining frame %0d: DEI %0d", n, tx_seen[to][index].dei));
+  // every frame as the meter rules color it; red is dropped, yellow leaves with DEI
+  colors = '{0, 0, 0};
+  for (int n = 8; n < tags.size(); n++) begin
+    gg_color_e color = meter_color(state, local_time(rx_seen[from][n].last_cycle), lengths[n], deis[n]);
+    colors[int'(color)]++;
+    if (n == conform) check(color == COLOR_GREEN, "reference meter makes the conforming frame other than green");
   end
-  index = find_seen(1, to, conform_tag);
-  check(index >= 0, "conforming frame after the idle wrap was dropped");
-  if (index >= 0) check(!tx_seen[to][index].dei, "conforming frame after the idle wrap left yellow");
-  for (int n = 0; n < 8; n++) begin
-    index = find_seen(1, to, burst_tags[n]);
-    check((index >= 0) == (burst_color[n] != COLOR_RED),
-          $sformatf("burst frame %0d: %s, expected %s", n, index >= 0 ? "sent" : "dropped",
-                    burst_color[n] == COLOR_RED ? "dropped" : "sent"));
+  state.committed = 128'(1600) << 44;
+  state.excess = 128'(1200) << 44;
+  state.last = local_time(rx_seen[from][0].last_cycle);
+  for (int n = 0; n < tags.size(); n++) begin
+    gg_color_e color = meter_color(state, local_time(rx_seen[from][n].last_cycle), lengths[n], deis[n]);
+    index = find_seen(1, to, tags[n]);
+    check((index >= 0) == (color != COLOR_RED),
+          $sformatf("frame %0d of %0d bytes, DEI %0d: %s, expected %s", n, lengths[n], deis[n],
+                    index >= 0 ? "sent" : "dropped", color.name()));
     if (index >= 0)
-      check(tx_seen[to][index].dei == (burst_color[n] == COLOR_YELLOW),
-            $sformatf("burst frame %0d: DEI %0d, expected %0d", n, tx_seen[to][index].dei,
-                      burst_color[n] == COLOR_YELLOW));
+      check(tx_seen[to][index].dei == (deis[n] || color == COLOR_YELLOW),
+            $sformatf("frame %0d of %0d bytes: DEI %0d, expected %s", n, lengths[n], tx_seen[to][index].dei,
+                      color.name()));
   end
+  $display("after the idle: %0d green, %0d yellow, %0d red", colors[0], colors[1], colors[2]);
+  check(colors[1] > 0 && colors[2] > 0, "the burst after the idle did not reach yellow and red");
 endtask
 
 // A stream gate that opens and then stays open for 1 s of gPTP time. Local
@@ -349,6 +412,10 @@ task automatic test_head_wait_wrap();
   // class 5 closed while no list runs
   regs.table_write(TBL_TAS, to, tas_entry(0, 1000, 1, 8'hdf, 1'b0));
   capture_on = 1'b1;
+  pace_on[to] = 1'b1;
+  fork
+    pace_mac(to);
+  join_none
 
   // the frames arrive 6.5 ms after reset, so the wait crosses the wrap
   regs.set_time_incr(FAST_INCR);
@@ -389,6 +456,7 @@ task automatic test_head_wait_wrap();
     check(frames[n].first_cycle <= free_cycle + 16.0,
           $sformatf("frame %0d starts %0.1f cycles after the port is free", n, frames[n].first_cycle - free_cycle));
   end
+  pace_on[to] = 1'b0;
 endtask
 
 // Credit-based shaper at 2.5 Gb/s on class 2 of a 10 Gb/s port, back to back.
@@ -603,9 +671,14 @@ task automatic test_preselect_replace();
   regs.table_write(TBL_FILTER, 30, filter_entry(inst));
   regs.table_write(TBL_STREAM_TCAM, 0, stream_entry(mac_of(to), 1, 5, 30));
   capture_on = 1'b1;
+  pace_on[to] = 1'b1;
+  fork
+    pace_mac(to);
+  join_none
   preselect_round(from, other, to, 1, 1);
   repeat (8000) @(posedge clk);
   preselect_round(from, other, to, 45, 2);
+  pace_on[to] = 1'b0;
 endtask
 
 // Frames without an instance share a shaped queue with shaped frames of one
@@ -681,6 +754,7 @@ task automatic test_counter_full_load();
   longint count, octets;
   bring_up();
   learn_stations();
+  capture_on = 1'b1;
 
   regs.snapshot();
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -710,6 +784,16 @@ task automatic test_counter_full_load();
       tx_octet_expect[to] += with_tag ? 60 : 64;
     end
   drain();
+
+  // offered load, 88 byte times per frame on the wire
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int count = rx_seen[p].size();
+    real gbps = 0.0;
+    if (count > 1)
+      gbps = (count - 1) * 88.0 * 8.0 / ((rx_seen[p][count-1].first_cycle - rx_seen[p][0].first_cycle) * 3.125);
+    $display("port %0d: %0d frames offered at %0.3f Gb/s (line rate %0d Gb/s)", p, count, gbps, port_gbps(p));
+    check(gbps >= 0.97 * port_gbps(p), $sformatf("port %0d: offered only %0.3f Gb/s", p, gbps));
+  end
 
   regs.snapshot();
   for (int p = 0; p < NUM_PORTS; p++) begin
