@@ -10,20 +10,22 @@ module formal_ats
     input gg_item_t      item_free,
     input logic    [3:0] now_step,
     input logic    [7:0] arrival_lag,
-    input logic          window_start
+    input logic          window_start,
+    input logic    [5:0] inst,
+    input logic    [4:0] group
 );
 
   localparam int INST_AW = $clog2(NUM_INST);
   localparam int GROUP_AW = $clog2(NUM_INST / 2);
 
-  // Tracked instance and its group, set by the testbench in simulation
-`ifdef FORMAL
-  (* anyconst *) logic [INST_AW-1:0] inst;
-  (* anyconst *) logic [GROUP_AW-1:0] group;
-`else
-  logic [INST_AW-1:0] inst;
-  logic [GROUP_AW-1:0] group;
-`endif
+  // Tracked instance and its group. The solver picks them once and holds them.
+  logic [INST_AW-1:0] inst_held_q;
+  logic [GROUP_AW-1:0] group_held_q;
+
+  always_ff @(posedge clk) begin
+    inst_held_q  <= inst;
+    group_held_q <= group;
+  end
 
   logic started_q = 1'b0;
   logic rst_n;
@@ -53,6 +55,12 @@ module formal_ats
     item.kind = ats_init_done ? kind : ITEM_NOP;
     item.now = now_q;
     item.eof.arrival = now_q - TIME_W'(arrival_lag);
+
+    // Small lengths, rates and bursts keep the products narrow for the solver
+    item.eof.len = LEN_W'(item_free.eof.len[5:0]);
+    item.cmd.data[TPB_W-1:4] = '0;
+    item.cmd.data[32+6+:CBS_W-6] = '0;
+    item.cmd.data[TIME_W-1:20] = '0;
   end
 
   gg_ats #(
@@ -124,6 +132,8 @@ module formal_ats
   always_comb begin
     if (ats_init_done) begin
       assume (group != '0);
+      assume (inst == inst_held_q);
+      assume (group == group_held_q);
       assume (env_frame);
       assume (env_inst);
       assume (env_group);

@@ -25,11 +25,18 @@ module tb_ats_conformance;
       .item_free   (item_free),
       .now_step    (now_step),
       .arrival_lag (arrival_lag),
-      .window_start(window_start)
+      .window_start(window_start),
+      .inst        (6'(tracked)),
+      .group       (5'(tracked_group))
   );
 
   int tracked;
   int tracked_group;
+
+  initial begin
+    tracked = $urandom_range(NUM_INST - 1);
+    tracked_group = $urandom_range(NUM_INST / 2 - 1, 1);
+  end
 
   function automatic int other_group();
     int g;
@@ -132,10 +139,6 @@ module tb_ats_conformance;
   end
 
   initial begin
-    tracked = $urandom_range(NUM_INST - 1);
-    tracked_group = $urandom_range(NUM_INST / 2 - 1, 1);
-    u_harness.inst = 6'(tracked);
-    u_harness.group = 5'(tracked_group);
     kind = ITEM_NOP;
     item_free = '0;
     now_step = '0;

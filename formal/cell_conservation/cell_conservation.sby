@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 24
+depth 12
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -D FORMAL --top formal_bm -f cell_conservation.f

@@ -16,22 +16,25 @@ module formal_qm
     input logic     [       CELL_W:0]   free_cells,
     input logic                         disc_ready,
     input logic     [NUM_PORTS-1:0]     deq_valid,
-    input gg_deq_t  [NUM_PORTS-1:0]     deq
+    input gg_deq_t  [NUM_PORTS-1:0]     deq,
+    input logic     [              3:0] first,
+    input logic     [              3:0] second,
+    input logic     [              1:0] port
 );
 
   localparam int CIDX_W = $clog2(NUM_CELLS);
 
   // Tracked frames, by their order of arrival, and the egress port watched.
-  // The testbench sets them in simulation.
-`ifdef FORMAL
-  (* anyconst *) logic [CIDX_W-1:0] first;
-  (* anyconst *) logic [CIDX_W-1:0] second;
-  (* anyconst *) logic [1:0] port;
-`else
-  logic [CIDX_W-1:0] first;
-  logic [CIDX_W-1:0] second;
-  logic [1:0] port;
-`endif
+  // The solver picks them once and holds them.
+  logic [CIDX_W-1:0] first_held_q;
+  logic [CIDX_W-1:0] second_held_q;
+  logic [1:0] port_held_q;
+
+  always_ff @(posedge clk) begin
+    first_held_q  <= first;
+    second_held_q <= second;
+    port_held_q   <= port;
+  end
 
   logic started_q = 1'b0;
   logic rst_n;
@@ -220,6 +223,7 @@ module formal_qm
   always_comb begin
     if (qm_init_done) begin
       assume (first < second);
+      assume (first == first_held_q && second == second_held_q && port == port_held_q);
       assume (port < 2'(NUM_PORTS));
       assume (free_cells <= (CELL_W + 1)'(NUM_CELLS));
       assume (frame_legal);

@@ -9,7 +9,6 @@ smtbmc bitwuzla
 read_slang -D FORMAL --top formal_qm -f queue_order.f
 prep -top formal_qm
 chformal -lower
-async2sync
 opt_clean
 sim -clock clk -n 16 -w formal_qm
 setattr -set init 13'b1000000000000 w:dut.init_count_q

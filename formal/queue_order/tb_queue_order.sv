@@ -36,10 +36,16 @@ module tb_queue_order;
       .free_cells (free_cells),
       .disc_ready (disc_ready),
       .deq_valid  (deq_valid),
-      .deq        (deq)
+      .deq        (deq),
+      .first      (first),
+      .second     (second),
+      .port       (port)
   );
 
   int setup_cycles;
+  logic [3:0] first;
+  logic [3:0] second;
+  logic [1:0] port;
 
   task automatic drive();
     gg_head_t head;
@@ -99,9 +105,9 @@ module tb_queue_order;
     int b;
     a = $urandom_range(FRAMES - 2);
     b = $urandom_range(FRAMES - 1, a + 1);
-    u_harness.first = 4'(a);
-    u_harness.second = 4'(b);
-    u_harness.port = 2'($urandom_range(NUM_PORTS - 1));
+    first = 4'(a);
+    second = 4'(b);
+    port = 2'($urandom_range(NUM_PORTS - 1));
     copies_out = 0;
     setup_cycles = 8;
     frame_valid = 1'b0;
