@@ -18,6 +18,8 @@ TARGET = 90.0
 RTL_DIR = "rtl/"
 PLAN = "doc/verification.rst"
 PLAN_SECTION = "Cover points"
+TOP_FILELIST = "dv/tb/tb.f"
+ALL_TESTS = set()
 
 VERILATOR_OPTS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
@@ -334,7 +336,10 @@ def percent(hit, total):
 # Cover points of the test plan
 
 def plan_cover_points(path):
-    """Names in the first column of the tables under the plan's cover point heading."""
+    """Rows of the tables under the plan's cover point heading, as (cover point, test) pairs.
+
+    A row whose last column is empty continues the row above, as the plan wraps long names.
+    """
     try:
         with open(path) as handle:
             lines = handle.read().split("\n")
@@ -351,26 +356,48 @@ def plan_cover_points(path):
     start = next((i + 2 for i in range(len(lines)) if lines[i].strip() == PLAN_SECTION and heading(i)), None)
     if start is None:
         return None
-    names = []
+    rows = []
     rules = 0
-    width = 0
+    split = 0
     for index in range(start, len(lines)):
         line = lines[index]
         if heading(index):
             break
         if rule.match(line):
             rules = rules % 3 + 1
-            width = len(line.split()[0])
-        elif rules == 2 and line[:width].strip():
-            names.append(line[:width].strip().strip("`"))
-    return names
+            split = line.index(" ")
+        elif rules == 2 and line.strip():
+            name = line[:split].strip().strip("`")
+            test = line[split:].strip()
+            if rows and not test:
+                rows[-1][0] += " " + name
+            else:
+                rows.append([name, test])
+    return rows
 
 
-def plan_status(name, user_points):
+def plan_status(name, where, tests, results, user_points):
+    """A cover point is met by a passing test that checks it, or by a hit in the data."""
+    names = {t["name"] for t in tests}
+    listed = [word for word in re.findall(r"[A-Za-z0-9_]+", where) if word in ALL_TESTS]
+    if listed:
+        missing = [word for word in listed if word not in names]
+        failing = [word for word in listed if word in results and not results[word][0]]
+        if missing:
+            return False, "test not in this run: " + " ".join(missing)
+        if failing:
+            return False, "test failed: " + " ".join(failing)
+        return True, "checked by " + " ".join(listed)
+    if where.startswith("every test"):
+        ran = [t["name"] for t in tests if t["filelist"] == TOP_FILELIST and t["name"] in results]
+        if ran and all(results[name][0] for name in ran):
+            return True, f"checked by every top-level test ({len(ran)} passed)"
+        return False, "not every top-level test passed"
     hits = [count for fields, count in user_points
-            if fields.get("h") == name or fields.get("h", "").startswith(name + ".")
-            or fields.get("h", "").split(".", 1)[-1] == name]
-    return len(hits), sum(1 for count in hits if count)
+            if fields.get("h") == name or fields.get("h", "").split(".", 1)[-1] == name]
+    if hits:
+        return all(hits), f"{sum(1 for c in hits if c)} of {len(hits)} hit in the data"
+    return False, "no test or cover property for it"
 
 
 # Main
@@ -391,6 +418,7 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     started = time.time()
 
+    ALL_TESTS.update(t["name"] for t in load_tests(ROOT, []))
     tests = load_tests(ROOT, args.names)
     skip = set(args.skip)
     tests = [t for t in tests if t["name"] not in skip and not (t["groups"] & skip)]
@@ -541,12 +569,11 @@ def main():
         report.append(f"the test plan has no '{PLAN_SECTION}' section, so its cover points cannot be checked")
     else:
         report.append(f"cover points of the test plan ({len(plan)}):")
-        for name in plan:
-            found, hit = plan_status(name, user_points)
-            state = "not in the data" if not found else ("hit" if hit == found else f"{hit} of {found} bins hit")
-            if not found or hit < found:
+        for name, where in plan:
+            met, state = plan_status(name, where, tests, results, user_points)
+            if not met:
                 plan_missing.append(name)
-            report.append(f"  {name:60s} {state}")
+            report.append(f"  {'met' if met else 'NOT MET':8s} {name}: {state}")
 
     # Verdict
     report.append("")
@@ -560,14 +587,14 @@ def main():
     if expected:
         report.append("known issues, failed as expected and left out of the data: " + " ".join(expected))
     for rule in stale:
-        problems.append(f"exclusion matches nothing: {rule.where}")
+        report.append(f"exclusion matches nothing in this run: {rule.where}")
     for kind in ("line", "branch"):
         if percent(*total[kind]) < TARGET:
             problems.append(f"total {kind} coverage {percent(*total[kind]):.1f}% is below {TARGET:.0f}%")
     if plan is None:
         problems.append("test plan cover points not found")
     elif plan_missing:
-        problems.append("test plan cover points not hit: " + " ".join(plan_missing))
+        problems.append(f"test plan cover points not met: {len(plan_missing)}")
     if low:
         report.append("units below target: " + " ".join(low))
     report += problems

@@ -170,6 +170,8 @@ typedef struct {
   uint64_t refused[GG_MAX_PORTS];
   uint64_t nobuf[GG_MAX_PORTS];
   uint64_t drops[GG_MAX_PORTS][GG_DROP_CODES];
+  uint64_t drop_octets[GG_MAX_PORTS][GG_DROP_CODES];
+  uint64_t refused_octets[GG_MAX_PORTS];
   uint64_t learn_fails;
   uint64_t frames_in;
   uint64_t copies_out;
@@ -724,6 +726,7 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
       if (tclass == 5 || tclass == 6) shaped = model.sq_map[port * 8 + decision.rx_prio];
       entry->serial = decision.serial;
       entry->in_port = port;
+      entry->in_len = len & 0x3fff;
       entry->queue = tclass * GG_SHAPED_QUEUES + shaped;
       entry->elig = decision.elig;
       entry->data = edit_frame(bytes, len, &header, &decision, out_port, &entry->len);
@@ -732,6 +735,7 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
     }
   }
   model.drops[port][decision.drop]++;
+  model.drop_octets[port][decision.drop] += (uint64_t)(len & 0x3fff);
 
   model.ring[model.ring_tail % DECISION_RING] = decision;
   model.ring_tail++;
@@ -793,6 +797,7 @@ int gg_model_tx_match(int port) {
       if (same_bytes(entry, port)) {
         if (!model.tolerant[port]) return -1;
         while (model.expect[port][queue].head != entry) {
+          model.refused_octets[port] += (uint64_t)model.expect[port][queue].head->in_len;
           gg_model_tx_pop(port, queue);
           model.refused[port]++;
         }
@@ -808,6 +813,7 @@ long long gg_model_refused(int port, int take_rest) {
   if (take_rest)
     for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
       while (model.expect[port][queue].head) {
+        model.refused_octets[port] += (uint64_t)model.expect[port][queue].head->in_len;
         gg_model_tx_pop(port, queue);
         model.refused[port]++;
       }
@@ -815,7 +821,7 @@ long long gg_model_refused(int port, int take_rest) {
 }
 
 // A frame the switch dropped for want of buffer: its copies are removed
-void gg_model_cancel(long long serial, int in_port) {
+void gg_model_cancel(long long serial, int in_port, int len) {
   for (int port = 0; port < GG_MAX_PORTS; port++)
     for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++) {
       expect_queue_t *fifo = &model.expect[port][queue];
@@ -833,6 +839,8 @@ void gg_model_cancel(long long serial, int in_port) {
     }
   model.drops[in_port][GG_DROP_NONE]--;
   model.drops[in_port][GG_DROP_RX_NOBUF]++;
+  model.drop_octets[in_port][GG_DROP_NONE] -= (uint64_t)len;
+  model.drop_octets[in_port][GG_DROP_RX_NOBUF] += (uint64_t)len;
 }
 
 void gg_model_tx_head(int port, int queue, long long *serial, long long *elig, int *in_port) {
@@ -899,6 +907,8 @@ void gg_model_report_outstanding(int port) {
 
 // Drops the model counted, per ingress port and code
 long long gg_model_drops(int port, int code) { return (long long)model.drops[port][code]; }
+long long gg_model_drop_octets(int port, int code) { return (long long)model.drop_octets[port][code]; }
+long long gg_model_refused_octets(int port) { return (long long)model.refused_octets[port]; }
 
 long long gg_model_frames_in(void) { return (long long)model.frames_in; }
 long long gg_model_copies_out(void) { return (long long)model.copies_out; }

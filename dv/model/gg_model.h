@@ -75,6 +75,7 @@ typedef struct gg_decision {
 typedef struct gg_expect {
   uint64_t serial;
   int in_port;
+  int in_len;
   int queue;
   int len;
   uint64_t elig;

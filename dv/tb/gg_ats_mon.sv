@@ -28,7 +28,7 @@ module gg_ats_mon
 
         // buffer refusals are not modeled; the frame's copies are withdrawn
         if (gg_tb_pkg::tolerate_nobuf && drop == int'(DROP_NONE) && ats_qm_item.eof.drop == DROP_RX_NOBUF) begin
-          gg_tb_pkg::gg_model_cancel(serial, port);
+          gg_tb_pkg::gg_model_cancel(serial, port, len);
           drop = int'(DROP_RX_NOBUF);
         end
         gg_tb_pkg::check(int'(ats_qm_item.eof.port) == port && int'(ats_qm_item.eof.len) == len,

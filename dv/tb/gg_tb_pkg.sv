@@ -41,7 +41,9 @@ package gg_tb_pkg;
   import "DPI-C" function int gg_model_stream_set(longint da, int vid, int pcp);
   import "DPI-C" function void gg_model_set_tolerant(int port, int on);
   import "DPI-C" function longint gg_model_refused(int port, int take_rest);
-  import "DPI-C" function void gg_model_cancel(longint serial, int in_port);
+  import "DPI-C" function void gg_model_cancel(longint serial, int in_port, int len);
+  import "DPI-C" function longint gg_model_drop_octets(int port, int code);
+  import "DPI-C" function longint gg_model_refused_octets(int port);
 
   // Register map
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -242,6 +244,7 @@ package gg_tb_pkg;
     int host_port;
     longint rx_last_cycle[longint];
     longint received[16];
+    longint received_octets[16];
     longint max_latency;
     longint min_latency;
     longint max_elig_delay;
@@ -292,6 +295,7 @@ package gg_tb_pkg;
         elig_delay_count++;
       end
       received[port]++;
+      received_octets[port] += gg_model_tx_len(port);
       gg_model_tx_pop(port, match);
       gg_model_tx_clear(port);
     endfunction

@@ -200,17 +200,19 @@ task automatic check_counters();
     longint refused = gg_model_refused(p, 1);
     for (int kind = 0; kind < DROP_CODES; kind++) begin
       regs.port_counter(p, kind, frames, octets);
-      check(frames == gg_model_drops(p, kind),
-            $sformatf("port %0d: counter kind %0d reads %0d frames, model %0d", p, kind, frames,
-                      gg_model_drops(p, kind)));
+      check(frames == gg_model_drops(p, kind) && octets == gg_model_drop_octets(p, kind),
+            $sformatf("port %0d: counter kind %0d reads %0d frames, %0d octets, model %0d, %0d", p, kind, frames,
+                      octets, gg_model_drops(p, kind), gg_model_drop_octets(p, kind)));
     end
     regs.port_counter(p, CNT_TX, frames, octets);
-    check(frames == scoreboard.received[p],
-          $sformatf("port %0d: TX counter %0d, frames seen %0d", p, frames, scoreboard.received[p]));
+    check(frames == scoreboard.received[p] && octets == scoreboard.received_octets[p],
+          $sformatf("port %0d: TX counter %0d frames, %0d octets, seen %0d, %0d", p, frames, octets,
+                    scoreboard.received[p], scoreboard.received_octets[p]));
     if (refused > 0) $display("port %0d: %0d copies refused by egress admission", p, refused);
     regs.port_counter(p, CNT_REFUSED, frames, octets);
-    check(frames == refused, $sformatf("port %0d: REFUSED counter %0d, copies missing %0d", p, frames,
-                                       refused));
+    check(frames == refused && octets == gg_model_refused_octets(p),
+          $sformatf("port %0d: REFUSED counter %0d frames, %0d octets, missing %0d, %0d", p, frames, octets, refused,
+                    gg_model_refused_octets(p)));
   end
 endtask
 

@@ -206,6 +206,7 @@ module tb_top
     commit_queue.delete();
     for (int p = 0; p < NUM_PORTS; p++) begin
       scoreboard.received[p] = 0;
+      scoreboard.received_octets[p] = 0;
       set_tolerant(p, 1'b0);
     end
     @(negedge clk);
