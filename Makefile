@@ -14,7 +14,7 @@ params_full :=
 params_min := $(MIN_PARAMS)
 
 .PHONY: all check lint elab test synth synth-run pnr pnr-synth pnr-unit pnr-unit-synth \
-  pnr-layout pnr-signoff pnr-equivalence pnr-gate-list pnr-gate-test pnr-gate-reset clean
+  pnr-layout pnr-signoff pnr-equivalence pnr-gate-list pnr-gate-test pnr-gate-reset pnr-summary clean
 
 all: check
 
@@ -93,6 +93,10 @@ ORFS_REPORTS = $(UNIT_DIR)/orfs/reports/asap7/$(UNIT)/base
 
 pnr: pnr-synth pnr-gate-test pnr-gate-reset
 	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || exit 1; done
+	python3 syn/pnr_summary.py $(PNR_DIR)/units $(PNR_UNITS)
+
+pnr-summary:
+	python3 syn/pnr_summary.py $(PNR_DIR)/units $(PNR_UNITS)
 
 pnr-synth:
 	mkdir -p $(PNR_DIR)/synth
