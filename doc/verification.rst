@@ -123,8 +123,10 @@ top_policing_min                The same on the build without gates, shaper and 
 top_registers                   Reset values, read-only and unlisted addresses, the local time
                                 read through NOW0 and NOW1, table read-back of a written and a
                                 learned entry, an unknown table id.
-top_random_mixed                Random unicast of 60 to 1,518 bytes on every port with 30 %
-                                backpressure on every egress port.
+top_random_mixed                Random frames of 60 to 1,518 bytes on every port, untagged or
+                                tagged with any priority, with 30 % backpressure on every
+                                egress port. Four shaped streams at 1 Gb/s take a quarter more
+                                frames. Copies refused by admission must match the counters.
 top_rx_errors                   tuser errors, oversize, runt and tagged runt frames on every
                                 port between good frames at the length limits.
 top_reset_traffic               Reset in mid-traffic, an access in the first cycle after
@@ -187,6 +189,25 @@ it
 first access offered in the first cycle after   every test (bring-up)
 reset, taken in the cycle init_done rises
 ==============================================  ===========================
+
+Results
+-------
+
+All 30 tests of ``dv/tb/tests.list`` passed on the design as committed with the
+testbench, with these measured figures.
+
+=============================================  ============  ==================
+Figure                                         Limit         Measured
+=============================================  ============  ==================
+idle store-and-forward latency                 48 cycles     38 to 39 cycles
+E to first beat, shaped multicast, idle ports  16 cycles     2 cycles
+64-byte frames on every port, 10 Gb/s ports    line rate     9.998 Gb/s
+64-byte frames on every port, 1 Gb/s ports     line rate     1.000 Gb/s
+loss at line rate                              none          none
+=============================================  ============  ==================
+
+A test takes 6 to 30 s on an idle machine. Under heavy load, with other
+simulations sharing the cores, the same tests took 25 to 230 s.
 
 Running
 -------

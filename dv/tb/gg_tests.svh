@@ -461,7 +461,15 @@ task automatic test_random_mixed();
   end
   tolerate_nobuf = 1'b1;
   learn_stations();
-  random_traffic(frames, 1518, -1, 40);
+
+  // tagged priority 6 frames to stations 0 to 3 are shaped at 1 Gb/s
+  shaped_queue_map();
+  for (int k = 0; k < 4; k++) shaped_stream(10 + k, mac_of(k), 1, 20 + k, 8 * NS, 4000, 10 + k, 64'd1_000_000 * NS);
+  random_traffic(frames, 1518, -2, 40);
+  for (int n = 0; n < frames / 4; n++) begin
+    int from = $urandom_range(NUM_PORTS - 1);
+    if (from != n % 4) send(from, shaped_frame(from, mac_of(n % 4), $urandom_range(1518, 60)));
+  end
 endtask
 
 task automatic test_rx_errors();

@@ -391,71 +391,107 @@ task automatic test_gate_idle_wrap();
 endtask
 
 // Two frames of one shaped queue and a third from another queue of the same
-// class wait 10.5 ms of local time behind a closed gate, across a wrap. Time
-// runs at 128 ns per cycle while they wait and at the reset rate once the
-// gate opens.
-task automatic test_head_wait_wrap();
-  int from = NUM_PORTS - 5, other = NUM_PORTS - 4, to = 2;
-  int pcp = 5, inst = 25, group = 12;
-  int tags[3];
-  int order[3];
-  longint opened;
+// class wait 10.5 ms of local time, first behind a closed gate and across the
+// wrap, then behind class 7 frames. Time runs at 128 ns per cycle while they
+// wait and at the reset rate again before the class is released.
+task automatic head_wait_round(int round, int from, int other, int to, longint release_at);
+  int blocker = NUM_PORTS - 3, pcp = 5, blockers = 24;
+  int tags[3], blocker_tags[$], order[3];
+  longint released, first_rx;
   seen_frame_t frames[3];
-  bring_up();
-  shaped_queue_map();
-  learn_stations(1);
-  regs.table_write(TBL_ATS_GROUP, group, ats_group_entry(64'd1_000_000 * NS));
-  regs.table_write(TBL_ATS_INST, inst, ats_inst_entry(int'(8 * NS), 3000, group));
-  regs.table_write(TBL_FILTER, 25, filter_entry(inst));
-  regs.table_write(TBL_STREAM_TCAM, 0, stream_entry(mac_of(to), 1, pcp, 25));
+  real free_cycle;
+  int sent_before = tx_seen[to].size(), received = rx_seen[from].size(), tag;
 
-  // class 5 closed while no list runs
-  regs.table_write(TBL_TAS, to, tas_entry(0, 1000, 1, 8'hdf, 1'b0));
-  capture_on = 1'b1;
-  pace_on[to] = 1'b1;
-  fork
-    pace_mac(to);
-  join_none
-
-  // the frames arrive 6.5 ms after reset, so the wait crosses the wrap
+  // class 5 held by the gate, or by a queue of class 7 frames on a line-rate MAC
   regs.set_time_incr(FAST_INCR);
-  wait_local_time(64'd6_500_000 * NS);
+  if (round == 1) begin
+    regs.table_write(TBL_TAS, to, tas_entry(0, 1000, 1, 8'hdf, 1'b0));
+  end else begin
+    for (int n = 0; n < blockers; n++) begin
+      send(blocker, tagged_frame(blocker, mac_of(to), 1518, 1, 7, tag));
+      blocker_tags.push_back(tag);
+    end
+    while (tx_seen[to].size() == sent_before) @(posedge clk);
+  end
+  wait_local_time(release_at);
   send(from, tagged_frame(from, mac_of(to), 200, 1, pcp, tags[0]));
-  wait_rx_frames(from, 1);
+  wait_rx_frames(from, received + 1);
   send(other, tagged_frame(other, mac_of(to), 300, 1, pcp, tags[1]));
-  wait_rx_frames(other, 1);
+  wait_rx_frames(other, rx_seen[other].size() + 1);
   send(from, tagged_frame(from, mac_of(to), 250, 1, pcp, tags[2]));
-  wait_rx_frames(from, 2);
-  wait_local_time(local_time(rx_seen[from][0].first_cycle) + 64'd10_500_000 * NS);
+  wait_rx_frames(from, received + 2);
+  first_rx = rx_seen[from][received].first_cycle;
+  wait_local_time(local_time(first_rx) + 64'd10_500_000 * NS);
   regs.set_time_incr(TIME_INCR_RESET);
-  check(tx_seen[to].size() == 0, $sformatf("port %0d sent %0d frames while class 5 was closed", to,
-                                           tx_seen[to].size()));
+  for (int n = 0; n < 3; n++)
+    check(find_seen(1, to, tags[n]) < 0, $sformatf("round %0d: class 5 frame %0d left while the class was held", round, n));
 
-  // open the gate
-  regs.table_write(TBL_TAS, to, tas_entry(0, 1000, 1, 8'hff, 1'b0));
-  opened = axil.last_write_cycle;
-  drain(20000);
+  // release
+  if (round == 1) begin
+    regs.table_write(TBL_TAS, to, tas_entry(0, 1000, 1, 8'hff, 1'b0));
+    released = axil.last_write_cycle;
+  end else begin
+    check(find_seen(1, to, blocker_tags[blockers-1]) < 0,
+          $sformatf("round %0d: the class 7 queue ran dry before the hold was over", round));
+  end
+  drain(60000);
   for (int n = 0; n < 3; n++) begin
     order[n] = find_seen(1, to, tags[n]);
-    check(order[n] >= 0, $sformatf("frame %0d never sent", n));
+    check(order[n] >= 0, $sformatf("round %0d: class 5 frame %0d never sent", round, n));
     if (order[n] < 0) return;
     frames[n] = tx_seen[to][order[n]];
   end
 
   // earliest E first, each as soon as the port is free
   check(order[0] < order[1] && order[1] < order[2],
-        $sformatf("frames left in order %0d %0d %0d, E order is 0 1 2", order[0], order[1], order[2]));
-  $display("first frame starts %0d cycles after the gate opened", frames[0].first_cycle - opened);
-  check(frames[0].first_cycle - opened <= 24,
-        $sformatf("first frame starts %0d cycles after the gate opened", frames[0].first_cycle - opened));
-  for (int n = 1; n < 3; n++) begin
-    seen_frame_t previous = frames[n-1];
-    real free_cycle = previous.first_cycle + wire_cycles(to, previous.len);
-    if (previous.last_cycle + 1 > free_cycle) free_cycle = previous.last_cycle + 1;
-    $display("frame %0d starts %0.1f cycles after the port is free", n, frames[n].first_cycle - free_cycle);
-    check(frames[n].first_cycle <= free_cycle + 16.0,
-          $sformatf("frame %0d starts %0.1f cycles after the port is free", n, frames[n].first_cycle - free_cycle));
+        $sformatf("round %0d: frames left in order %0d %0d %0d, E order is 0 1 2", round, order[0] - sent_before,
+                  order[1] - sent_before, order[2] - sent_before));
+  if (round == 1) begin
+    $display("round %0d: first frame starts %0d cycles after the gate opened", round, frames[0].first_cycle - released);
+    check(frames[0].first_cycle - released <= 24,
+          $sformatf("round %0d: first frame starts %0d cycles after the gate opened", round,
+                    frames[0].first_cycle - released));
+  end else begin
+    seen_frame_t last_blocker = tx_seen[to][find_seen(1, to, blocker_tags[blockers-1])];
+    check(order[0] == find_seen(1, to, blocker_tags[blockers-1]) + 1, "the first class 5 frame does not follow the class 7 queue");
+    free_cycle = last_blocker.first_cycle + wire_cycles(to, last_blocker.len);
+    if (last_blocker.last_cycle + 1 > free_cycle) free_cycle = last_blocker.last_cycle + 1;
+    $display("round %0d: first frame starts %0.1f cycles after the port is free", round,
+             frames[0].first_cycle - free_cycle);
+    check(frames[0].first_cycle <= free_cycle + 16.0,
+          $sformatf("round %0d: first frame starts %0.1f cycles after the port is free", round,
+                    frames[0].first_cycle - free_cycle));
   end
+  for (int n = 1; n < 3; n++) begin
+    free_cycle = frames[n-1].first_cycle + wire_cycles(to, frames[n-1].len);
+    if (frames[n-1].last_cycle + 1 > free_cycle) free_cycle = frames[n-1].last_cycle + 1;
+    $display("round %0d: frame %0d starts %0.1f cycles after the port is free", round, n,
+             frames[n].first_cycle - free_cycle);
+    check(frames[n].first_cycle <= free_cycle + 16.0,
+          $sformatf("round %0d: frame %0d starts %0.1f cycles after the port is free", round, n,
+                    frames[n].first_cycle - free_cycle));
+  end
+endtask
+
+task automatic test_head_wait_wrap();
+  int from = NUM_PORTS - 5, other = NUM_PORTS - 4, to = 2;
+  int inst = 25, group = 12;
+  bring_up();
+  shaped_queue_map();
+  learn_stations(1);
+  regs.table_write(TBL_ATS_GROUP, group, ats_group_entry(64'd1_000_000 * NS));
+  regs.table_write(TBL_ATS_INST, inst, ats_inst_entry(int'(8 * NS), 3000, group));
+  regs.table_write(TBL_FILTER, 25, filter_entry(inst));
+  regs.table_write(TBL_STREAM_TCAM, 0, stream_entry(mac_of(to), 1, 5, 25));
+  capture_on = 1'b1;
+  pace_on[to] = 1'b1;
+  fork
+    pace_mac(to);
+  join_none
+
+  // the first frames arrive 6.5 ms after reset, so their wait crosses the wrap
+  head_wait_round(1, from, other, to, 64'd6_500_000 * NS);
+  head_wait_round(2, from, other, to, local_time(cycle) + 64'd100_000 * NS);
   pace_on[to] = 1'b0;
 endtask
 
