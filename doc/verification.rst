@@ -206,8 +206,8 @@ E to first beat, shaped multicast, idle ports  16 cycles     2 cycles
 loss at line rate                              none          none
 =============================================  ============  ==================
 
-A test takes 6 to 30 s on an idle machine. Under heavy load, with other
-simulations sharing the cores, the same tests took 25 to 230 s.
+The tests timed one at a time took 6 to 27 s each. Run six at once on a
+machine shared with other simulations, they took 25 to 230 s.
 
 Running
 -------
