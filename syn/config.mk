@@ -26,4 +26,3 @@ export MACRO_PLACE_HALO = 2 2
 # Margins for repair at both corners
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 10
-export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl

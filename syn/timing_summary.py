@@ -35,7 +35,10 @@ def build_line_index():
             for number, text in enumerate(handle, 1):
                 match = re.match(r"\s*([A-Za-z_][A-Za-z0-9_]*)\s*(\[[^=]*\])?(\.[A-Za-z0-9_.]+)?\s*<=", text)
                 if match:
-                    index.setdefault(match.group(1), []).append(f"{path}:{number}")
+                    # Reset branches assign constants and say little about the path
+                    constant = re.search(r"<=\s*('[01]|\d*'[bdh][0-9a-fA-F_]+|'\{)", text)
+                    index.setdefault(match.group(1), []).append(
+                        (f"{path}:{number}", 1 if constant else 0))
     return index
 
 
@@ -52,8 +55,8 @@ def where(pin, index):
     instances = [re.sub(r"\[.*$", "", part)[2:] for part in path.split(".")
                  if part.startswith("u_")]
 
-    def rank(line):
-        score = 0
+    def rank(entry):
+        line, score = entry
         if f"/{unit}/" in line:
             score -= 2
         if instances and f"_{instances[-1]}.sv" in line:
@@ -62,7 +65,7 @@ def where(pin, index):
 
     lines = sorted(lines, key=rank)
     suffix = f" (+{len(lines) - 1})" if len(lines) > 1 else ""
-    return f"{variable} {lines[0]}{suffix}"
+    return f"{variable} {lines[0][0]}{suffix}"
 
 
 def main():
