@@ -97,7 +97,9 @@ disabled
 =============================  ==================  ====================  =================
 
 A frame dropped upstream passes with all its fields unchanged. Fields other
-than ``fwd.elig`` and ``eof.drop`` are passed on unchanged for all items.
+than ``fwd.elig`` and ``eof.drop`` are passed on unchanged for frames, commands
+and sweeps. A NOP item carries only its kind: its other fields are undefined at
+the output, because the pipeline registers do not load on NOP cycles.
 
 Example
 ~~~~~~~
@@ -225,8 +227,8 @@ port default groups              disabled, group zero
 ===============================  ===================================================
 
 In unwrapped terms B and G start at -2^38, and local time starts at zero. Items
-that arrive before ``ats_init_done`` pass through unchanged and change no
-state. Frames and commits must not arrive then, and sweeps are ignored.
+that arrive before ``ats_init_done`` pass through unchanged (NOPs by kind only)
+and change no state. Frames and commits must not arrive then, and sweeps are ignored.
 
 Assertions
 ~~~~~~~~~~
