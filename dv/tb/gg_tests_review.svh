@@ -69,6 +69,13 @@ function automatic int find_seen(int side, int port, int tag);
   return -1;
 endfunction
 
+// Priority of a received frame, found by its tag
+function automatic int rx_pcp(int tag);
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int i = 0; i < rx_seen[p].size(); i++) if (rx_seen[p][i].tag == tag) return rx_seen[p][i].pcp;
+  return -1;
+endfunction
+
 // Tagged frame whose tag is returned
 function automatic gg_frame tagged_frame(int from, longint da, int len, int vid, int pcp, output int tag,
                                          input int dei = 0);
@@ -83,9 +90,38 @@ function automatic real wire_cycles(int port, int sent_len);
   return bytes * 8.0 / port_gbps(port) / 3.125;
 endfunction
 
+// Local time of any cycle since reset, unwrapped, from the increments we wrote
+longint incr_start[$];
+longint incr_value[$];
+longint incr_acc[$];
+
 function automatic longint local_time(longint at_cycle);
-  return gg_model_time_at(at_cycle);
+  longint start = reset_release_cycle + TIME_ZERO_DELAY, value = TIME_INCR_RESET, acc = 0;
+  for (int i = 0; i < incr_start.size(); i++)
+    if (incr_start[i] <= at_cycle) begin
+      start = incr_start[i];
+      value = incr_value[i];
+      acc = incr_acc[i];
+    end
+  if (at_cycle < start) return 0;
+  return (acc + (at_cycle - start) * value) >>> (TIME_INCR_FRAC - 16);
 endfunction
+
+// The new increment first acts in the sum that ends the cycle after the write
+task automatic set_local_incr(int incr);
+  longint start, acc;
+  regs.set_time_incr(incr);
+  start = axil.last_write_cycle + 1;
+  if (incr_start.size() > 0) begin
+    longint previous = incr_start[$];
+    acc = incr_acc[$] + (start - previous) * incr_value[$];
+  end else begin
+    acc = (start - reset_release_cycle - TIME_ZERO_DELAY) * longint'(TIME_INCR_RESET);
+  end
+  incr_start.push_back(start);
+  incr_value.push_back(longint'(unsigned'(incr)));
+  incr_acc.push_back(acc);
+endtask
 
 // gPTP time in ns while PTP_INCR keeps its reset value
 function automatic real ptp_ns(longint at_cycle);
@@ -281,9 +317,9 @@ task automatic test_meter_idle_wrap();
 
   // idle one wrap and about 10 us
   target = last_update + WRAP_UNITS + 64'd10_000 * NS;
-  regs.set_time_incr(FAST_INCR);
+  set_local_incr(FAST_INCR);
   wait_local_time(target - 64'd30 * FAST_UNITS);
-  regs.set_time_incr(TIME_INCR_RESET);
+  set_local_incr(TIME_INCR_RESET);
 
   // just below the committed bucket, which only grows until the frame ends
   conform_len = longint'(meter_refill(state.committed, local_time(cycle) - state.last, state.cir, state.cbs) >> 44) - 1;
@@ -378,9 +414,9 @@ task automatic test_gate_idle_wrap();
   // local time still equals gPTP time here
   opened = longint'((base_ns + 2000.0) * 65536.0);
   for (int n = 0; n < 3; n++) begin
-    regs.set_time_incr(FAST_INCR);
+    set_local_incr(FAST_INCR);
     wait_local_time(opened + offsets_ms[n] * 64'd1_000_000 * NS - 64'd20 * FAST_UNITS);
-    regs.set_time_incr(TIME_INCR_RESET);
+    set_local_incr(TIME_INCR_RESET);
     send(from, tagged_frame(from, mac_of(to), 64 + 8 * n, 1, pcp, tags[n]));
     drain(20000);
     check(find_seen(1, to, tags[n]) >= 0,
@@ -403,7 +439,7 @@ task automatic head_wait_round(int round, int from, int other, int to, longint r
   int sent_before = tx_seen[to].size(), received = rx_seen[from].size(), tag;
 
   // class 5 held by the gate, or by a queue of class 7 frames on a line-rate MAC
-  regs.set_time_incr(FAST_INCR);
+  set_local_incr(FAST_INCR);
   if (round == 1) begin
     regs.table_write(TBL_TAS, to, tas_entry(0, 1000, 1, 8'hdf, 1'b0));
   end else begin
@@ -421,20 +457,41 @@ task automatic head_wait_round(int round, int from, int other, int to, longint r
   send(from, tagged_frame(from, mac_of(to), 250, 1, pcp, tags[2]));
   wait_rx_frames(from, received + 2);
   first_rx = rx_seen[from][received].first_cycle;
+  $display("round %0d: class 5 frames end at cycles %0d, %0d and %0d", round, rx_seen[from][received].last_cycle,
+           rx_seen[other][$].last_cycle, rx_seen[from][$].last_cycle);
   wait_local_time(local_time(first_rx) + 64'd10_500_000 * NS);
-  regs.set_time_incr(TIME_INCR_RESET);
+
+  // The time rate must not change while a frame is on the wire, because the
+  // reference model cannot place a start before the change. So the gate
+  // holds class 5 while the class 7 queue runs out, and two more class 7
+  // frames are sent at the reset rate.
+  if (round == 2) begin
+    check(find_seen(1, to, blocker_tags[$-1]) < 0,
+          $sformatf("round %0d: the class 7 queue ran dry before the hold was over", round));
+    regs.table_write(TBL_TAS, to, tas_entry(0, 1000, 1, 8'hdf, 1'b0));
+    while (find_seen(1, to, blocker_tags[$]) < 0) @(posedge clk);
+    repeat (int'(wire_cycles(to, 1514)) + 8) @(posedge clk);
+  end
+  set_local_incr(TIME_INCR_RESET);
   for (int n = 0; n < 3; n++)
     check(find_seen(1, to, tags[n]) < 0, $sformatf("round %0d: class 5 frame %0d left while the class was held", round, n));
 
   // release
-  if (round == 1) begin
-    regs.table_write(TBL_TAS, to, tas_entry(0, 1000, 1, 8'hff, 1'b0));
-    released = axil.last_write_cycle;
-  end else begin
-    check(find_seen(1, to, blocker_tags[blockers-1]) < 0,
-          $sformatf("round %0d: the class 7 queue ran dry before the hold was over", round));
+  if (round == 2) begin
+    sent_before = tx_seen[to].size();
+    for (int n = 0; n < 2; n++) begin
+      send(blocker, tagged_frame(blocker, mac_of(to), 1518, 1, 7, tag));
+      blocker_tags.push_back(tag);
+    end
+    while (tx_seen[to].size() == sent_before && !(tx_tvalid[to] === 1'b1 && tx_tready[to])) @(posedge clk);
   end
+  regs.table_write(TBL_TAS, to, tas_entry(0, 1000, 1, 8'hff, 1'b0));
+  released = axil.last_write_cycle;
   drain(60000);
+  for (int i = sent_before - 30 < 0 ? 0 : sent_before - 30; i < tx_seen[to].size(); i++)
+    $display("round %0d: port %0d frame %0d: PCP %0d, %0d bytes, cycles %0d to %0d, local time %0d ns", round, to, i,
+             rx_pcp(tx_seen[to][i].tag), tx_seen[to][i].len, tx_seen[to][i].first_cycle, tx_seen[to][i].last_cycle,
+             local_time(tx_seen[to][i].first_cycle) / NS);
   for (int n = 0; n < 3; n++) begin
     order[n] = find_seen(1, to, tags[n]);
     check(order[n] >= 0, $sformatf("round %0d: class 5 frame %0d never sent", round, n));
@@ -452,8 +509,8 @@ task automatic head_wait_round(int round, int from, int other, int to, longint r
           $sformatf("round %0d: first frame starts %0d cycles after the gate opened", round,
                     frames[0].first_cycle - released));
   end else begin
-    seen_frame_t last_blocker = tx_seen[to][find_seen(1, to, blocker_tags[blockers-1])];
-    check(order[0] == find_seen(1, to, blocker_tags[blockers-1]) + 1, "the first class 5 frame does not follow the class 7 queue");
+    seen_frame_t last_blocker = tx_seen[to][find_seen(1, to, blocker_tags[$])];
+    check(order[0] == find_seen(1, to, blocker_tags[$]) + 1, "the first class 5 frame does not follow the class 7 frames");
     free_cycle = last_blocker.first_cycle + wire_cycles(to, last_blocker.len);
     if (last_blocker.last_cycle + 1 > free_cycle) free_cycle = last_blocker.last_cycle + 1;
     $display("round %0d: first frame starts %0.1f cycles after the port is free", round,
