@@ -38,14 +38,18 @@ Every unit spends at least 4,096 cycles on initialization, far beyond any
 bounded depth. The harnesses therefore offer nothing until the unit's
 ``*_init_done`` is high, which the interfaces require anyway, and the proof
 script simulates reset and initialization with Yosys and takes the final state
-as the initial state of the proof. The proofs cover every behaviour from the
-first cycle after initialization.
+as the initial state of the proof (``sim -w``). The proofs cover every
+behaviour from the first cycle after initialization.
 
-The queue manager keeps no RAM state to clear, and simulating its 4,096
-cycles in Yosys takes most of an hour. Its script simulates the first 16
-cycles and then sets the initialization counter and done flag to their final
-values. Nothing else in gg_qm changes between those points while the inputs
-are idle, so the resulting state is the one the unit reaches.
+For the cell buffer the script simulates all 4,097 cycles, which takes about
+20 seconds. Yosys needs most of an hour for the queue manager and minutes for
+the shaper, so their scripts simulate only until the RAM clearing is over (16
+and 80 cycles) and then set the initialization counter and done flag to the
+values they have at the end. While the inputs are idle, nothing else in either
+unit changes in the remaining cycles, so the resulting state is the one the
+unit reaches. Note that a tracked choice of the solver (an instance, a frame
+or a port) is a free input that the harness holds with an assumption, because
+``sim -w`` turns an ``anyconst`` into an undefined constant.
 
 Cell conservation
 -----------------

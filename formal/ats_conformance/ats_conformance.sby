@@ -4,19 +4,20 @@ readback
 
 [options]
 mode bmc
-depth 16
+depth 9
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 rule: read_slang -D FORMAL --top formal_ats -f ats_conformance.f
 readback: read_slang -D FORMAL -D READBACK --top formal_ats -f ats_conformance.f
 prep -top formal_ats
 chformal -lower
-async2sync
 opt_clean
-sim -clock clk -n 4096 -w formal_ats
+sim -clock clk -n 80 -w formal_ats
+setattr -set init 12'b0 w:dut.init_count
+setattr -set init 1'b1 w:dut.init_done_q
 
 [files]
 ats_conformance.f

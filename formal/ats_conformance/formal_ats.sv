@@ -18,11 +18,15 @@ module formal_ats
   localparam int INST_AW = $clog2(NUM_INST);
   localparam int GROUP_AW = $clog2(NUM_INST / 2);
 
+  logic ats_init_done;
+
   // Tracked instance and its group. The solver picks them once and holds them.
   logic [INST_AW-1:0] inst_held_q;
   logic [GROUP_AW-1:0] group_held_q;
+  logic held_q;
 
   always_ff @(posedge clk) begin
+    held_q       <= ats_init_done;
     inst_held_q  <= inst;
     group_held_q <= group;
   end
@@ -33,7 +37,6 @@ module formal_ats
   always_ff @(posedge clk) started_q <= 1'b1;
   assign rst_n = started_q;
 
-  logic ats_init_done;
   gg_item_t item;
   gg_item_t item_out;
   gg_rsp_t rsp;
@@ -57,10 +60,12 @@ module formal_ats
     item.eof.arrival = now_q - TIME_W'(arrival_lag);
 
     // Small lengths, rates and bursts keep the products narrow for the solver
+`ifdef FORMAL
     item.eof.len = LEN_W'(item_free.eof.len[5:0]);
     item.cmd.data[TPB_W-1:4] = '0;
     item.cmd.data[32+6+:CBS_W-6] = '0;
     item.cmd.data[TIME_W-1:20] = '0;
+`endif
   end
 
   gg_ats #(
@@ -132,8 +137,7 @@ module formal_ats
   always_comb begin
     if (ats_init_done) begin
       assume (group != '0);
-      assume (inst == inst_held_q);
-      assume (group == group_held_q);
+      assume (!held_q || (inst == inst_held_q && group == group_held_q));
       assume (env_frame);
       assume (env_inst);
       assume (env_group);

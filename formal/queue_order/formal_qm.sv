@@ -24,13 +24,17 @@ module formal_qm
 
   localparam int CIDX_W = $clog2(NUM_CELLS);
 
+  logic qm_init_done;
+
   // Tracked frames, by their order of arrival, and the egress port watched.
   // The solver picks them once and holds them.
   logic [CIDX_W-1:0] first_held_q;
   logic [CIDX_W-1:0] second_held_q;
   logic [1:0] port_held_q;
+  logic held_q;
 
   always_ff @(posedge clk) begin
+    held_q        <= qm_init_done;
     first_held_q  <= first;
     second_held_q <= second;
     port_held_q   <= port;
@@ -42,7 +46,6 @@ module formal_qm
   always_ff @(posedge clk) started_q <= 1'b1;
   assign rst_n = started_q;
 
-  logic qm_init_done;
   gg_time_t now_q;
   logic [CIDX_W:0] seq_q;
   gg_item_t item;
@@ -223,8 +226,8 @@ module formal_qm
   always_comb begin
     if (qm_init_done) begin
       assume (first < second);
-      assume (first == first_held_q && second == second_held_q && port == port_held_q);
-      assume (port < 2'(NUM_PORTS));
+      assume (!held_q || (first == first_held_q && second == second_held_q &&
+          port == port_held_q));
       assume (free_cells <= (CELL_W + 1)'(NUM_CELLS));
       assume (frame_legal);
       assume (cmd_legal);

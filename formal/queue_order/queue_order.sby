@@ -7,7 +7,12 @@ smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top formal_qm -f queue_order.f
-prep -top formal_qm
+hierarchy -top formal_qm
+proc
+flatten
+opt_clean
+memory -nomap
+opt -fast
 chformal -lower
 opt_clean
 sim -clock clk -n 16 -w formal_qm
