@@ -27,6 +27,9 @@ VERILATOR_OPTS = [
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
 ]
 
+# Compile time of the large testbench weighs more than run time
+OPT_FAST = "-O1"
+
 print_lock = threading.Lock()
 
 
@@ -102,7 +105,7 @@ def build(key, folder, slots, timeout):
     # Compile the C model as C, because the generated makefile would compile it as C++
     sources = []
     objects = []
-    with slots.take(1):
+    with slots.one():
         for word in expand_filelist(filelist):
             if not word.endswith(".c"):
                 sources.append(word)
@@ -126,32 +129,41 @@ def build(key, folder, slots, timeout):
 
     # Compile on every slot that is free
     if ok:
-        with slots.take(None) as count:
-            ok = run_logged(["make", "-C", folder, "-f", f"V{top}.mk", f"-j{count}"], log, timeout)
+        with slots.all() as count:
+            ok = run_logged(["make", "-C", folder, "-f", f"V{top}.mk", f"-j{count}", "OPT_FAST=" + OPT_FAST],
+                            log, timeout)
     write_log(log_path, log)
     ok = ok and os.path.exists(os.path.join(folder, "sim"))
     return ok, time.time() - start, log_path
 
 
 class Slots:
-    """Job slots shared by builds and runs."""
+    """Job slots shared by builds and runs. A compile takes every slot, ahead of waiting runs."""
 
     def __init__(self, count):
         self.count = count
         self.free = count
+        self.compiles_waiting = 0
         self.cond = threading.Condition()
 
     class Hold:
-        def __init__(self, slots, want):
+        def __init__(self, slots, whole):
             self.slots = slots
-            self.want = want
+            self.whole = whole
             self.held = 0
 
         def __enter__(self):
-            with self.slots.cond:
-                self.slots.cond.wait_for(lambda: self.slots.free > 0)
-                self.held = self.slots.free if self.want is None else min(self.want, self.slots.free)
-                self.slots.free -= self.held
+            slots = self.slots
+            with slots.cond:
+                if self.whole:
+                    slots.compiles_waiting += 1
+                    slots.cond.wait_for(lambda: slots.free == slots.count)
+                    slots.compiles_waiting -= 1
+                    self.held = slots.count
+                else:
+                    slots.cond.wait_for(lambda: slots.free > 0 and not slots.compiles_waiting)
+                    self.held = 1
+                slots.free -= self.held
             return self.held
 
         def __exit__(self, *exc):
@@ -159,13 +171,11 @@ class Slots:
                 self.slots.free += self.held
                 self.slots.cond.notify_all()
 
-    def take(self, want):
-        return Slots.Hold(self, want)
+    def one(self):
+        return Slots.Hold(self, False)
 
-
-def write_log(path, parts):
-    with open(path, "w") as handle:
-        handle.write("\n".join(parts))
+    def all(self):
+        return Slots.Hold(self, True)
 
 
 # Test runs
@@ -467,7 +477,7 @@ def main():
                     pending.append(pool.submit(start_test, test, folder))
 
     def start_test(test, folder):
-        with slots.take(1):
+        with slots.one():
             result = run_test(test, folder, out, args.timeout)
         results[test["name"]] = result
         state = "PASS" if result[0] else ("FAIL (known issue)" if test["name"] in known else "FAIL")

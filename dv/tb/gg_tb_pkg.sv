@@ -542,6 +542,7 @@ package gg_tb_pkg;
       logic [31:0] value;
       int polls = 0;
       write(REG_CNT_CTRL, 1);
+      $display("counter snapshot started in cycle %0d", bus.last_write_cycle);
       do begin
         read(REG_CNT_CTRL, value);
         polls++;

@@ -177,11 +177,16 @@ task automatic drain(int limit = 150000);
     @(posedge clk);
     waited++;
   end
+
+  // the receive monitor hands the last frame to the model at the same edge
+  repeat (2) @(posedge clk);
   while ((scoreboard.outstanding() > 0 || gg_model_pending_decisions() > 0) && waited < limit &&
          !(gg_model_pending_decisions() == 0 && only_tolerant_left() && cycle - last_tx_cycle > 4000)) begin
     @(posedge clk);
     waited++;
   end
+  $display("drain ended in cycle %0d: %0d copies and %0d decisions left, last transmit in cycle %0d", cycle,
+           scoreboard.outstanding(), gg_model_pending_decisions(), last_tx_cycle);
   repeat (500) @(posedge clk);
   check(drivers_idle(), "receive drivers still busy at the end of the drain");
 endtask
