@@ -474,7 +474,8 @@ task automatic head_wait_round(int round, int from, int other, int to, longint r
   end
   set_local_incr(TIME_INCR_RESET);
   for (int n = 0; n < 3; n++)
-    check(find_seen(1, to, tags[n]) < 0, $sformatf("round %0d: class 5 frame %0d left while the class was held", round, n));
+    check(find_seen(1, to, tags[n]) < 0,
+          $sformatf("round %0d: class 5 frame %0d left while the class was held", round, n));
 
   // release
   if (round == 2) begin
@@ -510,7 +511,8 @@ task automatic head_wait_round(int round, int from, int other, int to, longint r
                     frames[0].first_cycle - released));
   end else begin
     seen_frame_t last_blocker = tx_seen[to][find_seen(1, to, blocker_tags[$])];
-    check(order[0] == find_seen(1, to, blocker_tags[$]) + 1, "the first class 5 frame does not follow the class 7 frames");
+    check(order[0] == find_seen(1, to, blocker_tags[$]) + 1,
+          "the first class 5 frame does not follow the class 7 frames");
     free_cycle = last_blocker.first_cycle + wire_cycles(to, last_blocker.len);
     if (last_blocker.last_cycle + 1 > free_cycle) free_cycle = last_blocker.last_cycle + 1;
     $display("round %0d: first frame starts %0.1f cycles after the port is free", round,
@@ -667,7 +669,8 @@ task automatic test_tas_late_start();
       entry++;
     end
     entry_end = start - offset + entry_start + intervals[entry];
-    check(gates[entry][tclass], $sformatf("class %0d frame starts %0.1f ns into gate cycle entry %0d, which is closed to it",
+    check(gates[entry][tclass],
+          $sformatf("class %0d frame starts %0.1f ns into gate cycle entry %0d, which is closed to it",
                                           tclass, offset, entry));
     check(start + wire_cycles(to, frame.len) * 3.125 <= entry_end,
           $sformatf("class %0d frame of %0d bytes ends %0.1f ns after its gate entry closes", tclass, frame.len,
@@ -726,9 +729,10 @@ task automatic preselect_round(int from, int other, int to, int offset, int roun
   if (x_index < 0 || y_index < 0) return;
   x_tx = tx_seen[to][x_index];
   y_tx = tx_seen[to][y_index];
-  $display("round %0d: E of X %0d cycles after its last beat, Y ends %0d cycles after X; X starts %0d, Y %0d cycles after E",
-           round, x_elig_cycle - x_rx.last_cycle, y_rx.last_cycle - x_rx.last_cycle,
-           x_tx.first_cycle - x_elig_cycle, y_tx.first_cycle - x_elig_cycle);
+  $display("round %0d: E of X %0d cycles after its last beat, Y ends %0d cycles after X",
+           round, x_elig_cycle - x_rx.last_cycle, y_rx.last_cycle - x_rx.last_cycle);
+  $display("round %0d: X starts %0d and Y %0d cycles after E of X", round, x_tx.first_cycle - x_elig_cycle,
+           y_tx.first_cycle - x_elig_cycle);
   check(x_elig_cycle - x_rx.last_cycle >= 55 && x_elig_cycle - x_rx.last_cycle <= 60,
         $sformatf("round %0d: stimulus put E %0d cycles after the last beat of X", round,
                   x_elig_cycle - x_rx.last_cycle));
@@ -833,7 +837,8 @@ task automatic test_default_group();
     previous = index;
     if (n > 0) check(elig[n] >= elig[n-1], $sformatf("E falls from frame %0d to frame %0d", n - 1, n));
     check(local_time(tx_seen[to][index].first_cycle) >= elig[n],
-          $sformatf("frame %0d starts %0d ns before E", n, (elig[n] - local_time(tx_seen[to][index].first_cycle)) / NS));
+          $sformatf("frame %0d starts %0d ns before E", n,
+                    (elig[n] - local_time(tx_seen[to][index].first_cycle)) / NS));
   end
   $display("%0d of %0d frames without an instance waited for the group", delayed_unshaped, 14);
 endtask
