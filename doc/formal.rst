@@ -165,7 +165,35 @@ sweeps in the specified order.
 Results
 -------
 
-RESULTS_TABLE
+All runs below were made on one machine with several proofs in parallel, so a
+run alone on two cores can take somewhat longer. Run time is wall time of the
+whole task, including the Yosys steps before the solver.
+
+=====================  ==========  ==========  =====================  ===========
+Task                   Engine      Depth       Result                 Run time
+=====================  ==========  ==========  =====================  ===========
+cell_conservation      abc bmc3    12 cycles   pass                   128 s
+ats_conformance_rule   smtbmc      9 cycles    pass                   113 s
+                       yices
+ats_conformance_       smtbmc      9 cycles    READBACK_RESULT        READBACK_TIME
+readback               yices
+queue_order            smtbmc      9 cycles    QUEUE_RESULT           QUEUE_TIME
+                       bitwuzla
+=====================  ==========  ==========  =====================  ===========
+
+Every proof is bounded. Depth counts cycles from the end of initialization.
+With abc pdr the cell conservation proof stayed undecided after ten minutes,
+and the BMC depths above are the deepest that fit the five-minute budget. A
+shaper item leaves five cycles after it enters, so depth 9 checks the frames
+and reads of the first four cycles against every combination of commits and
+sweeps ahead of them.
+
+The simulation runs (``formal_*`` in ``formal/tests.list``) take one to two
+seconds each and pass on every listed seed. Each runs the unit's own bound
+checker too. The cell buffer run makes about 7,800 allocations and frees in
+30,000 cycles, the shaper run passes about 3,400 frames of the tracked
+instance in 40,000 cycles, and each queue manager run sends 15 frames and
+checks at the end that every admitted copy left exactly once.
 
 Known issues
 ------------

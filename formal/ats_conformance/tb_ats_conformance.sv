@@ -14,6 +14,9 @@ module tb_ats_conformance;
   logic [7:0] arrival_lag;
   logic window_start;
 
+  int tracked;
+  int tracked_group;
+
   always #5 clk = ~clk;
 
   formal_ats #(
@@ -30,13 +33,6 @@ module tb_ats_conformance;
       .group       (5'(tracked_group))
   );
 
-  int tracked;
-  int tracked_group;
-
-  initial begin
-    tracked = $urandom_range(NUM_INST - 1);
-    tracked_group = $urandom_range(NUM_INST / 2 - 1, 1);
-  end
 
   function automatic int other_group();
     int g;
@@ -139,6 +135,8 @@ module tb_ats_conformance;
   end
 
   initial begin
+    tracked = $urandom_range(NUM_INST - 1);
+    tracked_group = $urandom_range(NUM_INST / 2 - 1, 1);
     kind = ITEM_NOP;
     item_free = '0;
     now_step = '0;

@@ -20,6 +20,10 @@ module tb_queue_order;
   logic [NUM_PORTS-1:0] deq_valid;
   gg_deq_t [NUM_PORTS-1:0] deq;
 
+  logic [3:0] first;
+  logic [3:0] second;
+  logic [1:0] port;
+
   always #5 clk = ~clk;
 
   formal_qm #(
@@ -43,9 +47,6 @@ module tb_queue_order;
   );
 
   int setup_cycles;
-  logic [3:0] first;
-  logic [3:0] second;
-  logic [1:0] port;
 
   task automatic drive();
     gg_head_t head;
