@@ -10,16 +10,16 @@ assertions. The same shadow model and properties, written as concurrent
 assertions, also run in the simulator under random legal stimulus, so
 ``make test`` exercises them on every change.
 
-=================  ===========  ================================  ==========================
-Proof              Unit         Property                          Folder
-=================  ===========  ================================  ==========================
-cell conservation  gg_bm        every cell free or held by its    formal/cell_conservation
+====================  ========  ===================================  ========================
+Proof                 Unit      Property                             Folder
+====================  ========  ===================================  ========================
+cell conservation     gg_bm     every cell free or held by its       formal/cell_conservation
                                 copies, nothing freed twice
-queue order        gg_qm        copies leave each queue in        formal/queue_order
-                                order, once, with rising E
-shaper             gg_ats       E of one instance follows the     formal/ats_conformance
-conformance                     eligibility rule
-=================  ===========  ================================  ==========================
+queue order           gg_qm     copies leave each queue in order,    formal/queue_order
+                                once, with rising E
+shaper conformance    gg_ats    E of one instance follows the        formal/ats_conformance
+                                eligibility rule
+====================  ========  ===================================  ========================
 
 Running
 -------
@@ -169,21 +169,19 @@ All runs below were made on one machine with several proofs in parallel, so a
 run alone on two cores can take somewhat longer. Run time is wall time of the
 whole task, including the Yosys steps before the solver.
 
-=====================  ==========  ==========  =====================  ===========
-Task                   Engine      Depth       Result                 Run time
-=====================  ==========  ==========  =====================  ===========
-cell_conservation      abc bmc3    12 cycles   pass                   128 s
-ats_conformance_rule   smtbmc      9 cycles    pass                   113 s
-                       yices
-ats_conformance_       smtbmc      9 cycles    READBACK_RESULT        READBACK_TIME
-readback               yices
-queue_order            smtbmc      9 cycles    QUEUE_RESULT           QUEUE_TIME
-                       bitwuzla
-=====================  ==========  ==========  =====================  ===========
+=========================  ===============  =========  ============  ========
+Task                       Engine           Depth      Result        Run time
+=========================  ===============  =========  ============  ========
+cell_conservation          abc bmc3         12 cycles  pass          128 s
+ats_conformance_rule       smtbmc yices     9 cycles   pass          113 s
+ats_conformance_readback   smtbmc yices     9 cycles   pass          130 s
+queue_order                smtbmc bitwuzla  9 cycles   pass          466 s   
+=========================  ===============  =========  ============  ========
 
 Every proof is bounded. Depth counts cycles from the end of initialization.
-With abc pdr the cell conservation proof stayed undecided after ten minutes,
-and the BMC depths above are the deepest that fit the five-minute budget. A
+With abc pdr the cell conservation proof stayed undecided after ten minutes.
+The depths above are the deepest we found to finish near the five-minute
+budget. A
 shaper item leaves five cycles after it enters, so depth 9 checks the frames
 and reads of the first four cycles against every combination of commits and
 sweeps ahead of them.
@@ -198,4 +196,20 @@ checks at the end that every admitted copy left exactly once.
 Known issues
 ------------
 
-KNOWN_ISSUES
+The proofs are bounded, and the queue manager proof is shallow and slow. It
+takes about eight minutes, above the five-minute budget, of which Yosys needs
+two before the solver starts. A frame
+offered in the first cycle reaches its head five cycles later, and its copy
+leaves two cycles after the dequeue, so within nine cycles at most one copy
+leaves each port. The proof therefore shows that the first copy out of a
+queue is its oldest, that no copy leaves unadmitted or twice and that the
+class heads follow the minimum tree rule, but a second copy out of the same
+queue, and with it p_elig_order, lies beyond its depth. The simulation runs
+check both with many dequeues per queue.
+
+The shaper proof uses narrow lengths, rates and bursts, and the cell
+conservation proof walks discards of at most two cells. Neither limit is
+needed by the simulation runs, which use wider values.
+
+No proof covers a reset in mid-traffic, the admission thresholds of either
+unit (they are driven freely, not checked) or progress within a bound.
