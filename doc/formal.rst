@@ -175,16 +175,15 @@ Task                       Engine           Depth      Result        Run time
 cell_conservation          abc bmc3         12 cycles  pass          128 s
 ats_conformance_rule       smtbmc yices     9 cycles   pass          113 s
 ats_conformance_readback   smtbmc yices     9 cycles   pass          130 s
-queue_order                smtbmc bitwuzla  9 cycles   pass          466 s   
+queue_order                smtbmc bitwuzla  9 cycles   pass          466 s
 =========================  ===============  =========  ============  ========
 
 Every proof is bounded. Depth counts cycles from the end of initialization.
 With abc pdr the cell conservation proof stayed undecided after ten minutes.
 The depths above are the deepest we found to finish near the five-minute
-budget. A
-shaper item leaves five cycles after it enters, so depth 9 checks the frames
-and reads of the first four cycles against every combination of commits and
-sweeps ahead of them.
+budget. A shaper item leaves five cycles after it enters, so depth 9 checks
+the frames and reads of the first four cycles against every combination of
+commits and sweeps ahead of them.
 
 The simulation runs (``formal_*`` in ``formal/tests.list``) take one to two
 seconds each and pass on every listed seed. Each runs the unit's own bound
@@ -198,14 +197,13 @@ Known issues
 
 The proofs are bounded, and the queue manager proof is shallow and slow. It
 takes about eight minutes, above the five-minute budget, of which Yosys needs
-two before the solver starts. A frame
-offered in the first cycle reaches its head five cycles later, and its copy
-leaves two cycles after the dequeue, so within nine cycles at most one copy
-leaves each port. The proof therefore shows that the first copy out of a
-queue is its oldest, that no copy leaves unadmitted or twice and that the
-class heads follow the minimum tree rule, but a second copy out of the same
-queue, and with it p_elig_order, lies beyond its depth. The simulation runs
-check both with many dequeues per queue.
+two before the solver starts. A frame offered in the first cycle reaches its
+head five cycles later, and its copy leaves two cycles after the dequeue, so
+within nine cycles at most one copy leaves each port. The proof therefore
+shows that the first copy out of a queue is its oldest, that no copy leaves
+unadmitted or twice and that the class heads follow the minimum tree rule, but
+a second copy out of the same queue, and with it p_elig_order, lies beyond its
+depth. The simulation runs check both with many dequeues per queue.
 
 The shaper proof uses narrow lengths, rates and bursts, and the cell
 conservation proof walks discards of at most two cells. Neither limit is
