@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the self-checking tests listed in dv/**/tests.list."""
+"""Run the self-checking tests listed in dv/**/tests.list and formal/**/tests.list."""
 import argparse
 import concurrent.futures
 import glob
@@ -14,7 +14,9 @@ PASS_MARK = "TEST PASSED"
 
 def load_tests(root, names):
     tests = []
-    for path in sorted(glob.glob(os.path.join(root, "dv", "**", "tests.list"), recursive=True)):
+    lists = glob.glob(os.path.join(root, "dv", "**", "tests.list"), recursive=True)
+    lists += glob.glob(os.path.join(root, "formal", "**", "tests.list"), recursive=True)
+    for path in sorted(lists):
         with open(path) as handle:
             for line in handle:
                 line = line.split("#", 1)[0].strip()
