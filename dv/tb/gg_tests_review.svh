@@ -911,11 +911,11 @@ task automatic test_counter_full_load();
   end
 endtask
 
-// Broadcasts from the four 10 Gb/s network ports at line rate into egress
-// queues limited to 4 cells plus 1/32 of the free cells, so most copies are
-// refused, many of them in one replication cycle.
+// Broadcasts from the four 10 Gb/s network ports and the host port at line
+// rate into egress queues limited to 4 cells plus 1/32 of the free cells, so
+// most copies are refused, many of them in one replication cycle.
 task automatic test_refused_copies_count();
-  int sources[4] = '{NUM_PORTS - 5, NUM_PORTS - 4, NUM_PORTS - 3, NUM_PORTS - 2};
+  int sources[5] = '{NUM_PORTS - 5, NUM_PORTS - 4, NUM_PORTS - 3, NUM_PORTS - 2, NUM_PORTS - 1};
   int frames = 250;
   int copies[int];
   longint sent[16], offered, refused, octets, transmitted, nobuf;
