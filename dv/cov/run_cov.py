@@ -11,7 +11,7 @@ import sys
 import threading
 import time
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from run_tests import PASS_MARK, load_tests  # noqa: E402
 
 TARGET = 90.0
@@ -83,10 +83,10 @@ def build_name(key, names):
     return name
 
 
-def run_logged(cmd, log, timeout, cwd=None):
+def run_logged(cmd, log, timeout):
     try:
         proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              errors="replace", timeout=timeout, cwd=cwd)
+                              errors="replace", timeout=timeout)
         output, code = proc.stdout, proc.returncode
     except subprocess.TimeoutExpired as exc:
         output = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
@@ -127,7 +127,7 @@ def build(key, folder, slots, timeout):
         cmd += objects + ["-Mdir", folder, "-o", "sim"]
         ok = run_logged(cmd, log, timeout)
 
-    # Compile on every slot that is free
+    # Compile on every slot
     if ok:
         with slots.all() as count:
             ok = run_logged(["make", "-C", folder, "-f", f"V{top}.mk", f"-j{count}", "OPT_FAST=" + OPT_FAST],
@@ -420,7 +420,8 @@ def main():
                         help="leave out tests that override parameters")
     parser.add_argument("--build", default="build/cov")
     parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
     parser.add_argument("--exclusions", default="dv/cov/exclusions.txt")
     parser.add_argument("--known", default="dv/known_failures.list")
     args = parser.parse_args()
@@ -468,7 +469,7 @@ def main():
 
     def start_build(key):
         folder = os.path.join(args.build, names[key])
-        ok, seconds, log_path = build(key, folder, slots, args.timeout)
+        ok, seconds, log_path = build(key, folder, slots, args.build_timeout)
         build_results[key] = (ok, seconds, log_path)
         say(f"{'BUILT' if ok else 'BUILD FAILED':20s} {names[key]:40s} {seconds:7.1f} s  {log_path}")
         if ok:
