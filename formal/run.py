@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the SymbiYosys proofs in formal/ and fail unless every one passes."""
 import argparse
+import concurrent.futures
 import os
 import subprocess
 import sys
@@ -81,12 +82,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("names", nargs="*")
     parser.add_argument("--build", default="build/formal")
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     os.chdir(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     names = args.names or list(PROOFS)
     failed = passed = 0
     os.makedirs(args.build, exist_ok=True)
+    jobs = []
     for name in names:
         if name not in PROOFS:
             print(f"unknown proof {name}")
@@ -94,13 +97,16 @@ def main():
         with open(os.path.join(args.build, name + ".f"), "w") as handle:
             handle.write("\n".join(sources(name)) + "\n")
         for task in tasks(os.path.join("formal", name, name + ".sby")):
-            label = name + ("_" + task if task else "")
-            status, seconds = run(name, task, args.build, args.timeout)
-            if status == "PASS":
-                passed += 1
-            else:
-                failed += 1
-            print(f"{status:8s} {label:32s} {seconds:7.1f} s  {args.build}/{label}.log", flush=True)
+            jobs.append((name, task))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda job: run(job[0], job[1], args.build, args.timeout), jobs))
+    for (name, task), (status, seconds) in zip(jobs, results):
+        label = name + ("_" + task if task else "")
+        if status == "PASS":
+            passed += 1
+        else:
+            failed += 1
+        print(f"{status:8s} {label:32s} {seconds:7.1f} s  {args.build}/{label}.log", flush=True)
     print(f"formal: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
