@@ -137,6 +137,11 @@ def build(key, folder, slots, timeout):
     return ok, time.time() - start, log_path
 
 
+def write_log(path, parts):
+    with open(path, "w") as handle:
+        handle.write("\n".join(parts))
+
+
 class Slots:
     """Job slots shared by builds and runs. A compile takes every slot, ahead of waiting runs."""
 
