@@ -118,7 +118,7 @@ pnr-unit-synth:
 
 pnr-layout:
 	test -s $(UNIT_NETLIST)
-	rm -rf $(UNIT_DIR)/orfs
+	rm -rf $(UNIT_DIR)/orfs $(UNIT_DIR)/signoff.log $(UNIT_DIR)/equivalence.log
 	$(ORFS) finish > $(UNIT_DIR)/layout.log 2>&1 || { tail -40 $(UNIT_DIR)/layout.log; exit 1; }
 
 pnr-signoff:

@@ -20,10 +20,11 @@ def unit_line(folder, unit):
     if os.path.isfile(report):
         with open(report) as handle:
             metrics = json.load(handle)
-        row["cells"] = str(metrics["finish__design__instance__count__stdcell"])
-        row["macros"] = str(metrics["finish__design__instance__count__macros"])
-        row["area_um2"] = f"{metrics['finish__design__instance__area']:.0f}"
-        row["die_um2"] = f"{metrics['finish__design__die__area']:.0f}"
+        if "finish__design__instance__count__stdcell" in metrics:
+            row["cells"] = str(metrics["finish__design__instance__count__stdcell"])
+            row["macros"] = str(metrics["finish__design__instance__count__macros"])
+            row["area_um2"] = f"{metrics['finish__design__instance__area']:.0f}"
+            row["die_um2"] = f"{metrics['finish__design__die__area']:.0f}"
     if os.path.isfile(signoff):
         with open(signoff) as handle:
             for line in handle:
@@ -36,7 +37,7 @@ def unit_line(folder, unit):
                     row["drc"] = words[1]
     if os.path.isfile(layout_log):
         with open(layout_log) as handle:
-            totals = re.findall(r"^Total\s+(\d+)", handle.read(), re.MULTILINE)
+            totals = re.findall(r"^Total\s+(\d+)\s+\d+\s*$", handle.read(), re.MULTILINE)
         if totals:
             row["layout_s"] = totals[-1]
     if os.path.isfile(equivalence):
