@@ -92,8 +92,12 @@ ORFS_RESULTS = $(UNIT_DIR)/orfs/results/asap7/$(UNIT)/base
 ORFS_REPORTS = $(UNIT_DIR)/orfs/reports/asap7/$(UNIT)/base
 
 pnr: pnr-synth pnr-gate-test pnr-gate-reset
-	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || exit 1; done
-	python3 syn/pnr_summary.py $(PNR_DIR)/units $(PNR_UNITS)
+	failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	python3 syn/pnr_summary.py $(PNR_DIR)/units $(PNR_UNITS); \
+	if [ -n "$$failed" ]; then echo "pnr: failed units:$$failed"; exit 1; fi
 
 pnr-summary:
 	python3 syn/pnr_summary.py $(PNR_DIR)/units $(PNR_UNITS)
