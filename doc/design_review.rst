@@ -1,0 +1,156 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before any RTL was written, by
+reviewers who had no part in it and worked concrete cases through it. A second
+review of the same plan followed later. Each row below is a case that broke the
+plan, the fix now in the design and the test or run that covers it. The test
+names are those of ``make test``, ``make formal`` and ``make coverage``.
+
+Severity is one of data corruption, hang, wrong result and missed target.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - 64-byte broadcasts flood eight oversubscribed 1 Gb/s ports. A cell can
+       sit on up to 12 queues, so the queue entry pool empties while cell
+       admission still admits, and replication stalls or pops an empty free
+       list.
+     - data corruption or hang
+     - Queue entries are admitted like cells, per egress port with a reserve
+       and a dynamic threshold, in the replication cycle. A refused copy is a
+       counted drop before the copy count is set.
+     - top_flood_oversubscribed and top_flood_oversubscribed_c1024; the entry
+       pool assertions in gg_qm_chk; the queue order proof.
+   * - DR-2
+     - A long frame with a new SA ends after a short frame to that SA was
+       looked up at header time, so the short frame floods where the merge
+       order says unicast. A stream-table commit during a frame splits the
+       same way.
+     - wrong result
+     - Lookup runs after the merge, in merge order, and every lookup-table
+       commit enters that order. The idle latency budget grows to 40 cycles.
+     - top_learn_in_flight, compared frame by frame with the model.
+   * - DR-3
+     - Burst time 160 us, L/CIR 1.2 ms, instance idle 10 ms. Clamping to
+       now minus margin minus burst time gives E = a + 0.9 ms and a residence
+       discard where the model forwards.
+     - wrong result
+     - The sweep clamps to a fixed horizon now - H. The specification bounds
+       margin + max(burst time, maximum frame x tpb) by H.
+     - top_ats_idle_wrap; ats_directed.
+   * - DR-4
+     - A meter idle for 16.8 ms sees its refill interval wrap to 23 us and
+       drops a conforming frame. A gate open for 9.5 ms compares a frame
+       8.5 ms after the change as earlier and applies the old state.
+     - wrong result
+     - The ordered sweep refills meters to now - H keeping every fraction bit,
+       and marks old gate changes as settled.
+     - top_meter_idle_wrap, top_gate_idle_wrap.
+   * - DR-5
+     - A class 5 head waits 9 ms behind class 7 traffic. With 40-bit E it
+       looks like the future, so the port stalls 7.8 ms and a later head is
+       ranked ahead of it.
+     - wrong result and stall
+     - Head E carries 8 epoch bits, so heads order exactly for up to 2.1 s.
+     - top_head_wait_wrap.
+   * - DR-6
+     - A shaped multicast frame to eight idle ports becomes eligible on all of
+       them at once. First-cell reads are granted one per cycle, so the eighth
+       copy starts 21 cycles after E.
+     - missed target
+     - Selection runs a lead ahead of the projected start, the descriptor and
+       first cell are fetched early and the first beat is held until E.
+     - top_ats_multicast_start, which reports E to first beat on every port.
+   * - DR-7
+     - With the next frame chosen a frame ahead, shaper credit is judged 13 or
+       more cycles before the start, so a frame goes out with negative credit
+       and a class whose credit turns positive is skipped.
+     - wrong result
+     - Every condition is judged at the projected start, credit is projected
+       with slope x lead constants, and the first beat waits for the start
+       time.
+     - top_cbs_back_to_back; tx_cbs.
+   * - DR-8
+     - Two ports read the same multicast cell in adjacent cycles and the
+       read-modify-write of its read count loses one count, so the cell leaks.
+     - data corruption
+     - The read count RAM has a bypass for adjacent reads of one cell.
+     - bm_directed and bm_random; the cell conservation proof; gg_bm_chk.
+   * - DR-9
+     - Per-port frame and octet counters kept as separate words need 345 M
+       updates per second at the worst frame rate.
+     - lost counts
+     - Every counter event updates a frame and an octet count together in one
+       wide entry.
+     - top_counter_full_load; csr_default and csr_large (counters at full
+       event rate).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-10
+     - Two frames wait in one shaped queue behind higher classes for 10 ms.
+       When the first leaves, the second is loaded as the new head and its
+       40-bit E, now 10 ms old, is extended with the current epoch and looks
+       6.78 ms in the future.
+     - wrong result and stall
+     - E is extended with the epoch when the descriptor is written, while it
+       is still close to now, and heads load the stored 48-bit value.
+     - top_head_wait_wrap.
+   * - DR-11
+     - A frame that just fits its gate window is selected 32 cycles ahead.
+       The MAC then holds tready low 100 cycles longer than estimated, and the
+       frame starts late and runs past the gate close.
+     - wrong result
+     - Every dequeue under a running gate list carries a latest start. A frame
+       that misses it keeps its data in gg_tx and waits for the next window
+       that holds it.
+     - top_tas_late_start; tx_tas_late_start and tx_tas_mac_stall.
+   * - DR-12
+     - On an idle port a class 5 frame with E 32 cycles ahead is preselected.
+       A class 7 frame that arrives one cycle later waits for it, about 3,900
+       cycles.
+     - wrong result and missed target
+     - The dequeue is committed only 24 cycles before the projected start.
+       Until then a head that is not yet eligible stays in gg_qm, and every
+       head valid by then competes. A higher class that arrives in those last
+       24 cycles still waits (listed as a known issue).
+     - top_preselect_replace; tx_preselect and tx_preselect_ats.
+   * - DR-13
+     - Broadcasts from the five 10 Gb/s ports refuse about 800 M copies per
+       second once the queues are full, more than the counter pipeline can
+       update, so drops go uncounted.
+     - lost counts
+     - Refused frames and octets collect in flops per egress port and drain
+       in turn into the counter RAM. The snapshot includes what is pending.
+     - top_refused_copies_count; csr_large (refused copies on every port in
+       every cycle).
+   * - DR-14
+     - A frame without an ATS instance is queued behind a shaped frame of the
+       same port and priority with E = a, earlier than the E ahead of it, so E
+       decreases within the shaped queue.
+     - wrong result
+     - Each ingress port and priority can name a default scheduler group.
+       Frames without an instance take E = max(a, group time) and update it.
+       Instances fed from that port and priority must use the same group.
+     - top_default_group; ats_directed (default groups).
