@@ -66,9 +66,10 @@ def run(test, build, timeout):
                               timeout=timeout, text=True, errors="replace")
         output, code = proc.stdout, proc.returncode
     except subprocess.TimeoutExpired as exc:
-        output, code = (exc.stdout or "") + "\nwall-clock limit reached\n", -1
+        output = exc.stdout or ""
         if isinstance(output, bytes):
             output = output.decode(errors="replace")
+        output, code = output + "\nwall-clock limit reached\n", -1
     with open(log_path, "w") as handle:
         handle.write(" ".join(shlex.quote(w) for w in command(test)) + "\n" + output)
     ok = code == 0 and PASS_MARK in output
