@@ -175,20 +175,22 @@ Cover points
 Each cover point below is checked by the test that names it, which fails when
 the stimulus missed it.
 
-==============================================  ===========================
-Cover point                                     Test
-==============================================  ===========================
-frames of one instance end in one cycle         top_ats_two_ports
-frames of one instance end in adjacent cycles   top_ats_two_ports
-residence-time discard                          top_ats_residence
-copy waits for E on an idle port (every port)   top_ats_multicast_start
-egress copy refused by admission                top_flood_oversubscribed
-short frame to a new station ends up to three   top_learn_in_flight
-cycles before and after the frame that teaches
-it
-first access offered in the first cycle after   every test (bring-up)
-reset, taken in the cycle init_done rises
-==============================================  ===========================
+======================================================  ===========================
+Cover point                                             Test
+======================================================  ===========================
+frames of one instance end in one cycle                 top_ats_two_ports
+frames of one instance end in adjacent cycles           top_ats_two_ports
+residence-time discard                                  top_ats_residence
+copy waits for E on an idle port (every port)           top_ats_multicast_start
+egress copy refused by admission                        top_flood_oversubscribed
+short frame to a new station within three cycles        top_learn_in_flight
+first access in the first cycle after reset             every test (bring-up)
+======================================================  ===========================
+
+The short-frame point means a frame to a new station that ends up to three
+cycles before or after the frame that teaches it. The first-access point means
+an access offered in the first cycle after reset and taken in the cycle
+``init_done`` rises.
 
 Results
 -------
