@@ -217,20 +217,20 @@ extracted parasitics of the routed layout, DRC is the count of the router's
 final report, and the layout time is the flow's own sum over its steps on one
 thread.
 
-========  ======  ======  =====  ========  =======  =========  =======  =====  ======  ===========
-Unit      Cells   Macros  Area   WC setup  WC hold  BC setup   BC hold  DRC    Layout  Equivalence
-========  ======  ======  =====  ========  =======  =========  =======  =====  ======  ===========
-gg_txsel  5,229   0       625    +270 ps   +15 ps   +1,075 ps  +9 ps    0      144 s   proved
-gg_rx     18,981  0       2,592  +275 ps   +26 ps   +411 ps    +14 ps   0      301 s   proved
-gg_tx     25,806  0       3,510  +107 ps   +20 ps   +431 ps    +11 ps   0      466 s   proved
-gg_tb     23,653  0       3,248  +250 ps   +16 ps   +1,053 ps  +8 ps    0      372 s   proved
-gg_ats    49,704  2       7,305  +457 ps   +13 ps   +1,289 ps  +10 ps   376    237 s   proved
-gg_bm     -       40      -      -         -        -          -        415    -       -
-gg_psfp   -       6       -      -         -        -          -        671    -       -
-gg_csr    -       20      -      -         -        -          -        1,155  -       -
-gg_lkp    -       208     -      -         -        -          -        -      -       -
-gg_qm     -       72      -      -         -        -          -        -      -       -
-========  ======  ======  =====  ========  =======  =========  =======  =====  ======  ===========
+========  ======  ======  =====  ========  =======  =========  =======  ======  ======  ===========
+Unit      Cells   Macros  Area   WC setup  WC hold  BC setup   BC hold  DRC     Layout  Equivalence
+========  ======  ======  =====  ========  =======  =========  =======  ======  ======  ===========
+gg_txsel  5,229   0       625    +270 ps   +15 ps   +1,075 ps  +9 ps    0       144 s   proved
+gg_rx     18,981  0       2,592  +275 ps   +26 ps   +411 ps    +14 ps   0       301 s   proved
+gg_tx     25,806  0       3,510  +107 ps   +20 ps   +431 ps    +11 ps   0       466 s   proved
+gg_tb     23,653  0       3,248  +250 ps   +16 ps   +1,053 ps  +8 ps    0       372 s   proved
+gg_ats    49,704  2       7,305  +457 ps   +13 ps   +1,289 ps  +10 ps   376     237 s   proved
+gg_bm     -       40      -      -         -        -          -        415     -       -
+gg_psfp   -       6       -      -         -        -          -        671     -       -
+gg_csr    -       20      -      -         -        -          -        1,155   -       -
+gg_lkp    -       208     -      -         -        -          -        25,386  -       -
+gg_qm     -       72      -      -         -        -          -        4,938   -       -
+========  ======  ======  =====  ========  =======  =========  =======  ======  ======  ===========
 
 The four units without macros (gg_txsel, gg_rx, gg_tx and gg_tb) pass every
 check: every net is routed, the router reports no DRC violation, setup and hold
@@ -247,8 +247,10 @@ RTL. The units with macros do not pass yet:
   report and neither timing nor equivalence was checked on them.
 * gg_csr was still at 1,155 violations after 12 iterations of the router,
   falling by about ten an iteration, and the run was stopped there.
-* gg_lkp (208 macros) and gg_qm (110,864 cells after synthesis, 72 macros) had
-  not finished their layout when these results were collected.
+* gg_lkp (208 macros) ends detailed routing with 25,386 violations and nets
+  left unrouted, and the flow stops there.
+* gg_qm (110,864 cells after synthesis, 72 macros) was at 4,938 violations
+  after six passes of the router when the run was stopped.
 
 The macro halo of 2 um is what the flow settings ask for. In gg_ats the
 violations sit where the router reaches the M4 pins and power pins of the
@@ -289,6 +291,6 @@ Known issues
 * In the gate-level runs, bits of ``ats_qm_item`` that synthesis folded to a
   constant read as zero for the shaper monitor. A bit that is really constant
   one would make the monitor fail, not pass.
-* The layouts of gg_bm, gg_csr, gg_psfp and gg_ats have router DRC violations
-  at the macro edges, and those of gg_lkp and gg_qm did not finish (above).
+* The layouts of all six units with macros have router DRC violations, and
+  gg_lkp also has unrouted nets (above).
   ``make pnr`` therefore fails, and the release check is not met.
