@@ -1,7 +1,11 @@
 # Gongga-ATS build and test targets. Tool commands live in tools/flow.mk.
 include tools/flow.mk
 include syn/asap7.mk
+FORMAL_BUILD = $(BUILD)/formal
+include formal/formal.mk
+include dv/cov/cov.mk
 
+.DEFAULT_GOAL := check
 FLOW_HOME ?= /opt/orfs/flow
 NPROC := $(shell nproc)
 
@@ -13,12 +17,13 @@ BUILDS := full min
 params_full :=
 params_min := $(MIN_PARAMS)
 
-.PHONY: all check lint elab test synth synth-run pnr pnr-synth pnr-unit pnr-unit-synth \
+.PHONY: all check lint elab test mutants synth synth-run pnr pnr-synth pnr-unit pnr-unit-synth \
   pnr-layout pnr-signoff pnr-equivalence pnr-gate-list pnr-gate-test pnr-gate-reset pnr-summary clean
 
 all: check
 
-check: lint elab test
+# The per-landing checks, in the order a failure is cheapest to find
+check: lint elab test formal coverage mutants
 
 lint:
 	@for b in $(BUILDS); do \
