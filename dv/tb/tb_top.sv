@@ -235,6 +235,7 @@ module tb_top
 
   `include "gg_tests.svh"
   `include "gg_tests_review.svh"
+  `include "gg_tests_mutants.svh"
 
   initial begin
     string name;
@@ -263,7 +264,8 @@ module tb_top
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     $display("test %s: %0d ports, %0d instances, %0d cells, gates %0d, shaper %0d, time-aware gate %0d", name,
              NUM_PORTS, NUM_INST, NUM_CELLS, EN_SGATE, EN_CBS, EN_TAS);
-    run_test(name);
+    if (is_mutant_test(name)) run_mutant_test(name);
+    else run_test(name);
     finish_test();
   end
 
