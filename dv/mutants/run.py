@@ -3,8 +3,10 @@
 
 These are deliberate test bugs: each row changes one RTL line in a copy under
 the build folder, never in the tree itself. A mutant is killed when its test
-fails. A mutant that does not elaborate is reported as not built and is no
-kill. Only rows whose unit is listed in enabled_units.txt run.
+fails. A row whose test is a Yosys script under equiv/ is proved equivalent
+when that script exits cleanly on the tree and the mutated copy, and counts
+as a survivor otherwise. A mutant that does not elaborate is reported as not
+built and is no kill. Only rows whose unit is listed in enabled_units.txt run.
 """
 import argparse
 import concurrent.futures
@@ -61,12 +63,27 @@ def test_line(name):
     return None
 
 
+def prove(dest, row):
+    script = os.path.join(ROOT, "dv", "mutants", row["test"])
+    with open(script) as handle:
+        text = handle.read()
+    text = (text.replace("@GOLD@", ROOT).replace("@GATE@", os.path.abspath(dest))
+            .replace("@EQUIV@", os.path.dirname(script)))
+    proof = os.path.join(dest, "proof.ys")
+    with open(proof, "w") as handle:
+        handle.write(text)
+    log = os.path.join(dest, "proof.log")
+    result = subprocess.run(["yosys", "-q", "-l", log, proof], cwd=dest,
+                            stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    return result.returncode == 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=os.path.join(ROOT, "dv/mutants/mutants.csv"))
     parser.add_argument("--enabled", default=os.path.join(ROOT, "dv/mutants/enabled_units.txt"))
     parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -75,13 +92,24 @@ def main():
     with open(args.table) as handle:
         rows = list(csv.DictReader(handle))
     rows = [r for r in rows if r["unit"] in enabled and (not args.ids or r["id"] in args.ids)]
+    # proofs are the longest jobs, so they start first
+    rows.sort(key=lambda r: not r["test"].endswith(".ys"))
     if not rows:
         print("no mutants selected")
         return 1
 
     def one(row):
-        dest = os.path.join(args.build, row["id"])
+        dest = os.path.abspath(os.path.join(args.build, row["id"]))
         copy_tree(dest)
+        if row["test"].endswith(".ys"):
+            if not os.path.exists(os.path.join(ROOT, "dv", "mutants", row["test"])):
+                return "missing", f"proof {row['test']!r} not found"
+            if not apply(dest, row):
+                return "unbuilt", "line gone, row must leave the table"
+            if prove(dest, row):
+                shutil.rmtree(dest, ignore_errors=True)
+                return "proved", "proved equivalent"
+            return "survived", f"SURVIVED, proof did not close (see {dest}/proof.log)"
         words = test_line(row["test"])
         if words is None:
             return "missing", f"test {row['test']!r} not found"
@@ -100,16 +128,20 @@ def main():
             return "waived", f"survived, waived: {row['waiver']}"
         return "survived", "SURVIVED"
 
-    counts = {"killed": 0, "survived": 0, "waived": 0, "unbuilt": 0, "missing": 0}
+    counts = {"killed": 0, "proved": 0, "survived": 0, "waived": 0, "unbuilt": 0, "missing": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(one, rows))
     for row, (state, text) in zip(rows, results):
         counts[state] += 1
         print(f"{row['id']} {row['unit']:5s} {row['file']}:{row['line']} {row['test']}: {text}")
-    killed, survived, waived = counts["killed"], counts["survived"], counts["waived"]
+    killed, proved = counts["killed"], counts["proved"]
+    survived, waived = counts["survived"], counts["waived"]
     unbuilt = counts["unbuilt"] + counts["missing"]
-    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {unbuilt} not built")
-    return 1 if survived or unbuilt else 0
+    print(f"mutants: {killed} killed, {proved} proved, {survived} survived, {waived} waived, "
+          f"{unbuilt} not built")
+    if waived > 2:
+        print("more than two waivers")
+    return 1 if survived or unbuilt or waived > 2 else 0
 
 
 if __name__ == "__main__":
