@@ -25,10 +25,11 @@ VERILATOR_OPTS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-initial", "unique", "--timescale", "1ps/1ps",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--output-split", "4000", "--output-split-cfuncs", "400",
 ]
 
 # Compile time of the large testbench weighs more than run time
-OPT_FAST = "-O1"
+OPT_FAST = "-O0"
 
 print_lock = threading.Lock()
 
