@@ -22,6 +22,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
 
 # Margins for repair at both corners
 export SETUP_SLACK_MARGIN = 20
