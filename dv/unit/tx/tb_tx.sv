@@ -298,9 +298,14 @@ module tb_tx #(
     end
   end
 
-  always @(posedge clk) begin
+  // The queue and buffer models drop what is in flight while reset is
+  // applied, as gg_qm and gg_bm do, so nothing arrives after it ends
+  always @(posedge clk or negedge rst_n) begin
     copy_valid <= 1'b0;
-    if (copy_due.size() > 0 && copy_due[0] <= cycle) begin
+    if (!rst_n) begin
+      copy_pipe = {};
+      copy_due  = {};
+    end else if (copy_due.size() > 0 && copy_due[0] <= cycle) begin
       automatic frame_c f = copy_pipe.pop_front();
       void'(copy_due.pop_front());
       copy_valid <= 1'b1;
@@ -325,15 +330,18 @@ module tb_tx #(
   int link_due[longint];
   longint next_slot = 0;
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     rd_valid   <= 1'b0;
     link_valid <= 1'b0;
-    if (word_due.exists(cycle + 1)) begin
+    if (!rst_n) begin
+      word_due.delete();
+      link_due.delete();
+    end else if (word_due.exists(cycle + 1)) begin
       rd_valid <= 1'b1;
       rd_data  <= word_due[cycle+1];
       word_due.delete(cycle + 1);
     end
-    if (link_due.exists(cycle + 1)) begin
+    if (rst_n && link_due.exists(cycle + 1)) begin
       link_valid <= 1'b1;
       link <= CELL_W'(link_due[cycle+1]);
       link_due.delete(cycle + 1);
@@ -565,6 +573,8 @@ module tb_tx #(
       enqueue(f);
     end
     wait_done(n, 400000);
+    // The timestamp event of the last frame comes one cycle after its last beat
+    repeat (2) @(negedge clk);
     if (ts_seen != ts_expected) begin
       $error("%0d timestamp events, expected %0d", ts_seen, ts_expected);
       errors++;
@@ -824,10 +834,6 @@ module tb_tx #(
     repeat (3) @(negedge clk);
     foreach (queue_q[c]) queue_q[c] = {};
     expect_q  = {};
-    copy_pipe = {};
-    copy_due  = {};
-    word_due.delete();
-    link_due.delete();
     rx_bytes = {};
     beats_in_frame = 0;
     in_frame = 0;
