@@ -22,8 +22,10 @@ params_min := $(MIN_PARAMS)
 
 all: check
 
-# The per-landing checks, in the order a failure is cheapest to find
-check: lint elab test formal coverage mutants
+# The per-landing checks. The proofs, coverage and mutants run side by side
+# after the tests, because each of them leaves cores idle for long stretches.
+check: lint elab test
+	$(MAKE) --no-print-directory -j3 formal coverage mutants COV_JOBS=6
 
 lint:
 	@for b in $(BUILDS); do \
@@ -46,7 +48,7 @@ test:
 	python3 dv/run_tests.py --build $(BUILD)/test $(TESTS)
 
 mutants:
-	python3 dv/mutants/run.py --build $(BUILD)/mutants
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs 3
 
 # Full-size synthesis and timing at the slow corner
 JOBS ?= 4
