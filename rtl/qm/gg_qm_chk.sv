@@ -39,6 +39,21 @@ module gg_qm_chk
 
   localparam int POOL = 2 * NUM_CELLS;
 
+  // Nothing is defined before the first reset, so we start this flag low
+  // with an initial value to keep the checks off until then
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
   logic [ ENTRY_W:0] port_entry_sum;
   logic [COPY_W-1:0] copies_q;
   logic [COPY_W-1:0] queued_q;
@@ -65,70 +80,70 @@ module gg_qm_chk
 
   // Counter events
   a_in_evt_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_fire |=> !s1_fire);
+  assert property (@(posedge clk) disable iff (!checking) s1_fire |=> !s1_fire);
 
   // Input queue
   a_inq_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) inq_push |-> !inq_full);
+  assert property (@(posedge clk) disable iff (!checking) inq_push |-> !inq_full);
 
   // Discard handshake
   a_disc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       qm_bm_disc_valid && !bm_qm_disc_ready |=> qm_bm_disc_valid && $stable(
       qm_bm_disc
   ));
 
   a_disc_has_cells :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       qm_bm_disc_valid |-> qm_bm_disc.cell_cnt != '0 && qm_bm_disc.copies == COPY_W'(1));
 
   // Entry pool conservation
   a_entry_conservation :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       used_entries == (ENTRY_W + 1)'(POOL) - free_entries +
       (ENTRY_W + 1)'($countones(
       r_remaining_q
   )));
 
   a_entry_port_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) port_entry_sum == used_entries);
+  assert property (@(posedge clk) disable iff (!checking) port_entry_sum == used_entries);
 
   // Admitted copies always find a free entry
   a_entry_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) free_entries >= (ENTRY_W + 1)'($countones(
+  assert property (@(posedge clk) disable iff (!checking) free_entries >= (ENTRY_W + 1)'($countones(
       r_remaining_q
   )));
 
   a_alloc_when_needed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       r_remaining_q != '0 && free_entries >= (ENTRY_W + 1)'(NUM_PORTS) |-> ##[0:4] alloc_avail);
 
   // Copy count equals copies queued
   a_copies_match_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       s1_fire && s1_to_queues |-> s1_copies == COPY_W'($countones(
       s1_admitted
   )));
 
   a_copies_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) r_enq && $countones(
+  assert property (@(posedge clk) disable iff (!checking) r_enq && $countones(
       r_remaining_q
   ) == 1 |-> queued_q + 1'b1 == copies_q);
 
   // Cell counts never fall below zero
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_release_covered :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         tx_qm_release_valid[p] |->
         port_cells[p][tx_qm_release[p].tclass] >= CELL_CNT_FULL_W'(tx_qm_release[p].cell_cnt));
   end
 
   // Dequeues name a queued head and come one at a time per port
   a_deq_after_update :
-  assert property (@(posedge clk) disable iff (!rst_n) !txsel_qm_deq_valid_any_pending);
+  assert property (@(posedge clk) disable iff (!checking) !txsel_qm_deq_valid_any_pending);
 
   a_deq_of_head :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> grant_valid);
+  assert property (@(posedge clk) disable iff (!checking) grant_any |-> grant_valid);
 
 endmodule
 

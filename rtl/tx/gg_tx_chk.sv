@@ -28,7 +28,11 @@ module gg_tx_chk
     input logic                    start_valid_q
 );
 
-  logic active_q;
+  // Nothing is defined before the first reset, so we start this flag low
+  // with an initial value to keep the checks off until then
+  /* verilator lint_off PROCASSINIT */
+  logic active_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

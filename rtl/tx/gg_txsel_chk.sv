@@ -18,7 +18,11 @@ module gg_txsel_chk
     input logic                        pending_q
 );
 
-  logic active_q;
+  // Nothing is defined before the first reset, so we start this flag low
+  // with an initial value to keep the checks off until then
+  /* verilator lint_off PROCASSINIT */
+  logic active_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
