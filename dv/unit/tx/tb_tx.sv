@@ -12,9 +12,13 @@ module tb_tx #(
 
   logic clk = 0;
   logic rst_n = 1;
-  // A falling edge resets flops that start from random values
+  // A falling edge resets flops that start from random values. The clock
+  // starts after it, so no check samples the state from before the reset.
   initial #1 rst_n = 0;
-  always #1 clk = ~clk;
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   string test_name;
   int gnt_pct = 100;
