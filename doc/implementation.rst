@@ -120,8 +120,9 @@ For each unit, ``make pnr-unit UNIT=<name>`` runs these steps in
 #. Synthesis of the unit at the slow corner, with its inner stages kept to guide
    the equivalence proof.
 #. The stock flow from floorplan to GDS, with the netlist handed in as
-   ``SYNTH_NETLIST_FILES``. Macros get a halo of 2 um, and the timing repair
-   sees the WC and BC corners.
+   ``SYNTH_NETLIST_FILES``. Macros get a halo of 2 um, and right after the
+   macro placer ``syn/macro_place.tcl`` moves each of them sideways onto the
+   routing grid (below). The timing repair sees the WC and BC corners.
 #. ``syn/signoff.tcl`` reads the final layout with its extracted parasitics and
    checks that every net is routed, that the router reports no DRC violation,
    and that setup and hold slack are not negative at WC and at BC.
@@ -140,6 +141,35 @@ models and our macro models, from unknown register values:
   unknown payloads, then runs 6,000 cycles. Every control output (``rx_tready``,
   ``tx_tvalid``, the AXI4-Lite valids and readies, ``irq``) must be known from
   the first edge in reset to the end.
+
+Macro pins and the routing grid
+-------------------------------
+
+The ASAP7 RAM macros have their signal pins on M4 along one vertical edge, as
+squares of 24 nm. Their VDD and VSS rails, also on M4 and 96 nm wide, start only
+24 nm inside that edge and run in line with some of the pins. Wide metal needs
+72 nm of space, so any routed M4 that sticks out of a pin toward the rails is a
+violation, and the router cannot move the rails to mend it. This happens when a
+via is dropped straight onto a pin. The M4 part of a via from M5 is 46 nm long,
+so where an M5 track lies a few nanometres inside the pin, the via fits the pin
+all but a few nanometres on the inner side and is taken. The same holds for a
+via from an M3 track. In the first layouts of gg_ats, gg_psfp and gg_bm, six of
+the 48 macro edges carried nearly all of the violations, and each of them had an
+M5 or M3 track on which such a via would stick out of its pin by 1 to 16 nm. No
+edge without such a track had more than two violations near it. Many edges with
+one routed clean as well, where the router had no need to drop a via onto a pin.
+
+The macro placer puts macros on any x, so whether an edge fails was a matter of
+chance. ``syn/macro_place.tcl`` therefore shifts every macro that has its signal
+pins on a side edge by the smallest amount (less than 0.15 um) that puts an M5
+track 1 nm inside the inner edge of its pins. This also fixes the M3 tracks,
+because the two pitches repeat every 144 nm, and the place is chosen so that a
+via from either layer sticks out by 22 nm or more. Such a via comes within 2 nm
+of the rails and is never chosen, and the router enters every pin in plane from
+outside. As an example, gg_ats keeps the macro placement of the first attempt,
+and one of its two macros moves by 17 nm. The script takes the pitches and
+offsets from the track grid of the design, so the same script serves every unit.
+The halo stays at 2 um, because a wider halo alone did not help (see Results).
 
 Results
 -------
@@ -214,48 +244,62 @@ Each row was measured by ``make pnr-unit UNIT=<unit>``, the layout step of
 ``make pnr``. Cells are the standard cells of the final layout without fill,
 area is that of all instances in square micrometers, slacks are from the
 extracted parasitics of the routed layout, DRC is the count of the router's
-final report, and the layout time is the flow's own sum over its steps on one
-thread.
+final report, and the layout time is the flow's own sum over its steps. The
+units with macros were run with ``JOBS=2`` and the others with the default of
+four. The rows of the four units without macros come from the run before
+``syn/macro_place.tcl`` was added, which changes nothing in a layout without
+macros.
 
-========  ======  ======  =====  ========  =======  =========  =======  ======  ======  ===========
-Unit      Cells   Macros  Area   WC setup  WC hold  BC setup   BC hold  DRC     Layout  Equivalence
-========  ======  ======  =====  ========  =======  =========  =======  ======  ======  ===========
-gg_txsel  5,229   0       625    +270 ps   +15 ps   +1,075 ps  +9 ps    0       144 s   proved
-gg_rx     18,981  0       2,592  +275 ps   +26 ps   +411 ps    +14 ps   0       301 s   proved
-gg_tx     25,806  0       3,510  +107 ps   +20 ps   +431 ps    +11 ps   0       466 s   proved
-gg_tb     23,653  0       3,248  +250 ps   +16 ps   +1,053 ps  +8 ps    0       372 s   proved
-gg_ats    49,704  2       7,305  +457 ps   +13 ps   +1,289 ps  +10 ps   376     237 s   proved
-gg_bm     -       40      -      -         -        -          -        415     -       -
-gg_psfp   -       6       -      -         -        -          -        671     -       -
-gg_csr    -       20      -      -         -        -          -        1,155   -       -
-gg_lkp    -       208     -      -         -        -          -        25,386  -       -
-gg_qm     -       72      -      -         -        -          -        4,938   -       -
-========  ======  ======  =====  ========  =======  =========  =======  ======  ======  ===========
+========  =======  ======  ======  ========  =======  =========  =======  ===  ======  ===========
+Unit      Cells    Macros  Area    WC setup  WC hold  BC setup   BC hold  DRC  Layout  Equivalence
+========  =======  ======  ======  ========  =======  =========  =======  ===  ======  ===========
+gg_txsel  5,229    0       625     +270 ps   +15 ps   +1,075 ps  +9 ps    0    144 s   proved
+gg_rx     18,981   0       2,592   +275 ps   +26 ps   +411 ps    +14 ps   0    301 s   proved
+gg_tx     25,806   0       3,510   +107 ps   +20 ps   +431 ps    +11 ps   0    466 s   proved
+gg_tb     23,653   0       3,248   +250 ps   +16 ps   +1,053 ps  +8 ps    0    372 s   proved
+gg_ats    49,376   2       7,282   +431 ps   +17 ps   +1,277 ps  +9 ps    0    156 s   proved
+gg_bm     39,551   40      54,622  +149 ps   +26 ps   +360 ps    +11 ps   0    218 s   proved
+gg_psfp   68,906   6       11,142  +466 ps   +24 ps   +1,309 ps  +8 ps    0    178 s   proved
+gg_csr    27,130   20      8,595   +236 ps   +21 ps   +409 ps    +11 ps   0    93 s    proved
+gg_lkp    106,467  208     68,159  +797 ps   +13 ps   +1,329 ps  +8 ps    0    598 s   proved
+gg_qm     149,600  72      39,663  +254 ps   +25 ps   +1,003 ps  +9 ps    0    648 s   proved
+========  =======  ======  ======  ========  =======  =========  =======  ===  ======  ===========
 
-The four units without macros (gg_txsel, gg_rx, gg_tx and gg_tb) pass every
-check: every net is routed, the router reports no DRC violation, setup and hold
-slack are positive at WC and BC, and the routed netlist is proved equal to the
-RTL. The units with macros do not pass yet:
+Every unit passes every check: every net is routed, the router reports no DRC
+violation, setup and hold slack are positive at WC and BC, and the routed
+netlist is proved equal to the RTL. Each unit was run on its own with
+``make pnr-unit``, and ``make pnr`` as a whole, with its synthesis of the
+reduced top and the gate-level runs, was not run again after the change.
 
-* gg_ats is routed and meets setup and hold at both corners, and its routed
-  netlist is proved equal to the RTL, but the router ends with 376 DRC
-  violations. All of them are on M4 along the edges of the two
-  ``fakeregfile_128x64`` macros, most of them spacing to VDD and VSS.
-* gg_bm and gg_psfp end detailed routing with 415 and 671 violations, mostly on
-  M4, among them shorts to the power nets. Parasitic
-  extraction refuses a layout with shorts, so the flow stops before its final
-  report and neither timing nor equivalence was checked on them.
-* gg_csr was still at 1,155 violations after 12 iterations of the router,
-  falling by about ten an iteration, and the run was stopped there.
-* gg_lkp (208 macros) ends detailed routing with 25,386 violations and nets
-  left unrouted, and the flow stops there.
-* gg_qm (110,864 cells after synthesis, 72 macros) was at 4,938 violations
-  after six passes of the router when the run was stopped.
+Before ``syn/macro_place.tcl``, every unit with macros failed in detailed
+routing, and the violations sat on M4 along macro pin edges, as described under
+"Macro pins and the routing grid". The counts were 376 for gg_ats, 415 for
+gg_bm, 671 for gg_psfp, 1,155 for gg_csr (run stopped after 12 router
+iterations), 4,938 for gg_qm (stopped after six) and 25,386 for gg_lkp, which
+also had unrouted nets. We tried the halo and the router's via-in-pin limits on
+gg_ats before finding the cause. These runs were the flow of
+``make pnr-layout UNIT=gg_ats`` on the netlist of the first run, with
+``MACRO_PLACE_HALO`` and, where the table says so, ``VIA_IN_PIN_MIN_LAYER`` and
+``VIA_IN_PIN_MAX_LAYER`` set to M4 on the command line:
 
-The macro halo of 2 um is what the flow settings ask for. In gg_ats the
-violations sit where the router reaches the M4 pins and power pins of the
-macros from such a narrow channel, so the next step is a macro power grid and halo that leave the
-router room on M4, checked on gg_ats first because it has only two macros.
+==========  ===========  ===========  ==================
+Halo        Via in pin   Macro shift  DRC
+==========  ===========  ===========  ==================
+2 um        no           no           376
+2 um        M4           no           376
+6 um        no           no           0
+6 um        M4           no           0
+10 um       no           no           193
+10 um       M4           no           193
+2 um        no           yes          0
+10 um       no           yes          0 (routing only)
+==========  ===========  ===========  ==================
+
+A wider halo moves the macros, and with 6 um both macros landed by chance where
+the M5 track sits 1 nm inside the pins, which is the place that
+``syn/macro_place.tcl`` now chooses on purpose. With 10 um one macro again had a
+track that lets a via poke out of its pins, and 193 violations were left at its
+edge. The via-in-pin limits changed no count.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
@@ -291,6 +335,5 @@ Known issues
 * In the gate-level runs, bits of ``ats_qm_item`` that synthesis folded to a
   constant read as zero for the shaper monitor. A bit that is really constant
   one would make the monitor fail, not pass.
-* The layouts of all six units with macros have router DRC violations, and
-  gg_lkp also has unrouted nets (above).
-  ``make pnr`` therefore fails, and the release check is not met.
+* Each unit now passes ``make pnr-unit``, but ``make pnr`` as a whole has not
+  been run since ``syn/macro_place.tcl`` was added.
