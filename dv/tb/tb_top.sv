@@ -20,7 +20,9 @@ module tb_top
   localparam int TIME_ZERO_DELAY = 2;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+
+  // Reset falls after time zero, so it is an edge that every flop sees before the first clock
+  logic rst_n = 1'b1;
   always #1562.5 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
