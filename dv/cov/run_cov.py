@@ -429,7 +429,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
     parser.add_argument("--exclusions", default="dv/cov/exclusions.txt")
-    parser.add_argument("--known", default="dv/known_failures.list")
+    parser.add_argument("--known", default="dv/cov/known_failures.list")
     args = parser.parse_args()
     os.chdir(ROOT)
     os.makedirs(args.build, exist_ok=True)
