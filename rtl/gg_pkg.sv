@@ -166,7 +166,8 @@ package gg_pkg;
     TBL_TAS = 5'd19,
     TBL_TAS_GCL = 5'd20,
     TBL_BM_ADMIT = 5'd21,
-    TBL_QM_ADMIT = 5'd22
+    TBL_QM_ADMIT = 5'd22,
+    TBL_TAS_MAXSDU = 5'd23
   } gg_table_e;
 
   function automatic logic gg_table_ordered(gg_table_e table_id);
@@ -184,7 +185,7 @@ package gg_pkg;
 
   typedef enum logic {
     CMD_WRITE = 1'b0,
-    CMD_READ = 1'b1
+    CMD_READ  = 1'b1
   } gg_cmd_op_e;
 
   typedef struct packed {
@@ -203,9 +204,9 @@ package gg_pkg;
   // Ingress pipeline item, from the merge through gg_lkp, gg_psfp and gg_ats
   // to gg_qm. Each unit fills its own fields and passes the rest on.
   typedef enum logic [1:0] {
-    ITEM_NOP = 2'd0,
+    ITEM_NOP   = 2'd0,
     ITEM_FRAME = 2'd1,
-    ITEM_CMD = 2'd2,
+    ITEM_CMD   = 2'd2,
     ITEM_SWEEP = 2'd3
   } gg_item_e;
 
@@ -253,9 +254,9 @@ package gg_pkg;
 
   // A frame copy handed from gg_qm to one port's gg_tx
   typedef struct packed {
-    gg_cell_t head_cell;
+    gg_cell_t  head_cell;
     gg_class_t tclass;
-    gg_desc_t desc;
+    gg_desc_t  desc;
   } gg_copy_t;
 
   // Cell op requests to gg_bm
@@ -303,8 +304,8 @@ package gg_pkg;
 
   // PTP event timestamp capture
   typedef struct packed {
-    logic [3:0] msg_type;
-    logic [15:0] seq_id;
+    logic [3:0]   msg_type;
+    logic [15:0]  seq_id;
     gg_ptp_time_t ts;
   } gg_ts_evt_t;
 

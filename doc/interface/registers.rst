@@ -198,9 +198,10 @@ Id    Table                 Kind
 20    TBL_TAS_GCL           direct
 21    TBL_BM_ADMIT          direct
 22    TBL_QM_ADMIT          direct
+23    TBL_TAS_MAXSDU        direct
 ====  ====================  =======
 
-Ids 12 to 15 and 23 to 31 are unknown. A command with an unknown id is not
+Ids 12 to 15 and 24 to 31 are unknown. A command with an unknown id is not
 issued. It completes in cycle H + 1 with error set, and a READ leaves the
 staging registers unchanged.
 
@@ -251,7 +252,7 @@ Counters
 Counters are 64 bits and wrap at 2^64. They are kept in two sets. Every port
 counter entry holds a frame count and an octet count, and every stream entry
 holds eight frame counts. An event adds one frame and its length to its entry.
-The length is L (no FCS) for the receive kinds and for REFUSED, and the length
+The length is L (no FCS) for the receive kinds, REFUSED and TX_GATE_DROP, and the length
 that the transmit port reports for TX.
 
 Every event is counted, at any rate the units can produce it: one ingress event
@@ -270,11 +271,12 @@ Kind   Name            Counts
 1..11  RX_DROP         frames dropped in the ingress pipeline, kind = drop reason (gg_drop_e)
 12     TX              frames transmitted (``tx_csr_evt_valid``)
 13     REFUSED         egress copies refused at replication (``qm_csr_drop_valid``)
-14,15  \-              always zero
+14     TX_GATE_DROP    copies dropped at transmission by the time-aware gate (``tx_csr_drop_valid``)
+15     \-              always zero
 =====  ==============  ====================================================================
 
-The receive kinds are counted on the ingress port of the event, TX and REFUSED
-on the egress port. The drop reasons are DROP_RX_ERROR (1), DROP_RX_OVERSIZE,
+The receive kinds are counted on the ingress port of the event, TX, REFUSED
+and TX_GATE_DROP on the egress port. The drop reasons are DROP_RX_ERROR (1), DROP_RX_OVERSIZE,
 DROP_RX_RUNT, DROP_RX_NOBUF, DROP_VLAN_INGRESS, DROP_NO_DEST, DROP_SDU,
 DROP_BLOCKED, DROP_GATE, DROP_RED and DROP_RESIDENCE (11).
 
