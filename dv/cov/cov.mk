@@ -3,9 +3,10 @@ BUILD ?= build
 COV_JOBS ?= 3
 COV_TESTS ?=
 COV_SKIP ?=
+COV_PARAM_BUILDS ?= top
 
 .PHONY: coverage
 
 coverage:
-	python3 dv/cov/run_cov.py --build $(BUILD)/cov --jobs $(COV_JOBS) --default-build \
+	python3 dv/cov/run_cov.py --build $(BUILD)/cov --jobs $(COV_JOBS) --param-builds $(COV_PARAM_BUILDS) \
 	  $(foreach name,$(COV_SKIP),--skip $(name)) $(COV_TESTS)

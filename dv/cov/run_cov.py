@@ -128,14 +128,16 @@ def build(key, folder, slots, timeout):
         cmd += objects + ["-Mdir", folder, "-o", "sim"]
         ok = run_logged(cmd, log, timeout)
 
-    # Compile on every slot
+    verilated = time.time()
+
+    # Compile on a share of the slots, so that the next build can verilate or compile beside it
     if ok:
-        with slots.all() as count:
+        with slots.share() as count:
             ok = run_logged(["make", "-C", folder, "-f", f"V{top}.mk", f"-j{count}", "OPT_FAST=" + OPT_FAST],
                             log, timeout)
     write_log(log_path, log)
     ok = ok and os.path.exists(os.path.join(folder, "sim"))
-    return ok, time.time() - start, log_path
+    return ok, (verilated - start, time.time() - verilated), log_path
 
 
 def write_log(path, parts):
@@ -144,28 +146,29 @@ def write_log(path, parts):
 
 
 class Slots:
-    """Job slots shared by builds and runs. A compile takes every slot, ahead of waiting runs."""
+    """Job slots shared by builds and runs. A compile takes half the slots, ahead of waiting runs."""
 
     def __init__(self, count):
         self.count = count
+        self.compile_share = (count + 1) // 2
         self.free = count
         self.compiles_waiting = 0
         self.cond = threading.Condition()
 
     class Hold:
-        def __init__(self, slots, whole):
+        def __init__(self, slots, wide):
             self.slots = slots
-            self.whole = whole
+            self.wide = wide
             self.held = 0
 
         def __enter__(self):
             slots = self.slots
             with slots.cond:
-                if self.whole:
+                if self.wide:
                     slots.compiles_waiting += 1
-                    slots.cond.wait_for(lambda: slots.free == slots.count)
+                    slots.cond.wait_for(lambda: slots.free >= slots.compile_share)
                     slots.compiles_waiting -= 1
-                    self.held = slots.count
+                    self.held = slots.compile_share
                 else:
                     slots.cond.wait_for(lambda: slots.free > 0 and not slots.compiles_waiting)
                     self.held = 1
@@ -180,7 +183,7 @@ class Slots:
     def one(self):
         return Slots.Hold(self, False)
 
-    def all(self):
+    def share(self):
         return Slots.Hold(self, True)
 
 
@@ -264,9 +267,37 @@ def normalize(points):
     return list(merged.values())
 
 
+def point_key(fields):
+    return tuple(sorted(fields.items()))
+
+
 def unit_of(path):
     rest = path[len(RTL_DIR):]
     return rest.split("/", 1)[0] if "/" in rest else "top"
+
+
+# Known failures
+
+def load_known(path):
+    """Test names, each after a comment that gives its reason or with the reason on its own line."""
+    known = set()
+    if not os.path.exists(path):
+        return known
+    reason = False
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            name, hash_mark, comment = line.partition("#")
+            name = name.strip()
+            if not name:
+                reason = reason or bool(comment.strip())
+                if not line.strip():
+                    reason = False
+                continue
+            if not (reason or comment.strip()):
+                sys.exit(f"{path}:{number}: {name} is listed without a reason")
+            known.add(name)
+            reason = False
+    return known
 
 
 # Exclusions
@@ -422,8 +453,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("names", nargs="*", help="tests or groups to run")
     parser.add_argument("--skip", action="append", default=[], help="tests or groups to leave out")
-    parser.add_argument("--default-build", action="store_true",
-                        help="leave out tests that override parameters")
+    parser.add_argument("--param-builds", choices=["none", "top", "all"], default="top",
+                        help="which testbenches also run the tests that override parameters")
     parser.add_argument("--build", default="build/cov")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
@@ -439,18 +470,16 @@ def main():
     tests = load_tests(ROOT, args.names)
     skip = set(args.skip)
     tests = [t for t in tests if t["name"] not in skip and not (t["groups"] & skip)]
-    if args.default_build:
-        left_out = [t["name"] for t in tests if t["params"]]
-        tests = [t for t in tests if not t["params"]]
+    if args.param_builds != "all":
+        left_out = [t["name"] for t in tests
+                    if t["params"] and (args.param_builds == "none" or t["filelist"] != TOP_FILELIST)]
+        tests = [t for t in tests if t["name"] not in left_out]
         if left_out:
             say("left out, parameters overridden: " + " ".join(left_out))
     if not tests:
         print("no tests selected")
         return 1
-    known = set()
-    if os.path.exists(args.known):
-        with open(args.known) as handle:
-            known = {line.split("#", 1)[0].strip() for line in handle} - {""}
+    known = load_known(args.known)
     exclusions = load_exclusions(args.exclusions)
 
     # One build per file list, top and parameter set
@@ -477,7 +506,8 @@ def main():
         folder = os.path.join(args.build, names[key])
         ok, seconds, log_path = build(key, folder, slots, args.build_timeout)
         build_results[key] = (ok, seconds, log_path)
-        say(f"{'BUILT' if ok else 'BUILD FAILED':20s} {names[key]:40s} {seconds:7.1f} s  {log_path}")
+        say(f"{'BUILT' if ok else 'BUILD FAILED':20s} {names[key]:40s} {sum(seconds):7.1f} s  "
+            f"(verilate {seconds[0]:.0f} s, compile {seconds[1]:.0f} s, {len(groups[key])} tests)  {log_path}")
         if ok:
             with pending_lock:
                 for test in groups[key]:
@@ -524,6 +554,20 @@ def main():
         print("coverage: merging the data failed")
         return 1
     points = normalize(read_points(merged))
+
+    # The same merge over the default parameters alone, to show what the other builds add
+    default_files = [results[t["name"]][3] for t in tests
+                     if t["name"] in results and results[t["name"]][0] and not t["params"]]
+    default_hits = None
+    if default_files and len(default_files) < len(data_files):
+        default_merged = os.path.join(args.build, "merged_default.dat")
+        proc = subprocess.run(["verilator_coverage", "--write", default_merged] + default_files,
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        if proc.returncode:
+            print(proc.stdout)
+            print("coverage: merging the data of the default parameters failed")
+            return 1
+        default_hits = {point_key(fields): count for fields, count in normalize(read_points(default_merged))}
 
     # RTL points, exclusions applied
     units = {}
@@ -572,6 +616,12 @@ def main():
         report.append(f"{unit:10s} {figures['line'][0]:7d} / {figures['line'][1]:6d} {line_pct:6.1f}% "
                       f"{figures['branch'][0]:7d} / {figures['branch'][1]:6d} {branch_pct:6.1f}%{mark}")
     report.append(f"excluded points: {excluded}")
+    if default_hits is not None:
+        counted = [p for unit in units.values() for p in unit]
+        only_built = sum(1 for fields, _ in counted if point_key(fields) not in default_hits)
+        only_hit = sum(1 for fields, count in counted if count and not default_hits.get(point_key(fields)))
+        report.append(f"points that only builds with other parameters have: {only_built}, "
+                      f"points hit only in those builds: {only_hit}")
 
     # Cover points
     report.append("")
