@@ -176,6 +176,32 @@ module tb_top
       .ats_qm_item(ats_qm_item)
   );
 
+  gg_tas_mon #(
+      .NUM_PORTS      (NUM_PORTS),
+      .TIME_ZERO_DELAY(TIME_ZERO_DELAY)
+  ) u_tas_mon (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rx_tvalid   (rx_tvalid),
+      .rx_tready   (rx_tready),
+      .rx_tdata    (rx_tdata),
+      .rx_tkeep    (rx_tkeep),
+      .rx_tlast    (rx_tlast),
+      .tx_tvalid   (tx_tvalid),
+      .tx_tready   (tx_tready),
+      .tx_tdata    (tx_tdata),
+      .tx_tkeep    (tx_tkeep),
+      .tx_tlast    (tx_tlast),
+      .axil_awvalid(axil_if.awvalid),
+      .axil_awready(axil_if.awready),
+      .axil_awaddr (axil_if.awaddr),
+      .axil_wvalid (axil_if.wvalid),
+      .axil_wready (axil_if.wready),
+      .axil_wdata  (axil_if.wdata),
+      .axil_bvalid (axil_if.bvalid),
+      .axil_bready (axil_if.bready)
+  );
+
   // Watchdog
   longint watchdog_cycles = 200000;
   always @(posedge clk) begin
@@ -238,6 +264,7 @@ module tb_top
   `include "gg_tests.svh"
   `include "gg_tests_review.svh"
   `include "gg_tests_mutants.svh"
+  `include "gg_tests_tas.svh"
 
   initial begin
     string name;
@@ -267,6 +294,7 @@ module tb_top
     $display("test %s: %0d ports, %0d instances, %0d cells, gates %0d, shaper %0d, time-aware gate %0d", name,
              NUM_PORTS, NUM_INST, NUM_CELLS, EN_SGATE, EN_CBS, EN_TAS);
     if (is_mutant_test(name)) run_mutant_test(name);
+    else if (is_tas_test(name)) run_tas_test(name);
     else run_test(name);
     finish_test();
   end

@@ -1,0 +1,282 @@
+// Time-aware gate tests of tb_top
+
+// A 1 Gb/s port under a gate list, fed from 10 Gb/s ports
+localparam int TAS_PORT = 1;
+localparam int TAS_ENTRIES = 64;
+
+// Cycles from a gate opening to the first beat of a waiting frame
+localparam int TAS_OPEN_START_CYCLES = 24;
+
+// Idle cycles allowed between back-to-back frames of an open class
+localparam int TAS_GAP_CYCLES = 40;
+
+localparam int CNT_TX_GATE_DROP = 14;
+
+function automatic int tas_source(int tclass);
+  return NUM_PORTS - 5 + tclass % 4;
+endfunction
+
+// A frame of one class to the gated port, tagged in VLAN 1 with its class as
+// PCP. The egress port strips the tag, so it is sent 4 bytes shorter.
+task automatic tas_send(int tclass, int len, output int tag);
+  int from = tas_source(tclass);
+  send(from, tagged_frame(from, mac_of(TAS_PORT), len, 1, tclass, tag));
+  u_tas_mon.name_class(tag, tclass);
+endtask
+
+task automatic tas_program(int port, longint base_ns, longint cycle_ns, int gates[],
+                           longint intervals_ns[]);
+  for (int n = 0; n < gates.size(); n++)
+    regs.table_write(TBL_TAS_GCL, port * TAS_ENTRIES + n, tas_gcl_entry(gates[n], intervals_ns[n]));
+  regs.table_write(TBL_TAS, port, tas_entry(base_ns, cycle_ns, gates.size(), 8'hff, 1'b1));
+endtask
+
+// A base time on a whole microsecond, some time ahead
+function automatic longint tas_base_after(longint ahead_ns);
+  return longint'($floor(ptp_ns(cycle) / 1000.0)) * 1000 + ahead_ns;
+endfunction
+
+task automatic tas_bring_up();
+  bring_up();
+  learn_stations(1);
+  capture_on = 1'b1;
+endtask
+
+// Start of the gate cycle that holds a gPTP time
+function automatic longint tas_cycle_start(longint base_ns, longint cycle_ns, real at_ns);
+  return base_ns + longint'($floor((at_ns - base_ns) / cycle_ns)) * cycle_ns;
+endfunction
+
+// The copy that the switch dropped is taken out of the model's class queue
+task automatic tas_withdraw(int port, int tclass, int tag);
+  longint serial, elig;
+  int in_port;
+  gg_model_tx_head(port, tclass * 16, serial, elig, in_port);
+  check(serial >= 0 && in_port == tas_source(tclass), $sformatf(
+        "port %0d: the dropped class %0d frame is not at the head of its queue in the model",
+        port,
+        tclass
+        ));
+  if (serial >= 0) gg_model_tx_pop(port, tclass * 16);
+  $display("class %0d frame with payload tag %08h withdrawn from the model", tclass, tag);
+endtask
+
+task automatic tas_check_gate_drops(int port, longint frames, longint octets, output longint count);
+  longint bytes;
+  regs.snapshot();
+  regs.port_counter(port, CNT_TX_GATE_DROP, count, bytes);
+  check(count == frames && bytes == octets, $sformatf(
+        "port %0d: TX_GATE_DROP reads %0d frames, %0d octets, expected %0d, %0d",
+        port,
+        count,
+        bytes,
+        frames,
+        octets
+        ));
+endtask
+
+function automatic int tas_class_of(int tag);
+  return u_tas_mon.test_class.exists(tag) ? u_tas_mon.test_class[tag] : -1;
+endfunction
+
+// The first frame of a class that waited for its window starts within the bound
+task automatic tas_check_open_start(int tag, real open_ns);
+  int  index = find_seen(1, TAS_PORT, tag);
+  real delay;
+  check(index >= 0, "first frame of the opening window never sent");
+  if (index < 0) return;
+  delay = ptp_ns(tx_seen[TAS_PORT][index].first_cycle) - open_ns;
+  check(delay >= 0 && delay <= TAS_OPEN_START_CYCLES * 3.125, $sformatf(
+        "first frame starts %0.1f ns after its window opens, bound %0.1f ns",
+        delay,
+        TAS_OPEN_START_CYCLES * 3.125
+        ));
+  $display("first frame of the opening window starts %0.1f ns after it opens", delay);
+endtask
+
+// Four 8 us entries. Class 0 is open in all of them, so its gate never
+// closes, and 1,518-byte frames (12.3 us) run across entries and cycle
+// boundaries. Class 1 closes after entry 2 and class 7 is open in entries 1
+// and 3 only.
+task automatic test_tas_long_open_span();
+  int gates[4] = '{8'h03, 8'h83, 8'h03, 8'h81};
+  longint intervals[4] = '{8000, 8000, 8000, 8000};
+  longint base_ns, cycle_ns = 32_000;
+  int tag, last_class0 = -1;
+  tas_bring_up();
+  base_ns = tas_base_after(10_000);
+  tas_program(TAS_PORT, base_ns, cycle_ns, gates, intervals);
+  wait_ptp(base_ns + 1000.0);
+
+  for (int n = 0; n < 8; n++) tas_send(0, 1518, tag);
+  for (int n = 0; n < 3; n++) tas_send(1, 1518, tag);
+  for (int n = 0; n < 6; n++) tas_send(7, 300, tag);
+  drain();
+
+  // the port never idles while class 0 frames wait
+  check(tx_seen[TAS_PORT].size() == 17, $sformatf("%0d of 17 frames sent", tx_seen[TAS_PORT].size()
+        ));
+  for (int i = 0; i < tx_seen[TAS_PORT].size(); i++)
+    if (tas_class_of(tx_seen[TAS_PORT][i].tag) == 0) last_class0 = i;
+  for (int i = 1; i <= last_class0; i++) begin
+    seen_frame_t previous = tx_seen[TAS_PORT][i-1];
+    real idle = tx_seen[TAS_PORT][i].first_cycle - previous.first_cycle - wire_cycles(
+        TAS_PORT, previous.len
+    );
+    check(idle <= TAS_GAP_CYCLES, $sformatf(
+          "port idle for %0.1f cycles before frame %0d with class 0 waiting", idle, i));
+  end
+  check(u_tas_mon.over_entry_edge[TAS_PORT][0] > 0,
+        "no class 0 frame ran across an entry boundary");
+  check(u_tas_mon.over_cycle_edge[TAS_PORT][0] > 0, "no class 0 frame ran across a cycle boundary");
+  check(u_tas_mon.frames_judged[TAS_PORT] == 17, $sformatf(
+        "gate monitor judged %0d of 17 frames", u_tas_mon.frames_judged[TAS_PORT]));
+  $display("class 0 frames across an entry boundary %0d, across a cycle boundary %0d",
+           u_tas_mon.over_entry_edge[TAS_PORT][0], u_tas_mon.over_cycle_edge[TAS_PORT][0]);
+endtask
+
+// Class 0 has a 20 us window, then class 7 has 20 us. Two 1,000-byte class 0
+// frames wait for the window. The MAC stalls from the first beat of the
+// first one until past the latest start of the second, which must then be
+// dropped, counted, and leave class 7 its window.
+task automatic test_tas_late_drop();
+  int gates[2] = '{8'h01, 8'h80};
+  longint intervals[2] = '{20_000, 20_000};
+  longint base_ns, cycle_ns = 40_000, window_ns;
+  real latest_ns, start_ns;
+  int first_tag, late_tag, tags[3];
+  longint dropped;
+  tas_bring_up();
+  base_ns = tas_base_after(10_000);
+  tas_program(TAS_PORT, base_ns, cycle_ns, gates, intervals);
+
+  // queue both class 0 frames while class 0 is closed
+  wait_ptp(base_ns + 21_000.0);
+  tas_send(0, 1000, first_tag);
+  tas_send(0, 1000, late_tag);
+  window_ns = base_ns + cycle_ns;
+  latest_ns = window_ns + 20_000.0 - (1000 + 4 + 24) * 8.0;
+
+  // stall from the first beat of the first frame until past the second one's latest start
+  while (!(tx_tvalid[TAS_PORT] === 1'b1 && tx_tready[TAS_PORT])) @(posedge clk);
+  start_ns = ptp_ns(cycle);
+  tx_mon[TAS_PORT].backpressure = 100;
+  check(start_ns >= window_ns && start_ns < window_ns + 1000.0, $sformatf(
+        "first class 0 frame starts at %0.1f ns into the cycle", start_ns - window_ns));
+  for (int n = 0; n < 3; n++) tas_send(7, 200, tags[n]);
+  wait_ptp(latest_ns + 1200.0);
+  tx_mon[TAS_PORT].backpressure = 0;
+
+  // class 7 in its own window of the same cycle
+  wait_ptp(window_ns + 40_000.0);
+  tas_check_gate_drops(TAS_PORT, 1, 1000, dropped);
+  check(find_seen(1, TAS_PORT, late_tag) < 0, "the late class 0 frame was sent");
+  if (dropped == 1 && find_seen(1, TAS_PORT, late_tag) < 0) tas_withdraw(TAS_PORT, 0, late_tag);
+  tas_check_open_start(tags[0], window_ns + 20_000.0);
+  for (int n = 1; n < 3; n++)
+    check(find_seen(1, TAS_PORT, tags[n]) >= 0, $sformatf("class 7 frame %0d not sent", n));
+endtask
+
+// Class 3 has a 20 us window, and the next entry opens only class 7 for
+// 20 us. A 1,518-byte class 3 frame stalls in the MAC until just after the
+// latest start of a 100-byte class 3 frame behind it, near the end of the
+// window. The short frame is dropped, and class 7 starts once its window
+// opens.
+task automatic test_tas_protected_window();
+  int gates[3] = '{8'h08, 8'h80, 8'h77};
+  longint intervals[3] = '{20_000, 20_000, 10_000};
+  longint base_ns, cycle_ns = 50_000, window_ns;
+  real latest_ns, open_ns;
+  int long_tag, short_tag, tags[3];
+  longint dropped;
+  tas_bring_up();
+  base_ns = tas_base_after(10_000);
+  tas_program(TAS_PORT, base_ns, cycle_ns, gates, intervals);
+
+  wait_ptp(base_ns + 41_000.0);
+  tas_send(3, 1518, long_tag);
+  tas_send(3, 100, short_tag);
+  window_ns = base_ns + cycle_ns;
+  latest_ns = window_ns + 20_000.0 - (100 + 4 + 24) * 8.0;
+  open_ns   = window_ns + 20_000.0;
+
+  while (!(tx_tvalid[TAS_PORT] === 1'b1 && tx_tready[TAS_PORT])) @(posedge clk);
+  check(ptp_ns(cycle) >= window_ns && ptp_ns(cycle) < window_ns + 1000.0, $sformatf(
+        "long class 3 frame starts at %0.1f ns into the cycle", ptp_ns(cycle) - window_ns));
+  tx_mon[TAS_PORT].backpressure = 100;
+  for (int n = 0; n < 3; n++) tas_send(7, 500, tags[n]);
+  wait_ptp(latest_ns + 100.0);
+  tx_mon[TAS_PORT].backpressure = 0;
+
+  wait_ptp(open_ns + 20_000.0);
+  tas_check_gate_drops(TAS_PORT, 1, 100, dropped);
+  check(find_seen(1, TAS_PORT, short_tag) < 0, "the late class 3 frame was sent");
+  if (dropped == 1 && find_seen(1, TAS_PORT, short_tag) < 0) tas_withdraw(TAS_PORT, 3, short_tag);
+  tas_check_open_start(tags[0], open_ns);
+  for (int n = 1; n < 3; n++)
+    check(find_seen(1, TAS_PORT, tags[n]) >= 0, $sformatf("class 7 frame %0d not sent", n));
+endtask
+
+// Every class loaded under a list of four 6 us entries. A new list is
+// written into the admin bank and takes over at a cycle boundary of the
+// old one while frames of all eight classes wait.
+task automatic test_tas_admin_swap();
+  int gates_old[4] = '{8'h0f, 8'hf0, 8'h55, 8'haa};
+  longint intervals_old[4] = '{6000, 6000, 6000, 6000};
+  int gates_new[3] = '{8'hc3, 8'h3c, 8'hff};
+  longint intervals_new[3] = '{10_000, 10_000, 4000};
+  longint base_ns, cycle_ns = 24_000, swap_ns, new_cycle_ns = 24_000;
+  int tag, after_swap[8];
+  bit [255:0] entry;
+  tas_bring_up();
+  base_ns = tas_base_after(10_000);
+  tas_program(TAS_PORT, base_ns, cycle_ns, gates_old, intervals_old);
+  wait_ptp(base_ns + 1000.0);
+
+  for (int n = 0; n < 12; n++)
+    for (int tclass = 0; tclass < 8; tclass++) tas_send(tclass, $urandom_range(600, 64), tag);
+  wait_ptp(base_ns + 30_000.0);
+
+  // next list at a cycle boundary of the old one, about 20 us ahead
+  swap_ns = tas_cycle_start(base_ns, cycle_ns, ptp_ns(cycle) + 20_000.0) + cycle_ns;
+  tas_program(TAS_PORT, swap_ns, new_cycle_ns, gates_new, intervals_new);
+  regs.table_read(TBL_TAS, TAS_PORT, entry);
+  check(ptp_ns(cycle) < swap_ns, "the new list was written too late for its base time");
+  check(entry[112] == 1'b1, "no change pending after the new list was written");
+  wait_ptp(swap_ns + 2000.0);
+  regs.table_read(TBL_TAS, TAS_PORT, entry);
+  check(entry[112] == 1'b0, "change still pending after the new list's base time");
+  check(entry[63:0] == 64'(swap_ns) && entry[95:64] == 32'(new_cycle_ns) && entry[102:96] == 7'd3,
+        $sformatf(
+        "TBL_TAS reads base %0d ns, cycle %0d ns, %0d entries",
+        entry[63:0],
+        entry[95:64],
+        entry[102:96]
+        ));
+
+  drain(100_000);
+  for (int i = 0; i < tx_seen[TAS_PORT].size(); i++) begin
+    int tclass = tas_class_of(tx_seen[TAS_PORT][i].tag);
+    if (tclass >= 0 && ptp_ns(tx_seen[TAS_PORT][i].first_cycle) >= swap_ns) after_swap[tclass]++;
+  end
+  for (int tclass = 0; tclass < 8; tclass++)
+    check(after_swap[tclass] > 0, $sformatf("no class %0d frame was left for the new list", tclass
+          ));
+  check(u_tas_mon.frames_judged[TAS_PORT] == 96, $sformatf(
+        "gate monitor judged %0d of 96 frames", u_tas_mon.frames_judged[TAS_PORT]));
+  $display("frames sent under the new list, by class: %p", after_swap);
+endtask
+
+function automatic bit is_tas_test(string name);
+  return name inside {"tas_long_open_span", "tas_late_drop", "tas_protected_window", "tas_admin_swap"};
+endfunction
+
+task automatic run_tas_test(string name);
+  case (name)
+    "tas_long_open_span": test_tas_long_open_span();
+    "tas_late_drop": test_tas_late_drop();
+    "tas_protected_window": test_tas_protected_window();
+    "tas_admin_swap": test_tas_admin_swap();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
