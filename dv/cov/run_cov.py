@@ -106,7 +106,7 @@ def build(key, folder, slots, timeout):
     # Compile the C model as C, because the generated makefile would compile it as C++
     sources = []
     objects = []
-    with slots.one():
+    with slots.verilate():
         for word in expand_filelist(filelist):
             if not word.endswith(".c"):
                 sources.append(word)
@@ -132,7 +132,7 @@ def build(key, folder, slots, timeout):
 
     # Compile on a share of the slots, so that the next build can verilate or compile beside it
     if ok:
-        with slots.share() as count:
+        with slots.compile() as count:
             ok = run_logged(["make", "-C", folder, "-f", f"V{top}.mk", f"-j{count}", "OPT_FAST=" + OPT_FAST],
                             log, timeout)
     write_log(log_path, log)
@@ -146,32 +146,44 @@ def write_log(path, parts):
 
 
 class Slots:
-    """Job slots shared by builds and runs. A compile takes half the slots, ahead of waiting runs."""
+    """Job slots shared by builds and runs.
+
+    A compile takes half the slots and goes ahead of everything else. Verilating
+    takes one slot and goes ahead of test runs, so the next build is ready by
+    the time a compile ends. Runs take one slot each.
+    """
+
+    COMPILE, VERILATE, RUN = range(3)
 
     def __init__(self, count):
         self.count = count
         self.compile_share = (count + 1) // 2
         self.free = count
-        self.compiles_waiting = 0
+        self.waiting = [0, 0, 0]
         self.cond = threading.Condition()
 
+    def _ready(self, kind):
+        if kind == Slots.COMPILE:
+            return self.free >= self.compile_share
+        if self.free < 1:
+            return False
+        if kind == Slots.VERILATE:
+            return not (self.waiting[Slots.COMPILE] and self.free < self.compile_share + 1)
+        return not (self.waiting[Slots.COMPILE] or self.waiting[Slots.VERILATE])
+
     class Hold:
-        def __init__(self, slots, wide):
+        def __init__(self, slots, kind):
             self.slots = slots
-            self.wide = wide
+            self.kind = kind
             self.held = 0
 
         def __enter__(self):
             slots = self.slots
             with slots.cond:
-                if self.wide:
-                    slots.compiles_waiting += 1
-                    slots.cond.wait_for(lambda: slots.free >= slots.compile_share)
-                    slots.compiles_waiting -= 1
-                    self.held = slots.compile_share
-                else:
-                    slots.cond.wait_for(lambda: slots.free > 0 and not slots.compiles_waiting)
-                    self.held = 1
+                slots.waiting[self.kind] += 1
+                slots.cond.wait_for(lambda: slots._ready(self.kind))
+                slots.waiting[self.kind] -= 1
+                self.held = slots.compile_share if self.kind == Slots.COMPILE else 1
                 slots.free -= self.held
             return self.held
 
@@ -180,11 +192,14 @@ class Slots:
                 self.slots.free += self.held
                 self.slots.cond.notify_all()
 
-    def one(self):
-        return Slots.Hold(self, False)
+    def compile(self):
+        return Slots.Hold(self, Slots.COMPILE)
 
-    def share(self):
-        return Slots.Hold(self, True)
+    def verilate(self):
+        return Slots.Hold(self, Slots.VERILATE)
+
+    def run(self):
+        return Slots.Hold(self, Slots.RUN)
 
 
 # Test runs
@@ -514,7 +529,7 @@ def main():
                     pending.append(pool.submit(start_test, test, folder))
 
     def start_test(test, folder):
-        with slots.one():
+        with slots.run():
             result = run_test(test, folder, out, args.timeout)
         results[test["name"]] = result
         state = "PASS" if result[0] else ("FAIL (known issue)" if test["name"] in known else "FAIL")
