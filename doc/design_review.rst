@@ -123,8 +123,7 @@ Second review
        frame starts late and runs past the gate close.
      - wrong result
      - Every dequeue under a running gate list carries a latest start. A frame
-       that misses it keeps its data in gg_tx and waits for the next window
-       that holds it.
+       that misses it is dropped and counted (DR-16).
      - top_tas_late_start; tx_tas_late_start and tx_tas_mac_stall.
    * - DR-12
      - On an idle port a class 5 frame with E 32 cycles ahead is preselected.
@@ -154,3 +153,55 @@ Second review
        Frames without an instance take E = max(a, group time) and update it.
        Instances fed from that port and priority must use the same group.
      - top_default_group; ats_directed (default groups).
+
+Time-aware gate review
+----------------------
+
+These cases broke the first design of the time-aware gate. They use a 1 Gb/s
+port running a list of four 8 us entries, with class 0 open in all four and
+class 7 open in entries 1 and 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-15
+     - The guard band is judged within the current 8 us entry, so a 1,518-byte
+       class 0 frame (12.3 us) never fits, although class 0 is open for the
+       whole cycle. Class 0 never sends a frame above about 960 bytes, its
+       queue fills and every later class 0 frame is refused.
+     - wrong result
+     - A frame is judged against the time at which its class's gate next
+       closes, across consecutive open entries and the cycle boundary. A
+       walker runs one entry ahead and keeps the close time of every open
+       class, and a class open in every entry is never held. Entries must
+       last at least 512 ns.
+     - top_tas_long_open_span, top_tas_admin_swap; tx_tas_long_span,
+       tx_tas_swap.
+   * - DR-16
+     - The MAC holds tready low longer than estimated and a 1,518-byte frame
+       misses its latest start. gg_tx keeps it and the selector waits for an
+       entry that holds it. None does, so the port never transmits again.
+     - hang
+     - A copy that misses its latest start is dropped. Its cells are read and
+       freed through the buffer, its egress accounting is released as for a
+       sent copy, and it is counted as TX_GATE_DROP. Selection goes on at
+       once. A head above the maximum SDU of its class (TBL_TAS_MAXSDU) is
+       dropped the same way, so a head that fits no window cannot block its
+       class.
+     - top_tas_late_drop; tx_tas_late_drop, tx_tas_late_start,
+       tx_tas_mac_stall, tx_tas_maxsdu.
+   * - DR-17
+     - A class 3 frame misses its latest start at the end of its window, and
+       the next entry opens only class 7 for 20 us. Class 7 frames wait behind
+       the class 3 frame in gg_tx for the whole protected window.
+     - wrong result
+     - The missed class 3 frame is dropped when the output is free, and
+       class 7 frames start behind its drain, within about 0.6 us of the
+       window opening for a 1,518-byte frame.
+     - top_tas_protected_window; tx_tas_protected.

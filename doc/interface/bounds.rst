@@ -28,7 +28,8 @@ Arrival margin M       at most 2^35 units         now - a of every frame when it
 =====================  =========================  ================================================
 
 The bound on the interval of a stream gate is given with the stream gates, in
-the policing section.
+the policing section, and the bounds on a time-aware gate list with the gate,
+in the transmit section.
 
 Instance and group bounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -22,30 +22,36 @@ A class qualifies when all of these hold at J:
 * its head is valid and its eligibility time E is not later than J;
 * its shaper credit, projected to J, is not negative (when the shaper is
   built and enabled for the class);
-* its gate is open in the gate list entry that holds J, and the frame ends
-  before that entry ends (when the time-aware gate is built and running).
+* its gate is open and the frame ends no later than the time at which the
+  gate next closes (when the time-aware gate is built and running, see
+  below);
+* its length is within the maximum SDU of its class.
 
-The highest qualifying class wins and its head is dequeued at once. All times
-are compared as 48-bit epoch-extended local times, modulo 2^48.
+The highest qualifying class wins and its head is dequeued at once. A head
+longer than the maximum SDU of its class also takes part, regardless of E,
+credit and gate, and when it wins it is dequeued and dropped (see Dropped
+copies). All times are compared as 48-bit epoch-extended local times, modulo
+2^48.
 
 A dequeue is committed only in a cycle in which:
 
 * no frame that was dequeued earlier is still waiting in gg_tx for its first
-  beat, and gg_tx asserts tx_txsel_ready;
+  beat or its drop, and gg_tx asserts tx_txsel_ready;
 * the port is idle, or the estimated end of the frame on the wire is at most
   the lead ahead of now;
-* at least QM_HEAD_LAT + 2 cycles have passed since the previous dequeue of
-  the port, and no frame started in the previous cycle.
+* at least QM_HEAD_LAT + 3 cycles have passed since the previous dequeue of
+  the port, and no frame started or was dropped in the two previous cycles;
+* the gate list walk of the current entry is complete (while a list runs).
 
 A head therefore stays in gg_qm until at most 24 cycles before its start, and
 every head that is valid and qualifies in the commit cycle competes for it.
-A committed frame is never replaced. Heads are registered once in the
-selector, so a dequeue leaves two cycles after its head first appears.
+A committed frame is never replaced. Heads pass two registers in the
+selector, so a dequeue leaves three cycles after its head first appears.
 
 For example, take an idle 1 Gb/s port. At cycle T a 1,518-byte class 5 head X
 appears with E at T + 32 cycles. X does not qualify until J = now + 24 cycles
 reaches E, at T + 8. If a class 7 head appears at T + 1, it is dequeued at
-T + 3 and starts about 16 cycles after it appeared, and X follows it. A class 5
+T + 4 and starts about 17 cycles after it appeared, and X follows it. A class 5
 head with an earlier E that becomes the class head before T + 8 is taken the
 same way. A class 7 head that appears after X was committed waits for X.
 
@@ -55,18 +61,99 @@ Start window
 With each dequeue the selector sends gg_tx a start window:
 
 * not before: the head's E;
-* latest start: the end of the gate entry minus the frame time, given only
-  while the gate list runs (txsel_tx_start_bounded).
+* latest start: the time at which the class's gate next closes, minus the
+  frame time. It is given only while the gate list runs and the class's gate
+  closes somewhere in the list (txsel_tx_start_bounded).
 
 gg_tx releases the first beat into its output register once local time has
 reached the not-before time, and only while the latest start is at least 4 ns
 ahead. If the latest start passes first, for example because the MAC held the
-previous frame 100 cycles longer than estimated, gg_tx pulses tx_txsel_miss
-and keeps the frame and its prefetched words. The selector then judges that
-frame alone, with its own class and length, until the gate has an entry that
-holds it, and sends a new window with txsel_tx_start_retime set and no
-dequeue. Frames of other classes wait behind it, because the transmit path is
-in order.
+previous frame 100 cycles longer than estimated, the copy is dropped. It never
+waits for a later window, so a late frame can never hold the port or the
+classes behind it.
+
+Dropped copies
+~~~~~~~~~~~~~~
+
+A copy is dropped for one of two reasons:
+
+* it missed its latest start in gg_tx;
+* its length L is above the maximum SDU of its class when it wins a commit
+  (txsel_tx_start_drop).
+
+A dropped copy goes through the transmit path like a sent one, but none of its
+beats reach the MAC. Its cells are read from the buffer in chain order, so the
+buffer frees them by the usual read count, and the words are discarded at one
+beat per cycle. One cycle after its last word is discarded, gg_tx pulses
+tx_qm_release_valid with the class and cell count, exactly as for a sent copy,
+and tx_csr_drop_valid with tx_csr_drop_len = L. The copy is counted as
+TX_GATE_DROP on its egress port, and never as TX. No timestamp is taken.
+
+The drop starts as soon as the output register is free, that is at once on an
+idle port or when the MAC accepts the last beat of the frame before it. From
+then on, the port counts as busy for selection until the estimated end of the
+drain, now + (ceil(L_sent / 8) + 4) cycles, or until the last word is
+discarded if that comes later. The selector goes on judging the other classes
+during the drain, and the next frame is committed 24 cycles before the
+estimated drain end. A drain charges no shaper credit.
+
+For example, on a 1 Gb/s port the MAC holds tready low for 2 us on a class 0
+frame. The class 3 frame committed behind it passes its latest start while it
+waits, and is dropped when the class 0 frame ends. Its 1,518 bytes drain in
+about 194 cycles (0.6 us), and a class 7 frame that was waiting starts right
+after.
+
+Timing of the transmit order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The order of frames on a port is decided at the commits, and the rules above
+decide each commit from the heads and J alone. A reference model sees the
+ports but not every internal cycle, so these are the freedoms it must allow,
+each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Freedom
+     - Bound
+   * - Head visibility. A head shown by gg_qm in cycle t is judged from cycle
+       t + 2 and can be dequeued in t + 3. A head shown in t + 2 or later is
+       not part of a commit in t + 2.
+     - 2 cycles
+   * - Lead of the dequeue. In a commit in cycle C, J is now of cycle C - 2
+       plus 24 cycles on an idle port, or the estimated end of the frame on
+       the wire as seen in C - 2 (or now of C - 2 when that has passed).
+     - J at most 22 cycles after now of the commit cycle on an idle port
+   * - Earliest commit after a frame. The next commit is no earlier than two
+       cycles after the previous frame's first beat is accepted or its drop
+       starts, QM_HEAD_LAT + 3 = 7 cycles after the previous commit, and the
+       cycle C in which its estimated end is at most now(C - 2) + 24 cycles.
+     - first cycle that meets all three
+   * - Gate entry change. A new gate entry is judged in commits from 5 cycles
+       after the cycle in which gPTP time reaches its start. While J lies past
+       the end of the current entry, no class qualifies, so a commit near a
+       gate change can wait up to 29 cycles.
+     - 5 cycles
+   * - List swap. When a new list becomes oper, no commit is made until the
+       walk of its first entry is complete.
+     - list_len + 8 cycles
+   * - Start after the dequeue. The first beat waits for E, the copy, its
+       first 8 words and the output register, and is dropped if the latest
+       start passes first.
+     - 16 cycles after the commit or E, whichever is later, when the port is
+       idle and the buffer grants each read within 4 cycles
+   * - Start after the port frees. A head that is valid and qualifies in
+       every cycle from 40 cycles before the port frees (tx_txsel_busy
+       falls) starts no later than 16 cycles after it frees. Its first beat
+       may be offered up to 24 cycles before the estimated end, right after
+       the last beat of the frame before it.
+     - 16 cycles
+
+A model can therefore compute, for each frame start on a port, the first
+cycle at which a commit could be made, and accept as the next frame the
+winner among the heads valid in some cycle from that cycle up to the commit
+cycle that the bounds allow. Heads that appear later belong to the next
+commit.
 
 Frame time
 ~~~~~~~~~~
@@ -131,6 +218,17 @@ measures 249.9 Mb/s.
 The cycle is taken as 3.125 ns, so a trim of the local time rate scales the
 slopes by the same amount.
 
+The MAC may take beats faster than the port's line rate, up to one beat per
+cycle, and a MAC with a deep FIFO will. Frame starts are still paced by the
+estimated end, because the next frame is committed at most the lead before
+it, and the credit is charged from the first accepted beat to the estimated
+end whatever the MAC does. The shaper therefore keeps its bounds on the
+estimated transmission: every frame of a class starts with credit of at least
+-24 × idle_slope, counted over the estimated transmissions. The frames may
+reach the MAC up to 24 cycles earlier than that, and it is the MAC that spaces
+them on the wire. The tx_cbs test runs its MAC at one beat per cycle on a
+1 Gb/s port, 20 times the line rate.
+
 Time-aware gate
 ---------------
 
@@ -141,14 +239,104 @@ which makes the admin list oper at the base time, or at the first cycle
 boundary base + n × cycle_time that is at least 512 ns ahead when the base
 time is not. The last entry of a cycle, or any entry that runs past the cycle
 time, ends at the cycle boundary. While no list runs, the gates take the
-disabled state, which is all open after reset. A TBL_TAS write with enable
-clear and change set stops the list.
+disabled state, which is all open after reset, and no frame has a latest
+start.
 
-The guard band is judged within the current entry only. A frame that would
-run into the next entry is held even when the next entry keeps its gate open,
-so two short open entries in a row never carry a frame longer than either
-one. A gate that opens between now and J is seen only once its entry is
-current, and a frame then starts about 16 cycles after the opening.
+Guard band
+~~~~~~~~~~
+
+A frame is judged against the time at which its class's gate next closes,
+not against the end of the current entry. The open window of a class runs
+over every consecutive entry in which its gate bit is set, through the cycle
+boundary into the next cycle of the list. A class whose gate is open in every
+entry of the running list never closes, so the guard band never holds it and
+its frames carry no latest start. The frame time and J are those of the
+selection above.
+
+For example, a 1 Gb/s port runs four entries of 8 us. Class 0 is open in all
+four and class 7 in entries 1 and 3 only. Class 0 never closes, so a
+1,518-byte class 0 frame (12.3 us) is sent as soon as it wins, across entry
+boundaries. A class 7 frame committed 3 us into entry 1 must end by the end
+of entry 1, 5 us later, so class 7 takes frames up to 600 bytes at that
+point.
+
+To find the close times without searching the list, a walker (gg_txsel_walk)
+keeps its own copy of the oper list and runs one entry ahead. While entry n
+is current, it walks the list from entry n + 1 at one entry per cycle, adding
+up the entry times as the engine will run them, until every class that is
+open in entry n + 1 has met an entry in which it is closed, or it has gone
+once around the cycle. A class still open then never closes. When entry n + 1
+becomes current, each of its open classes takes its close time from the walk
+(the end of entry n + 1 plus the time the walk added after it). Classes that
+stay open across the change get the same close time again. The gate of a
+class is judged only while J lies before the end of the current entry, so a
+gate that opens between now and J is seen once its entry is current.
+
+The walk of one entry takes at most list_len + 4 cycles, and it must be done
+before that entry starts. When a new list becomes oper, the walker first walks
+its entry 0, and no commit is made until that walk is done. Every running list
+must therefore meet these configuration bounds:
+
+* every entry, as it runs after the cut at the cycle end, lasts at least
+  512 ns;
+* cycle_time is at most 2^30 ns (1.07 s), so every close time lies within the
+  compare range of local time;
+* the admin list is not written while a change is pending (TBL_TAS reads back
+  change set until the new list is oper).
+
+An assertion in the selector's checker (a_walk_ahead) fails when an entry
+becomes current before its walk is done.
+
+gPTP and local time
+~~~~~~~~~~~~~~~~~~~
+
+The list runs on gPTP time, and J, E and the frame time are local times. The
+selector moves every close time and the end of the current entry into local
+time once per cycle, as now + (t_gPTP - gPTP now), with gPTP time taken in
+whole ns. J and J + frame time are thus placed in the list by the offset
+between the two times in the cycle of the judgement, as if both ran at the
+same rate from then on. When the two increments differ by a relative rate r,
+a frame ends up to (J + frame time - now) × r away from where the judgement
+put it, which is below 0.2 ns for a 1,518-byte frame at 1 Gb/s and
+r = 10 ppm. Software keeps the rates close by its trim and leaves that
+margin in the gate list.
+
+Maximum SDU
+~~~~~~~~~~~
+
+Each class has a maximum SDU (TBL_TAS_MAXSDU, as queueMaxSDU in IEEE 802.1Q).
+A head whose length L is above it is dequeued at the next commit it wins and
+dropped as described under Dropped copies, without waiting for E, credit or
+its gate. A value of 0 means no limit. The limit applies whether a list runs
+or not.
+
+A head that can never fit an open window of its class is the reason for the
+limit. The guard band needs (max(L + 4, 60) + 24) bytes of time from J, and J
+can lie up to 40 cycles (125 ns) after a gate opens. Software must therefore
+set, for every class that its list closes, a maximum SDU such that the frame
+time of that length is at most the class's longest open window minus 125 ns.
+A head that still does not fit waits for its class only. Lower classes go on,
+and the head is sent or dropped once a new list or limit makes room for it.
+
+.. list-table:: TBL_TAS_MAXSDU entry, index port × 8 + class
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 13:0
+     - max_sdu
+     - bytes of L, 0 for no limit
+
+Stopping and changing lists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A TBL_TAS write with enable clear and change set stops the list. Let D be the
+cycle in which the command is on csr_dcmd_valid. Commits from cycle D + 4 on,
+which show as txsel_qm_deq_valid from D + 5, are judged with the disabled
+gates and carry no latest start. A frame committed before keeps the window it
+was given. A new list becomes oper at its boundary as above. The walk of its
+first entry then holds commits for at most list_len + 8 cycles.
 
 .. list-table:: TBL_TAS entry, index port
    :header-rows: 1
@@ -188,9 +376,10 @@ current, and a frame then starts about 16 cycles after the opening.
      - interval
      - ns
 
-Reads of TBL_CBS, TBL_TAS and TBL_TAS_GCL are answered on txsel_csr_rsp one
-cycle after the command, by the addressed port only. In a build without the shaper or the gate, the tables read as zero,
-credit never blocks and the gates are always open.
+Reads of TBL_CBS, TBL_TAS, TBL_TAS_GCL and TBL_TAS_MAXSDU are answered on
+txsel_csr_rsp one cycle after the command, by the addressed port only. In a
+build without the shaper or the gate, their tables read as zero, credit never
+blocks, the gates are always open and no maximum SDU applies.
 
 Transmit path
 -------------
@@ -261,10 +450,10 @@ Selector to transmit path signals
      - Meaning
    * - txsel_tx_start_valid
      - to gg_tx
-     - one cycle per dequeue or retimed window
-   * - txsel_tx_start_retime
+     - one cycle per dequeue
+   * - txsel_tx_start_drop
      - to gg_tx
-     - the window replaces a missed one, no new frame follows
+     - the copy is above its maximum SDU and is dropped
    * - txsel_tx_start_time
      - to gg_tx
      - not-before time, epoch-extended local time
@@ -279,22 +468,41 @@ Selector to transmit path signals
      - time per byte, ns with 16 fraction bits
    * - tx_txsel_ready
      - to gg_txsel
-     - no dequeued frame waits for its first beat
+     - no dequeued frame waits for its first beat or drop
    * - tx_txsel_started
      - to gg_txsel
      - first beat of a frame accepted
-   * - tx_txsel_miss
+   * - tx_txsel_dropped
      - to gg_txsel
-     - the waiting frame passed its latest start
+     - the waiting copy's drop starts, in place of its first beat
    * - tx_txsel_busy
      - to gg_txsel
-     - a frame is on the wire by estimate or still being taken
+     - a frame is on the wire by estimate or still being taken, or a dropped
+       copy drains
+   * - tx_txsel_busy_drain
+     - to gg_txsel
+     - the port is busy with a drain, which charges no credit
    * - tx_txsel_busy_class
      - to gg_txsel
      - class of that frame
    * - tx_txsel_busy_end
      - to gg_txsel
      - its estimated end, epoch-extended local time
+
+The transmit side of each port drives the counters with these signals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - tx_csr_evt_valid, tx_csr_evt_len
+     - to gg_csr
+     - one cycle per sent copy, with its sent length (TX)
+   * - tx_csr_drop_valid, tx_csr_drop_len
+     - to gg_csr
+     - one cycle per dropped copy, with its L (TX_GATE_DROP)
 
 Measured results
 ----------------
