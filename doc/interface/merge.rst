@@ -48,6 +48,12 @@ For example, if ports 7 and 2 pulse in cycle 100, a commit is accepted in cycle
 100, and port 0 pulses in cycle 101, the order is port 2, port 7, the commit,
 port 0, even if port 7's record arrives before port 2's.
 
+The acceptance cycle of a commit is the cycle A of the registers section. It is
+the cycle after the write cycle H of CMD whenever the commit queue holds fewer
+than four commits, which is the usual case for software that waits for each
+command to complete. So a CMD write performed in cycle 99 puts its commit
+after the frames whose last beat came in cycle 100 or earlier.
+
 Issue rules
 ~~~~~~~~~~~
 

@@ -32,8 +32,10 @@ psfp_init_done  out        1 bit          High from cycle 4,096 after reset (bel
 ==============  =========  =============  ===================================================
 
 During the 4,096 cycles after reset every filter, gate list, gate parameter and
-meter entry is cleared to zero. Cycle 0 is the first cycle in which ``rst_n``
-is high, and ``psfp_init_done`` is high from cycle 4,096 on.
+meter entry is cleared to zero. Cycles are numbered as in the reset section.
+Cycle 0 is the first cycle in which the unit's own ``rst_n``, the
+synchronized reset, is high, and ``psfp_init_done`` is high from cycle 4,096
+on.
 
 Stream filter
 ~~~~~~~~~~~~~

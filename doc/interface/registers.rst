@@ -3,34 +3,70 @@ Registers
 
 Software reaches the core through a 32-bit AXI4-Lite slave with 16-bit byte
 addresses. Every register is one 32-bit word at a word-aligned offset, and
-address bits 1:0 are ignored. The slave takes one read and one write at a
-time. WSTRB is ignored, so every write writes all 32 bits. AWPROT and ARPROT
-are ignored.
+address bits 1:0 are ignored. Every write writes all 32 bits.
 
 Bus timing
 ~~~~~~~~~~
 
-AWREADY and WREADY are asserted together, and only in a cycle in which
-AWVALID and WVALID are both high and no write response is waiting. We call the
-cycle of that handshake the write cycle H. The write takes effect at the end of
-cycle H, so a register reads its new value, and drives it to the units, from
-cycle H + 1. BVALID is asserted in cycle H + 1.
+The slave is registered. Every output (the five ready and valid signals, BRESP,
+RDATA, RRESP and ``irq``) comes from flops, and no input reaches an output in
+the same cycle.
 
-ARREADY is high whenever no read is in progress. If the AR handshake happens in
-cycle T, the read is performed in cycle T + 1 and RVALID is asserted in cycle
-T + 3. The next AR handshake can happen in the cycle after the R handshake.
+The slave holds up to two write addresses and up to two write data words that
+are not yet paired. AWREADY is high in a cycle when ``init_done`` is high and
+fewer than two write addresses are waiting, and WREADY likewise for the data.
+Neither looks at AWVALID or WVALID. The k-th address handshake pairs with the
+k-th data handshake, so AW and W can come in either order, together, or with
+any gap between them.
 
-A read and a write that arrive together are both accepted, and the write is
-performed first. In general a read returns the state left by every write whose
-handshake came in the same cycle as its own AR handshake or earlier.
+Writes are performed in order, one per cycle at most. We call the cycle in
+which a write is performed its write cycle H. It is the first cycle in which
+all of these hold:
+
+#. both handshakes of the write have happened, in cycle H or earlier,
+#. every earlier write was performed before cycle H,
+#. BVALID is low, or BREADY is high,
+#. the write is not held by a busy table command (see Table commands).
+
+The write takes effect at the end of cycle H, so a register reads its new value,
+and drives it to the units, from cycle H + 1. BVALID is asserted in cycle H + 1
+with that write's response.
+
+When AW and W of a write are handshaken together and nothing holds the write,
+H is the handshake cycle. For example, with AWVALID and WVALID raised together
+in cycle 10 and BREADY high, both handshakes happen in cycle 10, the write is
+performed in cycle 10 and BVALID is high in cycle 11. With AW in cycle 10 and W
+in cycle 13, H is 13 and BVALID comes in cycle 14.
+
+With BREADY held high the slave performs one write every cycle, as long as the
+address and data of each write arrive in the same cycle or one channel runs at
+most one write ahead of the other. A channel that runs further ahead sees its
+ready fall until the other catches up. A held write also holds every write
+behind it, and the two-entry buffers then fill and drop the readies.
+
+ARREADY is high when ``init_done`` is high and no read is in progress. A read
+is in progress from its AR handshake in cycle T up to and including its R
+handshake. The read is performed in cycle R, the first cycle after T in which
+every write whose two handshakes both came in cycle T or earlier was performed
+in an earlier cycle. RVALID is asserted in cycle R + 2 and held until RREADY. The next AR
+handshake can happen in the cycle after the R handshake. When no such write
+waits, R = T + 1 and RVALID is high in cycle T + 3.
+
+A read therefore returns the state left by exactly those writes whose two
+handshakes both came in the same cycle as its AR handshake or earlier. A write
+whose data or address handshake comes later is not seen, even if it is
+performed while the read waits. Side effects of a read (the NOW1 and PTP_NOW1
+latches, timestamp pops) happen in cycle R.
 
 An address that is not listed below gets SLVERR. A read of it returns zero and a
 write to it changes nothing. A write to a read-only register is ignored and gets
-OKAY.
+OKAY. WSTRB, AWPROT and ARPROT are ignored.
 
 Until the top-level ``init_done`` is asserted, AWREADY, WREADY and ARREADY stay
 low and ``irq`` stays low. An access offered earlier, even in the first cycle
-after reset, waits and completes once initialization is done.
+after reset, waits and completes once initialization is done. For example, a
+write whose AW and W are offered in cycle 0 is handshaken and performed in
+cycle N (reset section) and gets BVALID in cycle N + 1.
 
 Register map
 ~~~~~~~~~~~~
@@ -87,7 +123,7 @@ BUILD_CELLS     31:0    NUM_CELLS
 STATUS          0       init_done, always 1 when software can read it
 STATUS          1       cmd_busy, a table command is in flight
 STATUS          2       snap_busy, a counter snapshot is being taken
-STATUS          3       cmd_error, the last command failed (see Table commands)
+STATUS          3       cmd_error, the last command was refused (see Table commands)
 ==============  ======  ===============================================================
 
 Global configuration
@@ -118,7 +154,7 @@ Time
 ~~~~
 
 A read of NOW0 returns bits 31:0 of ``tb_now`` in the cycle in which the read
-is performed (T + 1) and latches bits 39:32 and ``tb_epoch`` of the same cycle
+is performed (R) and latches bits 39:32 and ``tb_epoch`` of the same cycle
 into NOW1. A read of PTP_NOW0 likewise returns bits 31:0 of ``tb_ptp_now`` and
 latches bits 79:32 into PTP_NOW1 and PTP_NOW2. Software reads the low word
 first, so the words it gets belong to one cycle.
@@ -163,7 +199,7 @@ Table commands
 Every table entry is 256 bits. Software writes the entry into STAGE0 to STAGE7
 and then writes CMD. The write of CMD hands the whole entry to the table's owner
 in one command, so a table never holds half an entry. A READ command brings an
-entry back into the staging registers.
+entry back into the staging registers. One command is in flight at a time.
 
 =====  ======  ===============================================================
 Bits   Field   Meaning
@@ -171,51 +207,100 @@ Bits   Field   Meaning
 15:0   index   Entry index within the table
 20:16  table   Table id (gg_table_e, below)
 24     op      0 WRITE, 1 READ
-30     error   Read only. The last command had an unknown table id or got no
-               answer.
+30     error   Read only. The last command was refused (below).
 31     busy    Read only. A command is in flight.
 =====  ======  ===============================================================
 
-====  ====================  =======
-Id    Table                 Kind
-====  ====================  =======
-0     TBL_STREAM_HASH       ordered
-1     TBL_STREAM_TCAM       ordered
-2     TBL_FDB               ordered
-3     TBL_VLAN              ordered
-4     TBL_PORT_IN           ordered
-5     TBL_FILTER            ordered
-6     TBL_SGATE             ordered
-7     TBL_SGATE_GCL         ordered
-8     TBL_METER             ordered
-9     TBL_ATS_INST          ordered
-10    TBL_ATS_GROUP         ordered
-11    TBL_ATS_PORT_GROUP    ordered
-16    TBL_PORT_OUT          direct
-17    TBL_SQ_MAP            direct
-18    TBL_CBS               direct
-19    TBL_TAS               direct
-20    TBL_TAS_GCL           direct
-21    TBL_BM_ADMIT          direct
-22    TBL_QM_ADMIT          direct
-23    TBL_TAS_MAXSDU        direct
-====  ====================  =======
+The size of every table depends only on NUM_PORTS and NUM_INST. It does not
+change when a build leaves out the stream gates, the shaper or the time-aware
+gate. The sizes in the default build are given in brackets.
 
-Ids 12 to 15 and 24 to 31 are unknown. A command with an unknown id is not
-issued. It completes in cycle H + 1 with error set, and a READ leaves the
-staging registers unchanged.
+====  ====================  =======  ===================================  ===============
+Id    Table                 Kind     Entries                              Owner
+====  ====================  =======  ===================================  ===============
+0     TBL_STREAM_HASH       ordered  1,024                                lookup
+1     TBL_STREAM_TCAM       ordered  32                                   lookup
+2     TBL_FDB               ordered  8,192                                lookup
+3     TBL_VLAN              ordered  4,096                                lookup
+4     TBL_PORT_IN           ordered  NUM_PORTS (13)                       lookup
+5     TBL_FILTER            ordered  NUM_INST (512)                       policing
+6     TBL_SGATE             ordered  32                                   policing
+7     TBL_SGATE_GCL         ordered  512 (32 gates × 16)                  policing
+8     TBL_METER             ordered  NUM_INST (512)                       policing
+9     TBL_ATS_INST          ordered  NUM_INST (512)                       shaper
+10    TBL_ATS_GROUP         ordered  NUM_INST / 2 (256)                   shaper
+11    TBL_ATS_PORT_GROUP    ordered  NUM_PORTS × 8 (104)                  shaper
+16    TBL_PORT_OUT          direct   NUM_PORTS (13)                       gg_qm
+17    TBL_SQ_MAP            direct   NUM_PORTS × 8 (104)                  gg_qm
+18    TBL_CBS               direct   NUM_PORTS × 8 (104)                  gg_txsel
+19    TBL_TAS               direct   NUM_PORTS (13)                       gg_txsel
+20    TBL_TAS_GCL           direct   NUM_PORTS × 64 (832)                 gg_txsel
+21    TBL_BM_ADMIT          direct   NUM_PORTS (13)                       gg_bm
+22    TBL_QM_ADMIT          direct   NUM_PORTS (13)                       gg_qm
+23    TBL_TAS_MAXSDU        direct   NUM_PORTS × 8 (104)                  transmit
+====  ====================  =======  ===================================  ===============
 
-Let the CMD write cycle be H. The command is issued in cycle H + 1:
+Ids 12 to 15 and 24 to 31 are unknown.
+
+Let the CMD write cycle be H. The command is checked in cycle H against the
+CMD value and the staging registers as they stand in that cycle. It is refused
+when any of these holds:
+
+* the table id is unknown,
+* the index is equal to or above the table's size,
+* it is a WRITE and the staged entry names a stream handle, ATS instance,
+  meter, scheduler group or port that the build does not have (next table).
+
+A refused command is not issued. It completes in cycle H + 1 with error set,
+no table changes, and the staging registers keep their values. An accepted
+command clears error when it completes. A READ is never refused for its
+staged bits.
+
+====================  =============  ==========  ==============================================
+Table                 Field          Bits        Refused when
+====================  =============  ==========  ==============================================
+TBL_STREAM_HASH,      handle         74:64       valid (bit 63) is set and handle >= NUM_INST
+TBL_STREAM_TCAM
+TBL_FDB               port           83:80       valid (bit 60) is set, static (bit 61) is
+                                                 clear and port >= NUM_PORTS
+TBL_FILTER            meter_id       33:23       meter_en (bit 22) is set and
+                                                 meter_id >= NUM_INST
+TBL_FILTER            ats_inst       45:35       ats_en (bit 34) is set and ats_inst >= NUM_INST
+TBL_ATS_INST          group          73:64       group >= NUM_INST / 2
+TBL_ATS_PORT_GROUP    group          9:0         enable (bit 16) is set and
+                                                 group >= NUM_INST / 2
+====================  =============  ==========  ==============================================
+
+Port masks (FDB, VLAN) are not checked, because their bits at and above
+NUM_PORTS are stored as zero. The 5-bit gate id of a filter and the 4-bit
+shaped queue of TBL_SQ_MAP cannot name a gate or queue that is missing. For
+example, in the default build a WRITE to TBL_ATS_INST with index 600 is
+refused, and so is a WRITE to index 5 whose staged group is 300.
+
+A build without stream gates, shaper or time-aware gate keeps the tables of
+the missing feature with their full size. A command to them passes the same
+checks and is issued as usual. The owner ignores a WRITE and answers a READ
+with zero data.
+
+An accepted command is issued in cycle H + 1:
 
 * For an ordered table, ``csr_psfp_cmd_valid`` is asserted in cycle H + 1 and
   held until a cycle A in which ``psfp_csr_cmd_ready`` is high. The command
-  enters the merge order in cycle A (H + 1 if the merge is ready at once), and
-  the merge section defines where it falls among the frames of that cycle.
+  enters the merge order in cycle A, after the frames whose last beat was
+  accepted in cycle A or earlier (merge section).
 * For a direct table, ``csr_dcmd_valid`` is high in cycle H + 1 only, and every
   unit sees the command in that cycle.
 
 ``csr_psfp_cmd`` and ``csr_dcmd`` carry op, table, index and the 256 staged
 bits (the staged bits are don't-care for a READ).
+
+The merge is ready whenever its commit queue holds fewer than four commits. A
+commit leaves that queue when the merge issues it, so software that waits for
+each command to complete can still find the queue full when frames hold older
+commits back. Then A is the cycle after the merge issues the oldest of them.
+Otherwise A = H + 1. For example, software that writes CMD with AW and W
+together in cycle 500, into an idle merge, has its commit enter the merge
+order in cycle 501, behind any frame whose last beat came in cycle 501.
 
 A command completes as follows, and busy is low and CMD_DONE is set from the
 cycle after completion.
@@ -227,18 +312,24 @@ ordered WRITE       cycle A
 direct WRITE        cycle H + 1
 READ                the cycle in which ``unit_csr_rsp.valid`` is high. The entry is
                     written into STAGE0 to STAGE7 at the end of that cycle.
-READ, no answer     1,024 cycles after issue (after A for an ordered table), with
-                    error set and staging unchanged
-unknown table       cycle H + 1, with error set
+refused             cycle H + 1, with error set
 ==================  ================================================================
 
-While busy is set, a write to STAGE0 to STAGE7 or to CMD is held off. Its
-AWREADY and WREADY stay low until the command completes, and the write is then
-performed normally. Other registers, and reads of every register, are served as
-usual while a command is in flight. A ``unit_csr_rsp`` that arrives while no
-READ is waiting is ignored. Every table has exactly one unit that answers a
-READ, and it answers once. A READ that ended in error gives no guarantee for
-the next READ, so software treats that error as a fault of the core.
+There is no timeout. Every table has exactly one owner, which answers every
+READ that reaches it once, so the answer that completes a READ is always its
+own. A direct READ is answered in cycle H + 2, or H + 3 for TBL_BM_ADMIT. An
+ordered READ is answered a fixed time after the merge issues it on
+``psfp_lkp_item`` in cycle I: in cycle I + 6 for the lookup tables, I + 9 for
+the policing tables and I + 16 for the shaper tables. The merge issues it in
+cycle A + 2 at the earliest. It is later only by the cycles in which the merge
+issues the frames ahead of it, at most 6 × NUM_PORTS of them (merge section),
+at most one sweep op, and the cycles in which those frames wait for a credit
+from gg_qm.
+
+While busy is set, a write to STAGE0 to STAGE7 or to CMD is held. It is
+performed in the cycle after the command completes at the earliest, and the
+writes behind it wait with it (see Bus timing). A ``unit_csr_rsp`` that arrives
+while no READ is waiting is ignored.
 
 For example, to set the egress entry of port 3 (TBL_PORT_OUT, id 16) software
 writes the entry to STAGE0 to STAGE7, then writes 0x0010_0003 to CMD. It then
@@ -252,14 +343,14 @@ Counters
 Counters are 64 bits and wrap at 2^64. They are kept in two sets. Every port
 counter entry holds a frame count and an octet count, and every stream entry
 holds eight frame counts. An event adds one frame and its length to its entry.
-The length is L (no FCS) for the receive kinds, REFUSED and TX_GATE_DROP, and the length
-that the transmit port reports for TX.
+The length is L (no FCS) for the receive kinds, REFUSED and TX_GATE_DROP
+(``tx_csr_drop_len``), and the length that the transmit port reports for TX.
 
 Every event is counted, at any rate the units can produce it: one ingress event
-every two cycles, and a transmitted and a refused copy on every port in every
-cycle. Transmitted and refused copies are first summed per port in flops and
-reach the counter RAM a few cycles later, which software never sees because
-the snapshot includes those sums.
+every two cycles, and a transmitted, a refused and a gate-dropped copy on every
+port in every cycle. Copies of these three kinds are first summed per port in
+flops and reach the counter RAM a few cycles later, which software never sees
+because the snapshot includes those sums.
 
 Port counters, one entry per port and kind. The entry index is port × 16 +
 kind.
@@ -276,7 +367,8 @@ Kind   Name            Counts
 =====  ==============  ====================================================================
 
 The receive kinds are counted on the ingress port of the event, TX, REFUSED
-and TX_GATE_DROP on the egress port. The drop reasons are DROP_RX_ERROR (1), DROP_RX_OVERSIZE,
+and TX_GATE_DROP on the egress port. The drop reasons are DROP_RX_ERROR (1),
+DROP_RX_OVERSIZE,
 DROP_RX_RUNT, DROP_RX_NOBUF, DROP_VLAN_INGRESS, DROP_NO_DEST, DROP_SDU,
 DROP_BLOCKED, DROP_GATE, DROP_RED and DROP_RESIDENCE (11).
 
@@ -303,8 +395,8 @@ counter. That includes refused and transmitted copies that were still
 accumulating in flops. CNT_CTRL bit 0 (and STATUS snap_busy) reads 1 until the
 copy is complete, then SNAP_DONE is set. Counting goes on without loss while
 the copy is taken. A snapshot takes at most max(2 × NUM_INST, 64 × NUM_PORTS)
-+ 8 cycles (1,032 in the default build). A start written while a snapshot is running is ignored. The
-snapshot bank is zero after reset.
++ 8 cycles (1,032 in the default build). A start written while a snapshot is
+running is ignored. The snapshot bank is zero after reset.
 
 CNT_SEL picks the entry shown in the window at CNT_DATA0 to CNT_DATA15.
 

@@ -7,16 +7,25 @@ and stays reset while ``rst_n`` is low, whatever the clock does. The release is
 synchronized by a two-stage synchronizer, so the internal reset rises just
 after the second rising edge of ``clk`` at which ``rst_n`` is sampled high.
 
-We number the cycles from there. Cycle 0 is the first cycle with the internal
-reset released. Each unit then clears the state it keeps in RAM (valid bits,
+We number the cycles from there, and every section of this specification uses
+these numbers. Number the rising edges of ``clk`` from 1, edge 1 being the
+first that samples ``rst_n`` high. The internal reset rises just after edge 2.
+Cycle k is the clock period that starts at edge k + 2, so cycle 0 is the first
+cycle with the internal reset released, and its state changes take effect at
+edge 3. Each unit then clears the state it keeps in RAM (valid bits,
 reference counts, counters, the snapshot bank) in exactly N cycles, with
 
     N = gg_init_cycles(NUM_CELLS) = max(NUM_CELLS, 4,096)
 
 so N is 4,096 in the default build and NUM_CELLS in larger ones. Every unit
 raises its done flag in cycle N, and the top-level ``init_done`` is high from
-cycle N on. Counted from the first rising edge that samples ``rst_n`` high,
-``init_done`` rises after edge N + 2.
+cycle N on, which is just after edge N + 2.
+
+A testbench that raises ``rst_n`` between two edges should count the next edge
+as edge 1. For example, with ``rst_n`` raised 0.3 ns after an edge, cycle 0
+starts at the second edge after the rise, and in the default build an AXI4-Lite write offered
+from then on is handshaken in cycle 4,096, the period that starts at edge
+4,098.
 
 ================  ======================================================
 Cycle             State
@@ -30,7 +39,8 @@ N                 ``init_done`` high. Interfaces may take transfers.
 Until ``init_done``, every ``rx_tready`` and every ``tx_tvalid`` stay low, and
 AWREADY, WREADY, ARREADY and ``irq`` stay low. A transfer offered earlier, for
 example an AXI4-Lite write offered in cycle 0, simply waits. In that example
-the write handshake happens in cycle N and BVALID follows in cycle N + 1.
+the write handshakes happen in cycle N, the write is performed in that cycle,
+and BVALID follows in cycle N + 1.
 
 What a reset clears
 ~~~~~~~~~~~~~~~~~~~

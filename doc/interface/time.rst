@@ -41,7 +41,7 @@ wide and tb_now is A[47:8]. It evolves as follows:
 * tb_epoch(k + 1) = tb_epoch(k) + 1 when that sum carries out of bit 47, and
   tb_epoch(k) otherwise. tb_now and tb_epoch therefore change in the same cycle.
 
-A write to TIME_INCR whose AXI4-Lite write handshake is in cycle H gives
+A write to TIME_INCR with write cycle H (registers section) gives
 incr(k) = old value for k ≤ H and the new value from H + 1. So tb_now(H + 1)
 still grows by the old increment, and tb_now(H + 2) is the first value that
 includes the new one:
@@ -59,7 +59,7 @@ gPTP time
 
 The gPTP accumulator P is 88 bits wide and tb_ptp_now is P[87:8]. It is zero
 in cycle 0 and advances by PTP_INCR in the same way. A write to PTP_STEP2 with
-its handshake in cycle H adds the 80-bit step S (PTP_STEP2 to PTP_STEP0 as they
+write cycle H adds the 80-bit step S (PTP_STEP2 to PTP_STEP0 as they
 stand after that write) once, in the sum that ends cycle H + 1:
 
 * P(k + 1) = P(k) + ptp_incr(k) + (k = H + 1 ? S × 2^8 : 0), modulo 2^88
