@@ -159,6 +159,12 @@ module gg_top
   gg_len_t qm_csr_drop_len;
   logic [NUM_PORTS-1:0] tx_csr_evt_valid;
   gg_len_t [NUM_PORTS-1:0] tx_csr_evt_len;
+  logic [NUM_PORTS-1:0] tx_csr_drop_valid;
+  gg_len_t [NUM_PORTS-1:0] tx_csr_drop_len;
+
+  // Gate drops at transmission are not reported by gg_tx yet
+  assign tx_csr_drop_valid = '0;
+  assign tx_csr_drop_len   = '0;
 
   // Reset synchronizer
   gg_rst_sync u_rst_sync (
@@ -263,7 +269,9 @@ module gg_top
       .qm_csr_drop_valid   (qm_csr_drop_valid),
       .qm_csr_drop_len     (qm_csr_drop_len),
       .tx_csr_evt_valid    (tx_csr_evt_valid),
-      .tx_csr_evt_len      (tx_csr_evt_len)
+      .tx_csr_evt_len      (tx_csr_evt_len),
+      .tx_csr_drop_valid   (tx_csr_drop_valid),
+      .tx_csr_drop_len     (tx_csr_drop_len)
   );
 
   // Receive ports

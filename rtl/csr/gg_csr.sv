@@ -1,8 +1,8 @@
-// Register block. The AXI4-Lite front end hands us one write per handshake
-// cycle and one read one cycle after its handshake. Table commands go from the
-// staging registers to the merge or to every unit, and READ answers come back
-// into staging. Counters live in gg_csr_cnt, and the interrupt is the OR of
-// enabled sticky causes.
+// Register block. The AXI4-Lite front end hands us at most one write and one
+// read per cycle, each in bus order. Table commands are range-checked in their
+// write cycle and go from the staging registers to the merge or to every unit,
+// and READ answers come back into staging. Counters live in gg_csr_cnt, and the
+// interrupt is the OR of enabled sticky causes.
 module gg_csr
   import gg_pkg::*;
 #(
@@ -68,7 +68,9 @@ module gg_csr
     input logic       [NUM_PORTS-1:0] qm_csr_drop_valid,
     input gg_len_t                    qm_csr_drop_len,
     input logic       [NUM_PORTS-1:0] tx_csr_evt_valid,
-    input gg_len_t    [NUM_PORTS-1:0] tx_csr_evt_len
+    input gg_len_t    [NUM_PORTS-1:0] tx_csr_evt_len,
+    input logic       [NUM_PORTS-1:0] tx_csr_drop_valid,
+    input gg_len_t    [NUM_PORTS-1:0] tx_csr_drop_len
 );
 
   // Register offsets
@@ -110,8 +112,6 @@ module gg_csr
   localparam int IRQ_TS_IN_OVF = 4;
   localparam int IRQ_TS_OUT_OVF = 5;
   localparam int IRQ_LEARN_FAIL = 6;
-  localparam int CMD_TIMEOUT = 1024;
-  localparam int TIMER_W = $clog2(CMD_TIMEOUT);
   localparam int INIT_CYCLES = gg_init_cycles(NUM_CELLS);
   localparam int INIT_W = $clog2(INIT_CYCLES + 1);
 
@@ -281,6 +281,64 @@ module gg_csr
   assign csr_tb_ptp_step_valid = ptp_step_valid_q;
   assign csr_tb_ptp_step = ptp_step_q;
 
+  // Entry fields that name a resource of the build
+  localparam int STREAM_VALID = 63;
+  localparam int STREAM_HANDLE_LSB = 64;
+  localparam int FDB_VALID = 60;
+  localparam int FDB_STATIC = 61;
+  localparam int FDB_PORT_LSB = 80;
+  localparam int FILTER_METER_EN = 22;
+  localparam int FILTER_METER_LSB = 23;
+  localparam int FILTER_ATS_EN = 34;
+  localparam int FILTER_ATS_LSB = 35;
+  localparam int ATS_INST_GROUP_LSB = 64;
+  localparam int PORT_GROUP_LSB = 0;
+  localparam int PORT_GROUP_EN = 16;
+  localparam int NUM_GROUPS = NUM_INST / 2;
+
+  function automatic logic index_in_range(logic [4:0] table_id, logic [CMD_INDEX_W-1:0] index);
+    case (table_id)
+      5'(TBL_STREAM_HASH): return index < CMD_INDEX_W'(STREAM_SETS * STREAM_WAYS);
+      5'(TBL_STREAM_TCAM): return index < CMD_INDEX_W'(STREAM_TCAM);
+      5'(TBL_FDB): return index < CMD_INDEX_W'(FDB_SETS * FDB_WAYS);
+      5'(TBL_VLAN): return index < CMD_INDEX_W'(NUM_VLANS);
+      5'(TBL_FILTER), 5'(TBL_METER), 5'(TBL_ATS_INST): return index < CMD_INDEX_W'(NUM_INST);
+      5'(TBL_SGATE): return index < CMD_INDEX_W'(NUM_SGATES);
+      5'(TBL_SGATE_GCL): return index < CMD_INDEX_W'(NUM_SGATES * SGATE_LIST);
+      5'(TBL_ATS_GROUP): return index < CMD_INDEX_W'(NUM_GROUPS);
+      5'(TBL_PORT_IN), 5'(TBL_PORT_OUT), 5'(TBL_TAS), 5'(TBL_BM_ADMIT), 5'(TBL_QM_ADMIT):
+      return index < CMD_INDEX_W'(NUM_PORTS);
+      5'(TBL_ATS_PORT_GROUP), 5'(TBL_SQ_MAP), 5'(TBL_CBS), 5'(TBL_TAS_MAXSDU):
+      return index < CMD_INDEX_W'(NUM_PORTS * NUM_CLASSES);
+      5'(TBL_TAS_GCL): return index < CMD_INDEX_W'(NUM_PORTS * TAS_LIST);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic entry_in_range(logic [4:0] table_id, logic [CMD_DATA_W-1:0] entry);
+    logic handle_ok;
+    logic port_ok;
+    logic meter_ok;
+    logic ats_ok;
+    logic inst_group_ok;
+    logic port_group_ok;
+    handle_ok = !entry[STREAM_VALID] || 32'(entry[STREAM_HANDLE_LSB+:INST_W]) < NUM_INST;
+    port_ok = !entry[FDB_VALID] || entry[FDB_STATIC] ||
+        32'(entry[FDB_PORT_LSB+:PORT_W]) < NUM_PORTS;
+    meter_ok = !entry[FILTER_METER_EN] || 32'(entry[FILTER_METER_LSB+:INST_W]) < NUM_INST;
+    ats_ok = !entry[FILTER_ATS_EN] || 32'(entry[FILTER_ATS_LSB+:INST_W]) < NUM_INST;
+    inst_group_ok = 32'(entry[ATS_INST_GROUP_LSB+:GROUP_W]) < NUM_GROUPS;
+    port_group_ok = !entry[PORT_GROUP_EN] || 32'(entry[PORT_GROUP_LSB+:GROUP_W]) < NUM_GROUPS;
+    case (table_id)
+      5'(TBL_STREAM_HASH), 5'(TBL_STREAM_TCAM): return handle_ok;
+      5'(TBL_FDB): return port_ok;
+      5'(TBL_FILTER): return meter_ok && ats_ok;
+      5'(TBL_ATS_INST): return inst_group_ok;
+      5'(TBL_ATS_PORT_GROUP): return port_group_ok;
+      default: return 1'b1;
+    endcase
+  endfunction
+
   // Staging and table commands
   logic       [STAGE_WORDS-1:0][CSR_DATA_W-1:0] stage_q;
   gg_cmd_op_e                                   cmd_op_q;
@@ -289,47 +347,32 @@ module gg_csr
   logic                                         cmd_error_q;
   logic                                         cmd_psfp_valid_q;
   logic                                         cmd_direct_valid_q;
-  logic                                         cmd_unknown_q;
+  logic                                         cmd_refused_q;
   logic                                         cmd_wait_q;
-  logic       [    TIMER_W-1:0]                 cmd_timer_q;
-  logic                                         cmd_known;
+  logic                                         cmd_refused;
   logic                                         cmd_ordered;
   logic                                         cmd_accept;
-  logic                                         rsp_window;
+  logic                                         cmd_issued_read;
   logic                                         rsp_take;
   logic                                         cmd_done;
-  logic                                         cmd_fail;
-  logic                                         cmd_start_wait;
 
+  // Staging is final in the CMD write cycle, because one write is performed per
+  // cycle and staging writes are held while a command is busy.
   always_comb begin
     logic [4:0] table_id;
+    logic is_read;
     table_id = wr_data[20:16];
-    cmd_known = table_id <= 5'(TBL_ATS_PORT_GROUP) ||
-        (table_id >= 5'(TBL_PORT_OUT) && table_id <= 5'(TBL_QM_ADMIT));
+    is_read = wr_data[24];
+    cmd_refused = !index_in_range(table_id, wr_data[CMD_INDEX_W-1:0]) ||
+        (!is_read && !entry_in_range(table_id, stage_q));
     cmd_ordered = gg_table_ordered(gg_table_e'(table_id));
   end
 
   assign cmd_accept = cmd_psfp_valid_q && psfp_csr_cmd_ready;
-  assign rsp_window = cmd_wait_q || (cmd_op_q == CMD_READ && (cmd_direct_valid_q || cmd_accept));
-  assign rsp_take = rsp_window && unit_csr_rsp.valid;
-  assign cmd_start_wait = cmd_op_q == CMD_READ && (cmd_direct_valid_q || cmd_accept) &&
-      !unit_csr_rsp.valid;
-
-  always_comb begin
-    cmd_done = 1'b0;
-    cmd_fail = 1'b0;
-    if (cmd_unknown_q) begin
-      cmd_done = 1'b1;
-      cmd_fail = 1'b1;
-    end else if (cmd_op_q == CMD_WRITE && (cmd_direct_valid_q || cmd_accept)) begin
-      cmd_done = 1'b1;
-    end else if (rsp_take) begin
-      cmd_done = 1'b1;
-    end else if (cmd_wait_q && cmd_timer_q == TIMER_W'(CMD_TIMEOUT - 1)) begin
-      cmd_done = 1'b1;
-      cmd_fail = 1'b1;
-    end
-  end
+  assign cmd_issued_read = cmd_op_q == CMD_READ && (cmd_direct_valid_q || cmd_accept);
+  assign rsp_take = (cmd_wait_q || cmd_issued_read) && unit_csr_rsp.valid;
+  assign cmd_done = cmd_refused_q || rsp_take ||
+      (cmd_op_q == CMD_WRITE && (cmd_direct_valid_q || cmd_accept));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,34 +383,30 @@ module gg_csr
       cmd_error_q        <= 1'b0;
       cmd_psfp_valid_q   <= 1'b0;
       cmd_direct_valid_q <= 1'b0;
-      cmd_unknown_q      <= 1'b0;
+      cmd_refused_q      <= 1'b0;
       cmd_wait_q         <= 1'b0;
-      cmd_timer_q        <= '0;
     end else begin
       cmd_direct_valid_q <= 1'b0;
-      cmd_unknown_q      <= 1'b0;
+      cmd_refused_q      <= 1'b0;
       if (wr_to(wr_en, wr_addr, ADDR_CMD)) begin
         cmd_op_q           <= gg_cmd_op_e'(wr_data[24]);
         cmd_table_q        <= wr_data[20:16];
         cmd_index_q        <= wr_data[CMD_INDEX_W-1:0];
         cmd_busy_q         <= 1'b1;
-        cmd_psfp_valid_q   <= cmd_known && cmd_ordered;
-        cmd_direct_valid_q <= cmd_known && !cmd_ordered;
-        cmd_unknown_q      <= !cmd_known;
+        cmd_psfp_valid_q   <= !cmd_refused && cmd_ordered;
+        cmd_direct_valid_q <= !cmd_refused && !cmd_ordered;
+        cmd_refused_q      <= cmd_refused;
       end
       if (cmd_accept) begin
         cmd_psfp_valid_q <= 1'b0;
       end
-      if (cmd_start_wait) begin
-        cmd_wait_q  <= 1'b1;
-        cmd_timer_q <= '0;
-      end else if (cmd_wait_q) begin
-        cmd_timer_q <= cmd_timer_q + 1'b1;
+      if (cmd_issued_read && !unit_csr_rsp.valid) begin
+        cmd_wait_q <= 1'b1;
       end
       if (cmd_done) begin
         cmd_busy_q  <= 1'b0;
         cmd_wait_q  <= 1'b0;
-        cmd_error_q <= cmd_fail;
+        cmd_error_q <= cmd_refused_q;
       end
     end
   end
@@ -427,23 +466,25 @@ module gg_csr
       .NUM_PORTS(NUM_PORTS),
       .NUM_INST (NUM_INST)
   ) u_cnt (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cnt_clear_done(cnt_clear_done),
-      .snap_start    (snap_start_q),
-      .snap_busy     (snap_busy),
-      .snap_done     (snap_done),
-      .rd_en         (cnt_rd_en),
-      .rd_stream     (cnt_sel_stream_q),
-      .rd_index      (cnt_sel_index_q),
-      .rd_word       (rd_addr[5:2]),
-      .rd_data       (cnt_rd_data),
-      .in_evt_valid  (qm_csr_in_evt_valid),
-      .in_evt        (qm_csr_in_evt),
-      .drop_valid    (qm_csr_drop_valid),
-      .drop_len      (qm_csr_drop_len),
-      .tx_valid      (tx_csr_evt_valid),
-      .tx_len        (tx_csr_evt_len)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cnt_clear_done (cnt_clear_done),
+      .snap_start     (snap_start_q),
+      .snap_busy      (snap_busy),
+      .snap_done      (snap_done),
+      .rd_en          (cnt_rd_en),
+      .rd_stream      (cnt_sel_stream_q),
+      .rd_index       (cnt_sel_index_q),
+      .rd_word        (rd_addr[5:2]),
+      .rd_data        (cnt_rd_data),
+      .in_evt_valid   (qm_csr_in_evt_valid),
+      .in_evt         (qm_csr_in_evt),
+      .drop_valid     (qm_csr_drop_valid),
+      .drop_len       (qm_csr_drop_len),
+      .tx_valid       (tx_csr_evt_valid),
+      .tx_len         (tx_csr_evt_len),
+      .gate_drop_valid(tx_csr_drop_valid),
+      .gate_drop_len  (tx_csr_drop_len)
   );
 
   // Interrupt

@@ -26,6 +26,15 @@ module gg_csr_chk
     input logic [           1:0] s_axil_rresp,
     input logic                  irq,
 
+    input logic aw_push,
+    input logic aw_full,
+    input logic w_push,
+    input logic w_full,
+    input logic wr_en,
+    input logic wr_hold,
+    input logic rd_en,
+    input logic rd_busy,
+
     input logic    csr_psfp_cmd_valid,
     input logic    psfp_csr_cmd_ready,
     input gg_cmd_t csr_psfp_cmd,
@@ -39,7 +48,7 @@ module gg_csr_chk
     // verilator lint_on UNUSEDSIGNAL
     input logic                           evt_push,
     input logic                           evt_full,
-    input gg_drop_evt_t [2*NUM_PORTS-1:0] acc,
+    input gg_drop_evt_t [3*NUM_PORTS-1:0] acc,
     input logic                           snap_busy,
     input logic                           snap_start
 );
@@ -59,22 +68,24 @@ module gg_csr_chk
   assert property (!init_done |-> !irq);
 
   // Write channel
-  a_aw_w_together :
-  assert property (s_axil_awready == s_axil_wready);
-  a_write_needs_both :
-  assert property (s_axil_awready |-> s_axil_awvalid && s_axil_wvalid);
+  a_aw_buffer :
+  assert property (aw_push |-> s_axil_awvalid && s_axil_awready && !aw_full);
+  a_w_buffer :
+  assert property (w_push |-> s_axil_wvalid && s_axil_wready && !w_full);
+  a_write_not_held :
+  assert property (wr_en |-> !wr_hold);
+  a_write_b_free :
+  assert property (wr_en |-> !s_axil_bvalid || s_axil_bready);
   a_b_after_write :
-  assert property (s_axil_awready |=> s_axil_bvalid);
+  assert property (wr_en |=> s_axil_bvalid);
   a_b_held :
   assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
-  a_one_write :
-  assert property (s_axil_bvalid |-> !s_axil_awready);
   a_bresp_legal :
   assert property (s_axil_bvalid |-> s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10);
 
   // Read channel
   a_r_latency :
-  assert property (s_axil_arvalid && s_axil_arready |-> ##3 s_axil_rvalid);
+  assert property (rd_en |-> ##2 s_axil_rvalid);
   a_r_held :
   assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
@@ -82,10 +93,11 @@ module gg_csr_chk
       s_axil_rresp
   ));
   a_one_read :
-  assert property (s_axil_arvalid && s_axil_arready |=> !s_axil_arready [* 2] ##1
-                   !s_axil_arready || $past(
-      s_axil_rvalid && s_axil_rready
-  ));
+  assert property (s_axil_arvalid && s_axil_arready |=> rd_busy);
+  a_no_ar_while_busy :
+  assert property (rd_busy |-> !s_axil_arready);
+  a_read_while_busy :
+  assert property (rd_en |-> rd_busy && !s_axil_rvalid);
   a_no_ar_during_r :
   assert property (s_axil_rvalid |-> !s_axil_arready);
   a_rresp_legal :
@@ -111,7 +123,7 @@ module gg_csr_chk
                    (!qm_csr_in_evt.stream_hit || 32'(qm_csr_in_evt.stream) < NUM_INST));
   a_evt_queue :
   assert property (evt_push |-> !evt_full);
-  for (genvar i = 0; i < 2 * NUM_PORTS; i++) begin : g_acc
+  for (genvar i = 0; i < 3 * NUM_PORTS; i++) begin : g_acc
     a_acc_frames :
     assert property (acc[i].frames != '1);
   end
@@ -148,6 +160,14 @@ bind gg_csr gg_csr_chk #(
     .s_axil_rdata       (s_axil_rdata),
     .s_axil_rresp       (s_axil_rresp),
     .irq                (irq),
+    .aw_push            (u_axil.aw_push),
+    .aw_full            (u_axil.aw_full),
+    .w_push             (u_axil.w_push),
+    .w_full             (u_axil.w_full),
+    .wr_en              (wr_en),
+    .wr_hold            (wr_hold),
+    .rd_en              (rd_en),
+    .rd_busy            (u_axil.rd_busy_q),
     .csr_psfp_cmd_valid (csr_psfp_cmd_valid),
     .psfp_csr_cmd_ready (psfp_csr_cmd_ready),
     .csr_psfp_cmd       (csr_psfp_cmd),

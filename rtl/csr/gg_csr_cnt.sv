@@ -1,8 +1,9 @@
 // Per-port and per-stream 64-bit counters in RAM with an atomic snapshot.
 // Each set has a three-stage read-modify-write pipeline with bypasses, fed by
-// ingress events and by per-port accumulators of transmitted and refused copies
-// that are drained in turn. A snapshot flips a phase bit, after which the first
-// update of each entry, or a sweep, copies its old value to the snapshot bank.
+// ingress events and by per-port accumulators of transmitted, refused and
+// gate-dropped copies that are drained in turn. A snapshot flips a phase bit,
+// after which the first update of each entry, or a sweep, copies its old value
+// to the snapshot bank.
 module gg_csr_cnt
   import gg_pkg::*;
 #(
@@ -28,18 +29,22 @@ module gg_csr_cnt
     input logic       [NUM_PORTS-1:0] drop_valid,
     input gg_len_t                    drop_len,
     input logic       [NUM_PORTS-1:0] tx_valid,
-    input gg_len_t    [NUM_PORTS-1:0] tx_len
+    input gg_len_t    [NUM_PORTS-1:0] tx_len,
+    input logic       [NUM_PORTS-1:0] gate_drop_valid,
+    input gg_len_t    [NUM_PORTS-1:0] gate_drop_len
 );
 
   localparam int CNT_W = 64;
   localparam int KINDS = 16;
   localparam int KIND_TX = 12;
   localparam int KIND_REFUSED = 13;
+  localparam int KIND_GATE_DROP = 14;
   localparam int PORT_DEPTH = NUM_PORTS * KINDS;
   localparam int PORT_ADDR_W = $clog2(PORT_DEPTH);
   localparam int STREAM_ADDR_W = (NUM_INST > 1) ? $clog2(NUM_INST) : 1;
   localparam int STREAM_CNTS = 8;
-  localparam int NUM_ACC = 2 * NUM_PORTS;
+  localparam int ACC_KINDS = 3;
+  localparam int NUM_ACC = ACC_KINDS * NUM_PORTS;
   localparam int ACC_IDX_W = $clog2(NUM_ACC);
   localparam int ACC_FRAMES_W = 16;
   localparam int ACC_OCTETS_W = LEN_W + 16;
@@ -99,16 +104,20 @@ module gg_csr_cnt
   gg_len_t                    drop_len_q;
   logic       [NUM_PORTS-1:0] tx_valid_q;
   gg_len_t    [NUM_PORTS-1:0] tx_len_q;
+  logic       [NUM_PORTS-1:0] gate_drop_valid_q;
+  gg_len_t    [NUM_PORTS-1:0] gate_drop_len_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_evt_valid_q <= 1'b0;
-      drop_valid_q   <= '0;
-      tx_valid_q     <= '0;
+      in_evt_valid_q    <= 1'b0;
+      drop_valid_q      <= '0;
+      tx_valid_q        <= '0;
+      gate_drop_valid_q <= '0;
     end else begin
-      in_evt_valid_q <= in_evt_valid;
-      drop_valid_q   <= drop_valid;
-      tx_valid_q     <= tx_valid;
+      in_evt_valid_q    <= in_evt_valid;
+      drop_valid_q      <= drop_valid;
+      tx_valid_q        <= tx_valid;
+      gate_drop_valid_q <= gate_drop_valid;
     end
   end
 
@@ -122,6 +131,9 @@ module gg_csr_cnt
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (tx_valid[p]) begin
         tx_len_q[p] <= tx_len[p];
+      end
+      if (gate_drop_valid[p]) begin
+        gate_drop_len_q[p] <= gate_drop_len[p];
       end
     end
   end
@@ -162,7 +174,7 @@ module gg_csr_cnt
 
   assign evt_pop = !evt_empty && !clear_q;
 
-  // Copy accumulators, transmitted copies first, then refused copies
+  // Copy accumulators, one bank per kind: transmitted, refused, gate-dropped
   gg_drop_evt_t [NUM_ACC-1:0] acc_q;
   gg_drop_evt_t [NUM_ACC-1:0] acc_next;
   gg_drop_evt_t [NUM_ACC-1:0] pend_q;
@@ -181,6 +193,8 @@ module gg_csr_cnt
       acc_incoming_len[p] = tx_len_q[p];
       acc_incoming[NUM_PORTS+p] = drop_valid_q[p];
       acc_incoming_len[NUM_PORTS+p] = drop_len_q;
+      acc_incoming[2*NUM_PORTS+p] = gate_drop_valid_q[p];
+      acc_incoming_len[2*NUM_PORTS+p] = gate_drop_len_q[p];
     end
     for (int i = 0; i < NUM_ACC; i++) begin
       drain_req[i] = acc_q[i].frames != '0;
@@ -236,15 +250,28 @@ module gg_csr_cnt
   port_op_t port_s2_q;
   logic sweep_turn_q;
   logic port_sweep_take;
-  logic [ACC_IDX_W-1:0] drain_port;
   logic [PORT_ADDR_W-1:0] drain_addr;
+
+  // Accumulator index to counter address and back
+  function automatic logic [PORT_ADDR_W-1:0] acc_addr(logic [ACC_IDX_W-1:0] index);
+    logic [ACC_IDX_W-1:0] port;
+    logic [3:0] kind;
+    if (index >= ACC_IDX_W'(2 * NUM_PORTS)) begin
+      port = index - ACC_IDX_W'(2 * NUM_PORTS);
+      kind = 4'(KIND_GATE_DROP);
+    end else if (index >= ACC_IDX_W'(NUM_PORTS)) begin
+      port = index - ACC_IDX_W'(NUM_PORTS);
+      kind = 4'(KIND_REFUSED);
+    end else begin
+      port = index;
+      kind = 4'(KIND_TX);
+    end
+    return PORT_ADDR_W'(port) * PORT_ADDR_W'(KINDS) + PORT_ADDR_W'(kind);
+  endfunction
 
   assign port_sweep_take = !clear_q && evt_empty && port_sweep_q && (sweep_turn_q || !drain_any);
   assign drain_take = !clear_q && evt_empty && drain_any && !port_sweep_take;
-  assign drain_port = (drain_index >= ACC_IDX_W'(NUM_PORTS)) ?
-      drain_index - ACC_IDX_W'(NUM_PORTS) : drain_index;
-  assign drain_addr = PORT_ADDR_W'(drain_port) * PORT_ADDR_W'(KINDS) +
-      PORT_ADDR_W'((drain_index >= ACC_IDX_W'(NUM_PORTS)) ? KIND_REFUSED : KIND_TX);
+  assign drain_addr = acc_addr(drain_index);
 
   always_comb begin
     port_s0 = '0;
@@ -411,16 +438,19 @@ module gg_csr_cnt
     end
   end
 
-  // The copy of a TX or REFUSED entry adds what its accumulator held at the
-  // snapshot, because those copies reach the RAM only later.
+  // The copy of a TX, REFUSED or TX_GATE_DROP entry adds what its accumulator
+  // held at the snapshot, because those copies reach the RAM only later.
   always_comb begin
     logic [3:0] kind;
     logic [PORT_ADDR_W-5:0] port;
     kind = port_s2_q.addr[3:0];
     port = port_s2_q.addr[PORT_ADDR_W-1:4];
-    port_s2_pending = kind == 4'(KIND_TX) || kind == 4'(KIND_REFUSED);
-    port_s2_acc = (kind == 4'(KIND_REFUSED)) ? ACC_IDX_W'(port) + ACC_IDX_W'(NUM_PORTS) :
-        ACC_IDX_W'(port);
+    port_s2_pending = kind == 4'(KIND_TX) || kind == 4'(KIND_REFUSED) || kind == 4'(KIND_GATE_DROP);
+    case (kind)
+      4'(KIND_REFUSED): port_s2_acc = ACC_IDX_W'(port) + ACC_IDX_W'(NUM_PORTS);
+      4'(KIND_GATE_DROP): port_s2_acc = ACC_IDX_W'(port) + ACC_IDX_W'(2 * NUM_PORTS);
+      default: port_s2_acc = ACC_IDX_W'(port);
+    endcase
     pend_value = '0;
     for (int i = 0; i < NUM_ACC; i++) begin
       if (port_s2_acc == ACC_IDX_W'(i)) begin

@@ -50,9 +50,9 @@ module tb_csr;
   logic learn_fail = 0;
   logic in_evt_valid = 0;
   gg_in_evt_t in_evt = '0;
-  logic [NUM_PORTS-1:0] drop_valid = '0, tx_valid = '0;
+  logic [NUM_PORTS-1:0] drop_valid = '0, tx_valid = '0, gate_valid = '0;
   gg_len_t drop_len = '0;
-  gg_len_t [NUM_PORTS-1:0] tx_len = '0;
+  gg_len_t [NUM_PORTS-1:0] tx_len = '0, gate_len = '0;
   logic [NUM_PORTS-1:0] rx_ts_valid = '0, tx_ts_valid = '0;
   gg_ts_evt_t [NUM_PORTS-1:0] rx_ts = '0, tx_ts = '0;
   logic csr_init_done;
@@ -145,7 +145,9 @@ module tb_csr;
       .qm_csr_drop_valid(drop_valid),
       .qm_csr_drop_len(drop_len),
       .tx_csr_evt_valid(tx_valid),
-      .tx_csr_evt_len(tx_len)
+      .tx_csr_evt_len(tx_len),
+      .tx_csr_drop_valid(gate_valid),
+      .tx_csr_drop_len(gate_len)
   );
 
   task automatic check(input bit ok, input string what);
@@ -164,6 +166,13 @@ module tb_csr;
     else cyc <= cyc + 1;
   end
 
+  // Rising edges counted from the first that samples rst_n high
+  int unsigned edge_count;
+  always @(posedge clk) begin
+    if (!rst_n) edge_count <= 0;
+    else edge_count <= edge_count + 1;
+  end
+
   task automatic step_in();
     @(posedge clk);
     #0.1;
@@ -172,28 +181,199 @@ module tb_csr;
   // Random ready timing knob
   int ready_bias = 50;
 
-  // AXI4-Lite master
+  // Bus reference model. It follows the slave rules of the specification from
+  // the signals at the ports: it predicts every ready, the write cycle of each
+  // write, the cycle each read is performed and the response valids.
+  logic [15:0] model_aw_addr[$];
+  logic [31:0] model_w_data[$];
+  int unsigned model_w_cycle[$];
+  bit model_busy;
+  bit model_wr_done;
+  logic [15:0] model_wr_addr;
+  logic [31:0] model_wr_data;
+  int unsigned model_wr_cycle;
+  int unsigned model_writes;
+  int unsigned model_wr_cycles[$];
+  bit model_b_valid;
+  logic [1:0] model_b_resp;
+  bit model_rd_busy;
+  bit model_rd_pending;
+  int model_rd_wait;
+  int unsigned model_rd_due;
+  bit model_r_valid;
+  logic [1:0] model_r_resp;
+  bit model_rd_known;
+  logic [31:0] model_rd_value;
+  int unsigned model_rd_cycle;
+  logic [15:0] model_rd_addr;
+  int unsigned model_reads;
+  logic [31:0] model_rd_mask;
+  logic [31:0] model_regs[logic [15:0]];
+  logic [31:0] cmd_word;
+  bit cmd_error_model;
+
+  function automatic bit mapped(logic [15:0] addr);
+    int word = addr >> 2;
+    return word <= 5 || (word >= 8 && word <= 20 && word != 15) || (word >= 24 && word < 32) ||
+        word == 32 || word == 36 || word == 37 || (word >= 64 && word < 88);
+  endfunction
+
+  function automatic bit held_by_command(logic [15:0] addr);
+    return (addr >> 2) == (A_CMD >> 2) || ((addr >> 2) >= (A_STAGE >> 2) && (addr >> 2) < (A_STAGE >> 2) + 8);
+  endfunction
+
+  function automatic logic [31:0] register_mask(logic [15:0] addr);
+    case (addr & 16'hfffc)
+      A_MFL: return 32'h3fff;
+      A_IRQE: return 32'h7f;
+      16'h0024: return 32'hffff_ffff;
+      default: return (held_by_command(addr) && (addr >> 2) != (A_CMD >> 2)) ? 32'hffff_ffff : 0;
+    endcase
+  endfunction
+
+  // Expected value of a read performed now, with the bits that are checked
+  function automatic logic [31:0] read_value(logic [15:0] addr);
+    if (addr == A_STATUS) return {28'h0, cmd_error_model, 1'b0, model_busy, 1'b1};
+    if (addr == A_CMD)
+      return {model_busy, cmd_error_model, 5'h00, cmd_word[24], 3'h0, cmd_word[20:0]};
+    return model_regs[addr];
+  endfunction
+
+  function automatic logic [31:0] read_mask(logic [15:0] addr);
+    return (addr == A_STATUS) ? 32'hb : 32'hffff_ffff;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n_sync) begin
+      model_aw_addr.delete();
+      model_w_data.delete();
+      model_w_cycle.delete();
+      model_busy = 0;
+      model_wr_done = 0;
+      model_b_valid = 0;
+      model_rd_busy = 0;
+      model_rd_pending = 0;
+      model_r_valid = 0;
+      model_rd_due = '1;
+      model_regs.delete();
+      model_regs[A_MFL] = 1518;
+      model_regs[A_IRQE] = 0;
+      model_regs[16'h0024] = 0;
+      for (int k = 0; k < 8; k++) model_regs[A_STAGE+4*k] = 0;
+    end else begin
+      int complete;
+
+      // Outputs predicted for this cycle
+      check(awready == (csr_init_done && model_aw_addr.size() < 2),
+            "AWREADY differs from the model");
+      check(wready == (csr_init_done && model_w_data.size() < 2), "WREADY differs from the model");
+      check(arready == (csr_init_done && !model_rd_busy), "ARREADY differs from the model");
+      check(bvalid == model_b_valid, $sformatf("BVALID %0d, model %0d", bvalid, model_b_valid));
+      if (bvalid && model_b_valid) check(bresp == model_b_resp, "BRESP differs from the model");
+      check(rvalid == model_r_valid, $sformatf("RVALID %0d, model %0d", rvalid, model_r_valid));
+      if (rvalid && model_r_valid) begin
+        check(rresp == model_r_resp, "RRESP differs from the model");
+        if (model_rd_known)
+          check((rdata & model_rd_mask) == (model_rd_value & model_rd_mask), $sformatf(
+                "read of cycle %0d returned %h, model %h", model_rd_cycle, rdata, model_rd_value));
+      end
+
+      // Handshakes of this cycle
+      if (awvalid && awready) model_aw_addr.push_back(awaddr);
+      if (wvalid && wready) begin
+        model_w_data.push_back(wdata);
+        model_w_cycle.push_back(cyc);
+      end
+
+      // Write performed in this cycle
+      model_wr_done = 0;
+      if (model_aw_addr.size() > 0 && model_w_data.size() > 0 && (!bvalid || bready) &&
+          !(model_busy && held_by_command(
+              model_aw_addr[0]
+          ))) begin
+        model_wr_done = 1;
+        model_wr_addr = model_aw_addr.pop_front();
+        model_wr_data = model_w_data.pop_front();
+        void'(model_w_cycle.pop_front());
+        model_wr_cycle = cyc;
+        model_writes++;
+        model_wr_cycles.push_back(cyc);
+      end
+      complete = (model_aw_addr.size() < model_w_data.size()) ? model_aw_addr.size() :
+          model_w_data.size();
+
+      // Read performed in this cycle, before the write of this cycle lands
+      if (arvalid && arready) begin
+        model_rd_busy = 1;
+        model_rd_pending = 1;
+        model_rd_wait = complete;
+        model_r_resp = mapped(araddr) ? 2'b00 : 2'b10;
+        model_rd_value = 0;
+        model_rd_known = model_regs.exists(araddr & 16'hfffc) || (araddr & 16'hfffc) == A_STATUS ||
+            (araddr & 16'hfffc) == A_CMD;
+        model_rd_addr = araddr & 16'hfffc;
+      end else if (model_rd_pending) begin
+        if (model_rd_wait == 0) begin
+          model_rd_pending = 0;
+          model_rd_due = cyc + 2;
+          model_reads++;
+          if (model_rd_known) begin
+            model_rd_value = read_value(model_rd_addr);
+            model_rd_mask  = read_mask(model_rd_addr);
+          end
+          model_rd_cycle = cyc;
+        end else if (model_wr_done) begin
+          model_rd_wait--;
+        end
+      end
+      if (rvalid && rready) begin
+        model_rd_busy = 0;
+        model_r_valid = 0;
+      end
+      if (cyc + 1 == model_rd_due) model_r_valid = 1;
+
+      // Response of this cycle's write, and the register state it leaves
+      if (model_wr_done) begin
+        model_b_valid = 1;
+        model_b_resp  = mapped(model_wr_addr) ? 2'b00 : 2'b10;
+        if (model_regs.exists(model_wr_addr & 16'hfffc))
+          model_regs[model_wr_addr&16'hfffc] = model_wr_data & register_mask(model_wr_addr);
+      end else if (bready) begin
+        model_b_valid = 0;
+      end
+    end
+  end
+
+  // AXI4-Lite master, one access at a time. The address and data channels run
+  // on their own delays, so either can go first. hs is the cycle of the later
+  // handshake, and the model gives the write cycle.
   task automatic axi_write(input logic [15:0] addr, input logic [31:0] data,
                            output logic [1:0] resp, output int unsigned hs);
-    int aw_delay = $urandom_range(0, 2);
-    int w_delay = $urandom_range(0, 2);
-    int t = 0;
+    int aw_delay = $urandom_range(0, 3);
+    int w_delay = $urandom_range(0, 3);
+    int unsigned aw_hs, w_hs;
     step_in();
-    awaddr = addr;
-    wdata  = data;
-    while (1) begin
-      if (t >= aw_delay) awvalid = 1;
-      if (t >= w_delay) wvalid = 1;
-      @(negedge clk);
-      if (awvalid && wvalid && awready) break;
-      check(!awready && !wready, "ready without both valids");
-      step_in();
-      t++;
-    end
-    hs = cyc;
-    step_in();
-    awvalid = 0;
-    wvalid  = 0;
+    fork
+      begin
+        repeat (aw_delay) step_in();
+        awaddr  = addr;
+        awvalid = 1;
+        do @(negedge clk); while (!awready);
+        aw_hs = cyc;
+        step_in();
+        awvalid = 0;
+      end
+      begin
+        repeat (w_delay) step_in();
+        wdata  = data;
+        wvalid = 1;
+        do @(negedge clk); while (!wready);
+        w_hs = cyc;
+        step_in();
+        wvalid = 0;
+      end
+    join
+    hs = (aw_hs > w_hs) ? aw_hs : w_hs;
     while (1) begin
       bready = ($urandom_range(0, 99) < ready_bias);
       @(negedge clk);
@@ -245,6 +425,95 @@ module tb_csr;
     check(resp == 2'b00, $sformatf("read 0x%04x response %0d", addr, resp));
   endtask
 
+  // Streaming master for the bus tests. Each channel runs on its own: a valid
+  // is raised with its own probability, held until the handshake, and the
+  // write address channel may start a few cycles before or after the data.
+  localparam logic [15:0] BUS_REGS[12] = '{
+      A_MFL,
+      16'h0024,
+      A_IRQE,
+      A_STAGE,
+      A_STAGE + 4,
+      A_STAGE + 8,
+      A_STAGE + 12,
+      A_STAGE + 16,
+      A_STAGE + 20,
+      A_STAGE + 24,
+      A_STAGE + 28,
+      16'h0200
+  };
+
+  task automatic stream_writes(input int count, input int aw_start, input int w_start,
+                               input int aw_pct, input int w_pct, input int b_pct);
+    logic [15:0] addrs[$];
+    int unsigned responses = 0;
+    for (int i = 0; i < count; i++) addrs.push_back(BUS_REGS[$urandom_range(0, 11)]);
+    step_in();
+    fork
+      begin
+        repeat (aw_start) step_in();
+        foreach (addrs[i]) begin
+          while ($urandom_range(1, 100) > aw_pct) step_in();
+          awaddr  = addrs[i];
+          awvalid = 1;
+          do @(negedge clk); while (!awready);
+          step_in();
+          awvalid = 0;
+        end
+      end
+      begin
+        repeat (w_start) step_in();
+        for (int i = 0; i < count; i++) begin
+          while ($urandom_range(1, 100) > w_pct) step_in();
+          wdata  = $urandom;
+          wvalid = 1;
+          do @(negedge clk); while (!wready);
+          step_in();
+          wvalid = 0;
+        end
+      end
+      begin
+        while (responses < count) begin
+          bready = $urandom_range(1, 100) <= b_pct;
+          @(negedge clk);
+          if (bvalid && bready) responses++;
+          step_in();
+        end
+        bready = 0;
+      end
+    join
+  endtask
+
+  task automatic stream_reads(input int count, input int ar_pct, input int r_pct);
+    for (int i = 0; i < count; i++) begin
+      while ($urandom_range(1, 100) > ar_pct) step_in();
+      case ($urandom_range(
+          0, 3
+      ))
+        0: araddr = A_STATUS;
+        1: araddr = A_ID;
+        default: araddr = BUS_REGS[$urandom_range(0, 11)];
+      endcase
+      arvalid = 1;
+      do @(negedge clk); while (!arready);
+      step_in();
+      arvalid = 0;
+      while (1) begin
+        rready = $urandom_range(1, 100) <= r_pct;
+        @(negedge clk);
+        if (rvalid && rready) break;
+        step_in();
+      end
+      step_in();
+      rready = 0;
+    end
+  endtask
+
+  task automatic command(input int op, input int table_id, input int index);
+    wr(A_CMD, (op << 24) | (table_id << 16) | (index & 16'hffff));
+    wait_status_clear(32'h2, 3000);
+  endtask
+
   // Local and gPTP time model
   logic [47:0] now_model;
   logic [7:0] epoch_model;
@@ -258,6 +527,7 @@ module tb_csr;
   logic [79:0] ptp_hist[int];
 
   always @(negedge clk) begin
+    #0.05;
     if (!rst_n_sync) begin
       now_model = 0;
       epoch_model = 0;
@@ -285,14 +555,14 @@ module tb_csr;
       epoch_model = epoch_model + 8'(sum[48]);
       ptp_model = ptp_model + 88'(pincr_model) +
           ((cyc == step_apply_cycle) ? {step_reg_model, 8'h00} : 88'h0);
-      if (awvalid && wvalid && awready) begin
-        case (awaddr)
-          A_TINC:  incr_model = wdata;
-          A_PINC:  pincr_model = wdata;
-          A_STEP0: step_reg_model[31:0] = wdata;
-          A_STEP1: step_reg_model[63:32] = wdata;
+      if (model_wr_done) begin
+        case (model_wr_addr)
+          A_TINC:  incr_model = model_wr_data;
+          A_PINC:  pincr_model = model_wr_data;
+          A_STEP0: step_reg_model[31:0] = model_wr_data;
+          A_STEP1: step_reg_model[63:32] = model_wr_data;
           A_STEP2: begin
-            step_reg_model[79:64] = wdata[15:0];
+            step_reg_model[79:64] = model_wr_data[15:0];
             step_apply_cycle = cyc + 1;
           end
           default: ;
@@ -301,13 +571,19 @@ module tb_csr;
     end
   end
 
-  // Table owners
+  // Table owners and the command model
   logic [255:0] table_model[int];
   int unsigned cmd_write_cycle;
+  bit cmd_refused;
   bit cmd_offered;
+  bit cmd_issued;
+  int unsigned cmd_refused_count;
   int rsp_due = -1;
   logic [255:0] rsp_data;
   bit psfp_stall;
+  int late_answer = 0;
+  bit stray_answer;
+  int unsigned stray_answers;
 
   function automatic int key(int table_id, int index);
     return table_id * 65536 + index;
@@ -318,33 +594,111 @@ module tb_csr;
     return {8{32'(key(table_id, index)) ^ 32'hdead_0000}};
   endfunction
 
+  // Table sizes and entry fields of the specification
+  function automatic int table_size(int table_id);
+    case (table_id)
+      0: return 1024;
+      1: return 32;
+      2: return 8192;
+      3: return 4096;
+      4, 16, 19, 21, 22: return NUM_PORTS;
+      5, 8, 9: return NUM_INST;
+      6: return 32;
+      7: return 512;
+      10: return NUM_INST / 2;
+      11, 17, 18, 23: return NUM_PORTS * 8;
+      20: return NUM_PORTS * 64;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit entry_fits(int table_id, logic [255:0] entry);
+    case (table_id)
+      0, 1: return !entry[63] || entry[74:64] < NUM_INST;
+      2: return !entry[60] || entry[61] || entry[83:80] < NUM_PORTS;
+      5: return (!entry[22] || entry[33:23] < NUM_INST) && (!entry[34] || entry[45:35] < NUM_INST);
+      9: return entry[73:64] < NUM_INST / 2;
+      11: return !entry[16] || entry[9:0] < NUM_INST / 2;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic logic [255:0] staged();
+    logic [255:0] entry;
+    for (int k = 0; k < 8; k++) entry[32*k+:32] = model_regs[A_STAGE+4*k];
+    return entry;
+  endfunction
+
+  function automatic void command_done(bit error);
+    model_busy = 0;
+    cmd_error_model = error;
+  endfunction
+
   always @(negedge clk) begin
-    if (rst_n_sync) begin
-      if (awvalid && wvalid && awready && awaddr == A_CMD) begin
-        cmd_write_cycle = cyc;
-        cmd_offered = 0;
+    #0.05;
+    if (!rst_n_sync) begin
+      cmd_error_model = 0;
+      cmd_word = 0;
+      cmd_issued = 0;
+      rsp_due = -1;
+    end else begin
+      int table_id;
+      table_id = cmd_word[20:16];
+      if (cmd_refused && model_busy && cyc == cmd_write_cycle + 1) begin
+        command_done(1);
+        cmd_refused_count++;
       end
       if (psfp_valid && !cmd_offered) begin
         check(cyc == cmd_write_cycle + 1, "ordered command not offered in H + 1");
+        check(!cmd_refused, $sformatf("refused command %08x offered to the merge", cmd_word));
         cmd_offered = 1;
       end
+      if (psfp_valid || dcmd_valid)
+        check(
+            {psfp_valid ? psfp_cmd.op : dcmd.op, 3'b000, psfp_valid ? psfp_cmd.table_id : dcmd.table_id,
+               psfp_valid ? psfp_cmd.index : dcmd.index} == cmd_word[24:0] &&
+              (psfp_valid ? psfp_cmd.data : dcmd.data) == staged(),
+            "issued command differs from the CMD write and staging");
       if (dcmd_valid) begin
         check(cyc == cmd_write_cycle + 1, "direct command not issued in H + 1");
+        check(!cmd_refused, $sformatf("refused command %08x issued", cmd_word));
         check(!gg_table_ordered(dcmd.table_id), "direct command for an ordered table");
-        if (dcmd.op == CMD_WRITE) table_model[key(dcmd.table_id, dcmd.index)] = dcmd.data;
-        else begin
-          rsp_due  = cyc + $urandom_range(1, 8);
+        if (dcmd.op == CMD_WRITE) begin
+          table_model[key(dcmd.table_id, dcmd.index)] = dcmd.data;
+          command_done(0);
+        end else begin
+          rsp_due = cyc + ((late_answer > 0) ? late_answer : $urandom_range(1, 8));
           rsp_data = entry_of(dcmd.table_id, dcmd.index);
+          cmd_issued = 1;
         end
       end
       if (psfp_valid && psfp_ready) begin
         check(gg_table_ordered(psfp_cmd.table_id), "ordered command for a direct table");
-        if (psfp_cmd.op == CMD_WRITE)
+        if (psfp_cmd.op == CMD_WRITE) begin
           table_model[key(psfp_cmd.table_id, psfp_cmd.index)] = psfp_cmd.data;
-        else begin
-          rsp_due  = cyc + $urandom_range(3, 40);
+          command_done(0);
+        end else begin
+          rsp_due = cyc + ((late_answer > 0) ? late_answer : $urandom_range(3, 40));
           rsp_data = entry_of(psfp_cmd.table_id, psfp_cmd.index);
+          cmd_issued = 1;
         end
+      end
+      if (rsp.valid) begin
+        if (cmd_issued) begin
+          for (int k = 0; k < 8; k++) model_regs[A_STAGE+4*k] = rsp.data[32*k+:32];
+          cmd_issued = 0;
+          command_done(0);
+        end else begin
+          stray_answers++;
+        end
+      end
+      if (model_wr_done && model_wr_addr == A_CMD) begin
+        cmd_write_cycle = cyc;
+        cmd_word = model_wr_data;
+        cmd_offered = 0;
+        cmd_refused = model_wr_data[15:0] >= table_size(model_wr_data[20:16]) ||
+            (!model_wr_data[24] && !entry_fits(model_wr_data[20:16], staged()));
+        model_busy = 1;
       end
     end
   end
@@ -355,6 +709,9 @@ module tb_csr;
     if (rsp_due >= 0 && cyc == rsp_due) begin
       rsp = '{valid: 1'b1, data: rsp_data};
       rsp_due = -1;
+    end else if (stray_answer) begin
+      rsp = '{valid: 1'b1, data: {8{32'hbad0_0bad}}};
+      stray_answer = 0;
     end else begin
       rsp = '0;
     end
@@ -369,6 +726,7 @@ module tb_csr;
   longint unsigned snap_stream_cnt[NUM_INST][8];
   int traffic_mode;  // 0 off, 1 random, 2 worst case
   int refused_total;
+  int gate_drops_total;
 
   always @(posedge clk) begin
     #0.1;
@@ -376,6 +734,7 @@ module tb_csr;
       in_evt_valid = 0;
       drop_valid = '0;
       tx_valid = '0;
+      gate_valid = '0;
     end else begin
       in_evt_valid = !in_evt_valid && (traffic_mode == 2 || $urandom_range(0, 1));
       in_evt.in_port = PORT_W'($urandom_range(0, NUM_PORTS - 1));
@@ -389,6 +748,8 @@ module tb_csr;
         drop_valid[p] = traffic_mode == 2 ? ($urandom_range(0, 7) != 0) : $urandom_range(0, 1);
         tx_valid[p] = traffic_mode == 2 ? ($urandom_range(0, 3) != 0) : ($urandom_range(0, 7) == 0);
         tx_len[p] = LEN_W'($urandom_range(1, 16383));
+        gate_valid[p] = traffic_mode == 2 || $urandom_range(0, 5) == 0;
+        gate_len[p] = LEN_W'($urandom_range(1, 16383));
       end
       drop_len = LEN_W'($urandom_range(1, 16383));
     end
@@ -398,7 +759,8 @@ module tb_csr;
   int unsigned snap_longest;
   bit snap_open;
   always @(negedge clk) begin
-    if (awvalid && wvalid && awready && awaddr == A_CNTC && wdata[0]) begin
+    #0.05;
+    if (model_wr_done && model_wr_addr == A_CNTC && model_wr_data[0]) begin
       snap_write_cycle = cyc;
       snap_open = 1;
     end else if (snap_open && !u_csr.snap_busy && !u_csr.snap_start_q) begin
@@ -411,6 +773,7 @@ module tb_csr;
     end
   end
   always @(negedge clk) begin
+    #0.05;
     if (!rst_n_sync) begin
       foreach (port_frames[p, k]) begin
         port_frames[p][k] = 0;
@@ -423,7 +786,7 @@ module tb_csr;
         snap_stream_cnt[s][c] = 0;
       end
     end else begin
-      check(!(in_evt_valid || drop_valid != 0 || tx_valid != 0) || csr_init_done,
+      check(!(in_evt_valid || drop_valid != 0 || tx_valid != 0 || gate_valid != 0) || csr_init_done,
             "event before init");
       if (in_evt_valid) begin
         port_frames[in_evt.in_port][in_evt.drop]++;
@@ -452,8 +815,13 @@ module tb_csr;
           port_frames[p][12]++;
           port_octets[p][12] += tx_len[p];
         end
+        if (gate_valid[p]) begin
+          port_frames[p][14]++;
+          port_octets[p][14] += gate_len[p];
+          gate_drops_total++;
+        end
       end
-      if (awvalid && wvalid && awready && awaddr == A_CNTC && wdata[0]) begin
+      if (model_wr_done && model_wr_addr == A_CNTC && model_wr_data[0]) begin
         snap_port_frames = port_frames;
         snap_port_octets = port_octets;
         snap_stream_cnt  = stream_cnt;
@@ -584,6 +952,7 @@ module tb_csr;
     #0.3 rst_n = 1;
     @(posedge rst_n_sync);
     #0.1;
+    check(edge_count == 2 && cyc == 0, $sformatf("cycle 0 starts at edge %0d", edge_count));
     fork
       begin
         awaddr  = A_IRQE;
@@ -595,7 +964,8 @@ module tb_csr;
           if (awready) break;
           check(cyc < INIT_CYCLES, "no write handshake after init");
         end
-        check(cyc == INIT_CYCLES, $sformatf("first write accepted in cycle %0d", cyc));
+        check(cyc == INIT_CYCLES && edge_count == INIT_CYCLES + 2, $sformatf(
+              "first write accepted in cycle %0d, after edge %0d", cyc, edge_count));
         step_in();
         awvalid = 0;
         wvalid  = 0;
@@ -672,6 +1042,35 @@ module tb_csr;
     end
     ready_bias = 60;
 
+    $display("cycle %0d: %s", cyc, "Back-to-back writes");
+    // One write per cycle with AW and W together or one write apart
+    for (int lead = -1; lead <= 1; lead++) begin
+      model_wr_cycles.delete();
+      stream_writes(64, (lead > 0) ? 0 : 1, (lead < 0) ? 0 : 1, 100, 100, 100);
+      check(model_wr_cycles.size() == 64, "back-to-back writes lost");
+      check(model_wr_cycles[63] - model_wr_cycles[0] == 63, $sformatf(
+            "64 writes with the data %0d writes ahead took %0d cycles",
+            -lead,
+            model_wr_cycles[63] - model_wr_cycles[0] + 1
+            ));
+    end
+    // Address two writes ahead: the address buffer fills and AWREADY falls
+    model_wr_cycles.delete();
+    stream_writes(32, 0, 3, 100, 100, 100);
+    check(model_wr_cycles.size() == 32, "writes lost with the address ahead");
+
+    $display("cycle %0d: %s", cyc, "Random timing on all channels");
+    for (int round = 0; round < 6; round++) begin
+      automatic int aw_pct = $urandom_range(10, 100);
+      automatic int w_pct = $urandom_range(10, 100);
+      automatic int b_pct = (round == 0) ? 100 : $urandom_range(10, 100);
+      fork
+        stream_writes(150, $urandom_range(0, 4), $urandom_range(0, 4), aw_pct, w_pct, b_pct);
+        stream_reads(60, $urandom_range(10, 100), $urandom_range(10, 100));
+      join
+    end
+    check(model_reads > 300, $sformatf("only %0d reads performed", model_reads));
+
     $display("cycle %0d: %s", cyc, "Local time increment");
     // Local time increment and atomic reads
     wr(A_TINC, 32'h0320_1234);
@@ -706,9 +1105,13 @@ module tb_csr;
       int index;
       logic [255:0] entry;
       logic [31:0] got;
-      table_id = ($urandom_range(0, 1)) ? $urandom_range(0, 11) : $urandom_range(16, 22);
-      index = $urandom_range(0, 15);
+      table_id = ($urandom_range(0, 1)) ? $urandom_range(0, 11) : $urandom_range(16, 23);
+      index = $urandom_range(0, (table_size(table_id) < 16) ? table_size(table_id) - 1 : 15);
+      do
       entry = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      while (!entry_fits(
+          table_id, entry
+      ));
       for (int k = 0; k < 8; k++) wr(A_STAGE + 4 * k, entry[32*k+:32]);
       psfp_stall = $urandom_range(0, 3) == 0;
       wr(A_CMD, (table_id << 16) | index);
@@ -723,7 +1126,7 @@ module tb_csr;
             psfp_stall = 0;
           end
         join
-        check(!gg_table_ordered(gg_table_e'(table_id)) || hs > cmd_write_cycle + 30,
+        check(!gg_table_ordered(gg_table_e'(table_id)) || model_wr_cycle > cmd_write_cycle + 30,
               "staging write not held during a busy command");
         wr(A_STAGE, entry[31:0]);
       end
@@ -746,6 +1149,147 @@ module tb_csr;
     wait_status_clear(32'h2, 20);
     rd(A_STATUS, value);
     check(value[3], "unknown table did not set the error");
+
+    $display("cycle %0d: %s", cyc, "Range checks");
+    // Index at the end of each table, one past it, and the top of the field
+    for (int table_id = 0; table_id < 32; table_id++) begin
+      automatic int size = table_size(table_id);
+      automatic int indices[3] = '{(size > 0) ? size - 1 : 0, size, 16'hffff};
+      for (int i = 0; i < 3; i++) begin
+        for (int op = 0; op < 2; op++) begin
+          logic [255:0] entry;
+          automatic int refused_before = cmd_refused_count;
+          automatic bit expect_refused = indices[i] >= size;
+          // a READ is never refused for its staged bits
+          do
+          entry = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+          while (op == 0 && !entry_fits(
+              table_id, entry
+          ));
+          for (int k = 0; k < 8; k++) wr(A_STAGE + 4 * k, entry[32*k+:32]);
+          command(op, table_id, indices[i]);
+          rd(A_STATUS, value);
+          check(value[3] == expect_refused, $sformatf(
+                "table %0d index %0d op %0d: error %0d", table_id, indices[i], op, value[3]));
+          check((cmd_refused_count - refused_before == 1) == expect_refused, "refusal count");
+          for (int k = 0; k < 8; k++) rd(A_STAGE + 4 * k, value);
+        end
+      end
+    end
+    // Entry fields at the first value the build does not have
+    begin
+      logic [255:0] entry;
+      automatic int cases = 0;
+      automatic int refused_before = cmd_refused_count;
+      for (int c = 0; c < 14; c++) begin
+        int table_id;
+        entry = '0;
+        case (c)
+          0, 1: begin
+            table_id = c % 2;
+            entry[63] = 1;
+            entry[74:64] = 11'(NUM_INST);
+          end
+          2: begin
+            table_id = 0;
+            entry[74:64] = 11'(NUM_INST);
+          end
+          3: begin
+            table_id = 1;
+            entry[63] = 1;
+            entry[74:64] = 11'(NUM_INST - 1);
+          end
+          4: begin
+            table_id = 2;
+            entry[60] = 1;
+            entry[83:80] = 4'(NUM_PORTS);
+          end
+          5: begin
+            table_id = 2;
+            entry[61:60] = 2'b11;
+            entry[83:80] = 4'(NUM_PORTS);
+          end
+          6: begin
+            table_id = 5;
+            entry[22] = 1;
+            entry[33:23] = 11'(NUM_INST);
+          end
+          7: begin
+            table_id = 5;
+            entry[34] = 1;
+            entry[45:35] = 11'(NUM_INST);
+          end
+          8: begin
+            table_id = 5;
+            entry[33:23] = 11'(NUM_INST);
+            entry[45:35] = 11'(NUM_INST);
+          end
+          9: begin
+            table_id = 9;
+            entry[73:64] = 10'(NUM_INST / 2);
+          end
+          10: begin
+            table_id = 9;
+            entry[73:64] = 10'(NUM_INST / 2 - 1);
+          end
+          11: begin
+            table_id   = 11;
+            entry[16]  = 1;
+            entry[9:0] = 10'(NUM_INST / 2);
+          end
+          12: begin
+            table_id   = 11;
+            entry[9:0] = 10'(NUM_INST / 2);
+          end
+          default: begin
+            table_id   = 11;
+            entry[16]  = 1;
+            entry[9:0] = 10'(NUM_INST / 2 - 1);
+          end
+        endcase
+        for (int k = 0; k < 8; k++) wr(A_STAGE + 4 * k, entry[32*k+:32]);
+        command(0, table_id, 3);
+        rd(A_STATUS, value);
+        check(value[3] == !entry_fits(table_id, entry), $sformatf("field case %0d", c));
+        if (!entry_fits(table_id, entry)) cases++;
+        for (int k = 0; k < 8; k++) rd(A_STAGE + 4 * k, value);
+        command(1, table_id, 3);
+      end
+      check(cmd_refused_count - refused_before == cases, "field refusals");
+      $display("field cases refused: %0d of 14", cases);
+    end
+
+    $display("cycle %0d: %s", cyc, "Late READ answers");
+    // An answer 3,000 cycles late still completes its own READ, and the next
+    // READ gets its own answer.
+    for (int i = 0; i < 2; i++) begin
+      automatic int table_id = (i == 0) ? 16 : 9;
+      int unsigned  start;
+      late_answer = 3000;
+      start = cyc;
+      wr(A_CMD, (1 << 24) | (table_id << 16) | 2);
+      repeat (2000) @(posedge clk);
+      rd(A_STATUS, value);
+      check(value[1] && !value[3], "late READ not busy");
+      wait_status_clear(32'h2, 3000);
+      check(cyc - start > 3000, "late answer came early");
+      late_answer = 0;
+      for (int k = 0; k < 8; k++) begin
+        rd(A_STAGE + 4 * k, value);
+        check(value == entry_of(table_id, 2) [32*k+:32], "late answer not in staging");
+      end
+      command(1, table_id, 1);
+      for (int k = 0; k < 8; k++) begin
+        rd(A_STAGE + 4 * k, value);
+        check(value == entry_of(table_id, 1) [32*k+:32], "next READ took a wrong answer");
+      end
+    end
+    // An answer with no READ waiting is ignored
+    stray_answer = 1;
+    repeat (5) @(posedge clk);
+    check(stray_answers == 1, "stray answer not driven");
+    for (int k = 0; k < 8; k++) rd(A_STAGE + 4 * k, value);
+    rd(A_STATUS, value);
 
     $display("cycle %0d: %s", cyc, "Interrupt");
     // Interrupt
