@@ -1,8 +1,9 @@
 Unit testbenches
 ================
 
-The shaper and the cell buffer each have a testbench of their own, because
-their corner cases are hard to reach through the whole switch. Each testbench
+The shaper, the cell buffer and the register block each have a testbench of
+their own, because their corner cases are hard to reach through the whole
+switch. Each testbench
 drives the unit's ports directly and checks every output, cycle by cycle,
 against a model written from the interface specification alone. Expected
 values never come from the design. The bound checker of the unit runs in every
@@ -136,3 +137,54 @@ bm_ports16                        random at NUM_PORTS = 16                      
 The model starts the round-robin pointers so that port 0 comes first after
 reset, which the specification does not state. Every test takes less than
 forty seconds.
+
+Register block
+--------------
+
+``dv/unit/csr/tb_csr.sv`` drives ``gg_csr`` together with ``gg_tb``, and plays
+every table owner and counter source itself. A bus model follows the slave
+rules of the registers section from the port signals alone. In every cycle it
+predicts AWREADY, WREADY, ARREADY, BVALID and RVALID, the write cycle of each
+write and the cycle in which each read is performed, and it checks every
+response code. It also keeps the readable registers that software writes (the
+global configuration, IRQ_ENABLE, the staging words) and the busy and error
+bits, so every read of them is compared with the value the specification gives
+for the cycle of the read. The time base and the counters are checked against
+models of their own, and a snapshot must hold exactly the events up to the
+write cycle of its start.
+
+The table owners take the issued commands, keep the entries and answer READs
+after a random delay, or a chosen one. Every issued command must match the CMD
+write and the staging of its write cycle, and a refused command must never be
+issued.
+
+==========================  ================================================================
+Case                        Stimulus
+==========================  ================================================================
+first cycle                 A write and a read of one register offered in cycle 0. The
+                            handshakes must come in cycle N, the period that starts at
+                            edge N + 2.
+read and write together     200 pairs with random valid and ready timing, the read value
+                            checked against the order rule.
+back-to-back writes         64 writes with AW and W together, and with either one a write
+                            ahead, at one per cycle. Then the address three cycles ahead.
+random bus timing           Six rounds of writes and reads at random rates on all five
+                            channels, unmapped and read-only addresses included.
+table commands              Random entries of every table, with the merge stalled so that
+                            staging writes are held.
+range checks                The last index, one past it and 0xFFFF of every table id, with
+                            WRITE and READ, and 14 entries at the edges of the checked
+                            fields.
+late answers                A direct and an ordered READ answered 3,000 cycles late, each
+                            followed by a READ of another entry. Then an answer with no READ
+                            waiting, which must change nothing.
+counters                    Random and worst-case events, including a gate-dropped copy on
+                            every port in every cycle, with snapshots.
+reset in mid-traffic        Reset under full event load, a read offered in the first cycle.
+==========================  ================================================================
+
+The suite runs as ``make test TESTS=csr`` in four builds: the default
+(csr_default), from a random start state (csr_randinit), at 4 ports and 64
+instances (csr_small) and at 16 ports and 2,048 instances (csr_large). All four
+pass. In csr_large no checked field is wide enough to name a missing port,
+handle, meter, instance or group, so only the index checks refuse there.

@@ -111,6 +111,7 @@
 #define GG_TBL_TAS_GCL          20u
 #define GG_TBL_BM_ADMIT         21u
 #define GG_TBL_QM_ADMIT         22u
+#define GG_TBL_TAS_MAXSDU       23u
 #define GG_TBL_ORDERED(id)      ((id) < GG_TBL_PORT_OUT)
 
 /* CNT_CTRL */
@@ -136,6 +137,7 @@
 #define GG_CNT_DROP_RESIDENCE   11u
 #define GG_CNT_TX               12u
 #define GG_CNT_REFUSED          13u
+#define GG_CNT_TX_GATE_DROP     14u
 #define GG_CNT_PORT_KINDS       16u
 
 /* Port entry words in the window */
