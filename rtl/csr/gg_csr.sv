@@ -296,49 +296,6 @@ module gg_csr
   localparam int PORT_GROUP_EN = 16;
   localparam int NUM_GROUPS = NUM_INST / 2;
 
-  function automatic logic index_in_range(logic [4:0] table_id, logic [CMD_INDEX_W-1:0] index);
-    case (table_id)
-      5'(TBL_STREAM_HASH): return index < CMD_INDEX_W'(STREAM_SETS * STREAM_WAYS);
-      5'(TBL_STREAM_TCAM): return index < CMD_INDEX_W'(STREAM_TCAM);
-      5'(TBL_FDB): return index < CMD_INDEX_W'(FDB_SETS * FDB_WAYS);
-      5'(TBL_VLAN): return index < CMD_INDEX_W'(NUM_VLANS);
-      5'(TBL_FILTER), 5'(TBL_METER), 5'(TBL_ATS_INST): return index < CMD_INDEX_W'(NUM_INST);
-      5'(TBL_SGATE): return index < CMD_INDEX_W'(NUM_SGATES);
-      5'(TBL_SGATE_GCL): return index < CMD_INDEX_W'(NUM_SGATES * SGATE_LIST);
-      5'(TBL_ATS_GROUP): return index < CMD_INDEX_W'(NUM_GROUPS);
-      5'(TBL_PORT_IN), 5'(TBL_PORT_OUT), 5'(TBL_TAS), 5'(TBL_BM_ADMIT), 5'(TBL_QM_ADMIT):
-      return index < CMD_INDEX_W'(NUM_PORTS);
-      5'(TBL_ATS_PORT_GROUP), 5'(TBL_SQ_MAP), 5'(TBL_CBS), 5'(TBL_TAS_MAXSDU):
-      return index < CMD_INDEX_W'(NUM_PORTS * NUM_CLASSES);
-      5'(TBL_TAS_GCL): return index < CMD_INDEX_W'(NUM_PORTS * TAS_LIST);
-      default: return 1'b0;
-    endcase
-  endfunction
-
-  function automatic logic entry_in_range(logic [4:0] table_id, logic [CMD_DATA_W-1:0] entry);
-    logic handle_ok;
-    logic port_ok;
-    logic meter_ok;
-    logic ats_ok;
-    logic inst_group_ok;
-    logic port_group_ok;
-    handle_ok = !entry[STREAM_VALID] || 32'(entry[STREAM_HANDLE_LSB+:INST_W]) < NUM_INST;
-    port_ok = !entry[FDB_VALID] || entry[FDB_STATIC] ||
-        32'(entry[FDB_PORT_LSB+:PORT_W]) < NUM_PORTS;
-    meter_ok = !entry[FILTER_METER_EN] || 32'(entry[FILTER_METER_LSB+:INST_W]) < NUM_INST;
-    ats_ok = !entry[FILTER_ATS_EN] || 32'(entry[FILTER_ATS_LSB+:INST_W]) < NUM_INST;
-    inst_group_ok = 32'(entry[ATS_INST_GROUP_LSB+:GROUP_W]) < NUM_GROUPS;
-    port_group_ok = !entry[PORT_GROUP_EN] || 32'(entry[PORT_GROUP_LSB+:GROUP_W]) < NUM_GROUPS;
-    case (table_id)
-      5'(TBL_STREAM_HASH), 5'(TBL_STREAM_TCAM): return handle_ok;
-      5'(TBL_FDB): return port_ok;
-      5'(TBL_FILTER): return meter_ok && ats_ok;
-      5'(TBL_ATS_INST): return inst_group_ok;
-      5'(TBL_ATS_PORT_GROUP): return port_group_ok;
-      default: return 1'b1;
-    endcase
-  endfunction
-
   // Staging and table commands
   logic       [STAGE_WORDS-1:0][CSR_DATA_W-1:0] stage_q;
   gg_cmd_op_e                                   cmd_op_q;
@@ -358,13 +315,56 @@ module gg_csr
 
   // Staging is final in the CMD write cycle, because one write is performed per
   // cycle and staging writes are held while a command is busy.
+  logic       [ CMD_DATA_W-1:0]                 staged;
+
+  assign staged = stage_q;
+
   always_comb begin
     logic [4:0] table_id;
-    logic is_read;
+    logic [CMD_INDEX_W-1:0] index;
+    logic index_ok;
+    logic entry_ok;
     table_id = wr_data[20:16];
-    is_read = wr_data[24];
-    cmd_refused = !index_in_range(table_id, wr_data[CMD_INDEX_W-1:0]) ||
-        (!is_read && !entry_in_range(table_id, stage_q));
+    index = wr_data[CMD_INDEX_W-1:0];
+
+    case (table_id)
+      5'(TBL_STREAM_HASH): index_ok = index < CMD_INDEX_W'(STREAM_SETS * STREAM_WAYS);
+      5'(TBL_STREAM_TCAM): index_ok = index < CMD_INDEX_W'(STREAM_TCAM);
+      5'(TBL_FDB): index_ok = index < CMD_INDEX_W'(FDB_SETS * FDB_WAYS);
+      5'(TBL_VLAN): index_ok = index < CMD_INDEX_W'(NUM_VLANS);
+      5'(TBL_FILTER), 5'(TBL_METER), 5'(TBL_ATS_INST): index_ok = index < CMD_INDEX_W'(NUM_INST);
+      5'(TBL_SGATE): index_ok = index < CMD_INDEX_W'(NUM_SGATES);
+      5'(TBL_SGATE_GCL): index_ok = index < CMD_INDEX_W'(NUM_SGATES * SGATE_LIST);
+      5'(TBL_ATS_GROUP): index_ok = index < CMD_INDEX_W'(NUM_GROUPS);
+      5'(TBL_PORT_IN), 5'(TBL_PORT_OUT), 5'(TBL_TAS), 5'(TBL_BM_ADMIT), 5'(TBL_QM_ADMIT):
+      index_ok = index < CMD_INDEX_W'(NUM_PORTS);
+      5'(TBL_ATS_PORT_GROUP), 5'(TBL_SQ_MAP), 5'(TBL_CBS), 5'(TBL_TAS_MAXSDU):
+      index_ok = index < CMD_INDEX_W'(NUM_PORTS * NUM_CLASSES);
+      5'(TBL_TAS_GCL): index_ok = index < CMD_INDEX_W'(NUM_PORTS * TAS_LIST);
+      default: index_ok = 1'b0;
+    endcase
+
+    case (table_id)
+      5'(TBL_STREAM_HASH), 5'(TBL_STREAM_TCAM): begin
+        entry_ok = !staged[STREAM_VALID] || 32'(staged[STREAM_HANDLE_LSB+:INST_W]) < NUM_INST;
+      end
+      5'(TBL_FDB): begin
+        entry_ok = !staged[FDB_VALID] || staged[FDB_STATIC] ||
+            32'(staged[FDB_PORT_LSB+:PORT_W]) < NUM_PORTS;
+      end
+      5'(TBL_FILTER): begin
+        entry_ok = (!staged[FILTER_METER_EN] ||
+                    32'(staged[FILTER_METER_LSB+:INST_W]) < NUM_INST) &&
+            (!staged[FILTER_ATS_EN] || 32'(staged[FILTER_ATS_LSB+:INST_W]) < NUM_INST);
+      end
+      5'(TBL_ATS_INST): entry_ok = 32'(staged[ATS_INST_GROUP_LSB+:GROUP_W]) < NUM_GROUPS;
+      5'(TBL_ATS_PORT_GROUP): begin
+        entry_ok = !staged[PORT_GROUP_EN] || 32'(staged[PORT_GROUP_LSB+:GROUP_W]) < NUM_GROUPS;
+      end
+      default: entry_ok = 1'b1;
+    endcase
+
+    cmd_refused = !index_ok || (!wr_data[24] && !entry_ok);
     cmd_ordered = gg_table_ordered(gg_table_e'(table_id));
   end
 
