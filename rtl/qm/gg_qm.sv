@@ -90,6 +90,7 @@ module gg_qm
   gg_etime_t s1_elig_q;
   gg_class_t [NUM_PORTS-1:0] s1_class_q;
   logic [SQ_W-1:0] s1_sq_q;
+  logic [SQ_W-1:0] s1_src_sq;
   logic s1_load;
   qm_frame_t s1_src;
 
@@ -111,6 +112,7 @@ module gg_qm
   qm_rec_t r_rec_q;
   logic [NUM_PORTS-1:0] r_pick;
   logic [PORT_IDX_W-1:0] r_pick_index;
+  gg_class_t r_pick_class;
   logic r_enq;
   logic r_ready;
   logic alloc_avail;
@@ -216,6 +218,17 @@ module gg_qm
 
   assign inq_head = qm_frame_t'(inq_pop_data);
 
+  // Shaped queue of the ingress port and received priority, selected by
+  // compare because the port field can pass NUM_PORTS
+  always_comb begin
+    s1_src_sq = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (s1_src.in_port == gg_port_t'(p)) begin
+        s1_src_sq = cfg_sq_map[p*NUM_CLASSES+int'(s1_src.rx_prio)];
+      end
+    end
+  end
+
   // Class, shaped queue and extended E
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,7 +242,7 @@ module gg_qm
     if (s1_load) begin
       s1_frame_q <= s1_src;
       s1_elig_q <= qm_extend(s1_src.elig, tb_now, tb_epoch);
-      s1_sq_q <= cfg_sq_map[{s1_src.in_port, s1_src.rx_prio}];
+      s1_sq_q <= s1_src_sq;
       for (int p = 0; p < NUM_PORTS; p++) begin
         s1_class_q[p] <= cfg_prio_to_class[p][s1_src.prio*CLASS_W+:CLASS_W];
       end
@@ -341,9 +354,11 @@ module gg_qm
   always_comb begin
     r_pick = r_remaining_q & (~r_remaining_q + 1'b1);
     r_pick_index = '0;
+    r_pick_class = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (r_pick[p]) begin
         r_pick_index = PORT_IDX_W'(p);
+        r_pick_class = r_class_q[p];
       end
     end
   end
@@ -392,7 +407,7 @@ module gg_qm
       .rst_n             (rst_n),
       .enq_valid         (r_enq),
       .enq_port          (gg_port_t'(r_pick_index)),
-      .enq_qid           (qm_qid(r_class_q[r_pick_index], r_sq_q)),
+      .enq_qid           (qm_qid(r_pick_class, r_sq_q)),
       .enq_entry         (alloc_entry),
       .enq_rec           (r_rec_q),
       .txsel_qm_deq_valid(txsel_qm_deq_valid),

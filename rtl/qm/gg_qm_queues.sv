@@ -59,6 +59,8 @@ module gg_qm_queues
   gg_deq_t g_deq;
   qm_qid_t g_qid;
   qm_link_t g_head;
+  logic g_head_valid;
+  qm_entry_t g_tail;
   logic g_ok;
   logic g_single;
   logic g_link;
@@ -72,6 +74,7 @@ module gg_qm_queues
 
   // Enqueue
   logic [PORT_IDX_W-1:0] enq_index;
+  logic enq_head_valid;
   logic enq_to_empty;
   logic enq_link;
   // Entries above the pool size are always zero in smaller builds
@@ -123,13 +126,37 @@ module gg_qm_queues
     end
   end
 
-  // Granted queue and its successor
+  // Granted queue and its successor. Queues are selected by compare, because
+  // port and queue indexes can hold values past the ends of the arrays.
   assign g_port = gg_port_t'(gnt_index);
-  assign g_deq = req_deq[gnt_index];
-  assign g_qid = qm_qid(g_deq.tclass, g_deq.shaped_queue);
-  assign g_head = head_q[gnt_index][g_qid];
-  assign g_ok = gnt_any && head_valid_q[gnt_index][g_qid];
-  assign g_single = tail_q[gnt_index][g_qid] == g_head.entry;
+  assign g_qid  = qm_qid(g_deq.tclass, g_deq.shaped_queue);
+
+  always_comb begin
+    g_deq = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (gnt_index == PORT_IDX_W'(p)) begin
+        g_deq = req_deq[p];
+      end
+    end
+  end
+
+  always_comb begin
+    g_head = '0;
+    g_head_valid = 1'b0;
+    g_tail = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = 0; q < PORT_QUEUES; q++) begin
+        if (gnt_index == PORT_IDX_W'(p) && g_qid == qm_qid_t'(q)) begin
+          g_head = head_q[p][q];
+          g_head_valid = head_valid_q[p][q];
+          g_tail = tail_q[p][q];
+        end
+      end
+    end
+  end
+
+  assign g_ok = gnt_any && g_head_valid;
+  assign g_single = g_tail == g_head.entry;
   assign g_link = g_ok && !g_single;
 
   assign grant_any = gnt_any;
@@ -141,8 +168,21 @@ module gg_qm_queues
 
   // Enqueue target
   assign enq_index = PORT_IDX_W'(enq_port);
-  assign enq_tail = tail_q[enq_index][enq_qid];
-  assign enq_to_empty = !head_valid_q[enq_index][enq_qid] ||
+
+  always_comb begin
+    enq_tail = '0;
+    enq_head_valid = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = 0; q < PORT_QUEUES; q++) begin
+        if (enq_index == PORT_IDX_W'(p) && enq_qid == qm_qid_t'(q)) begin
+          enq_tail = tail_q[p][q];
+          enq_head_valid = head_valid_q[p][q];
+        end
+      end
+    end
+  end
+
+  assign enq_to_empty = !enq_head_valid ||
       (g_ok && g_single && g_port == enq_port && g_qid == enq_qid);
   assign enq_link = enq_valid && !enq_to_empty;
 
