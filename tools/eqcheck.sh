@@ -29,12 +29,9 @@ done
 gatesyn ref --top "$top" $lib_args --ignore-assertions \
   --findings "$dir/in/ref.findings" -o "$dir/in/ref.v" -f "$filelist" $param_args
 
-# Out-of-range reads and undriven bits of the RTL are x in the reference.
-# They may take any value in the netlist, which only dont_care accepts.
-golden_x=free
-if grep -Eq '^(x|undriven|full_case|parallel_case)[[:space:]]' "$dir/in/ref.findings"; then
-  golden_x=dont_care
-fi
+# Unknown values of the reference are never taken as don't-care, so the
+# netlist must agree whatever they hold. List them for whoever reads a failure.
+grep -E '^(x|z|undriven|full_case|parallel_case)[[:space:]]' "$dir/in/ref.findings" || true
 
 cp "$netlist" "$dir/in/net.v"
 cp -r "$stages" "$dir/in/st"
@@ -46,7 +43,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/st']
@@ -57,5 +54,4 @@ log_file: 'eqcheck.log'
 JOB
 
 cd "$(realpath "$dir")"
-echo "equivalence: golden_x $golden_x"
 eqcheck --config job.yaml
