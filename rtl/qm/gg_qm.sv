@@ -104,6 +104,9 @@ module gg_qm
   logic s1_to_queues;
   logic disc_free;
   gg_desc_t s1_desc;
+  logic s2_desc_valid_q;
+  logic [CELL_IDX_W-1:0] s2_desc_cell_q;
+  gg_desc_t s2_desc_q;
 
   // Replication
   logic [NUM_PORTS-1:0] r_remaining_q;
@@ -302,6 +305,24 @@ module gg_qm
     s1_desc.untag_mask = s1_frame_q.untag_mask;
   end
 
+  // Write the descriptor one cycle after admission. The copy count is the
+  // admission sum, and each bit of the tiled RAM's write data has over 30
+  // macro pins. The earliest grant of the frame comes three cycles later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_desc_valid_q <= 1'b0;
+    end else begin
+      s2_desc_valid_q <= s1_fire && s1_to_queues;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_fire && s1_to_queues) begin
+      s2_desc_cell_q <= s1_frame_q.head_cell[CELL_IDX_W-1:0];
+      s2_desc_q <= s1_desc;
+    end
+  end
+
   gg_ram_1r1w #(
       .DEPTH(NUM_CELLS),
       .WIDTH($bits(gg_desc_t))
@@ -310,9 +331,9 @@ module gg_qm
       .rd_en  (grant_any),
       .rd_addr(grant_cell[CELL_IDX_W-1:0]),
       .rd_data(desc_rd_data),
-      .wr_en  (s1_fire && s1_to_queues),
-      .wr_addr(s1_frame_q.head_cell[CELL_IDX_W-1:0]),
-      .wr_data(s1_desc)
+      .wr_en  (s2_desc_valid_q),
+      .wr_addr(s2_desc_cell_q),
+      .wr_data(s2_desc_q)
   );
 
   // Counter events, drops and discards
