@@ -268,6 +268,7 @@ module gg_qm
       .frame_dst          (s1_dst),
       .frame_class        (s1_class_q),
       .frame_cells        (s1_frame_q.cell_cnt),
+      .frame_cells_next   (s1_load ? s1_src.cell_cnt : s1_frame_q.cell_cnt),
       .frame_commit       (s1_fire),
       .frame_admitted     (s1_admitted),
       .frame_copies       (s1_copies),

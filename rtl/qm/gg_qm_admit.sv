@@ -20,6 +20,7 @@ module gg_qm_admit
     input  logic      [ NUM_PORTS-1:0] frame_dst,
     input  gg_class_t [ NUM_PORTS-1:0] frame_class,
     input  logic      [CELL_CNT_W-1:0] frame_cells,
+    input  logic      [CELL_CNT_W-1:0] frame_cells_next,
     input  logic                       frame_commit,
     output logic      [ NUM_PORTS-1:0] frame_admitted,
     output logic      [    COPY_W-1:0] frame_copies,
@@ -38,13 +39,14 @@ module gg_qm_admit
   localparam int POOL = 2 * NUM_CELLS;
   localparam int CNT_W = CELL_CNT_FULL_W;
   localparam int THR_W = CNT_W + 2;
+  localparam int BUDGET_W = THR_W + 1;
   localparam int ENT_W = ENTRY_W + 1;
   localparam int ENT_THR_W = ENT_W + 1;
 
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][CNT_W-1:0] cells_q;
   logic [NUM_PORTS-1:0][ENT_W-1:0] entries_q;
   logic [ENT_W-1:0] used_q;
-  logic [NUM_PORTS-1:0][THR_W-1:0] cell_thr_q;
+  logic [NUM_PORTS-1:0][BUDGET_W-1:0] cell_budget_q;
   logic [NUM_PORTS-1:0][ENT_THR_W-1:0] entry_thr_q;
 
   logic [ENT_W-1:0] free_entries;
@@ -58,15 +60,17 @@ module gg_qm_admit
   // entries spare makes the free list impossible to underflow.
   assign pool_ok = used_q <= ENT_W'(POOL - NUM_PORTS);
 
-  // Dynamic thresholds, one cycle behind the free counts
+  // Dynamic thresholds, one cycle behind the free counts. The cell threshold
+  // is kept less the cell count of the frame that the next cycle checks, so
+  // the check compares the class count alone and needs no adder.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cell_thr_q  <= '0;
-      entry_thr_q <= '0;
+      cell_budget_q <= '0;
+      entry_thr_q   <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        cell_thr_q[p] <= THR_W'(cfg_admit[p].cell_reserve) +
-            THR_W'(bm_qm_free_cells >> cfg_admit[p].cell_shift);
+        cell_budget_q[p] <= BUDGET_W'(cfg_admit[p].cell_reserve) +
+            BUDGET_W'(bm_qm_free_cells >> cfg_admit[p].cell_shift) - BUDGET_W'(frame_cells_next);
         entry_thr_q[p] <= ENT_THR_W'(cfg_admit[p].entry_reserve) +
             ENT_THR_W'(free_entries >> cfg_admit[p].entry_shift);
       end
@@ -76,7 +80,7 @@ module gg_qm_admit
   // Copy checks
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cell_ok[p]  = THR_W'(cells_q[p][frame_class[p]]) + THR_W'(frame_cells) <= cell_thr_q[p];
+      cell_ok[p]  = $signed(BUDGET_W'(cells_q[p][frame_class[p]])) <= $signed(cell_budget_q[p]);
       entry_ok[p] = ENT_THR_W'(entries_q[p]) < entry_thr_q[p];
     end
     frame_admitted = (frame_valid && pool_ok) ? (frame_dst & cell_ok & entry_ok) : '0;
