@@ -74,5 +74,6 @@ report_tns -max -as_given > $out/tns.rpt
 report_checks -group_path_count 100000 -slack_max 0 -format end -as_given > $out/violators.rpt
 report_checks -group_path_count 40 -as_given > $out/paths.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
+write_register_record -flat $out/registers.txt
 
 write_netlist -flat $out/$top.v
