@@ -90,6 +90,7 @@ module gg_qm
   gg_etime_t s1_elig_q;
   gg_class_t [NUM_PORTS-1:0] s1_class_q;
   logic [SQ_W-1:0] s1_sq_q;
+  logic [SQ_W-1:0] s1_src_sq;
   logic s1_load;
   qm_frame_t s1_src;
 
@@ -103,6 +104,9 @@ module gg_qm
   logic s1_to_queues;
   logic disc_free;
   gg_desc_t s1_desc;
+  logic s2_desc_valid_q;
+  logic [CELL_IDX_W-1:0] s2_desc_cell_q;
+  gg_desc_t s2_desc_q;
 
   // Replication
   logic [NUM_PORTS-1:0] r_remaining_q;
@@ -111,6 +115,7 @@ module gg_qm
   qm_rec_t r_rec_q;
   logic [NUM_PORTS-1:0] r_pick;
   logic [PORT_IDX_W-1:0] r_pick_index;
+  gg_class_t r_pick_class;
   logic r_enq;
   logic r_ready;
   logic alloc_avail;
@@ -216,6 +221,17 @@ module gg_qm
 
   assign inq_head = qm_frame_t'(inq_pop_data);
 
+  // Shaped queue of the ingress port and received priority, selected by
+  // compare because the port field can pass NUM_PORTS
+  always_comb begin
+    s1_src_sq = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (s1_src.in_port == gg_port_t'(p)) begin
+        s1_src_sq = cfg_sq_map[p*NUM_CLASSES+int'(s1_src.rx_prio)];
+      end
+    end
+  end
+
   // Class, shaped queue and extended E
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,7 +245,7 @@ module gg_qm
     if (s1_load) begin
       s1_frame_q <= s1_src;
       s1_elig_q <= qm_extend(s1_src.elig, tb_now, tb_epoch);
-      s1_sq_q <= cfg_sq_map[{s1_src.in_port, s1_src.rx_prio}];
+      s1_sq_q <= s1_src_sq;
       for (int p = 0; p < NUM_PORTS; p++) begin
         s1_class_q[p] <= cfg_prio_to_class[p][s1_src.prio*CLASS_W+:CLASS_W];
       end
@@ -252,6 +268,7 @@ module gg_qm
       .frame_dst          (s1_dst),
       .frame_class        (s1_class_q),
       .frame_cells        (s1_frame_q.cell_cnt),
+      .frame_cells_next   (s1_load ? s1_src.cell_cnt : s1_frame_q.cell_cnt),
       .frame_commit       (s1_fire),
       .frame_admitted     (s1_admitted),
       .frame_copies       (s1_copies),
@@ -289,6 +306,24 @@ module gg_qm
     s1_desc.untag_mask = s1_frame_q.untag_mask;
   end
 
+  // Write the descriptor one cycle after admission. The copy count is the
+  // admission sum, and each bit of the tiled RAM's write data has over 30
+  // macro pins. The earliest grant of the frame comes three cycles later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_desc_valid_q <= 1'b0;
+    end else begin
+      s2_desc_valid_q <= s1_fire && s1_to_queues;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_fire && s1_to_queues) begin
+      s2_desc_cell_q <= s1_frame_q.head_cell[CELL_IDX_W-1:0];
+      s2_desc_q <= s1_desc;
+    end
+  end
+
   gg_ram_1r1w #(
       .DEPTH(NUM_CELLS),
       .WIDTH($bits(gg_desc_t))
@@ -297,9 +332,9 @@ module gg_qm
       .rd_en  (grant_any),
       .rd_addr(grant_cell[CELL_IDX_W-1:0]),
       .rd_data(desc_rd_data),
-      .wr_en  (s1_fire && s1_to_queues),
-      .wr_addr(s1_frame_q.head_cell[CELL_IDX_W-1:0]),
-      .wr_data(s1_desc)
+      .wr_en  (s2_desc_valid_q),
+      .wr_addr(s2_desc_cell_q),
+      .wr_data(s2_desc_q)
   );
 
   // Counter events, drops and discards
@@ -341,9 +376,11 @@ module gg_qm
   always_comb begin
     r_pick = r_remaining_q & (~r_remaining_q + 1'b1);
     r_pick_index = '0;
+    r_pick_class = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (r_pick[p]) begin
         r_pick_index = PORT_IDX_W'(p);
+        r_pick_class = r_class_q[p];
       end
     end
   end
@@ -392,7 +429,7 @@ module gg_qm
       .rst_n             (rst_n),
       .enq_valid         (r_enq),
       .enq_port          (gg_port_t'(r_pick_index)),
-      .enq_qid           (qm_qid(r_class_q[r_pick_index], r_sq_q)),
+      .enq_qid           (qm_qid(r_pick_class, r_sq_q)),
       .enq_entry         (alloc_entry),
       .enq_rec           (r_rec_q),
       .txsel_qm_deq_valid(txsel_qm_deq_valid),
