@@ -222,10 +222,6 @@ gate_state        out        STATE_W         Current state.
 gate_end_time     out        64              gPTP ns at which the current entry ends,
                                              all ones when not running.
 gate_change       out        1               High in the first cycle a new entry is shown.
-oper_bank         out        1               RAM bank of the oper list. It flips in the
-                                             cycle in which a new list becomes oper.
-oper_cycle_time   out        32              Cycle time of the oper list, ns.
-oper_length       out        log2(DEPTH+1)   Entries of the oper list.
 ================  =========  ==============  ================================================
 
 A config change takes effect at the first cycle boundary of the new schedule

@@ -284,6 +284,11 @@ must therefore meet these configuration bounds:
 * the admin list is not written while a change is pending (TBL_TAS reads back
   change set until the new list is oper).
 
+A TBL_TAS change with enable set that is written while another change is
+pending waits in the selector and is handed to the engine in the cycle after
+the pending list becomes oper, so the walker always knows which bank runs. A
+change with enable clear is handed over at once and cancels a waiting one.
+
 An assertion in the selector's checker (a_walk_ahead) fails when an entry
 becomes current before its walk is done.
 

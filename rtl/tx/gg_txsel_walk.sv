@@ -1,0 +1,232 @@
+// Gate list walker of the time-aware gate.
+// We keep a copy of the oper list and, while one entry runs, walk the list
+// from the next entry on, one entry per cycle, until every class open in that
+// entry has met an entry that closes it or we have gone once around the
+// cycle. When that entry becomes current we publish its gates, its end and the
+// close time of each open class, so the selector never searches the list.
+module gg_txsel_walk
+  import gg_pkg::*;
+#(
+    parameter  int DEPTH      = 64,
+    parameter  int STATE_W    = 8,
+    localparam int INDEX_W    = $clog2(DEPTH),
+    localparam int LENGTH_W   = $clog2(DEPTH + 1),
+    localparam int INTERVAL_W = 32,
+    localparam int NS_W       = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  list_wr_en,
+    input logic [   INDEX_W-1:0] list_wr_index,
+    input logic [   STATE_W-1:0] list_wr_state,
+    input logic [INTERVAL_W-1:0] list_wr_interval,
+
+    input logic                  oper_enable,
+    input logic                  oper_bank,
+    input logic [INTERVAL_W-1:0] oper_cycle_time,
+    input logic [  LENGTH_W-1:0] oper_length,
+    input logic [   INDEX_W-1:0] oper_index,
+    input logic [      NS_W-1:0] gate_end_time,
+    input logic                  gate_change,
+
+    output logic                         walk_running,
+    output logic                         walk_valid,
+    output logic [STATE_W-1:0]           walk_gates,
+    output logic [   NS_W-1:0]           walk_entry_end,
+    output logic [STATE_W-1:0][NS_W-1:0] walk_close,
+    output logic [STATE_W-1:0]           walk_never,
+    output logic                         walk_late
+);
+
+  typedef struct packed {
+    logic [STATE_W-1:0]    state;
+    logic [INTERVAL_W-1:0] interval;
+  } entry_t;
+
+  // List copy, written like the engine's admin bank
+  logic rd_en;
+  logic [INDEX_W:0] rd_addr;
+  entry_t rd_data;
+  entry_t wr_data;
+
+  assign wr_data = '{state: list_wr_state, interval: list_wr_interval};
+
+  gg_ram_1r1w #(
+      .DEPTH(2 * DEPTH),
+      .WIDTH($bits(entry_t))
+  ) u_list (
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data),
+      .wr_en  (list_wr_en),
+      .wr_addr({~oper_bank, list_wr_index}),
+      .wr_data(wr_data)
+  );
+
+  // List start
+  logic seen_enable_q;
+  logic seen_bank_q;
+  logic list_start;
+
+  assign list_start = oper_enable && (!seen_enable_q || seen_bank_q != oper_bank);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_enable_q <= 1'b0;
+      seen_bank_q   <= 1'b0;
+    end else begin
+      seen_enable_q <= oper_enable;
+      seen_bank_q   <= oper_bank;
+    end
+  end
+
+  // Walk state
+  logic walking_q;
+  logic done_q;
+  logic first_q;
+  logic [INDEX_W-1:0] target_q;
+  logic [INDEX_W-1:0] succ_q;
+  logic [INTERVAL_W-1:0] succ_left_q;
+  logic [INDEX_W-1:0] next_addr_q;
+  logic rd_valid_q;
+  logic [INDEX_W-1:0] rd_index_q;
+  logic [INTERVAL_W-1:0] left_q;
+  logic [INTERVAL_W-1:0] acc_q;
+  logic [STATE_W-1:0] active_q;
+  logic [STATE_W-1:0] target_state_q;
+  logic [STATE_W-1:0][INTERVAL_W-1:0] rel_q;
+
+  logic [INDEX_W-1:0] last_index;
+  logic step;
+  logic cut;
+  logic last;
+  logic [INTERVAL_W-1:0] step_time;
+  logic [INDEX_W-1:0] follow;
+  logic [STATE_W-1:0] active_next;
+  logic walk_end;
+  logic apply;
+  logic start_walk;
+  logic [INDEX_W-1:0] start_index;
+  logic [INTERVAL_W-1:0] start_left;
+
+  assign last_index = INDEX_W'(oper_length - 1'b1);
+  assign step = walking_q && rd_valid_q;
+  assign cut = rd_data.interval >= left_q;
+  assign last = rd_index_q == last_index || cut;
+  assign step_time = last ? left_q : rd_data.interval;
+  assign follow = last ? '0 : rd_index_q + 1'b1;
+  assign active_next = first_q ? rd_data.state : (active_q & rd_data.state);
+  assign walk_end = step && (active_next == '0 || follow == target_q);
+
+  // An entry that is cut at the cycle end makes the read behind it void,
+  // because the walk goes on at entry 0
+  assign rd_en = walking_q && !walk_end;
+  assign rd_addr = {oper_bank, next_addr_q};
+
+  // The result of a walk applies once its entry is current
+  assign apply = oper_enable && done_q && !list_start && oper_index == target_q;
+  assign start_walk = list_start || apply;
+  assign start_index = list_start ? '0 : succ_q;
+  assign start_left = list_start ? oper_cycle_time : succ_left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walking_q <= 1'b0;
+      done_q <= 1'b0;
+      first_q <= 1'b0;
+      target_q <= '0;
+      succ_q <= '0;
+      succ_left_q <= '0;
+      next_addr_q <= '0;
+      rd_valid_q <= 1'b0;
+      rd_index_q <= '0;
+      left_q <= '0;
+      acc_q <= '0;
+      active_q <= '0;
+      target_state_q <= '0;
+      rel_q <= '0;
+    end else if (!oper_enable) begin
+      walking_q  <= 1'b0;
+      done_q     <= 1'b0;
+      rd_valid_q <= 1'b0;
+    end else if (start_walk) begin
+      walking_q <= 1'b1;
+      done_q <= 1'b0;
+      first_q <= 1'b1;
+      target_q <= start_index;
+      next_addr_q <= start_index;
+      rd_valid_q <= 1'b0;
+      left_q <= start_left;
+      acc_q <= '0;
+    end else if (walking_q) begin
+      rd_valid_q <= rd_en && !(step && cut && rd_index_q != last_index);
+      rd_index_q <= next_addr_q;
+      if (step && cut) begin
+        next_addr_q <= '0;
+      end else if (rd_en) begin
+        next_addr_q <= (next_addr_q == last_index) ? '0 : next_addr_q + 1'b1;
+      end
+      if (step) begin
+        first_q  <= 1'b0;
+        active_q <= active_next;
+        left_q   <= last ? oper_cycle_time : left_q - rd_data.interval;
+        if (first_q) begin
+          target_state_q <= rd_data.state;
+          succ_q <= follow;
+          succ_left_q <= last ? oper_cycle_time : left_q - rd_data.interval;
+        end else begin
+          acc_q <= acc_q + step_time;
+          for (int c = 0; c < STATE_W; c++) begin
+            if (active_q[c] && !rd_data.state[c]) begin
+              rel_q[c] <= acc_q;
+            end
+          end
+        end
+        if (walk_end) begin
+          walking_q <= 1'b0;
+          done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Published entry
+  logic valid_q;
+  logic running_q;
+  logic [INDEX_W-1:0] shown_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q      <= 1'b0;
+      valid_q        <= 1'b0;
+      shown_q        <= '0;
+      walk_gates     <= '0;
+      walk_entry_end <= '0;
+      walk_close     <= '0;
+      walk_never     <= '0;
+    end else begin
+      running_q <= oper_enable;
+      if (apply) begin
+        valid_q        <= 1'b1;
+        shown_q        <= oper_index;
+        walk_gates     <= target_state_q;
+        walk_entry_end <= gate_end_time;
+        for (int c = 0; c < STATE_W; c++) begin
+          walk_close[c] <= gate_end_time + NS_W'(rel_q[c]);
+          walk_never[c] <= active_q[c];
+        end
+      end else if (!oper_enable || list_start || oper_index != shown_q) begin
+        valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign walk_running = running_q;
+  assign walk_valid = valid_q;
+
+  // An entry that starts before its walk is done breaks the list bounds
+  assign walk_late = oper_enable && gate_change && !list_start && !apply;
+
+endmodule
