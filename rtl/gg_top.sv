@@ -130,15 +130,16 @@ module gg_top
   logic [NUM_PORTS-1:0] tx_qm_release_valid;
   gg_release_t [NUM_PORTS-1:0] tx_qm_release;
   logic [NUM_PORTS-1:0] txsel_tx_start_valid;
-  logic [NUM_PORTS-1:0] txsel_tx_start_retime;
+  logic [NUM_PORTS-1:0] txsel_tx_start_drop;
   gg_etime_t [NUM_PORTS-1:0] txsel_tx_start_time;
   logic [NUM_PORTS-1:0] txsel_tx_start_bounded;
   gg_etime_t [NUM_PORTS-1:0] txsel_tx_start_latest;
   logic [NUM_PORTS-1:0][TPB_W-1:0] txsel_tx_tpb;
   logic [NUM_PORTS-1:0] tx_txsel_ready;
   logic [NUM_PORTS-1:0] tx_txsel_started;
-  logic [NUM_PORTS-1:0] tx_txsel_miss;
+  logic [NUM_PORTS-1:0] tx_txsel_dropped;
   logic [NUM_PORTS-1:0] tx_txsel_busy;
+  logic [NUM_PORTS-1:0] tx_txsel_busy_drain;
   gg_class_t [NUM_PORTS-1:0] tx_txsel_busy_class;
   gg_etime_t [NUM_PORTS-1:0] tx_txsel_busy_end;
   logic [NUM_PORTS-1:0] tx_bm_rd_req;
@@ -159,6 +160,11 @@ module gg_top
   gg_len_t qm_csr_drop_len;
   logic [NUM_PORTS-1:0] tx_csr_evt_valid;
   gg_len_t [NUM_PORTS-1:0] tx_csr_evt_len;
+  // Gate drops reach the TX_GATE_DROP counters once gg_csr takes them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_PORTS-1:0] tx_csr_drop_valid;
+  gg_len_t [NUM_PORTS-1:0] tx_csr_drop_len;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Reset synchronizer
   gg_rst_sync u_rst_sync (
@@ -439,12 +445,13 @@ module gg_top
         .txsel_qm_deq        (txsel_qm_deq[p]),
         .tx_txsel_ready      (tx_txsel_ready[p]),
         .tx_txsel_started    (tx_txsel_started[p]),
-        .tx_txsel_miss       (tx_txsel_miss[p]),
+        .tx_txsel_dropped    (tx_txsel_dropped[p]),
         .tx_txsel_busy       (tx_txsel_busy[p]),
+        .tx_txsel_busy_drain (tx_txsel_busy_drain[p]),
         .tx_txsel_busy_class (tx_txsel_busy_class[p]),
         .tx_txsel_busy_end   (tx_txsel_busy_end[p]),
         .txsel_tx_start_valid(txsel_tx_start_valid[p]),
-        .txsel_tx_start_retime(txsel_tx_start_retime[p]),
+        .txsel_tx_start_drop (txsel_tx_start_drop[p]),
         .txsel_tx_start_time (txsel_tx_start_time[p]),
         .txsel_tx_start_bounded(txsel_tx_start_bounded[p]),
         .txsel_tx_start_latest(txsel_tx_start_latest[p]),
@@ -467,15 +474,16 @@ module gg_top
         .qm_tx_copy_valid    (qm_tx_copy_valid[p]),
         .qm_tx_copy          (qm_tx_copy[p]),
         .txsel_tx_start_valid(txsel_tx_start_valid[p]),
-        .txsel_tx_start_retime(txsel_tx_start_retime[p]),
+        .txsel_tx_start_drop (txsel_tx_start_drop[p]),
         .txsel_tx_start_time (txsel_tx_start_time[p]),
         .txsel_tx_start_bounded(txsel_tx_start_bounded[p]),
         .txsel_tx_start_latest(txsel_tx_start_latest[p]),
         .txsel_tx_tpb        (txsel_tx_tpb[p]),
         .tx_txsel_ready      (tx_txsel_ready[p]),
         .tx_txsel_started    (tx_txsel_started[p]),
-        .tx_txsel_miss       (tx_txsel_miss[p]),
+        .tx_txsel_dropped    (tx_txsel_dropped[p]),
         .tx_txsel_busy       (tx_txsel_busy[p]),
+        .tx_txsel_busy_drain (tx_txsel_busy_drain[p]),
         .tx_txsel_busy_class (tx_txsel_busy_class[p]),
         .tx_txsel_busy_end   (tx_txsel_busy_end[p]),
         .tx_qm_release_valid (tx_qm_release_valid[p]),
@@ -496,6 +504,8 @@ module gg_top
         .m_tid               (tx_tid[p]),
         .tx_csr_evt_valid    (tx_csr_evt_valid[p]),
         .tx_csr_evt_len      (tx_csr_evt_len[p]),
+        .tx_csr_drop_valid   (tx_csr_drop_valid[p]),
+        .tx_csr_drop_len     (tx_csr_drop_len[p]),
         .tx_tb_ts_valid      (tx_tb_ts_valid[p]),
         .tx_tb_ts            (tx_tb_ts[p])
     );

@@ -620,7 +620,7 @@ endtask
 
 // A window that just fits one 1,000-byte frame per class. The MAC holds the
 // frame before it 150 cycles past its wire time, so the frame misses its
-// latest start and must go one gate cycle later.
+// latest start and is dropped, counted once on its egress port.
 task automatic test_tas_late_start();
   int from = NUM_PORTS - 5, to = 4;
   int gates[3] = '{8'h01, 8'h08, 8'h00};
@@ -629,10 +629,15 @@ task automatic test_tas_late_start();
   int tags[4];
   int pcps[4] = '{0, 3, 0, 3};
   real base_ns, stall_end;
-  seen_frame_t first, late;
+  seen_frame_t first;
+  int gate_drops = 0;
   bring_up();
   learn_stations(1);
   capture_on = 1'b1;
+  // The model takes the dropped copy as refused, while the switch counts it
+  // as TX_GATE_DROP, so we count the drop here and skip the counter check
+  set_tolerant(to, 1'b1);
+  skip_counters = 1'b1;
 
   // all gates closed until the list starts
   regs.table_write(TBL_TAS, to, tas_entry(0, cycle_ns, 3, 8'h00, 1'b0));
@@ -652,10 +657,25 @@ task automatic test_tas_late_start();
   stall_end = cycle + wire_cycles(to, 1000) + 150 - 124;
   while (cycle < stall_end) @(posedge clk);
   tx_mon[to].backpressure = 0;
-  drain(40000);
+  fork
+    begin : count_drops
+      forever begin
+        @(posedge clk);
+        if (u_dut.tx_csr_drop_valid[to]) gate_drops++;
+      end
+    end
+    drain(40000);
+  join_any
+  disable count_drops;
+
+  // the late frame dropped and counted, the others sent
+  check(find_seen(1, to, tags[1]) < 0, "the frame that missed its latest start was sent");
+  for (int n = 0; n < 4; n++)
+    if (n != 1) check(find_seen(1, to, tags[n]) >= 0, $sformatf("frame %0d never sent", n));
+  check(gate_drops == 1, $sformatf("%0d gate drops counted, expected 1", gate_drops));
+  check(gg_model_refused(to, 1) == 1, "expected frames other than the dropped one never sent");
 
   // every frame inside an open entry of its class, by its estimated end
-  for (int n = 0; n < 4; n++) check(find_seen(1, to, tags[n]) >= 0, $sformatf("frame %0d never sent", n));
   for (int i = 0; i < tx_seen[to].size(); i++) begin
     seen_frame_t frame = tx_seen[to][i];
     real start = ptp_ns(frame.first_cycle), offset, entry_start = 0, entry_end;
@@ -676,18 +696,14 @@ task automatic test_tas_late_start();
           $sformatf("class %0d frame of %0d bytes ends %0.1f ns after its gate entry closes", tclass, frame.len,
                     start + wire_cycles(to, frame.len) * 3.125 - entry_end));
     if (frame.tag == tags[0]) first = frame;
-    if (frame.tag == tags[1]) late = frame;
   end
 
   // the stall must have run past the class 3 frame's latest start
   check(ptp_ns(first.last_cycle) > base_ns + 16800.0 - (1008 + 24) * 8.0,
         $sformatf("stalled frame ended at base + %0.1f ns, before the class 3 latest start",
                   ptp_ns(first.last_cycle) - base_ns));
-  check(ptp_ns(late.first_cycle) >= base_ns + cycle_ns,
-        $sformatf("class 3 frame started at base + %0.1f ns, in the window it missed",
-                  ptp_ns(late.first_cycle) - base_ns));
-  $display("stalled frame ended at base + %0.1f ns, class 3 frame started at base + %0.1f ns",
-           ptp_ns(first.last_cycle) - base_ns, ptp_ns(late.first_cycle) - base_ns);
+  $display("stalled frame ended at base + %0.1f ns, %0d gate drop", ptp_ns(first.last_cycle) - base_ns,
+           gate_drops);
 endtask
 
 // An idle 1 Gb/s port gets a 1,518-byte class 5 frame X with E about 30

@@ -2,7 +2,8 @@
 // We take each committed copy from gg_qm, read its cells through gg_bm in
 // chain order into a word FIFO, unpack the words to beats and edit the tag on
 // the way to the MAC. The first beat of a frame is held until its start window
-// opens, and the end of the frame on the wire is estimated for the selector.
+// opens, and a copy that misses its latest start, or that the selector marks
+// for a drop, runs through the same path with the MAC side cut off.
 module gg_tx
   import gg_pkg::*;
   import gg_tx_pkg::*;
@@ -29,15 +30,16 @@ module gg_tx
     input gg_copy_t qm_tx_copy,
 
     input  logic                  txsel_tx_start_valid,
-    input  logic                  txsel_tx_start_retime,
+    input  logic                  txsel_tx_start_drop,
     input  gg_etime_t             txsel_tx_start_time,
     input  logic                  txsel_tx_start_bounded,
     input  gg_etime_t             txsel_tx_start_latest,
     input  logic      [TPB_W-1:0] txsel_tx_tpb,
     output logic                  tx_txsel_ready,
     output logic                  tx_txsel_started,
-    output logic                  tx_txsel_miss,
+    output logic                  tx_txsel_dropped,
     output logic                  tx_txsel_busy,
+    output logic                  tx_txsel_busy_drain,
     output gg_class_t             tx_txsel_busy_class,
     output gg_etime_t             tx_txsel_busy_end,
 
@@ -62,6 +64,8 @@ module gg_tx
 
     output logic       tx_csr_evt_valid,
     output gg_len_t    tx_csr_evt_len,
+    output logic       tx_csr_drop_valid,
+    output gg_len_t    tx_csr_drop_len,
     output logic       tx_tb_ts_valid,
     output gg_ts_evt_t tx_tb_ts
 );
@@ -72,6 +76,10 @@ module gg_tx
   localparam int OVERHEAD_BYTES = 24;
   // Four ns covers one clock period with any rate trim
   localparam gg_etime_t LATE_MARGIN = ETIME_W'(4) << TIME_FRAC_W;
+  // A drain discards one beat per cycle, taken as 3.125 ns, plus a few
+  // cycles for the last words in flight
+  localparam gg_time_t DRAIN_BEAT = gg_time_t'(3125 << TIME_FRAC_W) / gg_time_t'(1000);
+  localparam int DRAIN_EXTRA_BEATS = 4;
 
   gg_etime_t now_ext;
   assign now_ext = {tb_epoch, tb_now};
@@ -163,6 +171,7 @@ module gg_tx
   always_comb begin
     setup_frame.tclass = setup_q.tclass;
     setup_frame.cell_cnt = setup_q.desc.cell_cnt;
+    setup_frame.len = setup_q.desc.len;
     setup_frame.out_len = out_len;
     setup_frame.last_keep = (out_len[2:0] == 3'd0) ? '1 : KEEP_W'((1 << out_len[2:0]) - 1);
     setup_frame.out_tagged = out_tagged;
@@ -349,6 +358,14 @@ module gg_tx
   logic start_ok;
   logic start_release;
   logic out_first;
+  logic out_valid;
+  logic out_ready;
+  logic drain_q;
+
+  // A dropped copy drains through the output register at one beat per cycle
+  // and never shows on the MAC side
+  assign m_tvalid  = out_valid && !drain_q;
+  assign out_ready = m_tready || drain_q;
 
   gg_tx_unpack u_unpack (
       .clk            (clk),
@@ -384,8 +401,8 @@ module gg_tx
       .start_ok       (start_ok),
       .last_keep      (frame_head.last_keep),
       .start_release  (start_release),
-      .m_tvalid       (m_tvalid),
-      .m_tready       (m_tready),
+      .m_tvalid       (out_valid),
+      .m_tready       (out_ready),
       .m_tdata        (m_tdata),
       .m_tkeep        (m_tkeep),
       .m_tlast        (m_tlast),
@@ -396,7 +413,6 @@ module gg_tx
 
   // Start window
   logic start_valid_q;
-  logic start_hold_q;
   gg_start_t start_q;
   gg_start_t start_next;
   logic start_write;
@@ -410,30 +426,29 @@ module gg_tx
       '{
           not_before: txsel_tx_start_time,
           bounded: txsel_tx_start_bounded,
-          latest: txsel_tx_start_latest
+          latest: txsel_tx_start_latest,
+          drop: txsel_tx_start_drop
       }
       : start_q;
   assign data_ok = !rd_active_q || rd_granted_q >= LEN_W'(START_WORDS);
-  assign start_ok = init_done && start_valid_q && !start_hold_q && time_ok_q && !late_q &&
-      !start_write && data_ok;
-  assign miss = start_valid_q && !start_hold_q && late_q && !start_write;
+  assign start_ok = init_done && start_valid_q && !start_write &&
+      (start_q.drop || (time_ok_q && !late_q && data_ok));
+  assign miss = start_valid_q && !start_q.drop && late_q && !start_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_valid_q <= 1'b0;
-      start_hold_q  <= 1'b0;
       start_q       <= '0;
       time_ok_q     <= 1'b0;
       late_q        <= 1'b0;
     end else begin
       if (start_write) begin
         start_valid_q <= 1'b1;
-        start_hold_q  <= 1'b0;
         start_q       <= start_next;
       end else if (start_release) begin
         start_valid_q <= 1'b0;
       end else if (miss) begin
-        start_hold_q <= 1'b1;
+        start_q.drop <= 1'b1;
       end
       time_ok_q <= !gg_etime_after(start_next.not_before, now_ext);
       late_q    <= start_next.bounded && gg_etime_after(now_ext + LATE_MARGIN, start_next.latest);
@@ -441,45 +456,66 @@ module gg_tx
   end
 
   assign tx_txsel_ready = init_done && !start_valid_q;
-  assign tx_txsel_miss  = miss;
 
-  // Frame on the wire
+  // Frame on the wire, or a drain
   logic first_accept;
   logic last_accept;
+  logic drain_first;
   logic in_frame_q;
   logic busy_q;
+  logic busy_drain_q;
   gg_class_t busy_class_q;
   gg_etime_t busy_end_q;
+  gg_time_t drain_time;
+  logic [LEN_W:0] drain_bytes;
 
   assign first_accept = m_tvalid && m_tready && out_first;
-  assign last_accept = m_tvalid && m_tready && m_tlast;
+  assign last_accept = out_valid && out_ready && m_tlast;
+  assign drain_first = out_valid && drain_q && out_first;
   assign frame_pop = last_accept;
   assign tx_txsel_started = first_accept;
+  assign tx_txsel_dropped = drain_first;
+  assign drain_bytes = (LEN_W + 1)'(frame_head.out_len) + (LEN_W + 1)'(7);
+  assign drain_time = TIME_W'(drain_bytes[LEN_W:3] + (LEN_W - 2)'(DRAIN_EXTRA_BEATS)) * DRAIN_BEAT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= 1'b0;
+    end else if (start_release) begin
+      drain_q <= start_q.drop;
+    end else if (last_accept) begin
+      drain_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_frame_q   <= 1'b0;
       busy_q       <= 1'b0;
+      busy_drain_q <= 1'b0;
       busy_class_q <= '0;
       busy_end_q   <= '0;
     end else begin
-      if (first_accept) begin
+      if (first_accept || drain_first) begin
         in_frame_q   <= !last_accept;
         busy_q       <= 1'b1;
+        busy_drain_q <= drain_first;
         busy_class_q <= frame_head.tclass;
-        busy_end_q   <= now_ext + ETIME_W'(frame_head.duration);
+        busy_end_q   <= now_ext + ETIME_W'(drain_first ? drain_time : frame_head.duration);
       end else begin
         if (last_accept) begin
           in_frame_q <= 1'b0;
         end
         if (busy_q && !in_frame_q && !gg_etime_after(busy_end_q, now_ext)) begin
           busy_q <= 1'b0;
+          busy_drain_q <= 1'b0;
         end
       end
     end
   end
 
   assign tx_txsel_busy = busy_q;
+  assign tx_txsel_busy_drain = busy_drain_q;
   assign tx_txsel_busy_class = busy_class_q;
   assign tx_txsel_busy_end = busy_end_q;
 
@@ -536,17 +572,21 @@ module gg_tx
       tx_qm_release       <= '0;
       tx_csr_evt_valid    <= 1'b0;
       tx_csr_evt_len      <= '0;
+      tx_csr_drop_valid   <= 1'b0;
+      tx_csr_drop_len     <= '0;
       tx_tb_ts_valid      <= 1'b0;
       tx_tb_ts            <= '0;
     end else begin
       tx_qm_release_valid <= last_accept;
-      tx_csr_evt_valid <= last_accept;
-      tx_tb_ts_valid      <= last_accept && out_beat_q >= BEAT_IDX_W'(5) &&
+      tx_csr_evt_valid <= last_accept && !drain_q;
+      tx_csr_drop_valid <= last_accept && drain_q;
+      tx_tb_ts_valid      <= last_accept && !drain_q && out_beat_q >= BEAT_IDX_W'(5) &&
           etype_q == ETYPE_PTP && !msg_type_q[3];
       if (last_accept) begin
-        tx_qm_release  <= '{tclass: frame_head.tclass, cell_cnt: frame_head.cell_cnt};
-        tx_csr_evt_len <= frame_head.out_len;
-        tx_tb_ts       <= '{msg_type: msg_type_q, seq_id: seq_id_q, ts: ts_q};
+        tx_qm_release   <= '{tclass: frame_head.tclass, cell_cnt: frame_head.cell_cnt};
+        tx_csr_evt_len  <= frame_head.out_len;
+        tx_csr_drop_len <= frame_head.len;
+        tx_tb_ts        <= '{msg_type: msg_type_q, seq_id: seq_id_q, ts: ts_q};
       end
     end
   end
@@ -554,7 +594,8 @@ module gg_tx
   // Status for the bound checker, and port fields that other units decode
   logic unused_status;
   assign unused_status = ^{copy_full, copy_count, word_full, len_count, edit_count, frame_count,
-                           frame_empty, txsel_tx_start_retime, port_out_wr.reserved,
+                           drain_bytes[2:0],
+                           frame_empty, port_out_wr.reserved,
                            port_out_wr.tx_enable, port_out_wr.prio_to_class,
                            port_out_wr.rate_mbps};
 

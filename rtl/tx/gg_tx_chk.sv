@@ -1,4 +1,4 @@
-// Transmit path checker: MAC handshake, read requests, queues and start window
+// Transmit path checker: MAC handshake, read requests, queues, start window and drops
 module gg_tx_chk
   import gg_pkg::*;
 (
@@ -21,11 +21,15 @@ module gg_tx_chk
     input logic                    setup_push,
     input logic                    frame_empty,
     input logic                    txsel_tx_start_valid,
-    input logic                    txsel_tx_start_retime,
     input logic                    tx_txsel_ready,
-    input logic                    start_hold_q,
     input logic                    start_release,
-    input logic                    start_valid_q
+    input logic                    start_valid_q,
+    input logic                    start_drop,
+    input logic                    late_q,
+    input logic                    drain_q,
+    input logic                    tx_qm_release_valid,
+    input logic                    tx_csr_evt_valid,
+    input logic                    tx_csr_drop_valid
 );
 
   // Nothing is defined before the first reset, so we start this flag low
@@ -87,42 +91,55 @@ module gg_tx_chk
 
   // Start window
   a_commit_ready :
-  assert property (@(posedge clk) disable iff (!active_q)
-      txsel_tx_start_valid && !txsel_tx_start_retime |-> tx_txsel_ready);
-  a_retime_held :
-  assert property (@(posedge clk) disable iff (!active_q)
-      txsel_tx_start_retime |-> start_valid_q && start_hold_q);
+  assert property (@(posedge clk) disable iff (!active_q) txsel_tx_start_valid |-> tx_txsel_ready);
   a_release_window :
+  assert property (@(posedge clk) disable iff (!active_q) start_release |-> start_valid_q);
+  a_release_in_time :
+  assert property (@(posedge clk) disable iff (!active_q) start_release && !start_drop |-> !late_q);
+
+  // Drops
+  a_drain_quiet :
+  assert property (@(posedge clk) disable iff (!active_q) drain_q |-> !m_tvalid);
+  a_drop_release :
   assert property (@(posedge clk) disable iff (!active_q)
-      start_release |-> start_valid_q && !start_hold_q);
+      tx_csr_drop_valid |-> tx_qm_release_valid && !tx_csr_evt_valid);
+  a_count_release :
+  assert property (@(posedge clk) disable iff (!active_q)
+      tx_qm_release_valid |-> tx_csr_evt_valid || tx_csr_drop_valid);
+  c_drain :
+  cover property (@(posedge clk) drain_q);
   c_setup :
   cover property (@(posedge clk) setup_push);
 
 endmodule
 
 bind gg_tx gg_tx_chk u_gg_tx_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .init_done            (init_done),
-    .m_tvalid             (m_tvalid),
-    .m_tready             (m_tready),
-    .m_tdata              (m_tdata),
-    .m_tkeep              (m_tkeep),
-    .m_tlast              (m_tlast),
-    .m_tuser              (m_tuser),
-    .tx_bm_rd_req         (tx_bm_rd_req),
-    .bm_tx_rd_gnt         (bm_tx_rd_gnt),
-    .tx_bm_rd             (tx_bm_rd),
-    .qm_tx_copy_valid     (qm_tx_copy_valid),
-    .copy_full            (copy_full),
-    .bm_tx_rd_valid       (bm_tx_rd_valid),
-    .word_full            (word_full),
-    .setup_push           (setup_push),
-    .frame_empty          (frame_empty),
-    .txsel_tx_start_valid (txsel_tx_start_valid),
-    .txsel_tx_start_retime(txsel_tx_start_retime),
-    .tx_txsel_ready       (tx_txsel_ready),
-    .start_hold_q         (start_hold_q),
-    .start_release        (start_release),
-    .start_valid_q        (start_valid_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .init_done           (init_done),
+    .m_tvalid            (m_tvalid),
+    .m_tready            (m_tready),
+    .m_tdata             (m_tdata),
+    .m_tkeep             (m_tkeep),
+    .m_tlast             (m_tlast),
+    .m_tuser             (m_tuser),
+    .tx_bm_rd_req        (tx_bm_rd_req),
+    .bm_tx_rd_gnt        (bm_tx_rd_gnt),
+    .tx_bm_rd            (tx_bm_rd),
+    .qm_tx_copy_valid    (qm_tx_copy_valid),
+    .copy_full           (copy_full),
+    .bm_tx_rd_valid      (bm_tx_rd_valid),
+    .word_full           (word_full),
+    .setup_push          (setup_push),
+    .frame_empty         (frame_empty),
+    .txsel_tx_start_valid(txsel_tx_start_valid),
+    .tx_txsel_ready      (tx_txsel_ready),
+    .start_release       (start_release),
+    .start_valid_q       (start_valid_q),
+    .start_drop          (start_q.drop),
+    .late_q              (late_q),
+    .drain_q             (drain_q),
+    .tx_qm_release_valid (tx_qm_release_valid),
+    .tx_csr_evt_valid    (tx_csr_evt_valid),
+    .tx_csr_drop_valid   (tx_csr_drop_valid)
 );

@@ -21,6 +21,7 @@ package gg_tx_pkg;
   typedef struct packed {
     gg_class_t tclass;
     logic [CELL_CNT_W-1:0] cell_cnt;
+    gg_len_t len;
     gg_len_t out_len;
     logic [KEEP_W-1:0] last_keep;
     logic out_tagged;
@@ -33,6 +34,7 @@ package gg_tx_pkg;
     gg_etime_t not_before;
     logic bounded;
     gg_etime_t latest;
+    logic drop;
   } gg_start_t;
 
   function automatic logic gg_etime_after(gg_etime_t a, gg_etime_t b);

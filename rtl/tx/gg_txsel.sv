@@ -1,9 +1,10 @@
 // Transmission selection of one egress port.
 // Every cycle we judge the class heads at the projected start, which is the
 // estimated end of the frame on the wire or now plus the lead on an idle port.
-// The highest class whose head is eligible, whose gate window holds the whole
-// frame and whose shaper credit is not negative is dequeued, at most the lead
-// before its start, and gg_tx gets the window in which it may start.
+// The highest class whose head is eligible, whose gate stays open until the
+// frame ends and whose shaper credit is not negative is dequeued, at most the
+// lead before its start, and gg_tx gets the window in which it may start. A
+// head above its class's maximum SDU is dequeued for a drop.
 module gg_txsel
   import gg_pkg::*;
   import gg_tx_pkg::*;
@@ -28,12 +29,13 @@ module gg_txsel
 
     input  logic                  tx_txsel_ready,
     input  logic                  tx_txsel_started,
-    input  logic                  tx_txsel_miss,
+    input  logic                  tx_txsel_dropped,
     input  logic                  tx_txsel_busy,
+    input  logic                  tx_txsel_busy_drain,
     input  gg_class_t             tx_txsel_busy_class,
     input  gg_etime_t             tx_txsel_busy_end,
     output logic                  txsel_tx_start_valid,
-    output logic                  txsel_tx_start_retime,
+    output logic                  txsel_tx_start_drop,
     output gg_etime_t             txsel_tx_start_time,
     output logic                  txsel_tx_start_bounded,
     output gg_etime_t             txsel_tx_start_latest,
@@ -112,65 +114,20 @@ module gg_txsel
   assign unused_port_out = ^{port_out_wr.reserved, port_out_wr.tx_enable, port_out_wr.pcp_remap,
                              port_out_wr.prio_to_class};
 
-  // Committed frame until its first beat, and whether it missed its window
+  // Committed frame until its first beat or its drop
   logic pending_q;
   gg_class_t pending_class_q;
-  gg_len_t pending_len_q;
-  logic held_q;
 
-  // Stage A: heads, durations and the judged start
+  // Heads as judged, one register after gg_qm
   gg_head_t head_q[NUM_CLASSES];
-  gg_time_t duration_q[NUM_CLASSES];
-  gg_etime_t judge_q;
-  logic window_q;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_head
-    gg_len_t len_a;
-    logic [LEN_W:0] wire_bytes;
-
-    assign len_a = (held_q && pending_class_q == gg_class_t'(c)) ? pending_len_q :
-        qm_txsel_head[c].len;
-    assign wire_bytes = ((len_a < LEN_W'(MIN_WIRE_BYTES - TAG_BYTES)) ?
-        (LEN_W + 1)'(MIN_WIRE_BYTES) : (LEN_W + 1)'(len_a) + (LEN_W + 1)'(TAG_BYTES)) +
-        (LEN_W + 1)'(OVERHEAD_BYTES);
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_q[c] <= '0;
       end else begin
         head_q[c] <= qm_txsel_head[c];
       end
-    end
-
-    if (EN_TAS) begin : g_duration
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          duration_q[c] <= '0;
-        end else begin
-          duration_q[c] <= TIME_W'(wire_bytes * tpb_q);
-        end
-      end
-    end else begin : g_no_duration
-      assign duration_q[c] = '0;
-
-      logic unused_wire;
-      assign unused_wire = ^wire_bytes;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      judge_q  <= '0;
-      window_q <= 1'b0;
-    end else begin
-      if (!tx_txsel_busy) begin
-        judge_q <= now_ext + LEAD_TIME;
-      end else if (gg_etime_after(tx_txsel_busy_end, now_ext)) begin
-        judge_q <= tx_txsel_busy_end;
-      end else begin
-        judge_q <= now_ext;
-      end
-      window_q <= !tx_txsel_busy || !gg_etime_after(tx_txsel_busy_end, now_ext + LEAD_TIME);
     end
   end
 
@@ -204,9 +161,10 @@ module gg_txsel
   end
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cbs_state
-    assign class_hidden[c]  = hide_left_q != '0 && hide_class_q == gg_class_t'(c);
+    assign class_hidden[c] = hide_left_q != '0 && hide_class_q == gg_class_t'(c);
     assign class_waiting[c] = head_q[c].valid || (pending_q && pending_class_q == gg_class_t'(c));
-    assign class_sending[c] = tx_txsel_busy && tx_txsel_busy_class == gg_class_t'(c);
+    assign class_sending[c] = tx_txsel_busy && !tx_txsel_busy_drain &&
+        tx_txsel_busy_class == gg_class_t'(c);
   end
 
   if (EN_CBS) begin : g_cbs
@@ -242,8 +200,13 @@ module gg_txsel
 
   // Time-aware gate
   logic tas_running;
-  logic [NUM_CLASSES-1:0] tas_gates_cur;
-  gg_etime_t tas_cur_end;
+  logic tas_valid;
+  logic [NUM_CLASSES-1:0] tas_gates;
+  gg_etime_t tas_entry_end;
+  gg_etime_t [NUM_CLASSES-1:0] tas_close;
+  logic [NUM_CLASSES-1:0] tas_never;
+  gg_len_t [NUM_CLASSES-1:0] tas_max_sdu;
+  logic tas_walk_late;
   gg_rsp_t tas_csr_rsp;
 
   if (EN_TAS) begin : g_tas
@@ -259,18 +222,28 @@ module gg_txsel
         .csr_dcmd      (csr_dcmd),
         .tas_csr_rsp   (tas_csr_rsp),
         .tas_running   (tas_running),
-        .tas_gates_cur (tas_gates_cur),
-        .tas_cur_end   (tas_cur_end)
+        .tas_valid     (tas_valid),
+        .tas_gates     (tas_gates),
+        .tas_entry_end (tas_entry_end),
+        .tas_close     (tas_close),
+        .tas_never     (tas_never),
+        .tas_max_sdu   (tas_max_sdu),
+        .tas_walk_late (tas_walk_late)
     );
   end else begin : g_no_tas
     localparam int GCL_ENTRY_W = $clog2(TAS_LIST);
 
     assign tas_running   = 1'b0;
-    assign tas_gates_cur = '1;
-    assign tas_cur_end   = '0;
+    assign tas_valid     = 1'b0;
+    assign tas_gates     = '1;
+    assign tas_entry_end = '0;
+    assign tas_close     = '0;
+    assign tas_never     = '1;
+    assign tas_max_sdu   = '0;
+    assign tas_walk_late = 1'b0;
 
     logic unused_ptp;
-    assign unused_ptp = ^tb_ptp_now;
+    assign unused_ptp = ^{tb_ptp_now, tas_close};
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tas_csr_rsp <= '0;
@@ -279,7 +252,9 @@ module gg_txsel
             ((csr_dcmd.table_id == TBL_TAS && csr_dcmd.index == CMD_INDEX_W'(PORT_ID)) ||
              (csr_dcmd.table_id == TBL_TAS_GCL &&
               csr_dcmd.index[CMD_INDEX_W-1:GCL_ENTRY_W] ==
-              (CMD_INDEX_W - GCL_ENTRY_W)'(PORT_ID)));
+              (CMD_INDEX_W - GCL_ENTRY_W)'(PORT_ID)) ||
+             (csr_dcmd.table_id == TBL_TAS_MAXSDU &&
+              csr_dcmd.index[CMD_INDEX_W-1:CLASS_W] == (CMD_INDEX_W - CLASS_W)'(PORT_ID)));
       end
     end
   end
@@ -289,36 +264,148 @@ module gg_txsel
           data: cbs_csr_rsp.data | tas_csr_rsp.data
       };
 
-  // Stage B: judge every class
-  logic [NUM_CLASSES-1:0] class_ok;
-  gg_etime_t not_before[NUM_CLASSES];
-  gg_etime_t latest[NUM_CLASSES];
+  // Judged start. J is the later of now and the estimated end of the frame
+  // on the wire, or now plus the lead on an idle port. Each compare against J
+  // is made for all three candidates and picked afterwards, so the registers
+  // below see one subtract and a select.
+  gg_etime_t lead_now;
+  logic busy_ahead;
+  logic pick_idle;
+  logic pick_end;
+  logic window_q;
 
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_judge
-    logic valid;
-    logic eligible;
-    logic gate_fits;
-    gg_etime_t elig;
+  assign lead_now   = now_ext + LEAD_TIME;
+  assign busy_ahead = gg_etime_after(tx_txsel_busy_end, now_ext);
+  assign pick_idle  = !tx_txsel_busy;
+  assign pick_end   = tx_txsel_busy && busy_ahead;
 
-    // The engine shows only the current entry, so a frame must end within it
-    assign valid = held_q ? pending_class_q == gg_class_t'(c) : head_q[c].valid;
-    assign elig = held_q ? now_ext : head_q[c].elig;
-    assign eligible = !gg_etime_after(elig, judge_q);
-    assign gate_fits = !tas_running || (gg_etime_after(
-        tas_cur_end, judge_q
-    ) && !gg_etime_after(
-        judge_q + ETIME_W'(duration_q[c]), tas_cur_end
-    ));
+  function automatic gg_etime_t pick_time(gg_etime_t idle_value, gg_etime_t end_value,
+                                          gg_etime_t now_value);
+    return pick_idle ? idle_value : (pick_end ? end_value : now_value);
+  endfunction
 
-    assign class_ok[c] = valid && eligible && (held_q || credit_ok[c]) && tas_gates_cur[c] &&
-        gate_fits;
-    assign not_before[c] = elig;
-    assign latest[c] = tas_cur_end - ETIME_W'(duration_q[c]);
+  function automatic logic pick_flag(logic idle_value, logic end_value, logic now_value);
+    return pick_idle ? idle_value : (pick_end ? end_value : now_value);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= 1'b0;
+    end else begin
+      window_q <= !tx_txsel_busy || !gg_etime_after(tx_txsel_busy_end, lead_now);
+    end
   end
 
-  // Strict priority
+  // Per class: eligibility, the time left to the gate close and the frame
+  // time, all at J
+  logic [NUM_CLASSES-1:0] elig_ok_q;
+  logic [NUM_CLASSES-1:0] oversize_q;
+  gg_etime_t close_left_q[NUM_CLASSES];
+  gg_etime_t close_q[NUM_CLASSES];
+  gg_time_t duration_q[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] gates_q;
+  logic [NUM_CLASSES-1:0] never_q;
+  logic in_entry_q;
+  logic running_q;
+  logic walk_ok_q;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_judge
+    gg_len_t len_in;
+    logic [LEN_W:0] wire_bytes;
+    gg_etime_t elig_in;
+
+    assign len_in = qm_txsel_head[c].len;
+    assign elig_in = qm_txsel_head[c].elig;
+    assign wire_bytes = ((len_in < LEN_W'(MIN_WIRE_BYTES - TAG_BYTES)) ?
+        (LEN_W + 1)'(MIN_WIRE_BYTES) : (LEN_W + 1)'(len_in) + (LEN_W + 1)'(TAG_BYTES)) +
+        (LEN_W + 1)'(OVERHEAD_BYTES);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        elig_ok_q[c]  <= 1'b0;
+        oversize_q[c] <= 1'b0;
+      end else begin
+        elig_ok_q[c] <= pick_flag(
+            !gg_etime_after(
+                elig_in, lead_now
+            ),
+            !gg_etime_after(
+                elig_in, tx_txsel_busy_end
+            ),
+            !gg_etime_after(
+                elig_in, now_ext)
+        );
+        oversize_q[c] <= tas_max_sdu[c] != '0 && len_in > tas_max_sdu[c];
+      end
+    end
+
+    if (EN_TAS) begin : g_gate
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          duration_q[c]   <= '0;
+          close_left_q[c] <= '0;
+          close_q[c]      <= '0;
+        end else begin
+          duration_q[c] <= TIME_W'(wire_bytes * tpb_q);
+          close_left_q[c] <= pick_time(
+              tas_close[c] - lead_now, tas_close[c] - tx_txsel_busy_end, tas_close[c] - now_ext
+          );
+          close_q[c] <= tas_close[c];
+        end
+      end
+    end else begin : g_no_gate
+      assign duration_q[c]   = '0;
+      assign close_left_q[c] = '0;
+      assign close_q[c]      = '0;
+
+      logic unused_wire;
+      assign unused_wire = ^wire_bytes;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gates_q    <= '0;
+      never_q    <= '0;
+      in_entry_q <= 1'b0;
+      running_q  <= 1'b0;
+      walk_ok_q  <= 1'b0;
+    end else begin
+      gates_q <= tas_gates;
+      never_q <= tas_never;
+      in_entry_q <= tas_valid && pick_flag(
+          gg_etime_after(
+              tas_entry_end, lead_now
+          ),
+          gg_etime_after(
+              tas_entry_end, tx_txsel_busy_end
+          ),
+          gg_etime_after(
+              tas_entry_end, now_ext)
+      );
+      running_q <= tas_running;
+      walk_ok_q <= !tas_running || tas_valid;
+    end
+  end
+
+  // Qualify and pick by strict priority
+  logic [NUM_CLASSES-1:0] class_ok;
+  logic [NUM_CLASSES-1:0] gate_ok;
+  gg_etime_t latest[NUM_CLASSES];
   gg_class_t winner;
   logic any_ok;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_qualify
+    logic fits;
+
+    // The gate is judged only while J lies in the current entry
+    assign fits = never_q[c] || (!close_left_q[c][ETIME_W-1] &&
+        close_left_q[c] >= ETIME_W'(duration_q[c]));
+    assign gate_ok[c] = gates_q[c] && (!running_q || (in_entry_q && fits));
+    assign class_ok[c] = head_q[c].valid && (oversize_q[c] ||
+        (elig_ok_q[c] && credit_ok[c] && gate_ok[c]));
+    assign latest[c] = close_q[c] - ETIME_W'(duration_q[c]);
+  end
 
   always_comb begin
     winner = '0;
@@ -335,21 +422,19 @@ module gg_txsel
   logic [GAP_W-1:0] gap_q;
   logic started_q;
   logic commit;
-  logic retime;
 
-  // The judged start and the credit see a frame's start one cycle after the
-  // pending flag clears, so no commit is made in that cycle
+  // J and the credit see a frame's start or drop one cycle after the pending
+  // flag clears, so no commit is made in that cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
     end else begin
-      started_q <= tx_txsel_started;
+      started_q <= tx_txsel_started || tx_txsel_dropped;
     end
   end
 
-  assign commit = !held_q && !pending_q && !started_q && tx_txsel_ready &&
-      gap_q == GAP_W'(GAP_CYCLES) && window_q && any_ok;
-  assign retime = held_q && window_q && any_ok;
+  assign commit = !pending_q && !started_q && tx_txsel_ready && gap_q == GAP_W'(GAP_CYCLES) &&
+      window_q && walk_ok_q && any_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,21 +450,11 @@ module gg_txsel
     if (!rst_n) begin
       pending_q       <= 1'b0;
       pending_class_q <= '0;
-      pending_len_q   <= '0;
-      held_q          <= 1'b0;
-    end else begin
-      if (commit) begin
-        pending_q       <= 1'b1;
-        pending_class_q <= winner;
-        pending_len_q   <= head_q[winner].len;
-      end else if (tx_txsel_started) begin
-        pending_q <= 1'b0;
-      end
-      if (tx_txsel_miss) begin
-        held_q <= 1'b1;
-      end else if (retime) begin
-        held_q <= 1'b0;
-      end
+    end else if (commit) begin
+      pending_q       <= 1'b1;
+      pending_class_q <= winner;
+    end else if (tx_txsel_started || tx_txsel_dropped) begin
+      pending_q <= 1'b0;
     end
   end
 
@@ -388,18 +463,18 @@ module gg_txsel
       txsel_qm_deq_valid     <= 1'b0;
       txsel_qm_deq           <= '0;
       txsel_tx_start_valid   <= 1'b0;
-      txsel_tx_start_retime  <= 1'b0;
+      txsel_tx_start_drop    <= 1'b0;
       txsel_tx_start_time    <= '0;
       txsel_tx_start_bounded <= 1'b0;
       txsel_tx_start_latest  <= '0;
     end else begin
-      txsel_qm_deq_valid    <= commit;
-      txsel_tx_start_valid  <= commit || retime;
-      txsel_tx_start_retime <= retime;
-      if (commit || retime) begin
+      txsel_qm_deq_valid   <= commit;
+      txsel_tx_start_valid <= commit;
+      if (commit) begin
         txsel_qm_deq           <= '{tclass: winner, shaped_queue: head_q[winner].shaped_queue};
-        txsel_tx_start_time    <= not_before[winner];
-        txsel_tx_start_bounded <= tas_running;
+        txsel_tx_start_drop    <= oversize_q[winner];
+        txsel_tx_start_time    <= head_q[winner].elig;
+        txsel_tx_start_bounded <= running_q && !never_q[winner];
         txsel_tx_start_latest  <= latest[winner];
       end
     end

@@ -1,4 +1,4 @@
-// Transmission selection checker: dequeue spacing, heads and start windows
+// Transmission selection checker: dequeue spacing, heads, start windows and the list walk
 module gg_txsel_chk
   import gg_pkg::*;
   import gg_tx_pkg::*;
@@ -10,12 +10,14 @@ module gg_txsel_chk
     input gg_class_t                   deq_class,
     input logic                        tx_txsel_ready,
     input logic                        txsel_tx_start_valid,
-    input logic                        txsel_tx_start_retime,
+    input logic                        txsel_tx_start_drop,
     input gg_etime_t                   txsel_tx_start_time,
     input logic                        txsel_tx_start_bounded,
     input gg_etime_t                   txsel_tx_start_latest,
-    input logic                        held_q,
-    input logic                        pending_q
+    input logic                        pending_q,
+    input logic                        tx_txsel_started,
+    input logic                        tx_txsel_dropped,
+    input logic                        tas_walk_late
 );
 
   // Nothing is defined before the first reset, so we start this flag low
@@ -32,7 +34,7 @@ module gg_txsel_chk
     end
   end
 
-  // Heads as stage B saw them
+  // Heads as the commit saw them
   gg_head_t [NUM_CLASSES-1:0] head_d1_q;
   gg_head_t [NUM_CLASSES-1:0] head_d2_q;
 
@@ -44,7 +46,7 @@ module gg_txsel_chk
   // Dequeues
   a_deq_spacing :
   assert property (@(posedge clk) disable iff (!active_q)
-      txsel_qm_deq_valid |=> !txsel_qm_deq_valid [* (QM_HEAD_LAT - 1)]);
+      txsel_qm_deq_valid |=> !txsel_qm_deq_valid [* (QM_HEAD_LAT + 1)]);
   a_deq_ready :
   assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> $past(
       tx_txsel_ready
@@ -53,7 +55,9 @@ module gg_txsel_chk
   assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> head_d2_q[deq_class].valid);
   a_deq_start :
   assert property (@(posedge clk) disable iff (!active_q)
-      txsel_qm_deq_valid == (txsel_tx_start_valid && !txsel_tx_start_retime));
+      txsel_qm_deq_valid == txsel_tx_start_valid);
+  a_deq_idle :
+  assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> !$past(pending_q));
 
   // Start windows
   a_start_after_elig :
@@ -62,13 +66,19 @@ module gg_txsel_chk
   ));
   a_window_order :
   assert property (@(posedge clk) disable iff (!active_q)
-      txsel_tx_start_valid && txsel_tx_start_bounded |-> !gg_etime_after(
+      txsel_tx_start_valid && txsel_tx_start_bounded && !txsel_tx_start_drop |-> !gg_etime_after(
       txsel_tx_start_time, txsel_tx_start_latest
   ));
-  a_retime_held :
-  assert property (@(posedge clk) disable iff (!active_q) txsel_tx_start_retime |-> $past(
-      held_q
-  ) && pending_q);
+  a_start_or_drop :
+  assert property (@(posedge clk) disable iff (!active_q) !(tx_txsel_started && tx_txsel_dropped));
+  a_end_pending :
+  assert property (@(posedge clk) disable iff (!active_q)
+      tx_txsel_started || tx_txsel_dropped |-> pending_q);
+
+  // Every entry of a running list starts after its walk is done, which the
+  // list bounds guarantee
+  a_walk_ahead :
+  assert property (@(posedge clk) disable iff (!active_q) !tas_walk_late);
 
 endmodule
 
@@ -80,10 +90,12 @@ bind gg_txsel gg_txsel_chk u_gg_txsel_chk (
     .deq_class             (txsel_qm_deq.tclass),
     .tx_txsel_ready        (tx_txsel_ready),
     .txsel_tx_start_valid  (txsel_tx_start_valid),
-    .txsel_tx_start_retime (txsel_tx_start_retime),
+    .txsel_tx_start_drop   (txsel_tx_start_drop),
     .txsel_tx_start_time   (txsel_tx_start_time),
     .txsel_tx_start_bounded(txsel_tx_start_bounded),
     .txsel_tx_start_latest (txsel_tx_start_latest),
-    .held_q                (held_q),
-    .pending_q             (pending_q)
+    .pending_q             (pending_q),
+    .tx_txsel_started      (tx_txsel_started),
+    .tx_txsel_dropped      (tx_txsel_dropped),
+    .tas_walk_late         (tas_walk_late)
 );

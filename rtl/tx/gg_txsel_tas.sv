@@ -1,6 +1,7 @@
-// Time-aware gate of one port: table access around the shared gate list engine.
-// We publish the current entry's gate bits and its end moved to local time, so
-// the selector can judge a window against the lead without gPTP arithmetic.
+// Time-aware gate of one port: table access around the shared gate list engine
+// and the list walker. We publish the current entry's gates, its end and the
+// close time of every open class moved to local time, so the selector can judge
+// a frame against the lead without gPTP arithmetic.
 module gg_txsel_tas
   import gg_pkg::*;
 #(
@@ -18,8 +19,13 @@ module gg_txsel_tas
     output gg_rsp_t tas_csr_rsp,
 
     output logic                        tas_running,
-    output logic      [NUM_CLASSES-1:0] tas_gates_cur,
-    output gg_etime_t                   tas_cur_end
+    output logic                        tas_valid,
+    output logic      [NUM_CLASSES-1:0] tas_gates,
+    output gg_etime_t                   tas_entry_end,
+    output gg_etime_t [NUM_CLASSES-1:0] tas_close,
+    output logic      [NUM_CLASSES-1:0] tas_never,
+    output gg_len_t   [NUM_CLASSES-1:0] tas_max_sdu,
+    output logic                        tas_walk_late
 );
 
   localparam int ENTRY_W = $clog2(TAS_LIST);
@@ -51,6 +57,9 @@ module gg_txsel_tas
   logic gcl_read;
   logic tas_read_q;
   logic gcl_read_q;
+  logic sdu_hit;
+  logic sdu_read_q;
+  logic [CLASS_W-1:0] sdu_index_q;
 
   assign admin_wr = tas_entry_t'(csr_dcmd.data[$bits(tas_entry_t)-1:0]);
   assign gcl_wr = gcl_entry_t'(csr_dcmd.data[$bits(gcl_entry_t)-1:0]);
@@ -61,6 +70,21 @@ module gg_txsel_tas
   assign tas_write = tas_hit && csr_dcmd.op == CMD_WRITE;
   assign gcl_write = gcl_hit && csr_dcmd.op == CMD_WRITE;
   assign gcl_read = gcl_hit && csr_dcmd.op == CMD_READ;
+  assign sdu_hit = csr_dcmd_valid && csr_dcmd.table_id == TBL_TAS_MAXSDU &&
+      csr_dcmd.index[CMD_INDEX_W-1:CLASS_W] == (CMD_INDEX_W - CLASS_W)'(PORT_ID);
+
+  // Maximum SDU per class
+  gg_len_t [NUM_CLASSES-1:0] max_sdu_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      max_sdu_q <= '0;
+    end else if (sdu_hit && csr_dcmd.op == CMD_WRITE) begin
+      max_sdu_q[csr_dcmd.index[CLASS_W-1:0]] <= csr_dcmd.data[LEN_W-1:0];
+    end
+  end
+
+  assign tas_max_sdu = max_sdu_q;
 
   // Admin parameters. Gates stay open until software sets them otherwise.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -81,6 +105,67 @@ module gg_txsel_tas
   logic [NUM_CLASSES-1:0] list_rd_state;
   logic [INTERVAL_W-1:0] list_rd_interval;
 
+  // Config changes. A change that would run a list is held while another is
+  // pending, so a list swap is seen exactly as the fall of config_pending and
+  // never coincides with a new change.
+  tas_entry_t change_q;
+  logic change_held_q;
+  logic change_write;
+  logic change_valid;
+  logic change_issue;
+  tas_entry_t change_entry;
+  logic pending_seen_q;
+  logic list_swap;
+  logic bank_q;
+  logic [INTERVAL_W-1:0] pend_cycle_time_q;
+  logic [LENGTH_W-1:0] pend_length_q;
+  logic [INTERVAL_W-1:0] oper_cycle_time_q;
+  logic [LENGTH_W-1:0] oper_length_q;
+  logic oper_bank;
+  logic [INTERVAL_W-1:0] oper_cycle_time;
+  logic [LENGTH_W-1:0] oper_length;
+
+  assign change_write = tas_write && admin_wr.change;
+  assign change_entry = change_write ? admin_wr : change_q;
+  assign change_valid = change_entry.enable && change_entry.cycle_time != '0 &&
+      change_entry.list_len != '0 && change_entry.list_len <= LENGTH_W'(TAS_LIST);
+  assign change_issue = change_write ? (!change_valid || !config_pending) :
+      (change_held_q && !config_pending);
+  assign list_swap = pending_seen_q && !config_pending && oper_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      change_q          <= '0;
+      change_held_q     <= 1'b0;
+      pending_seen_q    <= 1'b0;
+      bank_q            <= 1'b0;
+      pend_cycle_time_q <= '0;
+      pend_length_q     <= '0;
+      oper_cycle_time_q <= '0;
+      oper_length_q     <= '0;
+    end else begin
+      pending_seen_q <= config_pending;
+      if (change_write) begin
+        change_q <= admin_wr;
+      end
+      change_held_q <= change_write ? !change_issue : (change_held_q && !change_issue);
+      if (change_issue && change_valid) begin
+        pend_cycle_time_q <= change_entry.cycle_time;
+        pend_length_q     <= change_entry.list_len;
+      end
+      if (list_swap) begin
+        bank_q            <= ~bank_q;
+        oper_cycle_time_q <= pend_cycle_time_q;
+        oper_length_q     <= pend_length_q;
+      end
+    end
+  end
+
+  // The engine flips its banks at the swap, one cycle before we see it
+  assign oper_bank = bank_q ^ list_swap;
+  assign oper_cycle_time = list_swap ? pend_cycle_time_q : oper_cycle_time_q;
+  assign oper_length = list_swap ? pend_length_q : oper_length_q;
+
   gg_gcl #(
       .DEPTH  (TAS_LIST),
       .STATE_W(NUM_CLASSES)
@@ -96,12 +181,12 @@ module gg_txsel_tas
       .list_rd_index   (csr_dcmd.index[ENTRY_W-1:0]),
       .list_rd_state   (list_rd_state),
       .list_rd_interval(list_rd_interval),
-      .config_change   (tas_write && admin_wr.change),
-      .admin_enable    (admin_wr.enable),
-      .admin_init_state(admin_wr.disabled_gates),
-      .admin_base_time (admin_wr.base_time),
-      .admin_cycle_time(admin_wr.cycle_time),
-      .admin_length    (admin_wr.list_len),
+      .config_change   (change_issue),
+      .admin_enable    (change_entry.enable),
+      .admin_init_state(change_entry.disabled_gates),
+      .admin_base_time (change_entry.base_time),
+      .admin_cycle_time(change_entry.cycle_time),
+      .admin_length    (change_entry.list_len),
       .config_pending  (config_pending),
       .oper_enable     (oper_enable),
       .oper_index      (oper_index),
@@ -110,14 +195,58 @@ module gg_txsel_tas
       .gate_change     (gate_change)
   );
 
+  // Walker, one entry ahead of the engine
+  logic walk_running;
+  logic walk_valid;
+  logic [NUM_CLASSES-1:0] walk_gates;
+  logic [NS_W-1:0] walk_entry_end;
+  logic [NUM_CLASSES-1:0][NS_W-1:0] walk_close;
+  logic [NUM_CLASSES-1:0] walk_never;
+
+  gg_txsel_walk #(
+      .DEPTH  (TAS_LIST),
+      .STATE_W(NUM_CLASSES)
+  ) u_walk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .list_wr_en      (gcl_write),
+      .list_wr_index   (csr_dcmd.index[ENTRY_W-1:0]),
+      .list_wr_state   (gcl_wr.gates),
+      .list_wr_interval(gcl_wr.interval),
+      .oper_enable     (oper_enable),
+      .oper_bank       (oper_bank),
+      .oper_cycle_time (oper_cycle_time),
+      .oper_length     (oper_length),
+      .oper_index      (oper_index),
+      .gate_end_time   (gate_end_time),
+      .gate_change     (gate_change),
+      .walk_running    (walk_running),
+      .walk_valid      (walk_valid),
+      .walk_gates      (walk_gates),
+      .walk_entry_end  (walk_entry_end),
+      .walk_close      (walk_close),
+      .walk_never      (walk_never),
+      .walk_late       (tas_walk_late)
+  );
+
   // Read-back, one cycle after the command for the list RAM
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tas_read_q <= 1'b0;
       gcl_read_q <= 1'b0;
+      sdu_read_q <= 1'b0;
     end else begin
       tas_read_q <= tas_hit && csr_dcmd.op == CMD_READ;
       gcl_read_q <= gcl_read;
+      sdu_read_q <= sdu_hit && csr_dcmd.op == CMD_READ;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sdu_index_q <= '0;
+    end else if (sdu_hit) begin
+      sdu_index_q <= csr_dcmd.index[CLASS_W-1:0];
     end
   end
 
@@ -126,7 +255,7 @@ module gg_txsel_tas
     if (tas_read_q) begin
       tas_csr_rsp.valid = 1'b1;
       tas_csr_rsp.data = CMD_DATA_W'({
-        config_pending,
+        config_pending || change_held_q,
         admin_q.enable,
         admin_q.disabled_gates,
         admin_q.list_len,
@@ -136,31 +265,52 @@ module gg_txsel_tas
     end else if (gcl_read_q) begin
       tas_csr_rsp.valid = 1'b1;
       tas_csr_rsp.data  = CMD_DATA_W'({list_rd_interval, list_rd_state});
+    end else if (sdu_read_q) begin
+      tas_csr_rsp.valid = 1'b1;
+      tas_csr_rsp.data  = CMD_DATA_W'(max_sdu_q[sdu_index_q]);
     end
   end
 
-  // Window in local time
+  // Entry and close times in local time
   gg_etime_t now_ext;
+  logic [NS_W-1:0] ptp_ns;
   logic [NS_W-1:0] end_left;
+  logic [NUM_CLASSES-1:0][NS_W-1:0] close_left;
   logic unused_engine;
 
-  assign now_ext = {tb_epoch, tb_now};
-  assign end_left = gate_end_time - tb_ptp_now[PTP_TIME_W-1-:NS_W];
+  assign now_ext  = {tb_epoch, tb_now};
+  assign ptp_ns   = tb_ptp_now[PTP_TIME_W-1-:NS_W];
+  assign end_left = walk_entry_end - ptp_ns;
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_close_left
+    assign close_left[c] = walk_close[c] - ptp_ns;
+  end
 
-  // Entries end far less than 2^32 ns ahead, so the upper bits of the
-  // difference carry nothing while the list runs
-  assign unused_engine = ^{oper_index, gate_change, admin_q.change,
-                           end_left[NS_W-1:ETIME_W-TIME_FRAC_W]};
+  // Close times lie less than 2^31 ns ahead under the list bounds, so the
+  // upper bits of the differences carry nothing
+  always_comb begin
+    unused_engine = ^{gate_state, admin_q.change, change_entry.change, end_left[NS_W-1:ETIME_W-TIME_FRAC_W]};
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      unused_engine ^= ^close_left[c][NS_W-1:ETIME_W-TIME_FRAC_W];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tas_running   <= 1'b0;
-      tas_gates_cur <= '1;
-      tas_cur_end   <= '0;
+      tas_valid     <= 1'b0;
+      tas_gates     <= '1;
+      tas_entry_end <= '0;
+      tas_close     <= '0;
+      tas_never     <= '0;
     end else begin
-      tas_running   <= oper_enable;
-      tas_gates_cur <= oper_enable ? gate_state : admin_q.disabled_gates;
-      tas_cur_end   <= now_ext + {end_left[ETIME_W-TIME_FRAC_W-1:0], TIME_FRAC_W'(0)};
+      tas_running   <= walk_running;
+      tas_valid     <= walk_valid;
+      tas_gates     <= walk_running ? walk_gates : admin_q.disabled_gates;
+      tas_entry_end <= now_ext + {end_left[ETIME_W-TIME_FRAC_W-1:0], TIME_FRAC_W'(0)};
+      tas_never     <= walk_never;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        tas_close[c] <= now_ext + {close_left[c][ETIME_W-TIME_FRAC_W-1:0], TIME_FRAC_W'(0)};
+      end
     end
   end
 

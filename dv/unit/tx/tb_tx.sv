@@ -32,6 +32,7 @@ module tb_tx #(
   logic [EPOCH_W-1:0] tb_epoch;
   gg_ptp_time_t tb_ptp_now;
   longint now_units;  // unwrapped local time
+  longint ptp_incr = INCR;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -41,7 +42,7 @@ module tb_tx #(
       now_units <= 0;
     end else begin
       {tb_epoch, tb_now} <= {tb_epoch, tb_now} + ETIME_W'(INCR);
-      tb_ptp_now <= tb_ptp_now + PTP_TIME_W'(INCR);
+      tb_ptp_now <= tb_ptp_now + PTP_TIME_W'(ptp_incr);
       now_units <= now_units + INCR;
     end
   end
@@ -56,10 +57,10 @@ module tb_tx #(
   gg_deq_t deq;
   logic copy_valid;
   gg_copy_t copy;
-  logic start_valid, start_retime, start_bounded;
+  logic start_valid, start_drop, start_bounded;
   gg_etime_t start_time, start_latest;
   logic [TPB_W-1:0] tpb;
-  logic tx_ready, tx_started, tx_miss, tx_busy;
+  logic tx_ready, tx_started, tx_dropped, tx_busy, tx_busy_drain;
   gg_class_t tx_busy_class;
   gg_etime_t tx_busy_end;
   logic release_valid;
@@ -72,8 +73,8 @@ module tb_tx #(
   logic [BEAT_W-1:0] m_tdata;
   logic [KEEP_W-1:0] m_tkeep;
   logic [PORT_W-1:0] m_tid;
-  logic evt_valid, ts_valid;
-  gg_len_t evt_len;
+  logic evt_valid, ts_valid, drop_valid;
+  gg_len_t evt_len, drop_len;
   gg_ts_evt_t ts;
   logic init_done = 0;
 
@@ -95,12 +96,13 @@ module tb_tx #(
       .txsel_qm_deq          (deq),
       .tx_txsel_ready        (tx_ready),
       .tx_txsel_started      (tx_started),
-      .tx_txsel_miss         (tx_miss),
+      .tx_txsel_dropped      (tx_dropped),
       .tx_txsel_busy         (tx_busy),
+      .tx_txsel_busy_drain   (tx_busy_drain),
       .tx_txsel_busy_class   (tx_busy_class),
       .tx_txsel_busy_end     (tx_busy_end),
       .txsel_tx_start_valid  (start_valid),
-      .txsel_tx_start_retime (start_retime),
+      .txsel_tx_start_drop   (start_drop),
       .txsel_tx_start_time   (start_time),
       .txsel_tx_start_bounded(start_bounded),
       .txsel_tx_start_latest (start_latest),
@@ -122,15 +124,16 @@ module tb_tx #(
       .qm_tx_copy_valid      (copy_valid),
       .qm_tx_copy            (copy),
       .txsel_tx_start_valid  (start_valid),
-      .txsel_tx_start_retime (start_retime),
+      .txsel_tx_start_drop   (start_drop),
       .txsel_tx_start_time   (start_time),
       .txsel_tx_start_bounded(start_bounded),
       .txsel_tx_start_latest (start_latest),
       .txsel_tx_tpb          (tpb),
       .tx_txsel_ready        (tx_ready),
       .tx_txsel_started      (tx_started),
-      .tx_txsel_miss         (tx_miss),
+      .tx_txsel_dropped      (tx_dropped),
       .tx_txsel_busy         (tx_busy),
+      .tx_txsel_busy_drain   (tx_busy_drain),
       .tx_txsel_busy_class   (tx_busy_class),
       .tx_txsel_busy_end     (tx_busy_end),
       .tx_qm_release_valid   (release_valid),
@@ -151,6 +154,8 @@ module tb_tx #(
       .m_tid                 (m_tid),
       .tx_csr_evt_valid      (evt_valid),
       .tx_csr_evt_len        (evt_len),
+      .tx_csr_drop_valid     (drop_valid),
+      .tx_csr_drop_len       (drop_len),
       .tx_tb_ts_valid        (ts_valid),
       .tx_tb_ts              (ts)
   );
@@ -176,6 +181,8 @@ module tb_tx #(
     int seq;
     longint start_units;
     longint start_cycle;
+    longint start_ptp_ns;
+    longint end_cycle;
   endclass
 
   frame_c queue_q[NUM_CLASSES][$];
@@ -411,8 +418,9 @@ module tb_tx #(
       end else begin
         f = expect_q[0];
         if (beats_in_frame == 0) begin
-          f.start_units = now_units;
-          f.start_cycle = cycle;
+          f.start_units  = now_units;
+          f.start_cycle  = cycle;
+          f.start_ptp_ns = longint'(tb_ptp_now >> 16);
           start_cycles.push_back(cycle);
           if (now_units < f.elig) begin
             $error("frame %0d started %0d units before E", f.id, f.elig - now_units);
@@ -449,27 +457,63 @@ module tb_tx #(
             end
           end
           checks++;
+          f.end_cycle = cycle;
           if (f.ptp && f.msg < 8) ts_expected++;
           rx_bytes = {};
           beats_in_frame = 0;
           frames_done++;
+          finished_q.push_back(expect_q[0]);
           sent_q.push_back(expect_q.pop_front());
         end
       end
     end
   end
 
-  // Release, counter event and timestamp
+  // Drops, release, counter event and timestamp. A drop starts only once
+  // the frame before it has left the output, so the dropped frame is the
+  // oldest one not yet started.
   int releases = 0;
-  int misses = 0;
-  always @(posedge clk) if (tx_miss) misses++;
+  int drops_done = 0;
+  frame_c dropped_q[$];
+  frame_c drained_q[$];
+  frame_c finished_q[$];
   always @(posedge clk) begin
-    if (release_valid && init_done) begin
-      automatic frame_c f = sent_q[sent_q.size()-1];
-      if (release_rec.tclass != CLASS_W'(f.cls) || release_rec.cell_cnt != CELL_CNT_W'(f.cells)) begin
-        $error("release class %0d cells %0d for frame %0d", release_rec.tclass,
-               release_rec.cell_cnt, f.id);
+    if (tx_dropped) begin
+      if (expect_q.size() == 0 || beats_in_frame != 0) begin
+        $error("drop with no waiting frame");
         errors++;
+      end else begin
+        drained_q.push_back(expect_q.pop_front());
+      end
+    end
+  end
+  always @(posedge clk) begin
+    if (drop_valid && init_done) begin
+      if (drained_q.size() == 0) begin
+        $error("drop counted with no drained frame");
+        errors++;
+      end else begin
+        automatic frame_c f = drained_q.pop_front();
+        if (int'(drop_len) != f.len) begin
+          $error("drop length %0d for frame %0d of %0d bytes", drop_len, f.id, f.len);
+          errors++;
+        end
+        dropped_q.push_back(f);
+        finished_q.push_back(f);
+        drops_done++;
+      end
+    end
+    if (release_valid && init_done) begin
+      if (finished_q.size() == 0) begin
+        $error("release with no finished frame");
+        errors++;
+      end else begin
+        automatic frame_c f = finished_q.pop_front();
+        if (release_rec.tclass != CLASS_W'(f.cls) || release_rec.cell_cnt != CELL_CNT_W'(f.cells)) begin
+          $error("release class %0d cells %0d for frame %0d", release_rec.tclass,
+                 release_rec.cell_cnt, f.id);
+          errors++;
+        end
       end
       releases++;
     end
@@ -531,14 +575,15 @@ module tb_tx #(
     repeat (40) @(negedge clk);
   endtask
 
+  // Frames sent or dropped
   task automatic wait_done(int frames, int limit);
     int waited = 0;
-    while (frames_done < frames && waited < limit) begin
+    while (frames_done + drops_done < frames && waited < limit) begin
       @(negedge clk);
       waited++;
     end
-    if (frames_done < frames) begin
-      $error("watchdog: %0d of %0d frames sent", frames_done, frames);
+    if (frames_done + drops_done < frames) begin
+      $error("watchdog: %0d sent and %0d dropped of %0d frames", frames_done, drops_done, frames);
       errors++;
     end
   endtask
@@ -750,8 +795,8 @@ module tb_tx #(
       end
       wait_done(stall ? n + n / 3 : n, 400000);
     join
-    $display("tas: %0d missed windows", misses);
-    if (stall && misses == 0) begin
+    $display("tas: %0d sent, %0d dropped at their latest start", frames_done, drops_done);
+    if (stall && drops_done == 0) begin
       $error("no window was missed, the stall case was not reached");
       errors++;
     end
@@ -769,16 +814,29 @@ module tb_tx #(
         end
         checks++;
       end
+      // Before the list runs class 0 is open by the disabled gates
+      if (f.cls == 0 && (f.start_units / 65536) + 1000 >= base_ns) begin
+        longint ptp_ns, pos, end_pos;
+        ptp_ns = (f.start_units / 65536) + 1000;
+        pos = (ptp_ns - base_ns) % 6000;
+        end_pos = pos + (f.len + 24) * 8 / 10;
+        if (pos < 3000 || end_pos > 6000) begin
+          $error("class 0 frame len %0d starts at %0d ns of the cycle, ends at %0d", f.len, pos,
+                 end_pos);
+          errors++;
+        end
+        checks++;
+      end
     end
   endtask
 
   // A class 3 frame that just fits behind a class 0 frame, which the MAC then
-  // holds 100 cycles past its estimated end: the class 3 frame must wait for
-  // the next window
+  // holds 100 cycles past its estimated end: the class 3 frame misses its
+  // latest start and is dropped, and a later class 0 frame still goes
   task automatic test_tas_late();
     logic [CMD_DATA_W-1:0] entry;
-    longint base_ns, a_end, hold_until, b_cycle, b_pos, b_len, a_end_pos;
-    frame_c a, b;
+    longint base_ns, a_end, hold_until, b_len, a_end_pos;
+    frame_c a, b, c;
     set_port(10000);
     entry = '0;
     entry[7:0] = 8'b0000_1001;
@@ -812,17 +870,414 @@ module tb_tx #(
     while (now_units < hold_until) @(negedge clk);
     mac_hold = 0;
     wait_done(2, 20000);
-    b_cycle = (b.start_units / 65536 + 1000 - base_ns) / 6000;
-    b_pos   = (b.start_units / 65536 + 1000 - base_ns) % 6000;
-    $display(
-        "tas_late: class 0 ends at %0d ns of the cycle, class 3 of %0d bytes missed %0d window(s), starts at %0d ns of cycle %0d",
-        a_end_pos, b_len, misses, b_pos, b_cycle);
-    if (misses == 0 || b_cycle < 2 || b_pos + (b_len + 24) * 8 / 10 > 3000) begin
-      $error("class 3 frame did not wait for a window that holds it");
+    c = make_frame(0, 200, 0, 1, 0);
+    enqueue(c);
+    wait_done(3, 20000);
+    $display("tas_late: class 0 ends at %0d ns of the cycle, class 3 of %0d bytes dropped %0d",
+             a_end_pos, b_len, drops_done);
+    if (drops_done != 1 || dropped_q.size() != 1 || dropped_q[0] != b) begin
+      $error("class 3 frame that missed its latest start was not dropped");
+      errors++;
+    end
+    if (sent_q.size() != 2 || sent_q[1] != c) begin
+      $error("port did not go on after the drop");
       errors++;
     end
     checks++;
   endtask
+
+  // Gate list helpers
+  task automatic set_list(int gates[], longint intervals[], longint cycle_ns, longint base_ns);
+    logic [CMD_DATA_W-1:0] entry;
+    foreach (gates[n]) begin
+      entry = '0;
+      entry[7:0] = 8'(gates[n]);
+      entry[39:8] = 32'(intervals[n]);
+      write_cmd(TBL_TAS_GCL, PORT * 64 + n, entry);
+    end
+    entry = '0;
+    entry[63:0] = 64'(base_ns);
+    entry[95:64] = 32'(cycle_ns);
+    entry[102:96] = 7'(gates.size());
+    entry[110:103] = 8'hff;
+    entry[111] = 1'b1;
+    entry[112] = 1'b1;
+    write_cmd(TBL_TAS, PORT, entry);
+  endtask
+
+  function automatic longint ptp_ns_now();
+    return longint'(tb_ptp_now >> 16);
+  endfunction
+
+  // Offset of a gPTP time in the list cycle and the gate entry that holds it
+  function automatic int entry_at(longint t_ns, longint base_ns, longint intervals[],
+                                  output longint entry_end);
+    longint cycle_ns = 0, pos, start = 0;
+    foreach (intervals[n]) cycle_ns += intervals[n];
+    pos = (t_ns - base_ns) % cycle_ns;
+    foreach (intervals[n]) begin
+      if (pos < start + intervals[n]) begin
+        entry_end = t_ns - pos + start + intervals[n];
+        return n;
+      end
+      start += intervals[n];
+    end
+    entry_end = t_ns;
+    return -1;
+  endfunction
+
+  // End of the open window of a class that holds gPTP time t, or -1 when the
+  // class is closed at t; gates open in every entry give a huge value
+  function automatic longint close_at(longint t_ns, int cls, int gates[], longint base_ns,
+                                      longint intervals[]);
+    longint entry_end;
+    int n = entry_at(t_ns, base_ns, intervals, entry_end);
+    int steps = 0;
+    if (!gates[n][cls]) return -1;
+    while (steps < 2 * gates.size()) begin
+      n = (n + 1) % gates.size();
+      if (!gates[n][cls]) return entry_end;
+      entry_end += intervals[n];
+      steps++;
+    end
+    return 64'h7fff_ffff_ffff;
+  endfunction
+
+  // Frame time in ns at the port rate, as the guard band counts it
+  function automatic longint wire_ns(int len);
+    int bytes = (len + 4 < 60) ? 60 : len + 4;
+    return longint'((bytes + 24) * 8000 / rate_mbps);
+  endfunction
+
+  // Every sent frame of a gated class starts with its gate open and ends
+  // before the gate closes, with `slack_ns` for rate differences
+  task automatic check_windows(int gates[], longint base_ns, longint intervals[], longint slack_ns);
+    foreach (sent_q[i]) begin
+      automatic frame_c f = sent_q[i];
+      longint close;
+      if (f.start_ptp_ns < base_ns) continue;
+      close = close_at(f.start_ptp_ns, f.cls, gates, base_ns, intervals);
+      if (close < 0) begin
+        $error("class %0d frame %0d starts at a closed gate", f.cls, f.id);
+        errors++;
+      end else if (f.start_ptp_ns + wire_ns(f.len) > close + slack_ns) begin
+        $error("class %0d frame %0d of %0d bytes ends %0d ns after its gate closes", f.cls, f.id,
+               f.len, f.start_ptp_ns + wire_ns(f.len) - close);
+        errors++;
+      end
+      checks++;
+    end
+  endtask
+
+  // Class 0 open in all four 8 us entries, class 7 in entries 1 and 3 only.
+  // Full-size class 0 frames run across the entry boundaries and carry no
+  // latest start, and class 7 frames end within their entries.
+  task automatic test_tas_long_span();
+    int gates[4] = '{8'h01, 8'h81, 8'h01, 8'h81};
+    longint intervals[4] = '{8000, 8000, 8000, 8000};
+    longint base_ns;
+    int n0 = 0, n7 = 0, bounded0 = 0;
+    set_port(1000);
+    base_ns = ptp_ns_now() + 2000;
+    set_list(gates, intervals, 32000, base_ns);
+    while (ptp_ns_now() < base_ns + 100) @(negedge clk);
+    for (int i = 0; i < 12; i++) begin
+      enqueue(make_frame(0, 1518, 0, 1, 0));
+      n0++;
+      if (i % 2 == 0) begin
+        enqueue(make_frame(7, $urandom_range(64, 600), 0, 1, 0));
+        n7++;
+      end
+    end
+    fork
+      begin
+        while (frames_done + drops_done < n0 + n7) begin
+          @(posedge clk);
+          if (start_valid && deq.tclass == 0 && start_bounded) bounded0++;
+        end
+      end
+      wait_done(n0 + n7, 200000);
+    join
+    if (drops_done != 0 || bounded0 != 0) begin
+      $error("%0d drops, %0d class 0 frames with a latest start", drops_done, bounded0);
+      errors++;
+    end
+    checks++;
+    check_windows(gates, base_ns, intervals, 0);
+    $display("tas_long_span: %0d class 0 frames of 1518 bytes and %0d class 7 frames sent", n0, n7);
+  endtask
+
+  // The MAC holds the last beat of a class 0 frame past the latest start of
+  // the class 0 frame behind it. That frame is dropped and counted, and the
+  // port goes on with every class.
+  task automatic test_tas_late_drop();
+    int gates[4] = '{8'h01, 8'h01, 8'h01, 8'h80};
+    longint intervals[4] = '{8000, 8000, 8000, 8000};
+    longint base_ns, latest_ns;
+    frame_c a, b, c, d;
+    set_port(1000);
+    base_ns = ptp_ns_now() + 2000;
+    set_list(gates, intervals, 32000, base_ns);
+    while (ptp_ns_now() < base_ns + 32000 + 200) @(negedge clk);
+    a = make_frame(0, 1518, 0, 1, 0);
+    b = make_frame(0, 1000, 0, 1, 0);
+    enqueue(a);
+    enqueue(b);
+    latest_ns = base_ns + 2 * 32000 - 8000 - wire_ns(b.len);
+    while (!(m_tvalid && m_tlast && expect_q.size() > 0 && expect_q[0] == a)) @(negedge clk);
+    mac_hold = 1;
+    while (ptp_ns_now() < latest_ns + 1000) @(negedge clk);
+    c = make_frame(7, 300, 0, 1, 0);
+    d = make_frame(0, 1518, 0, 1, 0);
+    enqueue(c);
+    enqueue(d);
+    mac_hold = 0;
+    wait_done(4, 100000);
+    $display("tas_late_drop: %0d sent, %0d dropped", frames_done, drops_done);
+    if (dropped_q.size() != 1 || dropped_q[0] != b) begin
+      $error("the class 0 frame that missed its latest start was not dropped");
+      errors++;
+    end
+    if (sent_q.size() != 3 || sent_q[0] != a) begin
+      $error("the port did not go on after the drop");
+      errors++;
+    end
+    checks++;
+    check_windows(gates, base_ns, intervals, 0);
+  endtask
+
+  // Class 3 open for 10 us, then class 7 alone for 20 us. A class 3 frame
+  // that misses its latest start must not hold the class 7 frames waiting for
+  // their window.
+  task automatic test_tas_protected();
+    int gates[2] = '{8'h08, 8'h80};
+    longint intervals[2] = '{10000, 20000};
+    longint base_ns, open_ns, release_cycle;
+    frame_c f0, f1;
+    frame_c late[$];
+    set_port(1000);
+    base_ns = ptp_ns_now() + 2000;
+    set_list(gates, intervals, 30000, base_ns);
+    while (ptp_ns_now() < base_ns + 30000 + 100) @(negedge clk);
+    f0 = make_frame(3, 600, 0, 1, 0);
+    f1 = make_frame(3, 500, 0, 1, 0);
+    enqueue(f0);
+    enqueue(f1);
+    open_ns = base_ns + 30000 + 10000;
+    while (!(m_tvalid && m_tlast && expect_q.size() > 0 && expect_q[0] == f0)) @(negedge clk);
+    mac_hold = 1;
+    for (int i = 0; i < 4; i++) begin
+      late.push_back(make_frame(7, 300, 0, 1, 0));
+      enqueue(late[i]);
+    end
+    while (ptp_ns_now() < open_ns + 200) @(negedge clk);
+    mac_hold = 0;
+    release_cycle = cycle;
+    wait_done(6, 100000);
+    $display("tas_protected: class 7 starts %0d cycles after the MAC frees the port",
+             late[0].start_cycle - release_cycle);
+    if (dropped_q.size() != 1 || dropped_q[0] != f1) begin
+      $error("the late class 3 frame was not dropped");
+      errors++;
+    end
+    // The drain of 500 bytes takes 63 + 4 beats, and the next start 16 cycles
+    if (late[0].start_cycle - release_cycle > 63 + 4 + 16 + 4) begin
+      $error("class 7 waited %0d cycles behind the dropped frame",
+             late[0].start_cycle - release_cycle);
+      errors++;
+    end
+    checks++;
+    check_windows(gates, base_ns, intervals, 0);
+  endtask
+
+  // Maximum SDU: read-back, drops above the limit, and a head that fits no
+  // window of its class does not block the class
+  task automatic test_tas_maxsdu();
+    int gates[2] = '{8'h04, 8'h01};
+    longint intervals[2] = '{1000, 1000};
+    int lens[6] = '{400, 1400, 1000, 600, 1001, 64};
+    logic [CMD_DATA_W-1:0] back;
+    longint base_ns;
+    int expect_drops = 0;
+    set_port(10000);
+    write_cmd(TBL_TAS_MAXSDU, PORT * 8 + 2, CMD_DATA_W'(1000));
+    write_cmd(TBL_TAS_MAXSDU, PORT * 8 + 5, CMD_DATA_W'(77));
+    read_cmd(TBL_TAS_MAXSDU, PORT * 8 + 2, back);
+    if (back != CMD_DATA_W'(1000)) begin
+      $error("max SDU read-back %0d", back);
+      errors++;
+    end
+    read_cmd(TBL_TAS_MAXSDU, PORT * 8 + 5, back);
+    if (back != CMD_DATA_W'(77)) begin
+      $error("max SDU read-back %0d", back);
+      errors++;
+    end
+    checks++;
+    base_ns = ptp_ns_now() + 2000;
+    set_list(gates, intervals, 2000, base_ns);
+    foreach (lens[i]) begin
+      enqueue(make_frame(2, lens[i], 0, 1, 0));
+      if (lens[i] > 1000) expect_drops++;
+    end
+    enqueue(make_frame(5, 78, 0, 1, 0));
+    enqueue(make_frame(5, 77, 0, 1, 0));
+    expect_drops++;
+    wait_done(lens.size() + 2, 100000);
+    foreach (dropped_q[i]) begin
+      if (dropped_q[i].cls == 2 ? dropped_q[i].len <= 1000 : dropped_q[i].len <= 77) begin
+        $error("class %0d frame of %0d bytes dropped", dropped_q[i].cls, dropped_q[i].len);
+        errors++;
+      end
+    end
+    if (drops_done != expect_drops) begin
+      $error("%0d drops, expected %0d", drops_done, expect_drops);
+      errors++;
+    end
+    checks++;
+    check_windows(gates, base_ns, intervals, 0);
+    write_cmd(TBL_TAS_MAXSDU, PORT * 8 + 2, '0);
+    write_cmd(TBL_TAS_MAXSDU, PORT * 8 + 5, '0);
+  endtask
+
+  // A disable written in cycle D is judged from D + 4, and the waiting head
+  // of a class the list keeps closed is dequeued in D + 5
+  task automatic test_tas_disable();
+    int gates[1] = '{8'h01};
+    longint intervals[1] = '{5000};
+    logic [CMD_DATA_W-1:0] entry;
+    longint base_ns, cmd_cycle, deq_cycle;
+    set_port(10000);
+    base_ns = ptp_ns_now() + 2000;
+    set_list(gates, intervals, 5000, base_ns);
+    while (ptp_ns_now() < base_ns + 1000) @(negedge clk);
+    enqueue(make_frame(1, 200, 0, 1, 0));
+    repeat (200) @(negedge clk);
+    if (frames_done != 0) begin
+      $error("class 1 frame sent while its gate is closed");
+      errors++;
+    end
+    entry = '0;
+    entry[110:103] = 8'hff;
+    entry[112] = 1'b1;
+    fork
+      write_cmd(TBL_TAS, PORT, entry);
+      begin
+        @(posedge clk iff csr_dcmd_valid);
+        cmd_cycle = cycle;
+        @(posedge clk iff deq_valid);
+        deq_cycle = cycle;
+      end
+    join
+    wait_done(1, 2000);
+    $display("tas_disable: dequeue %0d cycles after the command cycle", deq_cycle - cmd_cycle);
+    if (deq_cycle - cmd_cycle != 5) begin
+      $error("dequeue %0d cycles after the disable, expected 5", deq_cycle - cmd_cycle);
+      errors++;
+    end
+    checks++;
+  endtask
+
+  // gPTP time runs 0.1 % fast against local time. Frames may overrun a close
+  // only by (lead + frame time) times the rate difference.
+  task automatic test_tas_ptp_rate();
+    int gates[2] = '{8'h08, 8'h01};
+    longint intervals[2] = '{3000, 3000};
+    longint base_ns;
+    int n = 40;
+    ptp_incr = INCR + INCR / 1000;
+    set_port(10000);
+    base_ns = ptp_ns_now() + 2000;
+    set_list(gates, intervals, 6000, base_ns);
+    while (ptp_ns_now() < base_ns) @(negedge clk);
+    for (int i = 0; i < n; i++)
+      enqueue(make_frame(i % 2 ? 3 : 0, $urandom_range(64, 1500), 0, 1, 0));
+    wait_done(n, 400000);
+    // Bound: (75 ns + 1,230 ns) x 0.1 %, plus 1 ns of whole-ns rounding
+    check_windows(gates, base_ns, intervals, 3);
+    if (drops_done != 0) begin
+      $error("%0d drops with the MAC always ready", drops_done);
+      errors++;
+    end
+    checks++;
+  endtask
+
+  // A head that qualifies while the port is busy starts within 16 cycles of
+  // the port freeing, with the MAC fast or stalled past the estimate. The
+  // port frees at the later of the estimated end and the cycle after the
+  // last beat.
+  task automatic test_free_start();
+    set_port(1000);
+    for (int round = 0; round < 12; round++) begin
+      frame_c f, h;
+      longint est_cycle, free_cycle;
+      bit stall = round % 2;
+      int base = frames_done;
+      f = make_frame(0, $urandom_range(200, 1500), 0, 1, 0);
+      enqueue(f);
+      while (!(m_tvalid && m_tready && expect_q.size() > 0 && expect_q[0] == f)) @(negedge clk);
+      h = make_frame($urandom_range(1, 7), $urandom_range(64, 1500), 0, 1, 0);
+      enqueue(h);
+      @(negedge clk);
+      est_cycle = f.start_cycle + (longint'(tx_busy_end) - f.start_units + INCR - 1) / INCR;
+      if (stall) begin
+        while (!(m_tvalid && m_tlast && expect_q[0] == f)) @(negedge clk);
+        mac_hold = 1;
+        while (cycle < est_cycle + 100) @(negedge clk);
+        mac_hold = 0;
+      end
+      wait_done(base + 2, 40000);
+      free_cycle = (f.end_cycle + 1 > est_cycle) ? f.end_cycle + 1 : est_cycle;
+      $display("free_start: round %0d, start %0d cycles after the port frees", round,
+               h.start_cycle - free_cycle);
+      if (h.start_cycle > free_cycle + 16) begin
+        $error("head started %0d cycles after the port freed", h.start_cycle - free_cycle);
+        errors++;
+      end
+      checks++;
+      repeat ($urandom_range(10, 500)) @(negedge clk);
+    end
+  endtask
+
+  // A new list replaces the running one at its base time. Frames judged under
+  // either list fit that list's windows.
+  task automatic test_tas_swap();
+    int gates_a[2] = '{8'h08, 8'h01};
+    longint intervals_a[2] = '{3000, 3000};
+    int gates_b[3] = '{8'h09, 8'h20, 8'h01};
+    longint intervals_b[3] = '{2000, 2000, 2000};
+    longint base_a, base_b;
+    int n = 60;
+    set_port(10000);
+    base_a = ptp_ns_now() + 2000;
+    set_list(gates_a, intervals_a, 6000, base_a);
+    for (int i = 0; i < n; i++) begin
+      int cls = (i % 3 == 0) ? 0 : (i % 3 == 1) ? 3 : 5;
+      enqueue(make_frame(cls, $urandom_range(64, 900), 0, 1, 0));
+    end
+    while (ptp_ns_now() < base_a + 20000) @(negedge clk);
+    base_b = base_a + 60000;
+    set_list(gates_b, intervals_b, 6000, base_b);
+    wait_done(n, 400000);
+    foreach (sent_q[i]) begin
+      automatic frame_c f = sent_q[i];
+      longint close;
+      if (f.start_ptp_ns < base_a) continue;
+      if (f.start_ptp_ns < base_b)
+        close = close_at(f.start_ptp_ns, f.cls, gates_a, base_a, intervals_a);
+      else close = close_at(f.start_ptp_ns, f.cls, gates_b, base_b, intervals_b);
+      if (close < 0 || f.start_ptp_ns + wire_ns(f.len) > close) begin
+        $error("class %0d frame %0d at %0d ns does not fit its list", f.cls, f.id,
+               f.start_ptp_ns - base_a);
+        errors++;
+      end
+      checks++;
+    end
+    if (drops_done != 0) begin
+      $error("%0d drops with the MAC always ready", drops_done);
+      errors++;
+    end
+  endtask
+
 
   // Reset in mid-frame: every frame held is dropped, and a read in the first
   // cycle after reset and later frames behave as after power-up
@@ -837,12 +1292,14 @@ module tb_tx #(
     init_done = 0;
     repeat (3) @(negedge clk);
     foreach (queue_q[c]) queue_q[c] = {};
-    expect_q  = {};
+    expect_q = {};
+    finished_q = {};
+    drained_q = {};
     rx_bytes = {};
     beats_in_frame = 0;
     in_frame = 0;
     sent_before = frames_done;
-    releases = frames_done;
+    releases = frames_done + drops_done;
     rst_n = 1;
     read_cmd(TBL_CBS, PORT * 8 + 1, back);
     if (back != '0) begin
@@ -878,18 +1335,28 @@ module tb_tx #(
       "cbs": test_cbs();
       "tas": test_tas(0);
       "tas_stall": test_tas(1);
+      "tas_long_span": test_tas_long_span();
+      "tas_late_drop": test_tas_late_drop();
+      "tas_protected": test_tas_protected();
+      "tas_maxsdu": test_tas_maxsdu();
+      "tas_disable": test_tas_disable();
+      "tas_ptp_rate": test_tas_ptp_rate();
+      "tas_swap": test_tas_swap();
+      "free_start": test_free_start();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
       end
     endcase
     repeat (20) @(negedge clk);
-    if (releases != frames_done) begin
-      $error("%0d releases for %0d frames", releases, frames_done);
+    if (releases != frames_done + drops_done) begin
+      $error("%0d releases for %0d frames sent and %0d dropped", releases, frames_done, drops_done);
       errors++;
     end
     if (errors == 0 && checks > 0)
-      $display("TEST PASSED (%0d checks, %0d frames)", checks, frames_done);
+      $display(
+          "TEST PASSED (%0d checks, %0d frames, %0d dropped)", checks, frames_done, drops_done
+      );
     else $error("TEST FAILED: %0d errors", errors);
     $finish;
   end
