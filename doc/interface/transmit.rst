@@ -39,19 +39,20 @@ A dequeue is committed only in a cycle in which:
   beat or its drop, and gg_tx asserts tx_txsel_ready;
 * the port is idle, or the estimated end of the frame on the wire is at most
   the lead ahead of now;
-* at least QM_HEAD_LAT + 3 cycles have passed since the previous dequeue of
-  the port, and no frame started or was dropped in the two previous cycles;
+* at least QM_HEAD_LAT + 2 cycles have passed since the previous dequeue of
+  the port, and no frame started or was dropped in the previous cycle;
 * the gate list walk of the current entry is complete (while a list runs).
 
 A head therefore stays in gg_qm until at most 24 cycles before its start, and
 every head that is valid and qualifies in the commit cycle competes for it.
-A committed frame is never replaced. Heads pass two registers in the
-selector, so a dequeue leaves three cycles after its head first appears.
+A committed frame is never replaced. Heads are registered once in the
+selector, together with every compare against J, so a dequeue leaves two
+cycles after its head first appears.
 
 For example, take an idle 1 Gb/s port. At cycle T a 1,518-byte class 5 head X
 appears with E at T + 32 cycles. X does not qualify until J = now + 24 cycles
 reaches E, at T + 8. If a class 7 head appears at T + 1, it is dequeued at
-T + 4 and starts about 17 cycles after it appeared, and X follows it. A class 5
+T + 3 and starts about 16 cycles after it appeared, and X follows it. A class 5
 head with an earlier E that becomes the class head before T + 8 is taken the
 same way. A class 7 head that appears after X was committed waits for X.
 
@@ -116,18 +117,18 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
 
    * - Freedom
      - Bound
-   * - Head visibility. A head shown by gg_qm in cycle t is judged from cycle
-       t + 2 and can be dequeued in t + 3. A head shown in t + 2 or later is
-       not part of a commit in t + 2.
-     - 2 cycles
-   * - Lead of the dequeue. In a commit in cycle C, J is now of cycle C - 2
+   * - Head visibility. A head shown by gg_qm in cycle t is judged in a
+       commit from cycle t + 1 and can be dequeued in t + 2. A head shown in
+       t + 1 or later is not part of a commit in t + 1.
+     - 1 cycle
+   * - Lead of the dequeue. In a commit in cycle C, J is now of cycle C - 1
        plus 24 cycles on an idle port, or the estimated end of the frame on
-       the wire as seen in C - 2 (or now of C - 2 when that has passed).
-     - J at most 22 cycles after now of the commit cycle on an idle port
+       the wire as seen in C - 1 (or now of C - 1 when that has passed).
+     - J at most 23 cycles after now of the commit cycle on an idle port
    * - Earliest commit after a frame. The next commit is no earlier than two
        cycles after the previous frame's first beat is accepted or its drop
-       starts, QM_HEAD_LAT + 3 = 7 cycles after the previous commit, and the
-       cycle C in which its estimated end is at most now(C - 2) + 24 cycles.
+       starts, QM_HEAD_LAT + 2 = 6 cycles after the previous commit, and the
+       cycle C in which its estimated end is at most now(C - 1) + 24 cycles.
      - first cycle that meets all three
    * - Gate entry change. A new gate entry is judged in commits from 5 cycles
        after the cycle in which gPTP time reaches its start. While J lies past
@@ -136,7 +137,7 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
      - 5 cycles
    * - List swap. When a new list becomes oper, no commit is made until the
        walk of its first entry is complete.
-     - list_len + 8 cycles
+     - list_len + 10 cycles after gPTP time reaches the swap
    * - Start after the dequeue. The first beat waits for E, the copy, its
        first 8 words and the output register, and is dropped if the latest
        start passes first.
@@ -341,7 +342,9 @@ cycle in which the command is on csr_dcmd_valid. Commits from cycle D + 4 on,
 which show as txsel_qm_deq_valid from D + 5, are judged with the disabled
 gates and carry no latest start. A frame committed before keeps the window it
 was given. A new list becomes oper at its boundary as above. The walk of its
-first entry then holds commits for at most list_len + 8 cycles.
+first entry then holds commits for at most list_len + 10 cycles. A frame
+committed under the old list keeps the close time of the old list, because
+the new list is not looked at before it is oper.
 
 .. list-table:: TBL_TAS entry, index port
    :header-rows: 1
@@ -514,6 +517,7 @@ Measured results
 
 The unit testbench drives one port with a queue model (copy 4 cycles after the
 dequeue), a buffer model (first word 3 cycles after the grant) and a MAC model.
+The figures below come from ``make test`` on the tx group.
 
 .. list-table::
    :header-rows: 1
@@ -533,6 +537,16 @@ dequeue), a buffer model (first word 3 cycles after the grant) and a MAC model.
    * - class 2 at 250 Mb/s, 1 Gb/s port
      - 250 Mb/s
      - 249.9 Mb/s
+   * - head that qualifies behind a busy port, first beat after the port frees
+     - 16 cycles
+     - at most 0 cycles, the first beat follows the previous frame (tx_free_start)
+   * - class 7 behind a dropped 500-byte class 3 frame, first beat after the
+       MAC frees the port
+     - 67 cycles of drain + 16
+     - 64 cycles (tx_tas_protected)
+   * - TBL_TAS disable to the dequeue of a head its list kept closed
+     - D + 5
+     - D + 5 (tx_tas_disable)
 
 At the top level the switch tests measure an idle store-and-forward latency of
 38 cycles (limit 48), at most 2 cycles from E to the first beat for a shaped
