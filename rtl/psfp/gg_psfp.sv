@@ -123,7 +123,7 @@ module gg_psfp
         .tb_now     (tb_now),
         .tb_ptp_now (tb_ptp_now),
         .init_busy  (init_busy),
-        .init_index (SG_INDEX_W'(init_count_q)),
+        .init_index (SG_LIST_ADDR_W'(init_count_q)),
         .item_s1    (item_s1),
         .view_gate  (view_gate),
         .view       (view),

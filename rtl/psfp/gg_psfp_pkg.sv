@@ -2,10 +2,13 @@
 package gg_psfp_pkg;
   import gg_pkg::*;
 
-  // Stream gate state bits, as held in a gate control list entry
-  localparam int SG_STATE_W = 5;
+  // Stream gate list and schedule widths
   localparam int SG_LENGTH_W = $clog2(SGATE_LIST + 1);
   localparam int SG_INDEX_W = $clog2(SGATE_LIST);
+  localparam int SG_LIST_ADDR_W = SGATE_W + 1 + SG_INDEX_W;
+  localparam int SG_NS_W = 64;
+  localparam int SG_INTERVAL_W = 32;
+  localparam int SG_GEN_W = 2;
 
   // Meter fixed point: rates in bytes per ns, buckets in bytes
   localparam int RATE_W = 30;
@@ -78,6 +81,26 @@ package gg_psfp_pkg;
     logic [BUCKET_W-1:0] excess;
     logic [BUCKET_W-1:0] commit;
   } psfp_meter_state_t;
+
+  // A config change waiting for its boundary to be placed
+  typedef struct packed {
+    logic [SGATE_W-1:0] gate;
+    logic [SG_GEN_W-1:0] generation;
+    logic [SG_NS_W-1:0] start;
+    logic [SG_NS_W-1:0] dividend;
+    logic [SG_INTERVAL_W-1:0] cycle_time;
+  } psfp_sg_place_t;
+
+  // Schedule of one list bank, and the position of a running gate in it
+  typedef struct packed {
+    logic [SG_INTERVAL_W-1:0] cycle_time;
+    logic [SG_LENGTH_W-1:0]   length;
+  } psfp_sg_sched_t;
+
+  typedef struct packed {
+    logic [SG_INDEX_W-1:0] index;
+    logic [SG_NS_W-1:0] cycle_end;
+  } psfp_sg_run_t;
 
   // Gate as a frame sees it
   typedef struct packed {

@@ -4,7 +4,7 @@ module tb_psfp_gate;
   import gg_psfp_pkg::*;
 
   localparam longint INCR = 204800;  // 3.125 ns of local and gPTP time
-  localparam int INIT_CYCLES = SGATE_LIST;
+  localparam int INIT_CYCLES = NUM_SGATES * 2 * SGATE_LIST;
   localparam int WATCHDOG = 40000;
 
   logic clk = 1'b0;
@@ -34,7 +34,7 @@ module tb_psfp_gate;
 
   // Device under test
   logic init_busy;
-  logic [SG_INDEX_W-1:0] init_index;
+  logic [SG_LIST_ADDR_W-1:0] init_index;
   gg_item_t item_s1;
   logic [SGATE_W-1:0] view_gate;
   psfp_sg_view_t view;
@@ -213,7 +213,7 @@ module tb_psfp_gate;
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
     for (int i = 0; i < INIT_CYCLES; i++) begin
-      init_index <= SG_INDEX_W'(i);
+      init_index <= SG_LIST_ADDR_W'(i);
       @(posedge clk);
     end
     init_busy <= 1'b0;
