@@ -70,7 +70,7 @@ module gg_psfp_gate
   psfp_sgate_entry_t list_rd_data;
 
   logic [SG_NS_W-1:0] now_q;
-  logic [SG_NS_W-1:0] lead_now_q;
+  logic [SG_NS_W-1:0] change_from;
 
   // Config change decode
   logic change_write;
@@ -186,14 +186,12 @@ module gg_psfp_gate
       .wr_data(list_wr_data)
   );
 
-  // gPTP time in whole ns, and the earliest boundary a change may take
+  // gPTP time in whole ns, as of the cycle before
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= '0;
-      lead_now_q <= CHANGE_LEAD;
     end else begin
       now_q <= tb_ptp_now[PTP_TIME_W-1-:SG_NS_W];
-      lead_now_q <= tb_ptp_now[PTP_TIME_W-1-:SG_NS_W] + CHANGE_LEAD;
     end
   end
 
@@ -203,7 +201,8 @@ module gg_psfp_gate
   assign change_write = !init_busy && cmd_write && cmd_sgate && cmd_cfg.config_change;
   assign admin_valid = cmd_cfg.enable && cmd_cfg.cycle_time != '0 && cmd_cfg.length != '0 &&
       cmd_cfg.length <= SG_LENGTH_W'(SGATE_LIST);
-  assign base_lead = cmd_cfg.base_time - lead_now_q;
+  assign change_from = now_q + CHANGE_LEAD;
+  assign base_lead = cmd_cfg.base_time - now_q - CHANGE_LEAD;
   assign base_ahead = base_lead != '0 && !base_lead[SG_NS_W-1];
 
   always_comb begin
@@ -217,8 +216,8 @@ module gg_psfp_gate
   assign place_job = '{
           gate: cmd_gate,
           generation: generation_q[cmd_gate] + 1'b1,
-          start: lead_now_q,
-          dividend: lead_now_q - cmd_cfg.base_time,
+          start: change_from,
+          dividend: change_from - cmd_cfg.base_time,
           cycle_time: cmd_cfg.cycle_time
       };
 
