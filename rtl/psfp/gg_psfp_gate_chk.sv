@@ -27,8 +27,20 @@ module gg_psfp_gate_chk
   // gate changing in one cycle and software reads taking the port
   localparam int FETCH_LIMIT = 192;
   localparam int WAIT_W = $clog2(FETCH_LIMIT + 1);
+  localparam int READ_GAP = 8;
 
   logic [NUM_SGATES-1:0][WAIT_W-1:0] wait_q;
+  logic [3:0] read_gap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_gap_q <= '1;
+    end else if (list_read) begin
+      read_gap_q <= '0;
+    end else if (read_gap_q != '1) begin
+      read_gap_q <= read_gap_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,6 +62,9 @@ module gg_psfp_gate_chk
 
   a_list_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(list_read && fetch_rd_en));
+
+  a_list_read_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) list_read |-> read_gap_q >= 4'(READ_GAP - 1));
 
   // Shared placement
   a_place_room :

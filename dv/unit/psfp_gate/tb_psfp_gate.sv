@@ -153,6 +153,7 @@ module tb_psfp_gate;
   int read_checks = 0;
   int pending_reads = 0;
   int changes_seen[NUM_SGATES];
+  int longest_fetch = 0;
 
   function automatic void model_reset();
     for (int g = 0; g < NUM_SGATES; g++) begin
@@ -324,6 +325,8 @@ module tb_psfp_gate;
         end
       end
       model_item(n, item_s1);
+      for (int gate = 0; gate < NUM_SGATES; gate++)
+        if (int'(u_dut.u_gate_chk.wait_q[gate]) > longest_fetch) longest_fetch = int'(u_dut.u_gate_chk.wait_q[gate]);
       if (random_view) view_gate <= SGATE_W'($urandom_range(0, NUM_SGATES - 1));
     end
   end
@@ -421,8 +424,8 @@ module tb_psfp_gate;
     check(changing >= gates_changing, $sformatf("%0d gates changed entry more than three times", changing));
     check(frame_checks > 1000 && view_checks > 1000,
           $sformatf("only %0d frame and %0d view checks", frame_checks, view_checks));
-    $display("model checks: %0d views, %0d frames, %0d reads (%0d while pending)", view_checks, frame_checks,
-             read_checks, pending_reads);
+    $display("model checks: %0d views, %0d frames, %0d reads (%0d while pending), longest fetch %0d cycles",
+             view_checks, frame_checks, read_checks, pending_reads, longest_fetch);
   endtask
 
   // All 32 gates on different lists with intervals at the minimum, then
@@ -540,6 +543,7 @@ module tb_psfp_gate;
       foreach (entries[j]) begin
         expected = gcl_entry(gates[i] + entries[j], 5000 + 100 * gates[i] + entries[j]);
         table_read(TBL_SGATE_GCL, gates[i] * 16 + entries[j], data);
+        idle(6);
         check(data == expected, $sformatf("gate %0d list entry %0d reads %h, expected %h", gates[i], entries[j],
                                           data[36:0], expected[36:0]));
       end
