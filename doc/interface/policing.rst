@@ -69,9 +69,12 @@ gives another value.
 Stream gates
 ~~~~~~~~~~~~
 
-There are NUM_SGATES (32) gates when EN_SGATE is set. Each runs its own gate
-control list (gg_gcl, below) of up to SGATE_LIST (16) entries on gPTP time.
-The state of a gate is 5 bits:
+There are NUM_SGATES (32) gates when EN_SGATE is set. Each runs a gate control
+list of up to SGATE_LIST (16) entries on gPTP time. The lists of all gates sit
+in one RAM, and a gate holds in flops only the state it shows, the end of its
+current entry, the state of the entry after it and, while a config change
+waits, the boundary and first state of the new list. The state of a gate is 5
+bits:
 
 =====  ======  ===========================================================
 Bit    Field   Meaning
@@ -85,19 +88,21 @@ A frame is judged by the gate state shown in the cycle of its last beat, that
 is the cycle whose ``tb_now`` equals ``eof.t_eof``. A closed gate drops it with
 DROP_GATE. The gate state follows gPTP time two cycles late. If an entry ends
 at gPTP time T and ``tb_ptp_now`` first reaches T in cycle c, the next entry's
-state is shown from cycle c + 2 on.
+state is shown from cycle c + 2 on. Only the whole ns of gPTP time are used.
 
-Each gate remembers its state before the last change and the local time of the
-change. A frame whose ``eof.t_eof`` is earlier than the change time gets the
-old state. This is exact as long as no gate changes twice between a frame's
-last beat and its gate check, so every gate interval must be longer than that
-delay. We require every stream gate interval to be at least 2 us, which covers
-270 cycles of merge backlog and lookup while gg_qm returns credits at the frame
-rate. A sweep op
-with index g below NUM_SGATES marks gate g as settled once its last change is
-older than ``item.now`` - H (H = 2^38 local time units, 4.19 ms). A settled
-gate applies its current state to every frame, so a change time is never
-compared after local time has wrapped.
+Each gate remembers its state before the last change and the change time,
+which is the ``tb_now`` of the first cycle that shows the new state. A frame
+whose ``eof.t_eof`` is earlier than the change time gets the old state, also
+when its gate check falls in that first cycle. This is exact as long as no
+gate changes twice between a frame's last beat and its gate check, so every
+entry must last longer than that delay. We require every entry, as it runs,
+to last at least 2 us. That covers 270 cycles of merge backlog and lookup
+while gg_qm returns credits at the frame rate, and it applies to an entry cut
+short by its cycle end or by a new list as well. A sweep op with index g
+below NUM_SGATES marks gate g as settled once its last change is older than
+``item.now`` - H (H = 2^38 local time units, 4.19 ms). A settled gate applies
+its current state to every frame, so a change time is never compared after
+local time has wrapped.
 
 TBL_SGATE has one entry per gate:
 
@@ -116,10 +121,79 @@ Bits     Field          Meaning
 =======  =============  ===================================================================
 
 TBL_SGATE_GCL has 16 entries per gate at index gate x 16 + entry. Bits 31:0
-hold the interval in ns and bits 36:32 the state. Writes and reads reach the
-admin list. Bits 127:1 of a TBL_SGATE write are kept for read-back whatever
-config_change says. Without EN_SGATE all four gate tables read as zero and
-every gate is open.
+hold the interval in ns and bits 36:32 the state. Bits 127:1 of a TBL_SGATE
+write are kept for read-back whatever config_change says. The status bits of
+a read are those of the cycle in which it is answered. Without EN_SGATE all
+four gate tables read as zero and every gate is open.
+
+Lists and config changes
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each gate has two list banks. The oper list runs from one, and writes and
+reads of TBL_SGATE_GCL reach the other, the admin list. When a new list takes
+over the banks swap, so the admin bank then holds the old oper list until
+software writes it again. A new list must be written completely before its
+config change, and not while a change is pending. After reset every entry of
+both banks is zero and every gate is stopped and closed.
+
+A TBL_SGATE write with config_change set and enable clear, or with a cycle
+time of zero, or a length of zero or above 16, stops the gate at once. The
+gate shows init_state from the cycle after the write, and a pending change is
+dropped.
+
+Any other write with config_change set is a config change. Let t be the gPTP
+time one cycle before the write reaches the gate. The new list takes over at
+the first cycle boundary of the new schedule that is later than t + 512 ns.
+That boundary is base_time when the base is later, and otherwise base +
+n x cycle_time for the smallest such n. For example, with base 1,000 ns, cycle
+250 ns and t = 10,000 ns, the new list starts at 10,750 ns. Within a cycle the
+entries follow each other by their intervals. An entry that would run past
+the cycle end is cut there, and the last entry is stretched to it, after
+which the list starts again at entry 0.
+
+Until the boundary the gate goes on as before, and frames are judged by what
+it shows. A running gate runs its old list, and a stopped gate keeps showing
+its state, which is closed if it has never run. A TBL_SGATE read returns the
+fields of the last write with pending set, running as before and the state
+shown. A TBL_SGATE_GCL read returns the admin list, which is the new list.
+From the boundary on, pending reads as zero, running as one, and
+TBL_SGATE_GCL returns the old oper list. A write without config_change while
+a change is pending changes only what is read back, and a second config
+change replaces the first and is placed from its own t.
+
+The gate does not notice a step of gPTP time. After a forward step it catches
+up one entry per fetch pass (below), and after a backward step it holds the
+current entry until its end time comes again, so software commits the
+schedule again after every step.
+
+Shared fetch and placement
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+When a gate shows a new entry, it asks a fetch pipeline shared by all gates
+for the end of that entry and the state of its successor. A pass takes four
+cycles, one pass starts every other cycle, first entries of new lists go
+first, and a read of TBL_SGATE_GCL by software takes the RAM port, after
+which the pass it displaced starts again. A config change whose base time is
+not later than t + 512 ns goes to one shared serial remainder, which places
+it in 68 cycles, and one more change can wait while it works. The first entry
+of a placed list is then fetched like any other. The bounds below keep every
+gate switching exactly as stated above, and the checker bound into the gate
+unit asserts each of them in simulation.
+
+==============================  ================================================  ========================
+Bound                           Value                                             Assertion
+==============================  ================================================  ========================
+TBL_SGATE_GCL reads             at least 8 cycles apart. The command path, with   a_list_read_gap
+                                one command in flight, keeps them further apart.
+Config changes with a base      at least 80 cycles (250 ns) apart, so each is     a_place_room,
+time not later than t + 512 ns  placed and its first entry fetched before         a_first_entry_on_time
+                                t + 512 ns.
+Entry fetch                     within 192 cycles of a change, even when all      a_fetch_latency,
+                                32 gates change in one cycle (64 cycles of        a_fetch_ahead
+                                passes plus first entries and displaced passes).
+                                The successor is therefore known at least 448
+                                cycles (1.4 us) before the end of a 2 us entry.
+==============================  ================================================  ========================
 
 Flow meters
 ~~~~~~~~~~~
