@@ -1,7 +1,8 @@
-# Stream gates equal to the mutant at their ports, with the list engines boxed.
+# Stream gates equal to the mutant at their ports, with the shared engines and
+# the list macros boxed.
 # The admin read register may differ, as it is read only after a real read.
 # The port view_gate is renamed, as its name collides with the copy of view.
-read_slang @GOLD@/rtl/gg_pkg.sv @EQUIV@/gcl_box.sv @GOLD@/rtl/common/gg_ram_1r1w.sv @GOLD@/rtl/psfp/gg_psfp_pkg.sv @GOLD@/rtl/psfp/gg_psfp_gate.sv --top gg_psfp_gate
+read_slang @GOLD@/rtl/gg_pkg.sv @GOLD@/rtl/psfp/gg_psfp_pkg.sv @EQUIV@/gate_engine_box.sv @GOLD@/rtl/common/gg_ram_1r1w.sv @GOLD@/rtl/psfp/gg_psfp_gate.sv --top gg_psfp_gate
 hierarchy -top gg_psfp_gate
 proc
 flatten
@@ -13,7 +14,7 @@ cd gold
 rename view_gate view_select
 cd ..
 design -stash gold
-read_slang @GATE@/rtl/gg_pkg.sv @EQUIV@/gcl_box.sv @GATE@/rtl/common/gg_ram_1r1w.sv @GATE@/rtl/psfp/gg_psfp_pkg.sv @GATE@/rtl/psfp/gg_psfp_gate.sv --top gg_psfp_gate
+read_slang @GATE@/rtl/gg_pkg.sv @GATE@/rtl/psfp/gg_psfp_pkg.sv @EQUIV@/gate_engine_box.sv @GATE@/rtl/common/gg_ram_1r1w.sv @GATE@/rtl/psfp/gg_psfp_gate.sv --top gg_psfp_gate
 hierarchy -top gg_psfp_gate
 proc
 flatten
