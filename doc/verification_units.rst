@@ -1,8 +1,9 @@
 Unit testbenches
 ================
 
-The shaper and the cell buffer each have a testbench of their own, because
-their corner cases are hard to reach through the whole switch. Each testbench
+The shaper, the cell buffer and the stream gates each have a testbench of
+their own, because their corner cases are hard to reach through the whole
+switch. Each testbench
 drives the unit's ports directly and checks every output, cycle by cycle,
 against a model written from the interface specification alone. Expected
 values never come from the design. The bound checker of the unit runs in every
@@ -136,3 +137,48 @@ bm_ports16                        random at NUM_PORTS = 16                      
 The model starts the round-robin pointers so that port 0 comes first after
 reset, which the specification does not state. Every test takes less than
 forty seconds.
+
+Stream gates
+------------
+
+``dv/unit/psfp_gate/tb_psfp_gate.sv`` drives ordered items straight into
+``gg_psfp_gate`` and reads its view and read-back ports. The reference model
+in the testbench keeps the admin tables, both list banks of every gate, the
+schedule in force and any pending change with its boundary, found from the
+change time with a modulo over the cycle time. For every cycle it gives the
+state each gate must show, from gPTP time two cycles earlier, and it checks
+in every cycle:
+
+* the state of the gate on ``view_gate``, which is a random gate each cycle;
+* the state a frame of that gate gets when it ended 10 to 270 cycles earlier,
+  judged from the view as the filter stage does, against the state the model
+  gave for the cycle of its last beat (skipped when the gate changed entry
+  twice in between);
+* every read-back, with the pending, running and state bits of the cycle in
+  which it is answered.
+
+Reads of TBL_SGATE_GCL are at least eight cycles apart, as the specification
+requires. Frames themselves are not driven, because the view is all a frame
+check reads.
+
+================================  ==================================================  ==========
+Test                              Contents                                            Result
+================================  ==================================================  ==========
+psfp_gate_readback                list entries and parameters of five gates read      pass
+                                  back, reads of other tables answered with zero
+psfp_gate_change                  one gate open 2 us and closed 2 us, every change    pass
+                                  shown two cycles after gPTP time reaches it, under
+                                  a flood of reads of another table
+psfp_gate_lists                   all 32 gates on different lists taken over in one   pass
+                                  cycle, gates 0 to 15 changing together every 2 us,
+                                  lists cut and stretched by their cycle end, then
+                                  half of the gates stopped
+psfp_gate_replace                 new lists on all 32 running gates, most from a      pass
+                                  base time in the past, 100 cycles apart
+psfp_gate_pending                 a gate that never ran, a stopped one and a running  pass
+                                  one, read back while their changes are pending and
+                                  after their boundaries
+================================  ==================================================  ==========
+
+The longest wait for an entry fetch was 71 cycles, in ``psfp_gate_replace``,
+against the bound of 192. Every test takes less than five seconds.
