@@ -85,7 +85,7 @@ unit_params_gg_tb := NUM_PORTS=4
 unit_params_gg_csr := NUM_PORTS=4 NUM_INST=64 NUM_CELLS=1024
 unit_params_gg_ats := NUM_PORTS=4 NUM_INST=64
 unit_params_gg_lkp := NUM_PORTS=4 NUM_INST=64
-unit_params_gg_psfp := NUM_PORTS=4 NUM_INST=64 EN_SGATE=0
+unit_params_gg_psfp := NUM_PORTS=4 NUM_INST=64 EN_SGATE=1
 unit_params_gg_qm := NUM_PORTS=4 NUM_CELLS=1024
 
 UNIT ?= gg_bm
