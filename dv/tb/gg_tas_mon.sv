@@ -72,11 +72,14 @@ module gg_tas_mon
   int over_entry_edge[NUM_PORTS][8];
   int over_cycle_edge[NUM_PORTS][8];
   int over_list_change[NUM_PORTS];
+  int into_closed_next_list[NUM_PORTS];
+  longint wire_free_ps[NUM_PORTS];
   int violations;
 
   function automatic void clear();
     for (int p = 0; p < NUM_PORTS; p++) begin
       lists[p].delete();
+      wire_free_ps[p] = 0;
       rate_mbps[p] = 10_000;
       default_prio[p] = 0;
       for (int prio = 0; prio < 8; prio++) prio_to_class[p][prio] = prio;
@@ -141,51 +144,65 @@ module gg_tas_mon
     entry_end += cycle_start;
   endfunction
 
-  // Walks the gate of one class from the start to the end of a frame
-  function automatic void judge(int port, int tclass, longint start_ps, longint end_ps, int len);
-    longint at_ps = start_ps;
+  // First time before an end at which a list closes the gate of a class
+  function automatic longint close_after(gg_tas_list list, int tclass, longint at_ps,
+                                         longint until_ps, output bit crossed_entry,
+                                         output bit crossed_cycle);
     int steps = 0;
-    bit crossed_entry = 1'b0, crossed_cycle = 1'b0, crossed_list = 1'b0;
-    while (at_ps < end_ps && steps < WALK_LIMIT) begin
-      gg_tas_list list = list_at(port, at_ps);
-      longint change = next_list_change(port, at_ps);
-      longint segment_end;
-      steps++;
-      if (list == null || !list.running) begin
-        segment_end = change < 0 ? end_ps : change;
-      end else begin
-        int entry;
-        longint entry_start, entry_end, cycle_start;
-        entry_at(list, at_ps, entry, entry_start, entry_end, cycle_start);
-        if (!list.gates[entry][tclass]) begin
-          violations++;
-          fail($sformatf(
-               "port %0d: class %0d frame of %0d bytes from gPTP %0d ps to %0d ps meets its gate closed in entry %0d at %0d ps (%0d ps into the frame)",
-               port,
-               tclass,
-               len,
-               start_ps,
-               end_ps,
-               entry,
-               at_ps,
-               at_ps - start_ps
-               ));
-          return;
-        end
-        segment_end = entry_end;
-        if (change >= 0 && change < segment_end) segment_end = change;
-        if (segment_end < end_ps) begin
-          if (segment_end == change) crossed_list = 1'b1;
-          else if (segment_end == cycle_start + list.cycle_ps) crossed_cycle = 1'b1;
-          else crossed_entry = 1'b1;
-        end
+    crossed_entry = 1'b0;
+    crossed_cycle = 1'b0;
+    while (at_ps < until_ps && steps < WALK_LIMIT) begin
+      int entry;
+      longint entry_start, entry_end, cycle_start;
+      entry_at(list, at_ps, entry, entry_start, entry_end, cycle_start);
+      if (!list.gates[entry][tclass]) return at_ps;
+      if (entry_end < until_ps) begin
+        if (entry_end == cycle_start + list.cycle_ps) crossed_cycle = 1'b1;
+        else crossed_entry = 1'b1;
       end
-      at_ps = segment_end;
+      at_ps = entry_end;
+      steps++;
     end
-    if (steps >= WALK_LIMIT) fail($sformatf("port %0d: gate walk of a frame did not end", port));
+    if (steps >= WALK_LIMIT) fail("gate monitor: walk of a list did not end");
+    return -1;
+  endfunction
+
+  // A frame keeps the list it started under to its end, as the selector keeps
+  // the close time of the old list for a frame committed before a change. A
+  // frame that runs into a closed gate of the next list is only reported.
+  function automatic void judge(int port, int tclass, longint start_ps, longint end_ps, int len);
+    gg_tas_list list = list_at(port, start_ps);
+    longint change = next_list_change(port, start_ps);
+    longint close;
+    bit crossed_entry, crossed_cycle, unused_entry, unused_cycle;
+    close = close_after(list, tclass, start_ps, end_ps, crossed_entry, crossed_cycle);
+    if (close >= 0) begin
+      violations++;
+      fail($sformatf(
+           "port %0d: class %0d frame of %0d bytes on the wire from gPTP %0d ps to %0d ps, its gate closes at %0d ps",
+           port,
+           tclass,
+           len,
+           start_ps,
+           end_ps,
+           close
+           ));
+      return;
+    end
     if (crossed_entry) over_entry_edge[port][tclass]++;
     if (crossed_cycle) over_cycle_edge[port][tclass]++;
-    if (crossed_list) over_list_change[port]++;
+    if (change >= 0 && change < end_ps) begin
+      gg_tas_list next = list_at(port, change);
+      over_list_change[port]++;
+      if (next.running && close_after(
+              next, tclass, change, end_ps, unused_entry, unused_cycle
+          ) >= 0) begin
+        into_closed_next_list[port]++;
+        $display(
+            "gate monitor: port %0d class %0d frame of %0d bytes runs past the list change at %0d ps into a closed gate of the new list",
+            port, tclass, len, change);
+      end
+    end
   endfunction
 
   // Register writes
@@ -222,7 +239,9 @@ module gg_tas_mon
   endfunction
 
   // A change makes the admin list oper at its base time, or at the first cycle
-  // boundary at least 512 ns ahead. A stop ends the list at once.
+  // boundary at least 512 ns ahead. One written while another is pending is
+  // taken over a cycle after that one becomes oper. A stop acts at once and
+  // cancels a pending change.
   function automatic void take_change(int port, longint at_cycle);
     gg_tas_list list = new();
     longint now_ps = ptp_ps(at_cycle);
@@ -232,7 +251,11 @@ module gg_tas_mon
     list.length   = int'(staged[102:96]);
     if (!list.running) begin
       list.from_ps = now_ps;
+      while (lists[port].size() > 0 && lists[port][$].from_ps > now_ps)
+      void'(lists[port].pop_back());
     end else begin
+      if (lists[port].size() > 0 && lists[port][$].from_ps > now_ps)
+        now_ps = lists[port][$].from_ps + PS_PER_CYCLE;
       if (list.cycle_ps == 0 || list.length < 1 || list.length > ENTRIES) begin
         fail($sformatf(
              "port %0d: gate list written with cycle %0d ps and %0d entries",
@@ -251,9 +274,6 @@ module gg_tas_mon
         list.interval_ps[e] = admin_interval_ns[port][e] * 1000;
       end
     end
-
-    // a change still pending is replaced
-    while (lists[port].size() > 0 && lists[port][$].from_ps > now_ps) void'(lists[port].pop_back());
     lists[port].push_back(list);
     $display("gate monitor: port %0d list %0s from gPTP %0d ns, written at %0d ns", port,
              list.running ? "runs" : "stops", list.from_ps / 1000, now_ps / 1000);
@@ -283,9 +303,10 @@ module gg_tas_mon
     return tag;
   endfunction
 
-  // The frame lasts its frame time at the port rate from its first accepted
-  // beat, however fast the MAC model takes the beats. The test may name the
-  // class by payload tag, else it follows from the received priority.
+  // The frame goes on the wire at its first accepted beat, or once the frame
+  // before it has left at line rate if that is later, and lasts its frame time
+  // at the port rate, however fast the MAC model takes the beats. The test may
+  // name the class by payload tag, else it follows from the received priority.
   function automatic void frame_sent(int port, longint first_cycle, int len,
                                      byte unsigned head[24]);
     bit vlan_tagged;
@@ -293,15 +314,10 @@ module gg_tas_mon
     longint start_ps, end_ps;
     tag = payload_tag(head, vlan_tagged, pcp);
     start_ps = ptp_ps(first_cycle);
+    if (start_ps < wire_free_ps[port]) start_ps = wire_free_ps[port];
     end_ps = start_ps + longint'((len < 60 ? 60 : len) + 24) * 8_000_000 / rate_mbps[port];
-    if (!list_running(
-            port, start_ps
-        ) && !(next_list_change(
-            port, start_ps
-        ) >= 0 && next_list_change(
-            port, start_ps
-        ) < end_ps))
-      return;
+    wire_free_ps[port] = end_ps;
+    if (!list_running(port, start_ps)) return;
     if (test_class.exists(tag)) begin
       tclass = test_class[tag];
     end else if (rx_info.exists(tag)) begin

@@ -4,11 +4,13 @@
 localparam int TAS_PORT = 1;
 localparam int TAS_ENTRIES = 64;
 
-// Cycles from a gate opening to the first beat of a waiting frame
-localparam int TAS_OPEN_START_CYCLES = 24;
+// A new entry is judged in commits 5 cycles after gPTP time reaches it, and
+// an idle port starts the frame within 16 cycles of the commit.
+localparam int TAS_OPEN_START_CYCLES = 5 + 16;
 
-// Idle cycles allowed between back-to-back frames of an open class
-localparam int TAS_GAP_CYCLES = 40;
+// Between frames of a class that never closes, a commit near an entry change
+// can wait 29 cycles, and the first beat follows within 16.
+localparam int TAS_GAP_CYCLES = 29 + 16;
 
 localparam int CNT_TX_GATE_DROP = 14;
 
@@ -36,10 +38,18 @@ function automatic longint tas_base_after(longint ahead_ns);
   return longint'($floor(ptp_ns(cycle) / 1000.0)) * 1000 + ahead_ns;
 endfunction
 
-task automatic tas_bring_up();
+// A paced MAC takes beats at line rate, as one without a deep FIFO must for
+// the gates to hold on the wire.
+task automatic tas_bring_up(bit paced);
   bring_up();
   learn_stations(1);
   capture_on = 1'b1;
+  if (paced) begin
+    pace_on[TAS_PORT] = 1'b1;
+    fork
+      pace_mac(TAS_PORT);
+    join_none
+  end
 endtask
 
 // Start of the gate cycle that holds a gPTP time
@@ -81,17 +91,18 @@ endfunction
 
 // The first frame of a class that waited for its window starts within the bound
 task automatic tas_check_open_start(int tag, real open_ns);
-  int  index = find_seen(1, TAS_PORT, tag);
-  real delay;
+  int index = find_seen(1, TAS_PORT, tag);
+  longint open_cycle = reset_release_cycle + TIME_ZERO_DELAY + longint'($ceil(open_ns / 3.125));
+  longint delay;
   check(index >= 0, "first frame of the opening window never sent");
   if (index < 0) return;
-  delay = ptp_ns(tx_seen[TAS_PORT][index].first_cycle) - open_ns;
-  check(delay >= 0 && delay <= TAS_OPEN_START_CYCLES * 3.125, $sformatf(
-        "first frame starts %0.1f ns after its window opens, bound %0.1f ns",
+  delay = tx_seen[TAS_PORT][index].first_cycle - open_cycle;
+  check(delay >= 0 && delay <= TAS_OPEN_START_CYCLES, $sformatf(
+        "first frame starts %0d cycles after its window opens, bound %0d",
         delay,
-        TAS_OPEN_START_CYCLES * 3.125
+        TAS_OPEN_START_CYCLES
         ));
-  $display("first frame of the opening window starts %0.1f ns after it opens", delay);
+  $display("first frame of the opening window starts %0d cycles after it opens", delay);
 endtask
 
 // Four 8 us entries. Class 0 is open in all of them, so its gate never
@@ -103,7 +114,7 @@ task automatic test_tas_long_open_span();
   longint intervals[4] = '{8000, 8000, 8000, 8000};
   longint base_ns, cycle_ns = 32_000;
   int tag, last_class0 = -1;
-  tas_bring_up();
+  tas_bring_up(1'b1);
   base_ns = tas_base_after(10_000);
   tas_program(TAS_PORT, base_ns, cycle_ns, gates, intervals);
   wait_ptp(base_ns + 1000.0);
@@ -146,7 +157,7 @@ task automatic test_tas_late_drop();
   real latest_ns, start_ns;
   int first_tag, late_tag, tags[3];
   longint dropped;
-  tas_bring_up();
+  tas_bring_up(1'b0);
   base_ns = tas_base_after(10_000);
   tas_program(TAS_PORT, base_ns, cycle_ns, gates, intervals);
 
@@ -189,7 +200,7 @@ task automatic test_tas_protected_window();
   real latest_ns, open_ns;
   int long_tag, short_tag, tags[3];
   longint dropped;
-  tas_bring_up();
+  tas_bring_up(1'b0);
   base_ns = tas_base_after(10_000);
   tas_program(TAS_PORT, base_ns, cycle_ns, gates, intervals);
 
@@ -219,7 +230,7 @@ endtask
 
 // Every class loaded under a list of four 6 us entries. A new list is
 // written into the admin bank and takes over at a cycle boundary of the
-// old one while frames of all eight classes wait.
+// old one, 20 to 44 us later, while frames of all eight classes wait.
 task automatic test_tas_admin_swap();
   int gates_old[4] = '{8'h0f, 8'hf0, 8'h55, 8'haa};
   longint intervals_old[4] = '{6000, 6000, 6000, 6000};
@@ -228,7 +239,7 @@ task automatic test_tas_admin_swap();
   longint base_ns, cycle_ns = 24_000, swap_ns, new_cycle_ns = 24_000;
   int tag, after_swap[8];
   bit [255:0] entry;
-  tas_bring_up();
+  tas_bring_up(1'b1);
   base_ns = tas_base_after(10_000);
   tas_program(TAS_PORT, base_ns, cycle_ns, gates_old, intervals_old);
   wait_ptp(base_ns + 1000.0);
@@ -237,7 +248,7 @@ task automatic test_tas_admin_swap();
     for (int tclass = 0; tclass < 8; tclass++) tas_send(tclass, $urandom_range(600, 64), tag);
   wait_ptp(base_ns + 30_000.0);
 
-  // next list at a cycle boundary of the old one, about 20 us ahead
+  // next list at a cycle boundary of the old one, at least 20 us ahead
   swap_ns = tas_cycle_start(base_ns, cycle_ns, ptp_ns(cycle) + 20_000.0) + cycle_ns;
   tas_program(TAS_PORT, swap_ns, new_cycle_ns, gates_new, intervals_new);
   regs.table_read(TBL_TAS, TAS_PORT, entry);
@@ -265,6 +276,8 @@ task automatic test_tas_admin_swap();
   check(u_tas_mon.frames_judged[TAS_PORT] == 96, $sformatf(
         "gate monitor judged %0d of 96 frames", u_tas_mon.frames_judged[TAS_PORT]));
   $display("frames sent under the new list, by class: %p", after_swap);
+  $display("frames that ran past the list change %0d, into a gate the new list keeps closed %0d",
+           u_tas_mon.over_list_change[TAS_PORT], u_tas_mon.into_closed_next_list[TAS_PORT]);
 endtask
 
 function automatic bit is_tas_test(string name);
