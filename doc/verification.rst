@@ -169,6 +169,73 @@ top_random_*                    The random test at NUM_PORTS 4 and 16, NUM_INST 
                                 EN_TAS all 0.
 ==============================  ==============================================================  ======
 
+Time-aware gate
+---------------
+
+The model does not run the gate, so the gate tests work out their expected
+times in the test from the specification, and a gate monitor
+(``dv/tb/gg_tas_mon.sv``, instantiated in ``tb_top``) judges every frame on a
+port while a gate list runs there. It needs nothing from the test: it follows
+the lists from the register writes on the AXI4-Lite bus (TBL_TAS_GCL into the
+admin entries, and TBL_TAS with change set, which makes the list oper at its
+base time or at the first cycle boundary at least 512 ns after the write).
+It also follows TBL_PORT_OUT for the rate and prio_to_class, and TBL_PORT_IN
+for the default priority.
+
+A frame goes on the wire at its first accepted beat, or when the frame before
+it has left at line rate if that is later, and lasts (max(L, 60) + 24) bytes
+at the port rate, L being the sent length. Its class must find its gate open
+from the start to that end, through entries and cycle boundaries. gPTP time is
+counted from the reset release at 3.125 ns per cycle, so a frame judged after
+a write to PTP_INCR or a PTP step fails the test. The class comes from the
+test when it names one for the frame's payload tag, and otherwise from the
+received priority. The specification keeps the old list's close time for a
+frame committed before a list change, so a frame is judged by the list it
+starts under, and one that runs into a gate that the new list keeps closed is
+reported but not failed. The disabled gate state while no list runs is not
+judged.
+
+The gated port is port 1 (1 Gb/s), fed from the 10 Gb/s ports. Where the test
+says paced, its MAC takes beats at line rate with two cycles of buffer, as a
+MAC without a deep FIFO does. The other tests stall the MAC by holding
+``tx_tready`` low.
+
+==========================  ==============================================================
+Test                        What it does
+==========================  ==============================================================
+top_tas_long_open_span      Paced. Four 8 µs entries, class 0 open in all of them, class 1
+                            in the first three, class 7 in entries 1 and 3. Eight
+                            1,518-byte class 0 frames, three of class 1 and six 300-byte
+                            class 7 frames must all leave. The port may idle at most
+                            45 cycles (29 for a commit near an entry change, 16 to the
+                            first beat) while class 0 frames wait, and class 0 frames must
+                            have run across an entry boundary and a cycle boundary.
+top_tas_late_drop           20 µs for class 0, then 20 µs for class 7. The MAC stalls from
+                            the first beat of a 1,000-byte class 0 frame until 1.2 µs past
+                            the latest start of a second one. TX_GATE_DROP must read one
+                            frame of 1,000 octets, the late frame must never leave, and
+                            the first class 7 frame must start at most 21 cycles (5 to
+                            judge the new entry, 16 to the first beat) after its window
+                            opens.
+top_tas_protected_window    20 µs for class 3, 20 µs for class 7 alone, then 10 µs for the
+                            rest. A 1,518-byte class 3 frame stalls in the MAC until 100 ns
+                            past the latest start of a 100-byte class 3 frame, 1 µs before
+                            the window closes. The short frame is dropped and counted, and
+                            class 7 starts within the same 21 cycles of its opening.
+top_tas_admin_swap          Paced. Twelve frames of 64 to 600 bytes in each of the eight
+                            classes under four 6 µs entries. A new list of three entries
+                            is written while the old one runs and takes over at a cycle
+                            boundary of the old list 20 to 44 µs later. TBL_TAS must show
+                            the change pending before that boundary and not after it,
+                            every class must still have frames left for the new list, and
+                            the monitor must judge all 96 frames.
+==========================  ==============================================================
+
+All four tests pass on the reworked gate, and ``top_tas_late_start`` passes
+with the monitor as well. In ``top_tas_admin_swap`` one class 3 frame started
+under the old list runs past the swap into an entry of the new list that
+closes class 3, as the specification allows.
+
 Cover points
 ------------
 
