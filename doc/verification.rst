@@ -252,6 +252,9 @@ copy waits for E on an idle port (every port)           top_ats_multicast_start
 egress copy refused by admission                        top_flood_oversubscribed
 short frame to a new station within three cycles        top_learn_in_flight
 first access in the first cycle after reset             every test (bring-up)
+always-open class frame across entry and cycle ends     top_tas_long_open_span
+late copy dropped and counted by the time-aware gate    top_tas_late_drop
+gate list swap with all eight classes waiting           top_tas_admin_swap
 ======================================================  ===========================
 
 The short-frame point means a frame to a new station that ends up to three
