@@ -429,8 +429,17 @@ package gg_tb_pkg;
         @(posedge vif.clk);
         if (vif.awvalid && vif.awready === 1'b1) begin
           aw_done = 1;
-          last_write_cycle = cycle;
           vif.awvalid <= 1'b0;
+        end
+        if (vif.wvalid && vif.wready === 1'b1) begin
+          w_done = 1;
+          vif.wvalid <= 1'b0;
+        end
+
+        // One write at a time and BVALID low, so the write is performed in
+        // the cycle of its later handshake
+        if (aw_done && w_done) begin
+          last_write_cycle = cycle;
 
           // the model must see the commit before the frames of the next cycle
           if (commit_armed) begin
@@ -438,10 +447,6 @@ package gg_tb_pkg;
             commit_queue.push_back(armed_commit);
             commit_armed = 1'b0;
           end
-        end
-        if (vif.wvalid && vif.wready === 1'b1) begin
-          w_done = 1;
-          vif.wvalid <= 1'b0;
         end
         if (aw_delay > 0) aw_delay--;
         if (w_delay > 0) w_delay--;
