@@ -362,7 +362,7 @@ module gg_tas_mon
       zero_cycle = cycle + TIME_ZERO_DELAY;
     end
     if (rst_n && !in_reset) begin
-      // Writes complete at the response, the cycle of the address handshake counts
+      // A write is performed in the cycle of its later handshake
       if (axil_awvalid && axil_awready === 1'b1) begin
         write_addr = axil_awaddr;
         write_cycle = cycle;
@@ -370,6 +370,7 @@ module gg_tas_mon
       end
       if (axil_wvalid && axil_wready === 1'b1) begin
         write_data = axil_wdata;
+        write_cycle = cycle;
         w_seen = 1'b1;
       end
       if (axil_bvalid === 1'b1 && axil_bready && aw_seen && w_seen) begin
