@@ -13,11 +13,11 @@ Measurement
 -----------
 
 ``dv/cov/run_cov.py`` reads every ``tests.list`` under ``dv/``, builds each
-testbench once per file list and top with line and user coverage on, and runs
-every selected test with its own seed and plusargs. It merges the data of the
-passing tests with ``verilator_coverage``, keeps the points of ``rtl/``, drops
-the excluded ones and lets ``verilator_coverage`` count each unit and the
-total. Builds and runs share three job slots, and a compile takes all three.
+testbench once per file list, top and parameter set with line and user
+coverage on, and runs every selected test on its build with its own seed and
+plusargs. It merges the data of the passing tests with ``verilator_coverage``,
+keeps the points of ``rtl/``, drops the excluded ones and lets
+``verilator_coverage`` count each unit and the total.
 
 Verilator places its points on blocks of statements, not on source lines:
 
@@ -31,11 +31,16 @@ branches     Both outcomes of an ``if`` that has no ``else``, and both arms of
              every ``?:`` operator.
 ===========  ===============================================================
 
-Every parameterized copy of a module counts as the module itself, so a point
-is hit when any copy or any testbench hit it. Code that no selected build
-elaborates has no points at all. In particular, the branches of
-``EN_SGATE``, ``EN_CBS`` and ``EN_TAS`` that remove a feature are not
-measured, because tests with parameter overrides are left out (below).
+A point belongs to one instance, so the 13 transmit paths of the default
+build count 13 times. Only the suffix that Verilator gives a parameterized
+copy of a module is dropped, which lets the same instance at other parameters
+fall on the same point. Builds at other parameters therefore merge with the
+default build instance by instance: a point is hit when any build hit it, and
+an instance or a generate branch that only one build has adds points of its
+own. Examples are ports 13 to 15 at NUM_PORTS = 16, and the tie-offs that
+replace the stream gates, shaper and time-aware gate when EN_SGATE, EN_CBS and
+EN_TAS are 0. The report gives the number of points that only the other builds
+have and of points that only they hit.
 
 The report is written to ``build/cov/summary.txt`` and the annotated RTL to
 ``build/cov/annotate``, where a line marked ``%000000`` was never reached.
@@ -43,13 +48,25 @@ The report is written to ``build/cov/summary.txt`` and the annotated RTL to
 Tests in the run
 ----------------
 
-Every test of the test lists runs, except those that override a parameter,
-because each parameter set needs a build of its own and the large testbench
-takes most of the run's time to compile. These are the random suite at the
-parameter corners, ``top_policing_min``, ``top_flood_oversubscribed_c1024``
-and the unit tests at other port, instance or cell counts. ``COV_SKIP`` leaves
-out more tests or groups and ``COV_TESTS`` picks tests or groups, as in
+Every test of the test lists runs, including the top-level tests that
+override a parameter: the random suite at the parameter corners
+(``top_random_p4``, ``_p16``, ``_i64``, ``_i2048``, ``_c1024``, ``_c16384``
+and ``_min``), ``top_policing_min``, ``top_flood_oversubscribed_c1024`` and
+``top_pool_limit``. Each parameter set gets its own build and runs only the
+tests that name it, so the eight top-level builds are: the default, the six
+corners and the build without the optional features.
+
+The unit tests at other port, instance or cell counts stay out by default,
+because the top-level corners reach the same parameter ranges and each of
+them costs a build. ``COV_PARAM_BUILDS=all`` adds them and ``none`` leaves out
+every test that overrides a parameter. ``COV_SKIP`` leaves out more tests or
+groups and ``COV_TESTS`` picks tests or groups, as in
 ``make coverage COV_TESTS="lkp tx"``.
+
+Builds and runs share the job slots (``COV_JOBS``, three by default and six
+in ``make check``). Verilating a build takes one slot and compiling it takes
+half the slots, ahead of waiting test runs, so two builds compile side by side
+while a third is verilated. The builds with the most tests start first.
 
 Differences from the simulator
 ------------------------------
@@ -59,9 +76,13 @@ from them, so a random test sees other stimulus than on the simulator.
 Verilator cannot give one module a random start state, so a test with
 ``randinit=`` starts with every variable of the build random, the testbench
 included. Verilator ends a test at its first ``$error``, so the count of
-errors in a failing log is lower than on the simulator. Tests listed in
-``dv/known_failures.list`` may fail without failing the run, and the data of a
-failing test is never merged.
+errors in a failing log is lower than on the simulator.
+
+A test that fails in the coverage build fails the run, unless it is listed in
+``dv/cov/known_failures.list``. Every name there needs its reason, in a
+comment on the lines above it or on its own line, or the run stops. A listed
+test still runs and is reported, and the data of a failing test is never
+merged.
 
 Exclusions
 ----------
@@ -96,29 +117,51 @@ with its count.
 Results
 -------
 
-No complete run of ``make coverage`` has been recorded yet. The large
-testbench takes long to compile, and its build has not finished on the loaded
-build machine, so there are no total figures and no figures for ``gg_top``,
-``rx``, ``bm``, ``psfp``, ``qm``, ``ats``, ``tx``, ``tb`` and ``csr``. Until it
-has, every one of these units counts as below the target.
+One complete run of ``make coverage`` (``COV_JOBS=3``) was made on the tree
+just after the time-aware gate rework was merged, with one line of the
+transmit unit testbench changed in the copy that ran (``lens.size()`` on a
+fixed-size array, which Verilator refuses, written as ``$size(lens)``). It ran
+95 tests on 18 builds, eight of them of the top-level testbench, and merged
+the data of the 89 that passed. It measured these figures:
 
-One partial run has finished, on the lookup unit tests alone
-(``lkp_directed``, ``lkp_random``, ``lkp_aging_window`` and
-``lkp_reset_midtraffic``). It measured these figures:
+=======  ===================  ===================
+Unit     Lines                Branches
+=======  ===================  ===================
+ats      161 of 162, 99.4 %   247 of 258, 95.7 %
+bm       152 of 153, 99.3 %   322 of 336, 95.8 %
+common   276 of 284, 97.2 %   669 of 696, 96.1 %
+csr      221 of 254, 87.0 %   287 of 304, 94.4 %
+lkp      166 of 178, 93.3 %   178 of 200, 89.0 %
+psfp     112 of 124, 90.3 %   244 of 278, 87.8 %
+qm       146 of 150, 97.3 %   249 of 264, 94.3 %
+rx       445 of 464, 95.9 %   1192 of 1280, 93.1 %
+tb       26 of 26, 100 %      31 of 36, 86.1 %
+top      2 of 2, 100 %        0 of 0
+tx       1297 of 1412, 91.9 % 2232 of 2598, 85.9 %
+total    3004 of 3209, 93.6 % 5651 of 6250, 90.4 %
+=======  ===================  ===================
 
-=======  ==================  ==================
-Unit     Lines               Branches
-=======  ==================  ==================
-lkp      89 of 89, 100 %     97 of 100, 97.0 %
-common   6 of 6, 100 %       6 of 6, 100 %
-=======  ==================  ==================
+Both totals meet the target. Lines of ``csr`` and branches of ``lkp``,
+``psfp``, ``tb`` and ``tx`` are below 90 % on their own. The builds at other
+parameters have 1,100 of the points, and 978 points were hit only in them.
 
-In that run ``lkp_random_aging`` failed under Verilator although it passes on
-the simulator. With the whole start state random, its random run did not reach
-every case that the test requires.
+Five tests failed in that run. ``top_meter_idle_wrap``, ``top_gate_idle_wrap``
+and ``top_head_wait_wrap`` failed on the simulator as well in that tree, whose
+register bus model performed a write at its address handshake, and pass once
+it performs the write at its later handshake. ``top_tas_admin_swap`` failed on
+an earlier gate monitor, which judged a frame that started before a list swap
+by the new list. ``top_randinit`` fails in the coverage build only and is
+listed in ``dv/cov/known_failures.list``. The data of these five is missing
+from the figures.
+
+The run took 77.6 minutes of wall time on a machine shared with other jobs,
+where it got 1.3 cores on average. It used 6,145 s of processor time, about
+17 minutes on six free slots. The test runs added up to 4,757 s of wall time,
+and the longest took 247 s (``top_meter_idle_wrap``).
 
 Running
 -------
 
-``make coverage`` runs the flow. ``COV_JOBS`` sets the number of job slots
-(three by default), and the data and logs of every run go to ``build/cov``.
+``make coverage`` runs the flow, and the data, logs and build folders of every
+run go to ``build/cov``. The build log of each testbench gives its verilate
+and compile times.
