@@ -157,7 +157,7 @@ from the figures.
 The run took 77.6 minutes of wall time on a machine shared with other jobs,
 where it got 1.3 cores on average. It used 6,145 s of processor time, about
 17 minutes on six free slots. The test runs added up to 4,757 s of wall time,
-and the longest took 247 s (``top_meter_idle_wrap``).
+and the longest took 432 s (``top_ats_idle_wrap``).
 
 Running
 -------
