@@ -80,10 +80,15 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--files", nargs="*", help="draw only from these RTL files")
     args = parser.parse_args()
 
     files = sorted(f for f in glob.glob("rtl/*/gg_*.sv")
                    if "/common/" not in f and "/models/" not in f and not f.endswith("_chk.sv"))
+    if args.files:
+        files = [f for f in files if f in args.files]
+        if len(files) != len(set(args.files)):
+            sys.exit("a named file is not a unit RTL file")
     pool = candidates(files)
     existing = []
     if os.path.exists(args.table):
