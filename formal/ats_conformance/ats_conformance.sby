@@ -1,9 +1,12 @@
 [tasks]
 rule
 readback
+cover
 
 [options]
-mode bmc
+rule: mode bmc
+readback: mode bmc
+cover: mode cover
 depth 9
 
 [engines]
@@ -11,6 +14,7 @@ smtbmc yices
 
 [script]
 rule: read_slang -D FORMAL --top formal_ats -f ats_conformance.f
+cover: read_slang -D FORMAL --top formal_ats -f ats_conformance.f
 readback: read_slang -D FORMAL -D READBACK --top formal_ats -f ats_conformance.f
 prep -top formal_ats
 chformal -lower

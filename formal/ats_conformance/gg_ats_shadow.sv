@@ -131,6 +131,8 @@ module gg_ats_shadow
     gg_time_t bucket;
     gg_time_t group_time;
     logic config_change;
+    logic bucket_wait;
+    logic excess_used;
   } expect_t;
 
   expect_t expect_in;
@@ -151,6 +153,8 @@ module gg_ats_shadow
     expect_in.bucket = bucket_q;
     expect_in.group_time = group_time_q;
     expect_in.config_change = inst_write || group_write;
+    expect_in.bucket_wait = gg_time_after(bucket_ready, latest(arrival, group_time_q));
+    expect_in.excess_used = excess != '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -194,6 +198,32 @@ module gg_ats_shadow
     end
   end
 
+  // Scenarios that the properties must see
+  logic discarded_q;
+  logic scenario_bucket_wait;
+  logic scenario_excess;
+  logic scenario_discard;
+  logic scenario_pass_after_discard;
+  logic scenario_window_two;
+  logic scenario_inst_read;
+  logic scenario_group_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discarded_q <= 1'b0;
+    end else if (expect_out.frame && expect_out.discard) begin
+      discarded_q <= 1'b1;
+    end
+  end
+
+  assign scenario_bucket_wait = out_pass && expect_out.bucket_wait;
+  assign scenario_excess = out_pass && expect_out.excess_used;
+  assign scenario_discard = expect_out.frame && expect_out.discard;
+  assign scenario_pass_after_discard = out_pass && discarded_q;
+  assign scenario_window_two = out_pass && window_open_q;
+  assign scenario_inst_read = expect_out.inst_read;
+  assign scenario_group_read = expect_out.group_read;
+
   // Properties
   logic p_elig;
   logic p_discard;
@@ -225,6 +255,13 @@ module gg_ats_shadow
       assert (p_after_bucket);
       assert (p_window);
 `endif
+      c_bucket_wait: cover (scenario_bucket_wait);
+      c_excess: cover (scenario_excess);
+      c_discard: cover (scenario_discard);
+      c_pass_after_discard: cover (scenario_pass_after_discard);
+      c_window_two: cover (scenario_window_two);
+      c_inst_read: cover (scenario_inst_read);
+      c_group_read: cover (scenario_group_read);
     end
   end
 `else
@@ -241,6 +278,50 @@ module gg_ats_shadow
     expect_out.group_read |-> rsp.valid && rsp.data[192+:TIME_W] == expect_out.group_time);
   a_window: assert property (@(posedge clk) disable iff (!rst_n)
     out_pass |-> window_sum <= window_limit);
+
+  // Cover hits, reported at the end of the run
+  int unsigned c_bucket_wait_hits = 0;
+  int unsigned c_excess_hits = 0;
+  int unsigned c_discard_hits = 0;
+  int unsigned c_pass_after_discard_hits = 0;
+  int unsigned c_window_two_hits = 0;
+  int unsigned c_inst_read_hits = 0;
+  int unsigned c_group_read_hits = 0;
+
+  c_bucket_wait_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_bucket_wait)
+    c_bucket_wait_hits++;
+  c_excess_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_excess)
+    c_excess_hits++;
+  c_discard_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_discard)
+    c_discard_hits++;
+  c_pass_after_discard_sva: cover property (@(posedge clk) disable iff (!rst_n)
+    scenario_pass_after_discard)
+    c_pass_after_discard_hits++;
+  c_window_two_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_window_two)
+    c_window_two_hits++;
+  c_inst_read_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_inst_read)
+    c_inst_read_hits++;
+  c_group_read_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_group_read)
+    c_group_read_hits++;
+
+  function automatic int report_covers();
+    int missed = 0;
+    $display("%-24s %0d", "c_bucket_wait", c_bucket_wait_hits);
+    missed += int'(c_bucket_wait_hits == 0);
+    $display("%-24s %0d", "c_excess", c_excess_hits);
+    missed += int'(c_excess_hits == 0);
+    $display("%-24s %0d", "c_discard", c_discard_hits);
+    missed += int'(c_discard_hits == 0);
+    $display("%-24s %0d", "c_pass_after_discard", c_pass_after_discard_hits);
+    missed += int'(c_pass_after_discard_hits == 0);
+    $display("%-24s %0d", "c_window_two", c_window_two_hits);
+    missed += int'(c_window_two_hits == 0);
+    $display("%-24s %0d", "c_inst_read", c_inst_read_hits);
+    missed += int'(c_inst_read_hits == 0);
+    $display("%-24s %0d", "c_group_read", c_group_read_hits);
+    missed += int'(c_group_read_hits == 0);
+    return missed;
+  endfunction
 `endif
 
 endmodule

@@ -158,6 +158,9 @@ module tb_ats_conformance;
       $error("only %0d tracked frames passed", passed);
     end
     $display("tracked instance %0d: %0d passed, %0d discarded", tracked, passed, discarded);
+    if (u_harness.u_shadow.report_covers() != 0) begin
+      $error("a cover point was never hit");
+    end
     $display("TEST PASSED");
     $finish;
   end

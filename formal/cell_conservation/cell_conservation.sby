@@ -1,9 +1,16 @@
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 12
+prove: mode bmc
+prove: depth 12
+cover: mode cover
+cover: depth 12
 
 [engines]
-abc bmc3
+prove: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL --top formal_bm -f cell_conservation.f

@@ -230,6 +230,17 @@ module gg_bm_shadow
     end
   end
 
+  // Scenarios that the properties must see
+  logic scenario_alloc_beside_held;
+  logic scenario_last_of_copies;
+  logic scenario_walker_second;
+  logic scenario_count_rise;
+
+  assign scenario_alloc_beside_held = alloc_any && held_q != '0;
+  assign scenario_last_of_copies = list_push && copies_q[list_cell] > 3'd1;
+  assign scenario_walker_second = walker_gnt && walk_step_q;
+  assign scenario_count_rise = free_due && !alloc_any;
+
   // Properties
   logic p_alloc_free;
   logic p_alloc_count_zero;
@@ -266,6 +277,10 @@ module gg_bm_shadow
       assert (p_list_no_underflow);
       assert (p_list_bound);
       assert (p_walker_path);
+      c_alloc_beside_held: cover (scenario_alloc_beside_held);
+      c_last_of_copies: cover (scenario_last_of_copies);
+      c_walker_second: cover (scenario_walker_second);
+      c_count_rise: cover (scenario_count_rise);
     end
   end
 `else
@@ -287,6 +302,35 @@ module gg_bm_shadow
     list_count <= (CIDX_W + 1)'(NUM_CELLS));
   a_walker_path: assert property (@(posedge clk) disable iff (!rst_n)
     walker_gnt |-> walk_left_q != '0 && walker_cell == walk_cells_q[walk_step_q]);
+
+  // Cover hits, reported at the end of the run
+  int unsigned c_alloc_beside_held_hits = 0;
+  int unsigned c_last_of_copies_hits = 0;
+  int unsigned c_walker_second_hits = 0;
+  int unsigned c_count_rise_hits = 0;
+
+  c_alloc_beside_held_sva: cover property (@(posedge clk) disable iff (!rst_n)
+    scenario_alloc_beside_held)
+    c_alloc_beside_held_hits++;
+  c_last_of_copies_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_last_of_copies)
+    c_last_of_copies_hits++;
+  c_walker_second_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_walker_second)
+    c_walker_second_hits++;
+  c_count_rise_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_count_rise)
+    c_count_rise_hits++;
+
+  function automatic int report_covers();
+    int missed = 0;
+    $display("%-24s %0d", "c_alloc_beside_held", c_alloc_beside_held_hits);
+    missed += int'(c_alloc_beside_held_hits == 0);
+    $display("%-24s %0d", "c_last_of_copies", c_last_of_copies_hits);
+    missed += int'(c_last_of_copies_hits == 0);
+    $display("%-24s %0d", "c_walker_second", c_walker_second_hits);
+    missed += int'(c_walker_second_hits == 0);
+    $display("%-24s %0d", "c_count_rise", c_count_rise_hits);
+    missed += int'(c_count_rise_hits == 0);
+    return missed;
+  endfunction
 `endif
 
 endmodule

@@ -179,6 +179,9 @@ module tb_cell_conservation;
       $error("only %0d cells freed in %0d cycles", frees, CYCLES);
     end
     $display("allocations %0d, frees %0d", allocs, frees);
+    if (u_harness.u_shadow.report_covers() != 0) begin
+      $error("a cover point was never hit");
+    end
     $display("TEST PASSED");
     $finish;
   end
