@@ -6,9 +6,12 @@ ports, 16 cells and 64 shaper instances (the smallest instance count the
 shaper takes). Each proof has a harness that instantiates one unit, drives
 every input with free values that only the interface rules constrain, keeps a
 shadow model of what the unit must do and states the properties as immediate
-assertions. The same shadow model and properties, written as concurrent
-assertions, also run in the simulator under random legal stimulus, so
-``make test`` exercises them on every change.
+assertions. Next to the assertions, each harness has cover statements for the
+scenarios that make its properties bite, such as two copies leaving one queue
+or a cell freed by the last of its copies. The same shadow model, properties
+and covers, written as concurrent assertions and cover properties, also run in
+the simulator under random legal stimulus, so ``make test`` exercises them on
+every change.
 
 ====================  ========  ===================================  ========================
 Proof                 Unit      Property                             Folder
@@ -16,7 +19,8 @@ Proof                 Unit      Property                             Folder
 cell conservation     gg_bm     every cell free or held by its       formal/cell_conservation
                                 copies, nothing freed twice
 queue order           gg_qm     copies leave each queue in order,    formal/queue_order
-                                once, with rising E
+                                once, with rising E, and a dequeue
+                                is served within its bound
 shaper conformance    gg_ats    E of one instance follows the        formal/ats_conformance
                                 eligibility rule
 ====================  ========  ===================================  ========================
@@ -25,11 +29,15 @@ Running
 -------
 
 ``make formal`` runs ``formal/run.py``, which builds each proof's file list
-from the unit's own list (bound checkers left out), runs every ``.sby`` task
-and fails unless every task reports PASS. An undecided proof, a timeout or an
-error counts as a failure. Logs and traces go to ``build/formal``. One proof
-runs alone with ``python3 formal/run.py queue_order``. The simulation runs are
-listed in ``formal/tests.list`` in group ``formal``.
+from the unit's own list (bound checkers left out), runs every ``.sby`` task,
+three at a time, and fails unless every task reports PASS. Each proof has a
+``bmc`` task for its assertions and a ``cover`` task in SymbiYosys cover mode,
+which reports FAIL when any cover statement is not reached within the task's
+depth. An undecided proof, an unreached cover, a timeout or an error counts as
+a failure. Logs and traces go to ``build/formal``. One proof runs alone with
+``python3 formal/run.py queue_order``. The simulation runs are listed in
+``formal/tests.list`` in group ``formal``. Each simulation run prints how often
+every cover was hit and fails when one that its stimulus aims at was never hit.
 
 Starting state
 --------------
@@ -77,6 +85,16 @@ p_list_bound           The free list never counts more than NUM_CELLS cells.
 p_walker_path          The discard walker visits the head cell and then its link.
 =====================  ====================================================================
 
+=====================  ====================================================================
+Cover                  Reached when
+=====================  ====================================================================
+c_alloc_beside_held    A cell is allocated while another cell is held.
+c_count_rise           A freed cell returns to the free count in a cycle with no allocation.
+c_last_of_copies       A cell with two or more copies is pushed onto the free list by
+                       the read of its last copy.
+c_walker_second        The discard walker follows a link to the second cell of a frame.
+=====================  ====================================================================
+
 The environment may allocate on any port in any cycle and write the
 admission table at any time. A write op names a cell its port holds that no
 reader has claimed, and a link write names two such cells. A read op names a
@@ -90,6 +108,20 @@ left out.
 
 Queue order
 -----------
+
+The queue order proof has two harnesses. The first drives the whole queue
+manager and checks admission, replication, descriptors, the minimum trees and
+the dequeue bound. It cannot reach a second copy out of one queue: a frame
+offered in the first cycle reaches its head five cycles later, the next head
+of that port is up to date four cycles after the dequeue, and its copy leaves
+two cycles after that, so the second copy of a queue leaves in cycle 11 at the
+earliest, and the solver did not get past depth 8 within ten minutes. The
+second harness therefore drives the queue block ``gg_qm_queues`` alone, where
+a copy enqueued in cycle 1 is a head in cycle 4 and the second dequeue of the
+same queue is granted in cycle 8. That harness carries the order properties.
+
+Whole queue manager (tasks ``prove`` and ``cover``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The harness numbers frames in arrival order and gives frame n head cell n, so
 at most 15 frames enter one run. The solver picks two frame numbers (first
@@ -111,15 +143,80 @@ p_elig_order           In a shaped queue, when the first frame's E is not later 
 p_desc                 A copy carries its frame's length and the admitted copy count.
 p_tree                 An ATS class head equals the minimum extended E over the valid
                        shaped queue heads two cycles earlier, ties to the lower index.
+p_deq_bound            A dequeue of the watched port gives its copy on
+                       ``qm_tx_copy_valid`` within NUM_PORTS + 1 cycles, the worst case
+                       that the queue specification states.
+p_deq_copy             A copy leaves only for a dequeue that has not had one yet.
+p_deq_one              A new dequeue of the port comes only once the previous copy left.
+=====================  ====================================================================
+
+=====================  ====================================================================
+Cover                  Reached when
+=====================  ====================================================================
+c_multicast_copy       A copy of a frame admitted on two or more ports leaves.
+c_two_heads            An ATS class of the watched port has two valid shaped queue heads,
+                       so the tree picks between them.
+c_deq_waited           A copy leaves more than two cycles after its dequeue, because
+                       another port held the link read.
 =====================  ====================================================================
 
 Dequeues name a valid head of the port, the offered shaped queue for ATS
-classes, and come at least three cycles apart on one port. TBL_SQ_MAP is
-written only before the first frame, and no other table is written, so every
-priority maps to its own class. The free cell count is any value up to
+classes, and come at least three cycles apart on one port. Frames come at
+most one every two cycles, the rate at which the merge issues them. TBL_SQ_MAP
+is written only before the first frame, and no other table is written, so
+every priority maps to its own class. The free cell count is any value up to
 NUM_CELLS and the discard ready is free. Transmit releases are tied off, so
-admission runs against rising counts only. Frames have one to four cells and
-an E within 2^20 units of now, with epoch zero.
+admission runs against rising counts only. Frames have one to four cells, a
+length below 64 bytes and an E up to 255 units after now, with epoch zero.
+The fields that gg_qm only passes on (tail cell, header, stream, untag mask,
+VID and color) are zero in the proof and random in simulation.
+
+Queue block (tasks ``fifo`` and ``fifo_cover``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness enqueues at most one copy per cycle into any port and into eight
+queues of each port: FIFO queues 0 and 5 (class 7 shares queue 5), and shaped
+queues 0, 1 and 15 of both ATS classes. The other queues are further instances
+of the same generate loops. Copy n carries n as its cell index, an entry that
+no earlier copy used (the entry free list hands out never-used entries first,
+and 32 last longer than any run of the proof), a length below 64 bytes and an
+E of now plus 0 to 15, where now is an 8-bit time that advances by 0 to 3 per
+cycle. The solver picks two copy numbers (first below second). Dequeues follow
+the same rules as above.
+
+=====================  ====================================================================
+Property               Holds that
+=====================  ====================================================================
+p_fifo_once            Each tracked copy is granted at most once.
+p_fifo_order           When both tracked copies sit in one queue, the second is never
+                       granted before the first.
+p_fifo_queue           A granted copy was enqueued on the granted port, into the queue
+                       that the dequeue named.
+p_fifo_elig            A granted head carries the E its copy was enqueued with.
+p_fifo_elig_order      In a shaped queue, when the first copy's E is not later than the
+                       second's, the second is granted with an E no smaller.
+p_fifo_grant_bound     A dequeue is granted within NUM_PORTS - 1 cycles.
+=====================  ====================================================================
+
+=====================  ====================================================================
+Cover                  Reached when
+=====================  ====================================================================
+c_second_shaped        The second tracked copy is granted from the shaped queue it shares
+                       with the first, after the first, with E in order.
+c_second_fifo          The same for a FIFO queue.
+c_enq_to_leaving       A copy is enqueued into a queue in the cycle its last entry is
+                       dequeued, so the new copy becomes the head at once.
+c_deq_waited           A dequeue is granted after waiting for the link read.
+=====================  ====================================================================
+
+Together the two harnesses carry the requirement that eligibility times never
+decrease within a shaped queue as far as the queue manager can break it: the
+whole-unit harness shows that E reaches the queue and the copy unchanged
+(p_desc, p_tree and the first copy of p_elig_order), and the queue block
+harness shows that a shaped queue releases its copies in enqueue order with
+their own E (p_fifo_order, p_fifo_elig and p_fifo_elig_order). That E rises
+within a shaped queue in the first place is the shaper's job, because the
+frames of one queue come from one upstream source through one scheduler group.
 
 Shaper conformance
 ------------------
@@ -143,6 +240,23 @@ p_bucket_read          A READ of i returns the shadow's B and burst time (task
                        readback).
 p_group_read           A READ of g returns the shadow's G (task readback).
 =====================  ====================================================================
+
+======================  ===================================================================
+Cover                   Reached when a frame of i leaves, or a read of i or g is answered
+======================  ===================================================================
+c_bucket_wait           The frame passes with E set by B + L x tpb, later than both its
+                        arrival and G.
+c_excess                The frame passes with E beyond B + burst, so B takes the excess.
+c_discard               The frame is discarded for its residence time.
+c_pass_after_discard    A frame passes after an earlier frame of i was discarded.
+c_window_two            A second frame passes inside an open p_window window.
+c_inst_read             A READ of i is answered.
+c_group_read            A READ of g is answered.
+======================  ===================================================================
+
+The cover task reads the harness without ``READBACK``, so its covers sit
+beside the rule assertions, and the two read covers are reached in the same
+build.
 
 Because a discard leaves the shadow unchanged and every later frame and read
 is compared with the shadow, a discard that changed state would show as a

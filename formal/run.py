@@ -7,11 +7,11 @@ import subprocess
 import sys
 import time
 
-# Proof folder, unit file lists (checkers left out)
+# Proof folder, unit file lists (checkers left out), longest first
 PROOFS = {
-    "cell_conservation": ["rtl/bm/bm.f"],
     "queue_order": ["rtl/qm/qm.f"],
     "ats_conformance": ["rtl/ats/ats.f"],
+    "cell_conservation": ["rtl/bm/bm.f"],
 }
 COMMON = ["rtl/gg_pkg.sv", "rtl/models/fakeregfile_128x64.sv", "rtl/common/gg_ram_1p_tile.sv", "rtl/common/gg_fifo.sv", "rtl/common/gg_rr_arb.sv",
           "rtl/common/gg_ram_1p.sv", "rtl/common/gg_ram_1r1w.sv"]
@@ -83,7 +83,7 @@ def main():
     parser.add_argument("names", nargs="*")
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--timeout", type=int, default=1200)
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
     os.chdir(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     names = args.names or list(PROOFS)

@@ -59,11 +59,15 @@ module formal_qm
   assign cmd_in = qm_init_done && cmd_valid;
   assign deq_in = qm_init_done ? deq_valid : '0;
 
+  logic frame_last_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= '0;
       seq_q <= '0;
+      frame_last_q <= 1'b0;
     end else if (qm_init_done) begin
+      frame_last_q <= frame_in;
       now_q <= now_q + TIME_W'(now_step);
       if (frame_in) begin
         seq_q <= seq_q + 1'b1;
@@ -77,6 +81,21 @@ module formal_qm
     item.kind = frame_in ? ITEM_FRAME : ITEM_NOP;
     item.eof.head_cell = CELL_W'(seq_q[CIDX_W-1:0]);
     item.fwd.elig = now_q + TIME_W'(elig_ahead);
+
+    // Fields that only pass through are held at zero, and E, L and the
+    // destinations are kept narrow, to keep the solver within its depth
+`ifdef FORMAL
+    item.eof.tail_cell = '0;
+    item.eof.len = LEN_W'(item_free.eof.len[5:0]);
+    item.eof.hdr = '0;
+    item.fwd.stream_hit = 1'b0;
+    item.fwd.stream = '0;
+    item.fwd.dst_mask[MAX_PORTS-1:NUM_PORTS] = '0;
+    item.fwd.untag_mask = '0;
+    item.fwd.vid = '0;
+    item.fwd.color = COLOR_GREEN;
+    item.fwd.elig = now_q + TIME_W'(elig_ahead[7:0]);
+`endif
   end
 
   gg_head_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head;
@@ -176,6 +195,7 @@ module formal_qm
       .frame      (frame),
       .frame_sq   (sq_map_q[{item.eof.port[1:0], item.fwd.rx_prio}]),
       .frame_elig ('0),
+      .deq_valid  (deq_in),
       .evt_valid  (evt_valid),
       .drop_valid (drop_valid),
       .copy_valid (copy_valid),
@@ -214,9 +234,9 @@ module formal_qm
     end
   end
 
-  // At most NUM_CELLS - 1 frames, each with its own head cell; table writes
-  // only before the first frame
-  assign frame_legal = !frame_in || (seq_q < (CIDX_W + 1)'(NUM_CELLS - 1) &&
+  // At most NUM_CELLS - 1 frames, each with its own head cell and at most one
+  // every two cycles; table writes only before the first frame
+  assign frame_legal = !frame_in || (seq_q < (CIDX_W + 1)'(NUM_CELLS - 1) && !frame_last_q &&
       item.eof.port < PORT_W'(NUM_PORTS) && item.eof.cell_cnt != '0 &&
       item.eof.cell_cnt <= 8'd4);
   assign cmd_legal = !cmd_in || (cmd.op == CMD_WRITE && cmd.table_id == TBL_SQ_MAP &&

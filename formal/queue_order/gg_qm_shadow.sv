@@ -16,6 +16,7 @@ module gg_qm_shadow
     input qm_frame_t                                frame,
     input logic                    [    SQ_W-1:0]   frame_sq,
     input gg_etime_t                                frame_elig,
+    input logic                    [NUM_PORTS-1:0]  deq_valid,
     input logic                                     evt_valid,
     input logic                    [NUM_PORTS-1:0]  drop_valid,
     input logic                    [NUM_PORTS-1:0]  copy_valid,
@@ -136,6 +137,52 @@ module gg_qm_shadow
     end
   end
 
+  // Dequeues of the chosen port waiting for their copy
+  localparam int DEQ_BOUND = NUM_PORTS + 1;
+
+  logic deq_open_q;
+  logic [2:0] deq_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_open_q <= 1'b0;
+      deq_age_q  <= '0;
+    end else if (deq_valid[port]) begin
+      deq_open_q <= 1'b1;
+      deq_age_q  <= 3'd1;
+    end else if (copy_any) begin
+      deq_open_q <= 1'b0;
+    end else if (deq_open_q && deq_age_q != '1) begin
+      deq_age_q <= deq_age_q + 3'd1;
+    end
+  end
+
+  // Scenarios that the properties must see
+  logic [1:0][NUM_PORTS-1:0][PORT_QUEUES-1:0] leaf_seen;
+  logic [1:0] class_two_heads;
+  logic scenario_second_shaped;
+  logic scenario_second_fifo;
+  logic scenario_multicast_copy;
+  logic scenario_refused;
+  logic scenario_two_heads;
+  logic scenario_deq_waited;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      class_two_heads[k] = head[port][k == 0 ? ATS_CLASS_LO : ATS_CLASS_HI].valid &&
+          $countones(leaf_valid_q[1][port][FIFO_QUEUES+k*SHAPED_QUEUES+:SHAPED_QUEUES]) > 1;
+    end
+  end
+
+  assign scenario_second_shaped = copy_second && same_queue && shaped_queue && elig_in_order &&
+      first_seen_q != '0;
+  assign scenario_second_fifo = copy_second && same_queue && !shaped_queue && first_seen_q != '0;
+  assign scenario_multicast_copy = copy_any && $countones(admitted_q[copy_frame]) > 1;
+  assign scenario_refused = evt_valid && forward_q[evt_frame] && dst_q[evt_frame][port] &&
+      drop_valid[port];
+  assign scenario_two_heads = |class_two_heads;
+  assign scenario_deq_waited = copy_any && deq_open_q && deq_age_q > 3'd2;
+
   // Properties
   logic p_copy_admitted;
   logic p_first_once;
@@ -144,6 +191,9 @@ module gg_qm_shadow
   logic p_elig_order;
   logic p_desc;
   logic p_tree;
+  logic p_deq_bound;
+  logic p_deq_copy;
+  logic p_deq_one;
 
   assign p_copy_admitted = !copy_any || (decided_q[copy_frame] && admitted_q[copy_frame][port]);
   assign p_first_once = !copy_first || first_seen_q == '0;
@@ -154,6 +204,9 @@ module gg_qm_shadow
   assign p_desc = !copy_any || (copy[port].desc.len == len_q[copy_frame] &&
       copy[port].desc.copies == COPY_W'($countones(admitted_q[copy_frame])));
   assign p_tree = &tree_ok;
+  assign p_deq_bound = !deq_open_q || copy_any || deq_age_q < 3'(DEQ_BOUND);
+  assign p_deq_copy = !copy_any || deq_open_q;
+  assign p_deq_one = !deq_valid[port] || !deq_open_q || copy_any;
 
 `ifdef FORMAL
   always_comb begin
@@ -165,6 +218,12 @@ module gg_qm_shadow
       assert (p_elig_order);
       assert (p_desc);
       assert (p_tree);
+      assert (p_deq_bound);
+      assert (p_deq_copy);
+      assert (p_deq_one);
+      c_multicast_copy: cover (scenario_multicast_copy);
+      c_two_heads: cover (scenario_two_heads);
+      c_deq_waited: cover (scenario_deq_waited);
     end
   end
 `else
@@ -183,6 +242,41 @@ module gg_qm_shadow
     copy_any |-> copy[port].desc.len == len_q[copy_frame] &&
     copy[port].desc.copies == COPY_W'($countones(admitted_q[copy_frame])));
   a_tree: assert property (@(posedge clk) disable iff (!rst_n) ##2 p_tree);
+  a_deq_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    deq_valid[port] |-> ##[2:DEQ_BOUND] copy_any);
+  a_deq_copy: assert property (@(posedge clk) disable iff (!rst_n) copy_any |-> deq_open_q);
+  a_deq_one: assert property (@(posedge clk) disable iff (!rst_n)
+    deq_valid[port] && deq_open_q |-> copy_any);
+
+  // Cover hits, reported at the end of the run
+  int unsigned c_second_shaped_hits = 0;
+  int unsigned c_second_fifo_hits = 0;
+  int unsigned c_multicast_copy_hits = 0;
+  int unsigned c_refused_hits = 0;
+  int unsigned c_two_heads_hits = 0;
+  int unsigned c_deq_waited_hits = 0;
+
+  c_second_shaped_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_second_shaped)
+    c_second_shaped_hits++;
+  c_second_fifo_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_second_fifo)
+    c_second_fifo_hits++;
+  c_multicast_copy_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_multicast_copy)
+    c_multicast_copy_hits++;
+  c_refused_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_refused)
+    c_refused_hits++;
+  c_two_heads_sva: cover property (@(posedge clk) disable iff (!rst_n) ##2 scenario_two_heads)
+    c_two_heads_hits++;
+  c_deq_waited_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_deq_waited)
+    c_deq_waited_hits++;
+
+  function automatic void report_covers();
+    $display("%-24s %0d", "c_second_shaped", c_second_shaped_hits);
+    $display("%-24s %0d", "c_second_fifo", c_second_fifo_hits);
+    $display("%-24s %0d", "c_multicast_copy", c_multicast_copy_hits);
+    $display("%-24s %0d", "c_refused", c_refused_hits);
+    $display("%-24s %0d", "c_two_heads", c_two_heads_hits);
+    $display("%-24s %0d", "c_deq_waited", c_deq_waited_hits);
+  endfunction
 `endif
 
 endmodule

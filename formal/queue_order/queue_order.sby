@@ -1,13 +1,31 @@
+[tasks]
+prove
+fifo
+cover
+fifo_cover
+
 [options]
-mode bmc
-depth 9
+prove: mode bmc
+cover: mode cover
+prove: depth 10
+cover: depth 10
+fifo: mode bmc
+fifo_cover: mode cover
+fifo: depth 9
+fifo_cover: depth 9
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top formal_qm -f queue_order.f
-hierarchy -top formal_qm
+prove: read_slang -D FORMAL --top formal_qm -f queue_order.f
+cover: read_slang -D FORMAL --top formal_qm -f queue_order.f
+fifo: read_slang -D FORMAL --top formal_qm_queues -f queue_order.f
+fifo_cover: read_slang -D FORMAL --top formal_qm_queues -f queue_order.f
+prove: hierarchy -top formal_qm
+cover: hierarchy -top formal_qm
+fifo: hierarchy -top formal_qm_queues
+fifo_cover: hierarchy -top formal_qm_queues
 proc
 flatten
 opt_clean
@@ -15,9 +33,12 @@ memory -nomap
 opt -fast
 chformal -lower
 opt_clean
-sim -clock clk -n 16 -w formal_qm
-setattr -set init 13'b1000000000000 w:dut.init_count_q
-setattr -set init 1'b1 w:dut.init_done_q
+prove: sim -clock clk -n 16 -w formal_qm
+cover: sim -clock clk -n 16 -w formal_qm
+prove: setattr -set init 13'b1000000000000 w:dut.init_count_q
+cover: setattr -set init 13'b1000000000000 w:dut.init_count_q
+prove: setattr -set init 1'b1 w:dut.init_done_q
+cover: setattr -set init 1'b1 w:dut.init_done_q
 
 [files]
 queue_order.f

@@ -9,3 +9,5 @@ rtl/common/gg_ram_1r1w.sv
 formal/queue_order/gg_qm_shadow.sv
 formal/queue_order/formal_qm.sv
 formal/queue_order/tb_queue_order.sv
+formal/queue_order/formal_qm_queues.sv
+formal/queue_order/tb_queue_fifo.sv

@@ -48,6 +48,12 @@ module tb_queue_order;
 
   int setup_cycles;
 
+  // Tracked pair in a shaped or a FIFO queue; with hold, no dequeue until every
+  // frame is in, so the watched class fills and admission refuses copies
+  bit shaped;
+  bit hold;
+  gg_item_t first_item;
+
   task automatic drive();
     gg_head_t head;
     int c;
@@ -57,7 +63,7 @@ module tb_queue_order;
     cmd = '0;
     elig_ahead = 20'($urandom_range(20'hf_ffff));
     now_step = 4'($urandom_range(15));
-    free_cells = (CELL_W + 1)'($urandom_range(NUM_CELLS, NUM_CELLS / 2));
+    free_cells = hold ? '0 : (CELL_W + 1)'($urandom_range(NUM_CELLS, NUM_CELLS / 2));
     disc_ready = $urandom_range(3) != 0;
 
     // Shaped queue map first, then frames
@@ -68,7 +74,8 @@ module tb_queue_order;
       cmd.table_id = TBL_SQ_MAP;
       cmd.index = CMD_INDEX_W'($urandom_range(NUM_PORTS * 8 - 1));
       cmd.data[SQ_W-1:0] = SQ_W'($urandom_range(3));
-    end else if (u_harness.seq_q < (CELL_W + 1)'(FRAMES) && $urandom_range(3) == 0) begin
+    end else if (u_harness.seq_q < (CELL_W + 1)'(FRAMES) && !u_harness.frame_last_q &&
+        $urandom_range(3) == 0) begin
       frame_valid = 1'b1;
       item_free.eof.port = PORT_W'($urandom_range(NUM_PORTS - 1));
       item_free.eof.cell_cnt = 8'($urandom_range(4, 1));
@@ -77,6 +84,23 @@ module tb_queue_order;
       item_free.fwd.dst_mask = MAX_PORTS'($urandom_range(15));
       item_free.fwd.rx_prio = 3'($urandom_range(7));
       item_free.fwd.prio = $urandom_range(1) ? 3'($urandom_range(6, 5)) : 3'($urandom_range(7));
+      if (hold) begin
+        item_free.fwd.dst_mask[port] = 1'b1;
+        item_free.fwd.prio = shaped ? 3'(ATS_CLASS_LO) : 3'd0;
+      end
+      if (u_harness.seq_q == (CELL_W + 1)'(first)) begin
+        item_free.eof.drop = DROP_NONE;
+        item_free.fwd.dst_mask[port] = 1'b1;
+        item_free.fwd.prio = shaped ? 3'($urandom_range(6, 5)) : 3'($urandom_range(4));
+        first_item = item_free;
+      end
+      if (u_harness.seq_q == (CELL_W + 1)'(second)) begin
+        item_free.eof.drop = DROP_NONE;
+        item_free.eof.port = first_item.eof.port;
+        item_free.fwd.dst_mask[port] = 1'b1;
+        item_free.fwd.rx_prio = first_item.fwd.rx_prio;
+        item_free.fwd.prio = first_item.fwd.prio;
+      end
     end
 
     // Dequeue a valid head of a random class
@@ -86,6 +110,7 @@ module tb_queue_order;
       c = $urandom_range(NUM_CLASSES - 1);
       head = u_harness.head[p][c];
       if (head.valid && u_harness.deq_age_q[p] >= 3'(QM_HEAD_LAT - 1) &&
+          !(hold && u_harness.seq_q < (CELL_W + 1)'(FRAMES)) &&
           $urandom_range(1) == 0) begin
         deq_valid[p] = 1'b1;
         deq[p].tclass = gg_class_t'(c);
@@ -109,6 +134,9 @@ module tb_queue_order;
     first = 4'(a);
     second = 4'(b);
     port = 2'($urandom_range(NUM_PORTS - 1));
+    shaped = !$test$plusargs("fifo");
+    hold = $test$plusargs("hold");
+    first_item = '0;
     copies_out = 0;
     setup_cycles = 8;
     frame_valid = 1'b0;
@@ -143,6 +171,18 @@ module tb_queue_order;
       $error("%0d copies admitted, %0d dequeued", copies_admitted, copies_out);
     end
     $display("frames %0d, copies admitted %0d, dequeued %0d", FRAMES, copies_admitted, copies_out);
+    // Scenarios this run must have reached
+    u_harness.u_shadow.report_covers();
+    if (!hold && (shaped ? u_harness.u_shadow.c_second_shaped_hits :
+        u_harness.u_shadow.c_second_fifo_hits) == 0) begin
+      $error("the tracked pair never left one queue in turn");
+    end
+    if (u_harness.u_shadow.c_multicast_copy_hits == 0) begin
+      $error("no copy of a multicast frame left the watched port");
+    end
+    if (hold && u_harness.u_shadow.c_refused_hits == 0) begin
+      $error("admission refused no copy for the watched port");
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -1,0 +1,171 @@
+// Queue block order properties under random legal enqueues and dequeues
+module tb_queue_fifo;
+  import gg_pkg::*;
+  import gg_qm_pkg::*;
+
+  localparam int NUM_PORTS = 4;
+  localparam int NUM_CELLS = 16;
+  localparam int POOL = 2 * NUM_CELLS;
+  localparam int COPIES = 15;
+  localparam int CYCLES = 600;
+
+  logic clk = 1'b0;
+  logic enq_valid;
+  logic [1:0] enq_port;
+  logic [2:0] enq_queue;
+  logic [ENTRY_W-1:0] enq_entry;
+  logic [3:0] elig_ahead;
+  logic [5:0] enq_len;
+  logic [1:0] now_step;
+  logic [NUM_PORTS-1:0] deq_valid;
+  gg_deq_t [NUM_PORTS-1:0] deq;
+  logic [3:0] first;
+  logic [3:0] second;
+
+  always #5 clk = ~clk;
+
+  formal_qm_queues #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_harness (
+      .clk       (clk),
+      .enq_valid (enq_valid),
+      .enq_port  (enq_port),
+      .enq_queue (enq_queue),
+      .enq_entry (enq_entry),
+      .elig_ahead(elig_ahead),
+      .enq_len   (enq_len),
+      .now_step  (now_step),
+      .deq_valid (deq_valid),
+      .deq       (deq),
+      .first     (first),
+      .second    (second)
+  );
+
+  // The tracked pair shares one queue, shaped or FIFO by plusarg.
+  // With hold, no port dequeues before every copy is in, so ports meet at the
+  // link read.
+  bit shaped;
+  bit hold;
+  logic [1:0] first_port;
+  logic [2:0] first_queue;
+
+  function automatic int unused_entry();
+    int count;
+    int choice;
+    count = POOL - $countones(u_harness.entry_used_q);
+    choice = $urandom_range(count - 1);
+    for (int e = 0; e < POOL; e++) begin
+      if (!u_harness.entry_used_q[e]) begin
+        if (choice == 0) begin
+          return e;
+        end
+        choice--;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic drive();
+    gg_head_t head;
+    int c;
+    enq_valid = 1'b0;
+    enq_port = 2'($urandom_range(NUM_PORTS - 1));
+    enq_queue = 3'($urandom_range(7));
+    enq_entry = '0;
+    elig_ahead = 4'($urandom_range(15));
+    enq_len = 6'($urandom_range(63));
+    now_step = 2'($urandom_range(3));
+
+    if (u_harness.seq_q < 4'(COPIES) && $urandom_range(2) == 0) begin
+      enq_valid = 1'b1;
+      enq_entry = ENTRY_W'(unused_entry());
+      if (u_harness.seq_q == first) begin
+        enq_queue = shaped ? 3'($urandom_range(7, 2)) : 3'($urandom_range(1));
+        first_port = enq_port;
+        first_queue = enq_queue;
+      end
+      if (u_harness.seq_q == second) begin
+        enq_port   = first_port;
+        enq_queue  = first_queue;
+        elig_ahead = '1;
+      end
+    end
+
+    // Dequeue a valid head of a random class
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      deq_valid[p] = 1'b0;
+      deq[p] = '0;
+      c = $urandom_range(NUM_CLASSES - 1);
+      head = u_harness.head[p][c];
+      if (head.valid && u_harness.deq_age_q[p] >= 3'(QM_HEAD_LAT - 1) &&
+          !(hold && u_harness.seq_q < 4'(COPIES)) && $urandom_range(2) == 0) begin
+        deq_valid[p] = 1'b1;
+        deq[p].tclass = gg_class_t'(c);
+        deq[p].shaped_queue = head.shaped_queue;
+      end
+    end
+  endtask
+
+  int grants;
+
+  always @(posedge clk) begin
+    if (u_harness.rst_n && u_harness.grant_valid) begin
+      grants <= grants + 1;
+    end
+  end
+
+  initial begin
+    int a;
+    int b;
+    a = $urandom_range(COPIES - 2);
+    b = $urandom_range(COPIES - 1, a + 1);
+    first = 4'(a);
+    second = 4'(b);
+    shaped = !$test$plusargs("fifo");
+    hold = $test$plusargs("hold");
+    first_port = '0;
+    first_queue = '0;
+    grants = 0;
+    enq_valid = 1'b0;
+    enq_port = '0;
+    enq_queue = '0;
+    enq_entry = '0;
+    elig_ahead = '0;
+    enq_len = '0;
+    now_step = '0;
+    deq_valid = '0;
+    deq = '0;
+    repeat (CYCLES) begin
+      @(negedge clk);
+      drive();
+    end
+    @(negedge clk);
+    enq_valid = 1'b0;
+    deq_valid = '0;
+    repeat (10) @(negedge clk);
+
+    // Every copy left exactly once
+    if (grants != COPIES) begin
+      $error("%0d copies enqueued, %0d granted", COPIES, grants);
+    end
+    u_harness.report_covers();
+    if ((shaped ? u_harness.c_second_shaped_hits : u_harness.c_second_fifo_hits) == 0)
+    begin
+      $error("the tracked pair never left one queue in turn");
+    end
+    if (hold && u_harness.c_deq_waited_hits == 0) begin
+      $error("no dequeue waited for the link read");
+    end
+    $display("copies %0d, granted %0d", COPIES, grants);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(10 * (CYCLES + 1000));
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+endmodule
