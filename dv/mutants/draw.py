@@ -107,9 +107,9 @@ def main():
         sys.exit("not enough candidate lines")
 
     fields = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
-    start = len(existing)
+    start = max((int(row["id"][1:]) for row in existing), default=0)
     with open(args.table, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=fields)
+        writer = csv.DictWriter(handle, fieldnames=fields, lineterminator="\n")
         writer.writeheader()
         for row in existing:
             writer.writerow(row)
