@@ -10,7 +10,6 @@ module formal_qm_queues
     input logic                           enq_valid,
     input logic     [              1:0]   enq_port,
     input logic     [              2:0]   enq_queue,
-    input logic     [ENTRY_W-1:0]         enq_entry,
     input logic     [              3:0]   elig_ahead,
     input logic     [              5:0]   enq_len,
     input logic     [              1:0]   now_step,
@@ -20,7 +19,6 @@ module formal_qm_queues
     input logic     [              3:0]   second
 );
 
-  localparam int POOL = 2 * NUM_CELLS;
   localparam int DEQ_BOUND = NUM_PORTS - 1;
 
   // Reset in the first cycle only
@@ -60,8 +58,9 @@ module formal_qm_queues
     endcase
   end
 
-  // Each copy carries its enqueue number as cell index, and an E a little
-  // ahead of a narrow local time
+  // Copy n takes entry n, as the entry free list hands out its never-used
+  // entries in order after reset, and carries n as its cell index and an E a
+  // little ahead of a narrow local time
   logic [7:0] now_q;
   logic [3:0] seq_q;
   logic enq_in;
@@ -108,7 +107,7 @@ module formal_qm_queues
       .enq_valid         (enq_in),
       .enq_port          (gg_port_t'(enq_port)),
       .enq_qid           (enq_qid),
-      .enq_entry         (enq_entry),
+      .enq_entry         (ENTRY_W'(seq_q)),
       .enq_rec           (enq_rec),
       .txsel_qm_deq_valid(deq_in),
       .txsel_qm_deq      (deq),
@@ -132,12 +131,15 @@ module formal_qm_queues
   qm_qid_t [NUM_PORTS-1:0] deq_qid_q;
   logic [NUM_PORTS-1:0] port_granted;
 
-  // What each copy was given, by enqueue number
-  logic [15:0] enqueued_q;
-  logic [15:0][1:0] port_q;
-  qm_qid_t [15:0] qid_q;
-  gg_etime_t [15:0] elig_q;
-  logic [POOL-1:0] entry_used_q;
+  // What the two tracked copies were given
+  typedef struct packed {
+    logic enqueued;
+    logic [1:0] port;
+    qm_qid_t qid;
+    gg_etime_t elig;
+  } tracked_t;
+
+  tracked_t [1:0] tracked_q;
   logic [1:0] first_seen_q;
   logic [1:0] second_seen_q;
   gg_etime_t first_elig_q;
@@ -146,30 +148,29 @@ module formal_qm_queues
   logic grant_second;
   logic [3:0] grant_seq;
   qm_qid_t grant_qid;
+  tracked_t enq_tracked;
 
   assign grant_seq = grant_cell[3:0];
   assign grant_qid = deq_open_q[grant_port[1:0]] ? deq_qid_q[grant_port[1:0]] :
       qm_qid(deq[grant_port[1:0]].tclass, deq[grant_port[1:0]].shaped_queue);
   assign grant_first = grant_valid && grant_seq == first;
   assign grant_second = grant_valid && grant_seq == second;
+  assign enq_tracked = '{enqueued: 1'b1, port: enq_port, qid: enq_qid, elig: enq_rec.elig};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enqueued_q <= '0;
-      port_q <= '0;
-      qid_q <= '0;
-      elig_q <= '0;
-      entry_used_q <= '0;
+      tracked_q <= '0;
       first_seen_q <= '0;
       second_seen_q <= '0;
       first_elig_q <= '0;
     end else begin
       if (enq_in) begin
-        enqueued_q[seq_q] <= 1'b1;
-        port_q[seq_q] <= enq_port;
-        qid_q[seq_q] <= enq_qid;
-        elig_q[seq_q] <= enq_rec.elig;
-        entry_used_q[enq_entry[$clog2(POOL)-1:0]] <= 1'b1;
+        if (seq_q == first) begin
+          tracked_q[0] <= enq_tracked;
+        end
+        if (seq_q == second) begin
+          tracked_q[1] <= enq_tracked;
+        end
       end
       if (grant_first) begin
         first_seen_q <= first_seen_q + 2'd1;
@@ -237,10 +238,8 @@ module formal_qm_queues
     end
   end
 
-  // Every copy takes an entry that no earlier copy used, as the entry free
-  // list hands them out while its never-used entries last
-  assign enq_legal = !enq_in || (seq_q != '1 && enq_entry < ENTRY_W'(POOL) &&
-      !entry_used_q[enq_entry[$clog2(POOL)-1:0]]);
+  // At most 15 copies, so every copy has its own number
+  assign enq_legal = !enq_in || seq_q != '1;
 
   // Scenarios that the properties must see
   logic same_queue;
@@ -251,10 +250,10 @@ module formal_qm_queues
   logic scenario_enq_to_leaving;
   logic scenario_deq_waited;
 
-  assign same_queue = enqueued_q[first] && enqueued_q[second] &&
-      port_q[first] == port_q[second] && qid_q[first] == qid_q[second];
-  assign shaped_queue = qid_q[first] >= qm_qid_t'(FIFO_QUEUES);
-  assign elig_in_order = elig_q[first] <= elig_q[second];
+  assign same_queue = tracked_q[0].enqueued && tracked_q[1].enqueued &&
+      tracked_q[0].port == tracked_q[1].port && tracked_q[0].qid == tracked_q[1].qid;
+  assign shaped_queue = tracked_q[0].qid >= qm_qid_t'(FIFO_QUEUES);
+  assign elig_in_order = tracked_q[0].elig <= tracked_q[1].elig;
   assign scenario_second_shaped = grant_second && same_queue && shaped_queue && elig_in_order &&
       first_seen_q != '0;
   assign scenario_second_fifo = grant_second && same_queue && !shaped_queue &&
@@ -267,16 +266,26 @@ module formal_qm_queues
   logic p_fifo_once;
   logic p_fifo_order;
   logic p_fifo_queue;
-  logic p_fifo_elig;
   logic p_fifo_elig_order;
   logic [NUM_PORTS-1:0] p_fifo_grant_bound;
 
   assign p_fifo_once = (!grant_first || first_seen_q == '0) &&
       (!grant_second || second_seen_q == '0);
   assign p_fifo_order = !(grant_second && same_queue) || first_seen_q != '0;
-  assign p_fifo_queue = !grant_valid || (enqueued_q[grant_seq] &&
-      grant_port == PORT_W'(port_q[grant_seq]) && grant_qid == qid_q[grant_seq]);
-  assign p_fifo_elig = !grant_valid || grant_rec.elig == elig_q[grant_seq];
+  // A tracked copy may be any copy, so checking the two covers every grant
+  logic [1:0] tracked_granted;
+  logic [1:0] grant_matches;
+
+  assign tracked_granted = {grant_second, grant_first};
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      grant_matches[k] = tracked_q[k].enqueued && grant_port == PORT_W'(tracked_q[k].port) &&
+          grant_qid == tracked_q[k].qid && grant_rec.elig == tracked_q[k].elig;
+    end
+  end
+
+  assign p_fifo_queue = (tracked_granted & ~grant_matches) == '0;
   assign p_fifo_elig_order = !(grant_second && same_queue && shaped_queue && elig_in_order) ||
       grant_rec.elig >= first_elig_q;
 
@@ -297,7 +306,6 @@ module formal_qm_queues
       assert (p_fifo_once);
       assert (p_fifo_order);
       assert (p_fifo_queue);
-      assert (p_fifo_elig);
       assert (p_fifo_elig_order);
       assert (&p_fifo_grant_bound);
       c_second_shaped: cover (scenario_second_shaped);
@@ -313,10 +321,7 @@ module formal_qm_queues
   a_fifo_order: assert property (@(posedge clk) disable iff (!rst_n)
     grant_second && same_queue |-> first_seen_q != '0);
   a_fifo_queue: assert property (@(posedge clk) disable iff (!rst_n)
-    grant_valid |-> enqueued_q[grant_seq] && grant_port == PORT_W'(port_q[grant_seq]) &&
-    grant_qid == qid_q[grant_seq]);
-  a_fifo_elig: assert property (@(posedge clk) disable iff (!rst_n)
-    grant_valid |-> grant_rec.elig == elig_q[grant_seq]);
+    (grant_first |-> grant_matches[0]) and (grant_second |-> grant_matches[1]));
   a_fifo_elig_order: assert property (@(posedge clk) disable iff (!rst_n)
     grant_second && same_queue && shaped_queue && elig_in_order |->
     grant_rec.elig >= first_elig_q);

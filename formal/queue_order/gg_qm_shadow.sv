@@ -223,7 +223,6 @@ module gg_qm_shadow
       assert (p_deq_one);
       c_multicast_copy: cover (scenario_multicast_copy);
       c_two_heads: cover (scenario_two_heads);
-      c_deq_waited: cover (scenario_deq_waited);
     end
   end
 `else

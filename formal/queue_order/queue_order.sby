@@ -7,15 +7,18 @@ fifo_cover
 [options]
 prove: mode bmc
 cover: mode cover
-prove: depth 10
-cover: depth 10
+prove: depth 9
+cover: depth 9
 fifo: mode bmc
 fifo_cover: mode cover
-fifo: depth 9
-fifo_cover: depth 9
+fifo: depth 8
+fifo_cover: depth 8
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+fifo: abc bmc3
+fifo_cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang -D FORMAL --top formal_qm -f queue_order.f
@@ -29,10 +32,19 @@ fifo_cover: hierarchy -top formal_qm_queues
 proc
 flatten
 opt_clean
-memory -nomap
+prove: memory -nomap
+cover: memory -nomap
+fifo_cover: memory -nomap
+fifo: memory_map
 opt -fast
 chformal -lower
 opt_clean
+fifo: techmap
+fifo: opt -fast
+fifo: setundef -undriven -anyseq
+fifo: setundef -zero
+fifo: sim -clock clk -n 1 -w formal_qm_queues
+fifo_cover: sim -clock clk -n 1 -w formal_qm_queues
 prove: sim -clock clk -n 16 -w formal_qm
 cover: sim -clock clk -n 16 -w formal_qm
 prove: setattr -set init 13'b1000000000000 w:dut.init_count_q

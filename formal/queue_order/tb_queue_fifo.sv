@@ -5,7 +5,6 @@ module tb_queue_fifo;
 
   localparam int NUM_PORTS = 4;
   localparam int NUM_CELLS = 16;
-  localparam int POOL = 2 * NUM_CELLS;
   localparam int COPIES = 15;
   localparam int CYCLES = 600;
 
@@ -13,7 +12,6 @@ module tb_queue_fifo;
   logic enq_valid;
   logic [1:0] enq_port;
   logic [2:0] enq_queue;
-  logic [ENTRY_W-1:0] enq_entry;
   logic [3:0] elig_ahead;
   logic [5:0] enq_len;
   logic [1:0] now_step;
@@ -32,7 +30,6 @@ module tb_queue_fifo;
       .enq_valid (enq_valid),
       .enq_port  (enq_port),
       .enq_queue (enq_queue),
-      .enq_entry (enq_entry),
       .elig_ahead(elig_ahead),
       .enq_len   (enq_len),
       .now_step  (now_step),
@@ -50,36 +47,18 @@ module tb_queue_fifo;
   logic [1:0] first_port;
   logic [2:0] first_queue;
 
-  function automatic int unused_entry();
-    int count;
-    int choice;
-    count = POOL - $countones(u_harness.entry_used_q);
-    choice = $urandom_range(count - 1);
-    for (int e = 0; e < POOL; e++) begin
-      if (!u_harness.entry_used_q[e]) begin
-        if (choice == 0) begin
-          return e;
-        end
-        choice--;
-      end
-    end
-    return 0;
-  endfunction
-
   task automatic drive();
     gg_head_t head;
     int c;
     enq_valid = 1'b0;
     enq_port = 2'($urandom_range(NUM_PORTS - 1));
     enq_queue = 3'($urandom_range(7));
-    enq_entry = '0;
     elig_ahead = 4'($urandom_range(15));
     enq_len = 6'($urandom_range(63));
     now_step = 2'($urandom_range(3));
 
     if (u_harness.seq_q < 4'(COPIES) && $urandom_range(2) == 0) begin
       enq_valid = 1'b1;
-      enq_entry = ENTRY_W'(unused_entry());
       if (u_harness.seq_q == first) begin
         enq_queue = shaped ? 3'($urandom_range(7, 2)) : 3'($urandom_range(1));
         first_port = enq_port;
@@ -99,7 +78,7 @@ module tb_queue_fifo;
       c = $urandom_range(NUM_CLASSES - 1);
       head = u_harness.head[p][c];
       if (head.valid && u_harness.deq_age_q[p] >= 3'(QM_HEAD_LAT - 1) &&
-          !(hold && u_harness.seq_q < 4'(COPIES)) && $urandom_range(2) == 0) begin
+          !(hold && u_harness.seq_q < 4'(COPIES)) && (hold || $urandom_range(2) == 0)) begin
         deq_valid[p] = 1'b1;
         deq[p].tclass = gg_class_t'(c);
         deq[p].shaped_queue = head.shaped_queue;
@@ -107,11 +86,31 @@ module tb_queue_fifo;
     end
   endtask
 
+  // Every grant against what its copy was given, not only the tracked pair
   int grants;
+  int port_of[COPIES];
+  int qid_of[COPIES];
+  gg_etime_t elig_of[COPIES];
+  bit granted[COPIES];
 
   always @(posedge clk) begin
+    int n;
+    if (u_harness.enq_in) begin
+      n = int'(u_harness.seq_q);
+      port_of[n] = int'(u_harness.enq_port);
+      qid_of[n]  = int'(u_harness.enq_qid);
+      elig_of[n] = u_harness.enq_rec.elig;
+    end
     if (u_harness.rst_n && u_harness.grant_valid) begin
       grants <= grants + 1;
+      n = int'(u_harness.grant_seq);
+      if (n >= COPIES || granted[n] || port_of[n] != int'(u_harness.grant_port) ||
+          qid_of[n] != int'(u_harness.grant_qid) || elig_of[n] != u_harness.grant_rec.elig) begin
+        $error("copy %0d granted twice or from the wrong queue or with the wrong E", n);
+      end
+      if (n < COPIES) begin
+        granted[n] = 1'b1;
+      end
     end
   end
 
@@ -130,7 +129,6 @@ module tb_queue_fifo;
     enq_valid = 1'b0;
     enq_port = '0;
     enq_queue = '0;
-    enq_entry = '0;
     elig_ahead = '0;
     enq_len = '0;
     now_step = '0;
