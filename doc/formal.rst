@@ -30,10 +30,9 @@ Running
 
 ``make formal`` runs ``formal/run.py``, which builds each proof's file list
 from the unit's own list (bound checkers left out), runs every ``.sby`` task,
-three at a time, and fails unless every task reports PASS. Each proof has a
-``bmc`` task for its assertions and a ``cover`` task in SymbiYosys cover mode,
-which reports FAIL when any cover statement is not reached within the task's
-depth. An undecided proof, an unreached cover, a timeout or an error counts as
+three at a time, and fails unless every task reports PASS. Each harness has
+one task in bmc mode for its assertions and one in cover mode, which reports
+FAIL when any cover statement is not reached within the task's depth. An undecided proof, an unreached cover, a timeout or an error counts as
 a failure. Logs and traces go to ``build/formal``. One proof runs alone with
 ``python3 formal/run.py queue_order``. The simulation runs are listed in
 ``formal/tests.list`` in group ``formal``. Each simulation run prints how often
@@ -55,7 +54,8 @@ the shaper, so their scripts simulate only until the RAM clearing is over (16
 and 80 cycles) and then set the initialization counter and done flag to the
 values they have at the end. While the inputs are idle, nothing else in either
 unit changes in the remaining cycles, so the resulting state is the one the
-unit reaches. Note that a tracked choice of the solver (an instance, a frame
+unit reaches. The queue block has no initialization of its own, so its script
+simulates only the reset cycle. Note that a tracked choice of the solver (an instance, a frame
 or a port) is a free input that the harness holds with an assumption, because
 ``sim -w`` turns an ``anyconst`` into an undefined constant.
 
@@ -115,13 +115,15 @@ the dequeue bound. It cannot reach a second copy out of one queue: a frame
 offered in the first cycle reaches its head five cycles later, the next head
 of that port is up to date four cycles after the dequeue, and its copy leaves
 two cycles after that, so the second copy of a queue leaves in cycle 11 at the
-earliest, and the solver did not get past depth 8 within ten minutes. The
-second harness therefore drives the queue block ``gg_qm_queues`` alone, where
-a copy enqueued in cycle 1 is a head in cycle 4 and the second dequeue of the
-same queue is granted in cycle 8. That harness carries the order properties.
+earliest. At depths 10 and 12 neither bitwuzla nor yices had finished step 8
+after four to ten minutes on the loaded machine, so we stopped them. The second
+harness therefore drives the queue block ``gg_qm_queues`` alone, where a copy
+enqueued in the first cycle after reset is a head three cycles later and the
+second dequeue of the same queue is granted in cycle 7. That harness carries
+the order properties and the dequeue bound under contention.
 
 Whole queue manager (tasks ``prove`` and ``cover``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The harness numbers frames in arrival order and gives frame n head cell n, so
 at most 15 frames enter one run. The solver picks two frame numbers (first
@@ -145,7 +147,8 @@ p_tree                 An ATS class head equals the minimum extended E over the 
                        shaped queue heads two cycles earlier, ties to the lower index.
 p_deq_bound            A dequeue of the watched port gives its copy on
                        ``qm_tx_copy_valid`` within NUM_PORTS + 1 cycles, the worst case
-                       that the queue specification states.
+                       that the queue specification states. Within depth 9 only the
+                       idle case (two cycles) is reached.
 p_deq_copy             A copy leaves only for a dequeue that has not had one yet.
 p_deq_one              A new dequeue of the port comes only once the previous copy left.
 =====================  ====================================================================
@@ -156,9 +159,12 @@ Cover                  Reached when
 c_multicast_copy       A copy of a frame admitted on two or more ports leaves.
 c_two_heads            An ATS class of the watched port has two valid shaped queue heads,
                        so the tree picks between them.
-c_deq_waited           A copy leaves more than two cycles after its dequeue, because
-                       another port held the link read.
 =====================  ====================================================================
+
+The simulation runs also count c_second_shaped and c_second_fifo (the tracked
+pair leaves one queue in turn), c_refused (admission refuses a copy for the
+watched port) and c_deq_waited (a copy leaves late because another port held
+the link read). The proof does not reach these within its depth.
 
 Dequeues name a valid head of the port, the offered shaped queue for ATS
 classes, and come at least three cycles apart on one port. Frames come at
@@ -175,14 +181,16 @@ Queue block (tasks ``fifo`` and ``fifo_cover``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The harness enqueues at most one copy per cycle into any port and into eight
-queues of each port: FIFO queues 0 and 5 (class 7 shares queue 5), and shaped
-queues 0, 1 and 15 of both ATS classes. The other queues are further instances
-of the same generate loops. Copy n carries n as its cell index, an entry that
-no earlier copy used (the entry free list hands out never-used entries first,
-and 32 last longer than any run of the proof), a length below 64 bytes and an
-E of now plus 0 to 15, where now is an 8-bit time that advances by 0 to 3 per
-cycle. The solver picks two copy numbers (first below second). Dequeues follow
-the same rules as above.
+queues of each port: the queues of classes 0 and 7, and shaped queues 0, 1 and
+15 of both ATS classes. The other queues are further instances of the same
+generate loops, and dequeues name the same eight queues, because any other
+queue never has a head. Copy n takes entry n, as the entry free list hands out
+its never-used entries in order after reset, and carries n as its cell index,
+a length below 64 bytes and an E of now plus 0 to 15, where now is an 8-bit
+time that advances by 0 to 3 per cycle. The solver picks two copy numbers
+(first below second). Because they may be any two copies, checking the two
+covers every grant. Dequeues follow the same rules as above. The script
+simulates the one reset cycle and starts the proof after it.
 
 =====================  ====================================================================
 Property               Holds that
@@ -190,9 +198,9 @@ Property               Holds that
 p_fifo_once            Each tracked copy is granted at most once.
 p_fifo_order           When both tracked copies sit in one queue, the second is never
                        granted before the first.
-p_fifo_queue           A granted copy was enqueued on the granted port, into the queue
-                       that the dequeue named.
-p_fifo_elig            A granted head carries the E its copy was enqueued with.
+p_fifo_queue           A granted tracked copy was enqueued on the granted port, into the
+                       queue that the dequeue named, and carries the E it was enqueued
+                       with.
 p_fifo_elig_order      In a shaped queue, when the first copy's E is not later than the
                        second's, the second is granted with an E no smaller.
 p_fifo_grant_bound     A dequeue is granted within NUM_PORTS - 1 cycles.
@@ -214,7 +222,7 @@ decrease within a shaped queue as far as the queue manager can break it: the
 whole-unit harness shows that E reaches the queue and the copy unchanged
 (p_desc, p_tree and the first copy of p_elig_order), and the queue block
 harness shows that a shaped queue releases its copies in enqueue order with
-their own E (p_fifo_order, p_fifo_elig and p_fifo_elig_order). That E rises
+their own E (p_fifo_order, p_fifo_queue and p_fifo_elig_order). That E rises
 within a shaped queue in the first place is the shaper's job, because the
 frames of one queue come from one upstream source through one scheduler group.
 
@@ -254,9 +262,8 @@ c_inst_read             A READ of i is answered.
 c_group_read            A READ of g is answered.
 ======================  ===================================================================
 
-The cover task reads the harness without ``READBACK``, so its covers sit
-beside the rule assertions, and the two read covers are reached in the same
-build.
+One cover task, built without ``READBACK``, reaches the scenarios of both
+shaper tasks.
 
 Because a discard leaves the shadow unchanged and every later frame and read
 is compared with the shadow, a discard that changed state would show as a
@@ -279,49 +286,74 @@ sweeps in the specified order.
 Results
 -------
 
-All runs below were made on one machine with several proofs in parallel, so a
-run alone on two cores can take somewhat longer. Run time is wall time of the
-whole task, including the Yosys steps before the solver.
+The table gives one run of ``make formal`` (three tasks at a time) on the
+shared eight-core machine while other jobs kept its load average between 16
+and 44. Run time is the wall time of each task, including the Yosys steps
+before the solver. The whole run took 473 s, set by the queue block proof,
+which the runner starts first. A quiet machine takes less.
 
-=========================  ===============  =========  ============  ========
-Task                       Engine           Depth      Result        Run time
-=========================  ===============  =========  ============  ========
-cell_conservation          abc bmc3         12 cycles  pass          128 s
-ats_conformance_rule       smtbmc yices     9 cycles   pass          113 s
-ats_conformance_readback   smtbmc yices     9 cycles   pass          130 s
-queue_order                smtbmc bitwuzla  9 cycles   pass          466 s
-=========================  ===============  =========  ============  ========
+=============================  ===============  =========  ============  ========
+Task                           Engine           Depth      Result        Run time
+=============================  ===============  =========  ============  ========
+queue_order_prove              smtbmc bitwuzla  9 cycles   pass          387 s
+queue_order_fifo               smtbmc bitwuzla  8 cycles   pass          473 s
+queue_order_cover              smtbmc bitwuzla  9 cycles   all reached   176 s
+queue_order_fifo_cover         smtbmc bitwuzla  8 cycles   all reached   216 s
+ats_conformance_rule           smtbmc yices     9 cycles   pass          47 s
+ats_conformance_readback       smtbmc yices     9 cycles   pass          36 s
+ats_conformance_cover          smtbmc yices     9 cycles   all reached   13 s
+cell_conservation_prove        abc bmc3         12 cycles  pass          27 s
+cell_conservation_cover        smtbmc yices     12 cycles  all reached   13 s
+=============================  ===============  =========  ============  ========
 
-Every proof is bounded. Depth counts cycles from the end of initialization.
-With abc pdr the cell conservation proof stayed undecided after ten minutes.
-The depths above are the deepest we found to finish near the five-minute
-budget. A shaper item leaves five cycles after it enters, so depth 9 checks
+Depth counts cycles from the end of initialization (from the end of reset for
+the queue block). The depths are the deepest we found to finish near the time
+budget. With abc pdr the cell conservation proof stayed undecided after ten
+minutes. A shaper item leaves five cycles after it enters, so depth 9 checks
 the frames and reads of the first four cycles against every combination of
-commits and sweeps ahead of them.
+commits and sweeps ahead of them. Every cover of every task was reached, and
+the step at which each was reached is in the task's log. The last covers come
+at step 7 of the queue tasks and step 8 of the shaper task, so the depths leave
+little room.
 
-The simulation runs (``formal_*`` in ``formal/tests.list``) take one to two
-seconds each and pass on every listed seed. Each runs the unit's own bound
-checker too. The cell buffer run makes about 7,800 allocations and frees in
-30,000 cycles, the shaper run passes about 3,400 frames of the tracked
-instance in 40,000 cycles, and each queue manager run sends 15 frames and
-checks at the end that every admitted copy left exactly once.
+To check that the deeper queue proof can fail, we planted a fault in a copy of
+``gg_qm_queues`` outside the tree (a head loaded from the link word keeps its
+old record) and ran the ``fifo`` task on it. It failed p_fifo_once at step 7,
+where the first copy is granted a second time, and the simulation runs of both
+queue harnesses failed as well.
 
-Known issues
-------------
+The simulation runs (``formal_*`` in ``formal/tests.list``) take one to three
+seconds each and pass on every listed seed. The cell buffer run makes about
+7,800 allocations and frees in 30,000 cycles, the shaper run passes about
+3,400 frames of the tracked instance in 40,000 cycles, each queue manager run
+sends 15 frames and checks at the end that every admitted copy left exactly
+once, and each queue block run enqueues 15 copies and checks every grant.
+Queue runs with ``+hold`` hold back dequeues until every frame is in, so the
+watched class fills and admission refuses copies (queue manager) or the ports
+meet at the link read (queue block).
 
-The proofs are bounded, and the queue manager proof is shallow and slow. It
-takes about eight minutes, above the five-minute budget, of which Yosys needs
-two before the solver starts. A frame offered in the first cycle reaches its
-head five cycles later, and its copy leaves two cycles after the dequeue, so
-within nine cycles at most one copy leaves each port. The proof therefore
-shows that the first copy out of a queue is its oldest, that no copy leaves
-unadmitted or twice and that the class heads follow the minimum tree rule, but
-a second copy out of the same queue, and with it p_elig_order, lies beyond its
-depth. The simulation runs check both with many dequeues per queue.
+What the proofs do not show
+---------------------------
 
-The shaper proof uses narrow lengths, rates and bursts, and the cell
-conservation proof walks discards of at most two cells. Neither limit is
-needed by the simulation runs, which use wider values.
+A bounded proof says nothing about a state that needs more cycles to reach
+than its depth. In particular:
 
-No proof covers a reset in mid-traffic, the admission thresholds of either
-unit (they are driven freely, not checked) or progress within a bound.
+- No cell is allocated twice from the free list in the proof. The 16 cells
+  are handed out from the never-used counter first, so a freed cell is not
+  allocated again, and the free list is never read (p_list_no_underflow),
+  within 12 cycles. The simulation runs reuse every cell many times.
+- The whole queue manager proof sees one copy leave each queue, no refused
+  copy and no dequeue that waits. The queue block proof sees two copies leave
+  one queue and dequeues that wait, but not three copies, a queue that fills or
+  an entry that is used again. The simulation runs cover these.
+- The shaper proof uses narrow lengths, rates and bursts, and the cell
+  conservation proof walks discards of at most two cells. The simulation runs
+  use wider values.
+- The queue proofs use epoch zero only, so the epoch extension of E across a
+  wrap of local time is not proved.
+- No proof covers a reset in mid-traffic or the admission thresholds of either
+  unit (they are driven freely, not checked).
+- The dequeue bound is proved for what gg_qm offers (a dequeue answered within
+  NUM_PORTS + 1 cycles, and granted within NUM_PORTS - 1 cycles in the queue
+  block). The bound of 16 cycles from E to the first beat spans gg_txsel and
+  gg_tx, which no harness contains. The top-level tests measure it.

@@ -14,7 +14,7 @@ module formal_qm_queues
     input logic     [              5:0]   enq_len,
     input logic     [              1:0]   now_step,
     input logic     [NUM_PORTS-1:0]       deq_valid,
-    input gg_deq_t  [NUM_PORTS-1:0]       deq,
+    input logic     [NUM_PORTS-1:0][2:0]  deq_queue,
     input logic     [              3:0]   first,
     input logic     [              3:0]   second
 );
@@ -40,22 +40,38 @@ module formal_qm_queues
     second_held_q <= second;
   end
 
-  // Eight queues of every port take copies: the first and the shared FIFO
-  // queue, and the first, second and last shaped queue of each ATS class. The
-  // other queues are copies of these in the RTL.
+  // Eight queues of every port take copies: the queues of classes 0 and 7,
+  // and the first, second and last shaped queue of each ATS class. The other
+  // queues are copies of these in the RTL. Dequeues name the same eight, as
+  // a dequeue of any other queue would find no head.
+  function automatic gg_deq_t queue_deq(logic [2:0] queue);
+    gg_deq_t named;
+    named = '0;
+    case (queue)
+      3'd0: named.tclass = gg_class_t'(0);
+      3'd1: named.tclass = gg_class_t'(NUM_CLASSES - 1);
+      3'd2, 3'd3, 3'd4: named.tclass = gg_class_t'(ATS_CLASS_LO);
+      default: named.tclass = gg_class_t'(ATS_CLASS_HI);
+    endcase
+    case (queue)
+      3'd3, 3'd6: named.shaped_queue = SQ_W'(1);
+      3'd4, 3'd7: named.shaped_queue = SQ_W'(SHAPED_QUEUES - 1);
+      default: named.shaped_queue = '0;
+    endcase
+    return named;
+  endfunction
+
   qm_qid_t enq_qid;
+  gg_deq_t enq_named;
+  gg_deq_t [NUM_PORTS-1:0] deq;
+
+  assign enq_named = queue_deq(enq_queue);
+  assign enq_qid = qm_qid(enq_named.tclass, enq_named.shaped_queue);
 
   always_comb begin
-    case (enq_queue)
-      3'd0: enq_qid = qm_qid_t'(0);
-      3'd1: enq_qid = qm_qid_t'(FIFO_QUEUES - 1);
-      3'd2: enq_qid = qm_qid_t'(FIFO_QUEUES);
-      3'd3: enq_qid = qm_qid_t'(FIFO_QUEUES + 1);
-      3'd4: enq_qid = qm_qid_t'(FIFO_QUEUES + SHAPED_QUEUES - 1);
-      3'd5: enq_qid = qm_qid_t'(FIFO_QUEUES + SHAPED_QUEUES);
-      3'd6: enq_qid = qm_qid_t'(FIFO_QUEUES + SHAPED_QUEUES + 1);
-      default: enq_qid = qm_qid_t'(PORT_QUEUES - 1);
-    endcase
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      deq[p] = queue_deq(deq_queue[p]);
+    end
   end
 
   // Copy n takes entry n, as the entry free list hands out its never-used

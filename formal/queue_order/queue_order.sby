@@ -15,10 +15,7 @@ fifo: depth 8
 fifo_cover: depth 8
 
 [engines]
-prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
-fifo: abc bmc3
-fifo_cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 prove: read_slang -D FORMAL --top formal_qm -f queue_order.f
@@ -32,17 +29,10 @@ fifo_cover: hierarchy -top formal_qm_queues
 proc
 flatten
 opt_clean
-prove: memory -nomap
-cover: memory -nomap
-fifo_cover: memory -nomap
-fifo: memory_map
+memory -nomap
 opt -fast
 chformal -lower
 opt_clean
-fifo: techmap
-fifo: opt -fast
-fifo: setundef -undriven -anyseq
-fifo: setundef -zero
 fifo: sim -clock clk -n 1 -w formal_qm_queues
 fifo_cover: sim -clock clk -n 1 -w formal_qm_queues
 prove: sim -clock clk -n 16 -w formal_qm

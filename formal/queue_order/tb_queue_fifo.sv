@@ -16,7 +16,7 @@ module tb_queue_fifo;
   logic [5:0] enq_len;
   logic [1:0] now_step;
   logic [NUM_PORTS-1:0] deq_valid;
-  gg_deq_t [NUM_PORTS-1:0] deq;
+  logic [NUM_PORTS-1:0][2:0] deq_queue;
   logic [3:0] first;
   logic [3:0] second;
 
@@ -34,7 +34,7 @@ module tb_queue_fifo;
       .enq_len   (enq_len),
       .now_step  (now_step),
       .deq_valid (deq_valid),
-      .deq       (deq),
+      .deq_queue (deq_queue),
       .first     (first),
       .second    (second)
   );
@@ -49,7 +49,6 @@ module tb_queue_fifo;
 
   task automatic drive();
     gg_head_t head;
-    int c;
     enq_valid = 1'b0;
     enq_port = 2'($urandom_range(NUM_PORTS - 1));
     enq_queue = 3'($urandom_range(7));
@@ -71,17 +70,17 @@ module tb_queue_fifo;
       end
     end
 
-    // Dequeue a valid head of a random class
+    // Dequeue a valid head of a random queue
     for (int p = 0; p < NUM_PORTS; p++) begin
+      gg_deq_t named;
       deq_valid[p] = 1'b0;
-      deq[p] = '0;
-      c = $urandom_range(NUM_CLASSES - 1);
-      head = u_harness.head[p][c];
-      if (head.valid && u_harness.deq_age_q[p] >= 3'(QM_HEAD_LAT - 1) &&
+      deq_queue[p] = 3'($urandom_range(7));
+      named = u_harness.queue_deq(deq_queue[p]);
+      head = u_harness.head[p][named.tclass];
+      if (head.valid && head.shaped_queue == named.shaped_queue &&
+          u_harness.deq_age_q[p] >= 3'(QM_HEAD_LAT - 1) &&
           !(hold && u_harness.seq_q < 4'(COPIES)) && (hold || $urandom_range(2) == 0)) begin
         deq_valid[p] = 1'b1;
-        deq[p].tclass = gg_class_t'(c);
-        deq[p].shaped_queue = head.shaped_queue;
       end
     end
   endtask
@@ -133,7 +132,7 @@ module tb_queue_fifo;
     enq_len = '0;
     now_step = '0;
     deq_valid = '0;
-    deq = '0;
+    deq_queue = '0;
     repeat (CYCLES) begin
       @(negedge clk);
       drive();
