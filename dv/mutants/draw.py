@@ -109,7 +109,7 @@ def main():
     fields = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
     start = max((int(row["id"][1:]) for row in existing), default=0)
     with open(args.table, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=fields, lineterminator="\n")
+        writer = csv.DictWriter(handle, fieldnames=fields)
         writer.writeheader()
         for row in existing:
             writer.writerow(row)
