@@ -19,6 +19,9 @@
 #define MAX_INST 2048
 #define MAX_GROUPS 1024
 #define DECISION_RING 65536
+#define NOT_SEEN (1ll << 60)
+#define TOLERATE_REFUSED 1
+#define TOLERATE_GATE 2
 
 typedef struct {
   int valid;
@@ -122,6 +125,40 @@ typedef struct {
   int count;
 } expect_queue_t;
 
+#define GCL_ENTRIES 64
+
+// Gate list of one port, in gPTP picoseconds
+typedef struct {
+  int running;
+  int disabled_gates;
+  int64_t start;
+  int64_t cycle_time;
+  int len;
+  uint8_t gates[GCL_ENTRIES];
+  int64_t interval[GCL_ENTRIES];
+} gate_phase_t;
+
+typedef struct {
+  int64_t base;
+  int64_t cycle_time;
+  int len;
+  int disabled_gates;
+  uint8_t gates[GCL_ENTRIES];
+  int64_t interval[GCL_ENTRIES];
+  // the phase before a change, the phase after it and the time it starts
+  gate_phase_t old_phase;
+  gate_phase_t phase;
+  int64_t phase_from;
+  int64_t change_cycle;
+} tas_port_t;
+
+// What the selector of one port has done so far
+typedef struct {
+  int64_t last_start;
+  int64_t last_end;
+  int64_t last_est_end;
+} select_port_t;
+
 typedef struct {
   int num_ports;
   int num_inst;
@@ -145,12 +182,21 @@ typedef struct {
   meter_t meter[MAX_INST];
   sgate_t sgate[32];
   int en_sgate;
+  int en_cbs;
+  int en_tas;
   uint64_t gate_running_frames;
   ats_inst_t inst[MAX_INST];
   ats_group_t group[MAX_GROUPS];
   ats_port_group_t port_group[GG_MAX_PORTS * 8];
   port_out_t port_out[GG_MAX_PORTS];
   int sq_map[GG_MAX_PORTS * 8];
+  int cbs_enable[GG_MAX_PORTS][GG_NUM_CLASSES];
+  tas_port_t tas[GG_MAX_PORTS];
+  select_port_t select[GG_MAX_PORTS];
+  int64_t zero_cycle;
+  char message[512];
+  uint64_t starts_checked;
+  uint64_t starts_contested;
 
   // receive assembly
   uint8_t rx_buf[GG_MAX_PORTS][GG_MAX_FRAME + 8];
@@ -172,6 +218,8 @@ typedef struct {
   uint64_t drops[GG_MAX_PORTS][GG_DROP_CODES];
   uint64_t drop_octets[GG_MAX_PORTS][GG_DROP_CODES];
   uint64_t refused_octets[GG_MAX_PORTS];
+  uint64_t gate_drops[GG_MAX_PORTS];
+  uint64_t gate_drop_octets[GG_MAX_PORTS];
   uint64_t learn_fails;
   uint64_t frames_in;
   uint64_t copies_out;
@@ -266,6 +314,14 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
     model.port_in[port].ingress_filter = 0;
     model.port_in[port].learn_en = 1;
     model.port_out[port].tx_enable = 1;
+    model.port_out[port].rate_mbps = 10000;
+    model.tas[port].disabled_gates = 0xff;
+    model.tas[port].phase.disabled_gates = 0xff;
+    model.tas[port].old_phase.disabled_gates = 0xff;
+    model.tas[port].change_cycle = -(1ll << 40);
+    model.select[port].last_start = -(1ll << 40);
+    model.select[port].last_end = -(1ll << 40);
+    model.select[port].last_est_end = -(1ll << 60);
     for (int prio = 0; prio < 8; prio++) {
       model.port_out[port].prio_to_class[prio] = prio;
       model.port_out[port].pcp_remap[prio] = prio;
@@ -276,8 +332,16 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
 // Reset of the switch at a cycle: every frame held is lost and time restarts
 void gg_model_reset(long long zero_cycle, int incr) {
   int ports = model.num_ports, inst = model.num_inst, cells = model.num_cells, en_sgate = model.en_sgate;
+  int en_cbs = model.en_cbs, en_tas = model.en_tas;
   gg_model_init(ports, inst, cells);
   model.en_sgate = en_sgate;
+  model.en_cbs = en_cbs;
+  model.en_tas = en_tas;
+  model.zero_cycle = zero_cycle;
+  for (int port = 0; port < GG_MAX_PORTS; port++) {
+    model.select[port].last_start = zero_cycle;
+    model.select[port].last_end = zero_cycle;
+  }
   model.base_cycle = zero_cycle;
   model.base_acc = 0;
   model.incr = (uint32_t)incr;
@@ -285,7 +349,45 @@ void gg_model_reset(long long zero_cycle, int incr) {
 
 void gg_model_set_max_frame_len(int len) { model.max_frame_len = len; }
 
-void gg_model_set_features(int en_sgate) { model.en_sgate = en_sgate; }
+void gg_model_set_features(int en_sgate, int en_cbs, int en_tas) {
+  model.en_sgate = en_sgate;
+  model.en_cbs = en_cbs;
+  model.en_tas = en_tas;
+}
+
+// gPTP time in picoseconds while PTP_INCR keeps its reset value of 3.125 ns
+static int64_t ptp_at(int64_t cycle) { return (cycle - model.zero_cycle) * 3125; }
+
+// A change makes the admin list oper at the base time, or at the first cycle
+// boundary at least 512 ns ahead when the base time is not
+static void tas_commit(tas_port_t *tas, int64_t cycle, const uint32_t *data) {
+  int64_t now = ptp_at(cycle);
+  gate_phase_t next;
+  tas->base = (int64_t)field(data, 0, 64) * 1000;
+  tas->cycle_time = (int64_t)field(data, 64, 32) * 1000;
+  tas->len = (int)field(data, 96, 7);
+  tas->disabled_gates = (int)field(data, 103, 8);
+  if (!field(data, 112, 1)) return;
+  memset(&next, 0, sizeof(next));
+  next.disabled_gates = tas->disabled_gates;
+  tas->old_phase = now >= tas->phase_from ? tas->phase : tas->old_phase;
+  tas->change_cycle = cycle;
+  tas->phase_from = now;
+  if (field(data, 111, 1) && tas->cycle_time > 0 && tas->len > 0) {
+    next.running = 1;
+    next.cycle_time = tas->cycle_time;
+    next.len = tas->len > GCL_ENTRIES ? GCL_ENTRIES : tas->len;
+    memcpy(next.gates, tas->gates, sizeof(next.gates));
+    memcpy(next.interval, tas->interval, sizeof(next.interval));
+    next.start = tas->base;
+    if (next.start < now + 512000) {
+      int64_t cycles = (now + 512000 - tas->base + tas->cycle_time - 1) / tas->cycle_time;
+      next.start = tas->base + cycles * tas->cycle_time;
+    }
+    tas->phase_from = next.start;
+  }
+  tas->phase = next;
+}
 
 // Table commits, in merge order
 void gg_model_commit(long long cycle, int table, int index, const uint32_t *data) {
@@ -415,6 +517,21 @@ void gg_model_commit(long long cycle, int table, int index, const uint32_t *data
     }
     case GG_TBL_SQ_MAP:
       model.sq_map[index % (GG_MAX_PORTS * 8)] = (int)field(data, 0, 4);
+      break;
+    case GG_TBL_CBS:
+      if (index >= model.num_ports * 8 || !model.en_cbs) break;
+      model.cbs_enable[index / 8][index % 8] = (int)field(data, 128, 1);
+      break;
+    case GG_TBL_TAS_GCL: {
+      tas_port_t *tas = &model.tas[(index / GCL_ENTRIES) % GG_MAX_PORTS];
+      if (index >= model.num_ports * GCL_ENTRIES || !model.en_tas) break;
+      tas->gates[index % GCL_ENTRIES] = (uint8_t)field(data, 0, 8);
+      tas->interval[index % GCL_ENTRIES] = (int64_t)field(data, 8, 32) * 1000;
+      break;
+    }
+    case GG_TBL_TAS:
+      if (index >= model.num_ports || !model.en_tas) break;
+      tas_commit(&model.tas[index], cycle, data);
       break;
     default:
       break;
@@ -729,6 +846,9 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
       entry->in_len = len & 0x3fff;
       entry->queue = tclass * GG_SHAPED_QUEUES + shaped;
       entry->elig = decision.elig;
+      entry->seen_early = NOT_SEEN;
+      entry->seen_late = NOT_SEEN;
+      entry->passed_by = -1;
       entry->data = edit_frame(bytes, len, &header, &decision, out_port, &entry->len);
       expect_push(out_port, entry->queue, entry);
       model.copies_out++;
@@ -783,6 +903,20 @@ static int same_bytes(const gg_expect_t *entry, int port) {
 
 void gg_model_tx_pop(int port, int queue);
 
+// A copy that never came, on a port that may lose copies to egress
+// admission or to the time-aware gate
+static void skip_head(int port, int queue) {
+  gg_expect_t *head = model.expect[port][queue].head;
+  if (model.tolerant[port] & TOLERATE_REFUSED) {
+    model.refused_octets[port] += (uint64_t)head->in_len;
+    model.refused[port]++;
+  } else {
+    model.gate_drop_octets[port] += (uint64_t)head->in_len;
+    model.gate_drops[port]++;
+  }
+  gg_model_tx_pop(port, queue);
+}
+
 // Matches the collected frame against the head of every queue of the port.
 // Returns the queue index, -1 when it matches a frame behind a queue head
 // (order error), -2 when it matches nothing. On a port that tolerates
@@ -796,11 +930,7 @@ int gg_model_tx_match(int port) {
     for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
       if (same_bytes(entry, port)) {
         if (!model.tolerant[port]) return -1;
-        while (model.expect[port][queue].head != entry) {
-          model.refused_octets[port] += (uint64_t)model.expect[port][queue].head->in_len;
-          gg_model_tx_pop(port, queue);
-          model.refused[port]++;
-        }
+        while (model.expect[port][queue].head != entry) skip_head(port, queue);
         return queue;
       }
   return -2;
@@ -812,13 +942,12 @@ void gg_model_set_tolerant(int port, int on) { model.tolerant[port] = on; }
 long long gg_model_refused(int port, int take_rest) {
   if (take_rest)
     for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
-      while (model.expect[port][queue].head) {
-        model.refused_octets[port] += (uint64_t)model.expect[port][queue].head->in_len;
-        gg_model_tx_pop(port, queue);
-        model.refused[port]++;
-      }
+      while (model.expect[port][queue].head) skip_head(port, queue);
   return (long long)model.refused[port];
 }
+
+long long gg_model_gate_drops(int port) { return (long long)model.gate_drops[port]; }
+long long gg_model_gate_drop_octets(int port) { return (long long)model.gate_drop_octets[port]; }
 
 // A frame the switch dropped for want of buffer: its copies are removed
 void gg_model_cancel(long long serial, int in_port, int len) {
@@ -922,4 +1051,263 @@ void gg_model_flush(void) {
     model.tx_len[port] = 0;
   }
   model.ring_head = model.ring_tail;
+}
+
+// Transmission selection. The selector judges every head at the judged
+// start J of its dequeue cycle D, which the ports do not show. A frame seen
+// starting in cycle S is accepted when some D between the previous start and
+// S - MIN_DEQ_TO_START lets the selector pick it, with every head that only
+// may have been visible then counted both ways.
+#define LEAD_CYCLES 24
+#define MIN_DEQ_TO_START 8
+#define QM_HEAD_LAT 4
+#define ITEM_TO_HEAD 5
+#define HEAD_TO_DEQ 2
+#define INPUT_WAIT_SLACK 16
+#define GATE_TOL_PS 25000
+#define ATS_CLASS_LOW 5
+#define ATS_CLASS_HIGH 6
+
+void gg_model_qm_item(long long serial, long long cycle) {
+  for (int port = 0; port < model.num_ports; port++) {
+    int copy = 0;
+    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+      for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
+        if (entry->serial == (uint64_t)serial) copy = 1;
+    if (!copy) continue;
+    for (int lower = 0; lower < port; lower++)
+      for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+        for (gg_expect_t *entry = model.expect[lower][queue].head; entry; entry = entry->next)
+          if (entry->serial == (uint64_t)serial) copy++;
+    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+      for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
+        if (entry->serial == (uint64_t)serial) {
+          entry->seen_early = cycle + ITEM_TO_HEAD + HEAD_TO_DEQ;
+          entry->seen_late = cycle + ITEM_TO_HEAD + HEAD_TO_DEQ + (copy - 1) + INPUT_WAIT_SLACK;
+        }
+  }
+}
+
+// Frame time in local time units: length plus FCS, preamble and gap
+static int64_t frame_time(int port, int len) {
+  int rate = model.port_out[port].rate_mbps;
+  int64_t tpb = rate < 2 ? (1ll << 32) - 1 : ((8000ll << 16) + rate - 1) / rate;
+  return (int64_t)((len < 60 ? 60 : len) + 24) * tpb;
+}
+
+static int64_t frame_time_ps(int port, int len) { return frame_time(port, len) * 1000 >> TIME_FRAC; }
+
+typedef struct {
+  int open;
+  int sure;
+} gate_view_t;
+
+// Gate of a class judged at cycle now for a frame judged to start at cycle
+// judged. Only the entry current at now counts.
+static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now, int64_t judged, int64_t guard) {
+  gate_view_t view = {1, 1};
+  int64_t offset, entry_start = 0, entry_end = 0, base;
+  int entry = 0;
+  if (!phase->running) {
+    view.open = (phase->disabled_gates >> tclass) & 1;
+    return view;
+  }
+  offset = (now - phase->start) % phase->cycle_time;
+  base = now - offset;
+  for (entry = 0; entry < phase->len; entry++) {
+    entry_end = entry_start + phase->interval[entry];
+    if (entry == phase->len - 1 || entry_end > phase->cycle_time) entry_end = phase->cycle_time;
+    if (offset < entry_end) break;
+    entry_start = entry_end;
+  }
+  if (entry == phase->len) entry = phase->len - 1;
+  view.open = ((phase->gates[entry] >> tclass) & 1) && judged + guard <= base + entry_end;
+  view.sure = offset - entry_start >= GATE_TOL_PS && entry_end - offset >= GATE_TOL_PS &&
+              llabs(judged + guard - (base + entry_end)) >= GATE_TOL_PS;
+  return view;
+}
+
+static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t judged_cycle, int guard_len) {
+  const tas_port_t *tas = &model.tas[port];
+  gate_view_t view = {1, 1};
+  int64_t now = ptp_at(now_cycle), judged = ptp_at(judged_cycle), guard = frame_time_ps(port, guard_len);
+  if (!model.en_tas) return view;
+  view = phase_view(now >= tas->phase_from ? &tas->phase : &tas->old_phase, tclass, now, judged, guard);
+
+  // the change reaches the selector a few cycles off the commit seen here
+  if (llabs(now - tas->phase_from) < GATE_TOL_PS || llabs(now_cycle - tas->change_cycle) < GATE_TOL_PS / 3125) {
+    gate_view_t other = phase_view(now >= tas->phase_from ? &tas->old_phase : &tas->phase, tclass, now, judged,
+                                   guard);
+    if (other.open != view.open) view.sure = 0;
+    view.open |= other.open;
+  }
+  return view;
+}
+
+static int gate_running(int port) {
+  return model.en_tas && (model.tas[port].phase.running || model.tas[port].old_phase.running);
+}
+
+typedef struct {
+  gg_expect_t *entry;
+  int tclass;
+  int shaped;
+} candidate_t;
+
+// Judged start of a dequeue in cycle D, in local time and as a cycle
+static void judged_start(const select_port_t *select, int64_t est_cycle, int64_t cycle, int64_t *time, int64_t *at) {
+  if (select->last_est_end > (int64_t)time_at(cycle)) {
+    *time = select->last_est_end;
+    *at = est_cycle;
+  } else if (cycle <= select->last_end) {
+    *time = (int64_t)time_at(cycle);
+    *at = cycle;
+  } else {
+    *time = (int64_t)time_at(cycle + LEAD_CYCLES);
+    *at = cycle + LEAD_CYCLES;
+  }
+}
+
+static int is_ats(int tclass) { return tclass == ATS_CLASS_LOW || tclass == ATS_CLASS_HIGH; }
+
+// A head that beats the frame in its ATS class whether or not it is eligible
+static int earlier_in_class(const candidate_t *head, const candidate_t *frame) {
+  return head->tclass == frame->tclass && is_ats(head->tclass) &&
+         (head->entry->elig < frame->entry->elig ||
+          (head->entry->elig == frame->entry->elig && head->shaped < frame->shaped));
+}
+
+static int must_qualify(int port, const candidate_t *head, int64_t cycle, int64_t judged_low, int64_t judged_cycle) {
+  gate_view_t gate;
+  if (head->entry->seen_late > cycle || (int64_t)head->entry->elig > judged_low) return 0;
+  if (model.en_cbs && model.cbs_enable[port][head->tclass]) return 0;
+  gate = gate_view(port, head->tclass, cycle, judged_cycle, head->entry->in_len + 4);
+  return gate.open && gate.sure;
+}
+
+static void describe(char *text, size_t size, const candidate_t *head) {
+  snprintf(text, size, "serial %llu (class %d queue %d, E %llx)", (unsigned long long)head->entry->serial,
+           head->tclass, head->shaped, (unsigned long long)head->entry->elig);
+}
+
+// Checks the frame that started in first_cycle, the head of queue, against
+// the selection rules. Returns 0 when it may start then, 1 with a message.
+int gg_model_tx_check(int port, int queue, long long first_cycle, long long last_cycle) {
+  select_port_t *select = &model.select[port];
+  candidate_t heads[GG_QUEUES_PER_PORT], frame;
+  int count = 0, allowed = 0, blocked = -1, contested = 0, deferred;
+  int64_t est_cycle, low, high, must_low, start;
+  char seen[160], other[160];
+
+  frame.entry = model.expect[port][queue].head;
+  frame.tclass = queue / GG_SHAPED_QUEUES;
+  frame.shaped = queue % GG_SHAPED_QUEUES;
+  model.message[0] = 0;
+  describe(seen, sizeof(seen), &frame);
+  if (frame.entry->passed_by >= 0) {
+    snprintf(model.message, sizeof(model.message), "port %d: %s starts after serial %lld, which it had to precede",
+             port, seen, (long long)frame.entry->passed_by);
+    return 1;
+  }
+  for (int index = 0; index < GG_QUEUES_PER_PORT; index++) {
+    gg_expect_t *head = model.expect[port][index].head;
+    if (!head || index == queue || head->seen_early == NOT_SEEN) continue;
+    heads[count].entry = head;
+    heads[count].tclass = index / GG_SHAPED_QUEUES;
+    heads[count].shaped = index % GG_SHAPED_QUEUES;
+    count++;
+  }
+
+  // dequeue window
+  est_cycle = gg_model_cycle_of_time(select->last_est_end);
+  low = select->last_start + 1;
+  if (est_cycle - LEAD_CYCLES - 1 > low) low = est_cycle - LEAD_CYCLES - 1;
+  high = first_cycle - MIN_DEQ_TO_START;
+  must_low = select->last_start + model.num_ports + QM_HEAD_LAT + 2;
+  if (must_low <= low) must_low = low + 1;
+  deferred = model.tolerant[port] || gate_running(port);
+
+  // nothing can be picked before the first head is seen
+  start = frame.entry->seen_early;
+  for (int index = 0; index < count; index++)
+    if (heads[index].entry->seen_early < start) start = heads[index].entry->seen_early;
+  if (start < low) start = low;
+
+  for (int64_t cycle = start; cycle <= high && !allowed; cycle++) {
+    int64_t judged_low = INT64_MAX, judged_high = INT64_MIN, judged_cycle = cycle, time, at;
+    int frame_may;
+    for (int64_t near = cycle - 1; near <= cycle + 1; near++) {
+      judged_start(select, est_cycle, near, &time, &at);
+      if (time < judged_low) judged_low = time;
+      if (time > judged_high) judged_high = time;
+      if (near == cycle) judged_cycle = at;
+    }
+
+    frame_may = frame.entry->seen_early <= cycle && (int64_t)frame.entry->elig <= judged_high &&
+                gate_view(port, frame.tclass, cycle, judged_cycle, frame.entry->in_len + 4).open;
+    blocked = -1;
+    contested = 0;
+    for (int index = 0; index < count && blocked < 0; index++) {
+      const candidate_t *head = &heads[index];
+      if (head->entry->seen_late > cycle) continue;
+      contested = 1;
+      if (earlier_in_class(head, &frame) ||
+          (head->tclass > frame.tclass && must_qualify(port, head, cycle, judged_low, judged_cycle)))
+        blocked = index;
+    }
+    if (frame_may && blocked < 0) {
+      allowed = 1;
+      break;
+    }
+
+    // a head that surely qualifies is dequeued now at the latest
+    if (cycle >= must_low && blocked < 0)
+      for (int index = 0; index < count && blocked < 0; index++)
+        if (must_qualify(port, &heads[index], cycle, judged_low, judged_cycle)) blocked = index;
+    if (blocked >= 0 && cycle >= must_low) break;
+  }
+
+  if (!allowed) {
+    if (blocked >= 0) {
+      describe(other, sizeof(other), &heads[blocked]);
+      if (deferred) {
+        // the other head may have been refused or dropped at the gate, which
+        // only its absence to the end of the test shows
+        heads[blocked].entry->passed_by = (int64_t)frame.entry->serial;
+      } else {
+        snprintf(model.message, sizeof(model.message),
+                 "port %d: %s starts in cycle %lld, but %s had to be dequeued first", port, seen, first_cycle, other);
+      }
+    } else {
+      snprintf(model.message, sizeof(model.message),
+               "port %d: %s starts in cycle %lld, but no dequeue cycle from %lld to %lld could select it", port, seen,
+               first_cycle, (long long)low, (long long)high);
+    }
+  }
+
+  // no frame overruns the close of its gate
+  if (model.message[0] == 0 && gate_running(port)) {
+    const tas_port_t *tas = &model.tas[port];
+    int64_t now = ptp_at(first_cycle);
+    const gate_phase_t *phase = now >= tas->phase_from ? &tas->phase : &tas->old_phase;
+    gate_view_t view = phase_view(phase, frame.tclass, now, now, frame_time_ps(port, model.tx_len[port]));
+    if (phase->running && view.sure && !view.open && llabs(now - tas->phase_from) >= GATE_TOL_PS)
+      snprintf(model.message, sizeof(model.message),
+               "port %d: %s starts in cycle %lld at gPTP %lld ps and does not fit its open gate", port, seen,
+               first_cycle, (long long)now);
+  }
+
+  model.starts_checked++;
+  if (allowed && contested) model.starts_contested++;
+  select->last_start = first_cycle;
+  select->last_end = last_cycle;
+  select->last_est_end = (int64_t)time_at(first_cycle) + frame_time(port, model.tx_len[port]);
+  return model.message[0] != 0;
+}
+
+const char *gg_model_message(void) { return model.message; }
+
+// Starts checked, and those at which another head surely competed
+long long gg_model_starts(int contested) {
+  return (long long)(contested ? model.starts_contested : model.starts_checked);
 }

@@ -47,7 +47,8 @@ enum gg_table {
   GG_TBL_TAS = 19,
   GG_TBL_TAS_GCL = 20,
   GG_TBL_BM_ADMIT = 21,
-  GG_TBL_QM_ADMIT = 22
+  GG_TBL_QM_ADMIT = 22,
+  GG_TBL_TAS_MAXSDU = 23
 };
 
 // One decision as it leaves the ATS stage, in merge order
@@ -80,6 +81,10 @@ typedef struct gg_expect {
   int len;
   uint64_t elig;
   uint8_t *data;
+  // cycles from which the copy may, and by which it must, be seen by the selector
+  int64_t seen_early;
+  int64_t seen_late;
+  int64_t passed_by;
   struct gg_expect *next;
 } gg_expect_t;
 

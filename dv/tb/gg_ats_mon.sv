@@ -61,6 +61,7 @@ module gg_ats_mon
                            $sformatf("shaper: serial %0d color %0d, seen %0d", serial, color,
                                      ats_qm_item.fwd.color));
           if (ats_en != 0) shaped++;
+          gg_tb_pkg::gg_model_qm_item(serial, gg_tb_pkg::cycle);
         end
         if (drop == int'(DROP_NONE) || drop == int'(DROP_RESIDENCE))
           gg_tb_pkg::check(ats_qm_item.fwd.elig == elig_low,

@@ -36,7 +36,7 @@ package gg_tb_pkg;
   import "DPI-C" function longint gg_model_time_at(longint cycle);
   import "DPI-C" function longint gg_model_cycle_of_time(longint time_value);
   import "DPI-C" function void gg_model_flush();
-  import "DPI-C" function void gg_model_set_features(int en_sgate);
+  import "DPI-C" function void gg_model_set_features(int en_sgate, int en_cbs, int en_tas);
   import "DPI-C" function int gg_model_fdb_set(longint mac, int vid);
   import "DPI-C" function int gg_model_stream_set(longint da, int vid, int pcp);
   import "DPI-C" function void gg_model_set_tolerant(int port, int on);
@@ -44,6 +44,12 @@ package gg_tb_pkg;
   import "DPI-C" function void gg_model_cancel(longint serial, int in_port, int len);
   import "DPI-C" function longint gg_model_drop_octets(int port, int code);
   import "DPI-C" function longint gg_model_refused_octets(int port);
+  import "DPI-C" function longint gg_model_gate_drops(int port);
+  import "DPI-C" function longint gg_model_gate_drop_octets(int port);
+  import "DPI-C" function void gg_model_qm_item(longint serial, longint item_cycle);
+  import "DPI-C" function int gg_model_tx_check(int port, int queue_index, longint first_cycle, longint last_cycle);
+  import "DPI-C" function string gg_model_message();
+  import "DPI-C" function longint gg_model_starts(int contested);
 
   // Register map
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -72,6 +78,7 @@ package gg_tb_pkg;
   localparam int CNT_RX_GOOD = 0;
   localparam int CNT_TX = 12;
   localparam int CNT_REFUSED = 13;
+  localparam int CNT_TX_GATE_DROP = 14;
   localparam int DROP_CODES = 12;
 
   // Cycle at which an ordered command enters the merge order, after its
@@ -80,7 +87,7 @@ package gg_tb_pkg;
 
   longint cycle;
   longint last_tx_cycle;
-  bit tolerant[16];
+  bit [1:0] tolerant[16];
   bit in_reset = 1'b1;
   bit tolerate_nobuf;
   int errors;
@@ -106,10 +113,14 @@ package gg_tb_pkg;
 
   commit_t commit_queue[$];
 
-  // A port that may lose copies to egress admission, as long as they are counted
-  function automatic void set_tolerant(int port, bit on);
-    tolerant[port] = on;
-    gg_model_set_tolerant(port, int'(on));
+  // A port that may lose copies to egress admission, or to the time-aware
+  // gate when they miss their latest start, as long as they are counted
+  localparam int TOLERATE_REFUSED = 0;
+  localparam int TOLERATE_GATE = 1;
+
+  function automatic void set_tolerant(int port, bit on, int kind = TOLERATE_REFUSED);
+    tolerant[port][kind] = on;
+    gg_model_set_tolerant(port, int'(tolerant[port]));
   endfunction
 
   // Frame
@@ -272,6 +283,8 @@ package gg_tb_pkg;
         return;
       end
       gg_model_tx_head(port, match, serial, elig, in_port);
+      if (gg_model_tx_check(port, match, first_cycle, cycle) != 0) fail(gg_model_message());
+      else checks++;
       now_first = gg_model_time_at(first_cycle);
       check(now_first >= elig, $sformatf("port %0d: serial %0d starts at time %0h before E %0h", port, serial,
                                          now_first, elig));
@@ -309,7 +322,7 @@ package gg_tb_pkg;
     function automatic void final_check();
       for (int port = 0; port < num_ports; port++) begin
         int left = gg_model_outstanding(port);
-        if (tolerant[port]) continue;
+        if (tolerant[port] != 0) continue;
         check(left == 0, $sformatf("port %0d: %0d expected frames never sent", port, left));
         if (left != 0) gg_model_report_outstanding(port);
       end

@@ -164,7 +164,7 @@ function automatic bit drivers_idle();
 endfunction
 
 function automatic bit only_tolerant_left();
-  for (int p = 0; p < NUM_PORTS; p++) if (!tolerant[p] && gg_model_outstanding(p) > 0) return 0;
+  for (int p = 0; p < NUM_PORTS; p++) if (tolerant[p] == 0 && gg_model_outstanding(p) > 0) return 0;
   return 1;
 endfunction
 
@@ -218,6 +218,10 @@ task automatic check_counters();
     check(frames == refused && octets == gg_model_refused_octets(p),
           $sformatf("port %0d: REFUSED counter %0d frames, %0d octets, missing %0d, %0d", p, frames, octets, refused,
                     gg_model_refused_octets(p)));
+    regs.port_counter(p, CNT_TX_GATE_DROP, frames, octets);
+    check(frames == gg_model_gate_drops(p) && octets == gg_model_gate_drop_octets(p),
+          $sformatf("port %0d: TX_GATE_DROP counter %0d frames, %0d octets, missing %0d, %0d", p, frames, octets,
+                    gg_model_gate_drops(p), gg_model_gate_drop_octets(p)));
   end
 endtask
 
@@ -234,6 +238,8 @@ task automatic finish_test();
     for (int p = 0; p < NUM_PORTS; p++) total += gg_model_drops(p, code);
     if (total > 0) $display("dropped with reason %0d: %0d frames", code, total);
   end
+  $display("selection: %0d frame starts checked, %0d with another head competing", gg_model_starts(0),
+           gg_model_starts(1));
   $display("shaper monitor: %0d frames, %0d shaped, %0d residence discards", u_dut.u_ats_mon.frames,
            u_dut.u_ats_mon.shaped, u_dut.u_ats_mon.residence_drops);
   for (int p = 0; p < NUM_PORTS; p++)

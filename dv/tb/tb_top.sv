@@ -246,7 +246,7 @@ module tb_top
     // the interface handles are set by the port blocks at time zero
     #1;
     gg_model_init(NUM_PORTS, NUM_INST, NUM_CELLS);
-    gg_model_set_features(int'(EN_SGATE));
+    gg_model_set_features(int'(EN_SGATE), int'(EN_CBS), int'(EN_TAS));
     scoreboard = new(NUM_PORTS);
     axil = new(axil_if);
     regs = new(axil);
