@@ -152,8 +152,28 @@ typedef struct {
   int64_t change_cycle;
 } tas_port_t;
 
+// Credit-based shaper of one class, in bits with 16 fraction bits. The
+// credit is known only within bounds, because the dequeue cycle and the
+// cycle a head becomes visible are known only within bounds.
+typedef struct {
+  int enable;
+  int64_t enable_cycle;
+  int64_t idle_slope;
+  int64_t send_slope;
+  int64_t hi_credit;
+  int64_t lo_credit;
+  int64_t credit_low;
+  int64_t credit_high;
+  int64_t sending_from;
+  int64_t sending_to;
+} cbs_class_t;
+
 // What the selector of one port has done so far
 typedef struct {
+  cbs_class_t cbs[GG_NUM_CLASSES];
+  int64_t cbs_cycle;
+  int64_t hide_from;
+  int64_t hide_to;
   int64_t last_start;
   int64_t last_end;
   int64_t last_est_end;
@@ -190,7 +210,6 @@ typedef struct {
   ats_port_group_t port_group[GG_MAX_PORTS * 8];
   port_out_t port_out[GG_MAX_PORTS];
   int sq_map[GG_MAX_PORTS * 8];
-  int cbs_enable[GG_MAX_PORTS][GG_NUM_CLASSES];
   tas_port_t tas[GG_MAX_PORTS];
   select_port_t select[GG_MAX_PORTS];
   int64_t zero_cycle;
@@ -322,6 +341,12 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
     model.select[port].last_start = -(1ll << 40);
     model.select[port].last_end = -(1ll << 40);
     model.select[port].last_est_end = -(1ll << 60);
+    model.select[port].hide_from = -(1ll << 40);
+    model.select[port].hide_to = -(1ll << 40);
+    for (int tclass = 0; tclass < GG_NUM_CLASSES; tclass++) {
+      model.select[port].cbs[tclass].sending_from = -(1ll << 40);
+      model.select[port].cbs[tclass].sending_to = -(1ll << 40);
+    }
     for (int prio = 0; prio < 8; prio++) {
       model.port_out[port].prio_to_class[prio] = prio;
       model.port_out[port].pcp_remap[prio] = prio;
@@ -341,6 +366,7 @@ void gg_model_reset(long long zero_cycle, int incr) {
   for (int port = 0; port < GG_MAX_PORTS; port++) {
     model.select[port].last_start = zero_cycle;
     model.select[port].last_end = zero_cycle;
+    model.select[port].cbs_cycle = zero_cycle;
   }
   model.base_cycle = zero_cycle;
   model.base_acc = 0;
@@ -518,10 +544,21 @@ void gg_model_commit(long long cycle, int table, int index, const uint32_t *data
     case GG_TBL_SQ_MAP:
       model.sq_map[index % (GG_MAX_PORTS * 8)] = (int)field(data, 0, 4);
       break;
-    case GG_TBL_CBS:
+    case GG_TBL_CBS: {
+      cbs_class_t *cbs = &model.select[(index / 8) % GG_MAX_PORTS].cbs[index % 8];
       if (index >= model.num_ports * 8 || !model.en_cbs) break;
-      model.cbs_enable[index / 8][index % 8] = (int)field(data, 128, 1);
+      cbs->idle_slope = (int64_t)field(data, 0, 32);
+      cbs->send_slope = (int64_t)(int32_t)field(data, 32, 32);
+      cbs->hi_credit = (int64_t)(int32_t)field(data, 64, 32) * 65536;
+      cbs->lo_credit = (int64_t)(int32_t)field(data, 96, 32) * 65536;
+      if (field(data, 128, 1) && !cbs->enable) {
+        cbs->credit_low = 0;
+        cbs->credit_high = 0;
+        cbs->enable_cycle = cycle;
+      }
+      cbs->enable = (int)field(data, 128, 1);
       break;
+    }
     case GG_TBL_TAS_GCL: {
       tas_port_t *tas = &model.tas[(index / GCL_ENTRIES) % GG_MAX_PORTS];
       if (index >= model.num_ports * GCL_ENTRIES || !model.en_tas) break;
@@ -1154,6 +1191,80 @@ typedef struct {
   int shaped;
 } candidate_t;
 
+// Shaper credit
+#define CBS_TOL_CYCLES 4
+
+static int64_t cbs_send(const cbs_class_t *cbs, int64_t credit) {
+  credit += cbs->send_slope;
+  return credit < cbs->lo_credit ? cbs->lo_credit : credit;
+}
+
+static int64_t cbs_wait(const cbs_class_t *cbs, int64_t credit) {
+  credit += cbs->idle_slope;
+  return credit > cbs->hi_credit ? cbs->hi_credit : credit;
+}
+
+static int64_t cbs_rest(const cbs_class_t *cbs, int64_t credit) {
+  if (credit >= 0) return 0;
+  credit += cbs->idle_slope;
+  return credit > 0 ? 0 : credit;
+}
+
+static int cbs_sending(const cbs_class_t *cbs, int64_t cycle, int sure) {
+  if (sure) return cycle >= cbs->sending_from + 2 && cycle <= cbs->sending_to - 1;
+  return cycle >= cbs->sending_from + 1 && cycle <= cbs->sending_to + 1;
+}
+
+// Both bounds move through every state the class may be in at each cycle
+static void cbs_advance(select_port_t *select, int64_t to_cycle, const int64_t *seen_early, const int64_t *seen_late) {
+  if (!model.en_cbs) return;
+  for (int64_t cycle = select->cbs_cycle + 1; cycle <= to_cycle; cycle++)
+    for (int tclass = 0; tclass < GG_NUM_CLASSES; tclass++) {
+      cbs_class_t *cbs = &select->cbs[tclass];
+      int64_t low = cbs->credit_low, high = cbs->credit_high, next_low = INT64_MAX, next_high = INT64_MIN;
+      int send_sure, wait_sure, hidden;
+      if (!cbs->enable || cycle <= cbs->enable_cycle) continue;
+      send_sure = cbs_sending(cbs, cycle, 1);
+      hidden = cycle >= select->hide_from && cycle <= select->hide_to;
+      wait_sure = seen_late[tclass] <= cycle && !hidden;
+      if (cbs_sending(cbs, cycle, 0)) {
+        next_low = cbs_send(cbs, low);
+        next_high = cbs_send(cbs, high);
+      }
+      if (!send_sure && seen_early[tclass] <= cycle) {
+        if (cbs_wait(cbs, low) < next_low) next_low = cbs_wait(cbs, low);
+        if (cbs_wait(cbs, high) > next_high) next_high = cbs_wait(cbs, high);
+      }
+      if (!send_sure && !wait_sure) {
+        if (cbs_rest(cbs, low) < next_low) next_low = cbs_rest(cbs, low);
+        if (cbs_rest(cbs, high) > next_high) next_high = cbs_rest(cbs, high);
+      }
+
+      // heads hidden after a dequeue: the credit may also hold
+      if (!send_sure && hidden) {
+        if (low < next_low) next_low = low;
+        if (high > next_high) next_high = high;
+      }
+      cbs->credit_low = next_low;
+      cbs->credit_high = next_high;
+    }
+  if (to_cycle > select->cbs_cycle) select->cbs_cycle = to_cycle;
+}
+
+// A class qualifies when its credit, projected over the lead by the slope
+// that applies, is not negative
+static int cbs_allows(int port, int tclass, int64_t cycle, int sure) {
+  const cbs_class_t *cbs = &model.select[port].cbs[tclass];
+  int64_t tolerance, slope_low, slope_high;
+  if (!model.en_cbs || !cbs->enable) return 1;
+  tolerance = CBS_TOL_CYCLES * (cbs->idle_slope + llabs(cbs->send_slope));
+  slope_low = slope_high = cbs->idle_slope;
+  if (cbs_sending(cbs, cycle, 0)) slope_low = cbs->send_slope;
+  if (cbs_sending(cbs, cycle, 1)) slope_high = cbs->send_slope;
+  if (sure) return cbs->credit_low + LEAD_CYCLES * slope_low >= tolerance;
+  return cbs->credit_high + LEAD_CYCLES * slope_high >= -tolerance;
+}
+
 // Judged start of a dequeue in cycle D, in local time and as a cycle
 static void judged_start(const select_port_t *select, int64_t est_cycle, int64_t cycle, int64_t *time, int64_t *at) {
   if (select->last_est_end > (int64_t)time_at(cycle)) {
@@ -1180,7 +1291,7 @@ static int earlier_in_class(const candidate_t *head, const candidate_t *frame) {
 static int must_qualify(int port, const candidate_t *head, int64_t cycle, int64_t judged_low, int64_t judged_cycle) {
   gate_view_t gate;
   if (head->entry->seen_late > cycle || (int64_t)head->entry->elig > judged_low) return 0;
-  if (model.en_cbs && model.cbs_enable[port][head->tclass]) return 0;
+  if (!cbs_allows(port, head->tclass, cycle, 1)) return 0;
   gate = gate_view(port, head->tclass, cycle, judged_cycle, head->entry->in_len + 4);
   return gate.open && gate.sure;
 }
@@ -1196,7 +1307,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   select_port_t *select = &model.select[port];
   candidate_t heads[GG_QUEUES_PER_PORT], frame;
   int count = 0, allowed = 0, blocked = -1, contested = 0, deferred;
-  int64_t est_cycle, low, high, must_low, start;
+  int64_t est_cycle, low, high, must_low, start, dequeue_cycle = 0, seen_early[GG_NUM_CLASSES], seen_late[GG_NUM_CLASSES];
   char seen[160], other[160];
 
   frame.entry = model.expect[port][queue].head;
@@ -1233,6 +1344,16 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
     if (heads[index].entry->seen_early < start) start = heads[index].entry->seen_early;
   if (start < low) start = low;
 
+  // when a class surely and may have a head waiting
+  for (int tclass = 0; tclass < GG_NUM_CLASSES; tclass++) seen_early[tclass] = seen_late[tclass] = NOT_SEEN;
+  for (int index = 0; index < GG_QUEUES_PER_PORT; index++)
+    for (gg_expect_t *entry = model.expect[port][index].head; entry; entry = entry->next) {
+      int tclass = index / GG_SHAPED_QUEUES;
+      if (entry->seen_early < seen_early[tclass]) seen_early[tclass] = entry->seen_early;
+      if (entry->seen_late < seen_late[tclass] && !model.tolerant[port]) seen_late[tclass] = entry->seen_late;
+    }
+  cbs_advance(select, start - 1, seen_early, seen_late);
+
   for (int64_t cycle = start; cycle <= high && !allowed; cycle++) {
     int64_t judged_low = INT64_MAX, judged_high = INT64_MIN, judged_cycle = cycle, time, at;
     int frame_may;
@@ -1243,8 +1364,10 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
       if (near == cycle) judged_cycle = at;
     }
 
+    cbs_advance(select, cycle, seen_early, seen_late);
     frame_may = frame.entry->seen_early <= cycle && (int64_t)frame.entry->elig <= judged_high &&
-                gate_view(port, frame.tclass, cycle, judged_cycle, frame.entry->in_len + 4).open;
+                gate_view(port, frame.tclass, cycle, judged_cycle, frame.entry->in_len + 4).open &&
+                cbs_allows(port, frame.tclass, cycle, 0);
     blocked = -1;
     contested = 0;
     for (int index = 0; index < count && blocked < 0; index++) {
@@ -1257,6 +1380,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
     }
     if (frame_may && blocked < 0) {
       allowed = 1;
+      dequeue_cycle = cycle;
       break;
     }
 
@@ -1297,6 +1421,13 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
                first_cycle, (long long)now);
   }
 
+  // heads hidden, and the dequeued class's credit held, after the dequeue
+  select->hide_from = (allowed ? dequeue_cycle : low) + 1;
+  select->hide_to = high + (model.num_ports > 15 ? model.num_ports : 15) + QM_HEAD_LAT;
+  cbs_advance(select, first_cycle, seen_early, seen_late);
+  select->cbs[frame.tclass].sending_from = first_cycle;
+  select->cbs[frame.tclass].sending_to =
+      gg_model_cycle_of_time((int64_t)time_at(first_cycle) + frame_time(port, model.tx_len[port]));
   model.starts_checked++;
   if (allowed && contested) model.starts_contested++;
   select->last_start = first_cycle;
