@@ -150,6 +150,7 @@ typedef struct {
   gate_phase_t phase;
   int64_t phase_from;
   int64_t change_cycle;
+  int max_sdu[GG_NUM_CLASSES];
 } tas_port_t;
 
 // Credit-based shaper of one class, in bits with 16 fraction bits. The
@@ -566,6 +567,10 @@ void gg_model_commit(long long cycle, int table, int index, const uint32_t *data
       tas->interval[index % GCL_ENTRIES] = (int64_t)field(data, 8, 32) * 1000;
       break;
     }
+    case GG_TBL_TAS_MAXSDU:
+      if (index >= model.num_ports * 8 || !model.en_tas) break;
+      model.tas[index / 8].max_sdu[index % 8] = (int)field(data, 0, 14);
+      break;
     case GG_TBL_TAS:
       if (index >= model.num_ports || !model.en_tas) break;
       tas_commit(&model.tas[index], cycle, data);
@@ -886,6 +891,7 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
       entry->seen_early = NOT_SEEN;
       entry->seen_late = NOT_SEEN;
       entry->passed_by = -1;
+      entry->oversize = model.tas[out_port].max_sdu[tclass] != 0 && entry->in_len > model.tas[out_port].max_sdu[tclass];
       entry->data = edit_frame(bytes, len, &header, &decision, out_port, &entry->len);
       expect_push(out_port, entry->queue, entry);
       model.copies_out++;
@@ -944,7 +950,7 @@ void gg_model_tx_pop(int port, int queue);
 // admission or to the time-aware gate
 static void skip_head(int port, int queue) {
   gg_expect_t *head = model.expect[port][queue].head;
-  if (model.tolerant[port] & TOLERATE_REFUSED) {
+  if (!head->oversize && (model.tolerant[port] & TOLERATE_REFUSED)) {
     model.refused_octets[port] += (uint64_t)head->in_len;
     model.refused[port]++;
   } else {
@@ -966,7 +972,10 @@ int gg_model_tx_match(int port) {
   for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
     for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
       if (same_bytes(entry, port)) {
-        if (!model.tolerant[port]) return -1;
+        int skippable = 1;
+        for (gg_expect_t *ahead = model.expect[port][queue].head; ahead != entry; ahead = ahead->next)
+          if (!ahead->oversize) skippable = 0;
+        if (!model.tolerant[port] && !skippable) return -1;
         while (model.expect[port][queue].head != entry) skip_head(port, queue);
         return queue;
       }
@@ -1057,9 +1066,12 @@ void gg_model_tx_report(int port) {
   printf("\n");
 }
 
+// Copies still to be sent. Copies above the maximum SDU of their class are
+// left out, because the gate drops them.
 int gg_model_outstanding(int port) {
   int count = 0;
-  for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++) count += model.expect[port][queue].count;
+  for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+    for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next) count += !entry->oversize;
   return count;
 }
 
@@ -1101,7 +1113,7 @@ void gg_model_flush(void) {
 #define ITEM_TO_HEAD 5
 #define HEAD_TO_DEQ 2
 #define INPUT_WAIT_SLACK 16
-#define GATE_TOL_PS 25000
+#define GATE_TOL_PS 31250
 #define ATS_CLASS_LOW 5
 #define ATS_CLASS_HIGH 6
 
@@ -1139,12 +1151,23 @@ typedef struct {
   int sure;
 } gate_view_t;
 
-// Gate of a class judged at cycle now for a frame judged to start at cycle
-// judged. Only the entry current at now counts.
+// Gate of a class judged at gPTP time now for a frame judged to start at
+// judged. The entry current at now must be open and hold J, and the frame
+// must end by the time the class's gate next closes, which may lie entries
+// or cycles ahead.
+static int64_t entry_length(const gate_phase_t *phase, int entry) {
+  int64_t start = 0, end;
+  for (int index = 0; index < entry; index++) start += phase->interval[index];
+  if (start >= phase->cycle_time) return 0;
+  end = start + phase->interval[entry];
+  if (entry == phase->len - 1 || end > phase->cycle_time) end = phase->cycle_time;
+  return end - start;
+}
+
 static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now, int64_t judged, int64_t guard) {
   gate_view_t view = {1, 1};
-  int64_t offset, entry_start = 0, entry_end = 0, base;
-  int entry = 0;
+  int64_t offset, entry_start = 0, entry_end = 0, base, close, walked;
+  int entry = 0, next;
   if (!phase->running) {
     view.open = (phase->disabled_gates >> tclass) & 1;
     return view;
@@ -1158,9 +1181,26 @@ static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now
     entry_start = entry_end;
   }
   if (entry == phase->len) entry = phase->len - 1;
-  view.open = ((phase->gates[entry] >> tclass) & 1) && judged + guard <= base + entry_end;
+  view.open = (phase->gates[entry] >> tclass) & 1 && judged < base + entry_end;
+
+  // close time, walking on through the open entries of the class
+  close = base + entry_end;
+  walked = entry_end - entry_start;
+  next = entry;
+  while (view.open) {
+    next = (next + 1) % phase->len;
+    if (!((phase->gates[next] >> tclass) & 1)) break;
+    close += entry_length(phase, next);
+    walked += entry_length(phase, next);
+    if (walked > phase->cycle_time) {
+      close = INT64_MAX / 2;
+      break;
+    }
+  }
+  view.open = view.open && judged + guard <= close;
   view.sure = offset - entry_start >= GATE_TOL_PS && entry_end - offset >= GATE_TOL_PS &&
-              llabs(judged + guard - (base + entry_end)) >= GATE_TOL_PS;
+              llabs(judged - (base + entry_end)) >= GATE_TOL_PS && llabs(judged + guard - close) >= GATE_TOL_PS &&
+              now - phase->start >= (phase->len + 8) * 3125ll + GATE_TOL_PS;
   return view;
 }
 
@@ -1306,7 +1346,7 @@ static void describe(char *text, size_t size, const candidate_t *head) {
 int gg_model_tx_check(int port, int queue, long long first_cycle, long long last_cycle) {
   select_port_t *select = &model.select[port];
   candidate_t heads[GG_QUEUES_PER_PORT], frame;
-  int count = 0, allowed = 0, blocked = -1, contested = 0, deferred;
+  int count = 0, allowed = 0, blocked = -1, contested = 0, deferred, relaxed = 0;
   int64_t est_cycle, low, high, must_low, start, dequeue_cycle = 0, seen_early[GG_NUM_CLASSES], seen_late[GG_NUM_CLASSES];
   char seen[160], other[160];
 
@@ -1322,7 +1362,8 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   }
   for (int index = 0; index < GG_QUEUES_PER_PORT; index++) {
     gg_expect_t *head = model.expect[port][index].head;
-    if (!head || index == queue || head->seen_early == NOT_SEEN) continue;
+    if (head && head->oversize && head->seen_early <= first_cycle) relaxed = 1;
+    if (!head || index == queue || head->seen_early == NOT_SEEN || head->oversize) continue;
     heads[count].entry = head;
     heads[count].tclass = index / GG_SHAPED_QUEUES;
     heads[count].shaped = index % GG_SHAPED_QUEUES;
@@ -1331,8 +1372,8 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
 
   // dequeue window
   est_cycle = gg_model_cycle_of_time(select->last_est_end);
-  low = select->last_start + 1;
-  if (est_cycle - LEAD_CYCLES - 1 > low) low = est_cycle - LEAD_CYCLES - 1;
+  low = select->last_start + 2;
+  if (est_cycle - LEAD_CYCLES + 1 > low) low = est_cycle - LEAD_CYCLES + 1;
   high = first_cycle - MIN_DEQ_TO_START;
   must_low = select->last_start + model.num_ports + QM_HEAD_LAT + 2;
   if (must_low <= low) must_low = low + 1;
@@ -1357,11 +1398,12 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   for (int64_t cycle = start; cycle <= high && !allowed; cycle++) {
     int64_t judged_low = INT64_MAX, judged_high = INT64_MIN, judged_cycle = cycle, time, at;
     int frame_may;
-    for (int64_t near = cycle - 1; near <= cycle + 1; near++) {
+    // J is formed two cycles before the commit
+    for (int64_t near = cycle - 3; near <= cycle - 1; near++) {
       judged_start(select, est_cycle, near, &time, &at);
       if (time < judged_low) judged_low = time;
       if (time > judged_high) judged_high = time;
-      if (near == cycle) judged_cycle = at;
+      if (near == cycle - 2) judged_cycle = at;
     }
 
     cbs_advance(select, cycle, seen_early, seen_late);
@@ -1384,11 +1426,20 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
       break;
     }
 
-    // a head that surely qualifies is dequeued now at the latest
-    if (cycle >= must_low && blocked < 0)
-      for (int index = 0; index < count && blocked < 0; index++)
-        if (must_qualify(port, &heads[index], cycle, judged_low, judged_cycle)) blocked = index;
-    if (blocked >= 0 && cycle >= must_low) break;
+    // the winner among the heads that surely qualify is dequeued now at the
+    // latest, unless a drop the ports do not show may have held the port
+    if (cycle >= must_low && !relaxed) {
+      int winner = -1;
+      for (int index = 0; index < count; index++) {
+        const candidate_t *head = &heads[index];
+        if (!must_qualify(port, head, cycle, judged_low, judged_cycle)) continue;
+        if (winner < 0 || head->tclass > heads[winner].tclass || earlier_in_class(head, &heads[winner])) winner = index;
+      }
+      if (winner >= 0) {
+        blocked = winner;
+        break;
+      }
+    }
   }
 
   if (!allowed) {
