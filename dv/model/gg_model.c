@@ -1337,8 +1337,8 @@ static int must_qualify(int port, const candidate_t *head, int64_t cycle, int64_
 }
 
 static void describe(char *text, size_t size, const candidate_t *head) {
-  snprintf(text, size, "serial %llu (class %d queue %d, E %llx)", (unsigned long long)head->entry->serial,
-           head->tclass, head->shaped, (unsigned long long)head->entry->elig);
+  snprintf(text, size, "serial %llu (%d bytes, class %d queue %d, E %llx)", (unsigned long long)head->entry->serial,
+           head->entry->in_len, head->tclass, head->shaped, (unsigned long long)head->entry->elig);
 }
 
 // Checks the frame that started in first_cycle, the head of queue, against
@@ -1356,8 +1356,9 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   model.message[0] = 0;
   describe(seen, sizeof(seen), &frame);
   if (frame.entry->passed_by >= 0) {
-    snprintf(model.message, sizeof(model.message), "port %d: %s starts after serial %lld, which it had to precede",
-             port, seen, (long long)frame.entry->passed_by);
+    snprintf(model.message, sizeof(model.message),
+             "port %d: %s starts in cycle %lld after serial %lld, which it had to precede (passed it at gPTP %lld ns)",
+             port, seen, first_cycle, (long long)frame.entry->passed_by, (long long)(frame.entry->passed_at / 1000));
     return 1;
   }
   for (int index = 0; index < GG_QUEUES_PER_PORT; index++) {
@@ -1449,6 +1450,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
         // the other head may have been refused or dropped at the gate, which
         // only its absence to the end of the test shows
         heads[blocked].entry->passed_by = (int64_t)frame.entry->serial;
+        heads[blocked].entry->passed_at = ptp_at(first_cycle);
       } else {
         snprintf(model.message, sizeof(model.message),
                  "port %d: %s starts in cycle %lld, but %s had to be dequeued first", port, seen, first_cycle, other);

@@ -85,6 +85,7 @@ typedef struct gg_expect {
   int64_t seen_early;
   int64_t seen_late;
   int64_t passed_by;
+  int64_t passed_at;
   int oversize;
   struct gg_expect *next;
 } gg_expect_t;

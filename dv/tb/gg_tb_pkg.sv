@@ -172,6 +172,7 @@ package gg_tb_pkg;
     bit busy;
     int sent;
     longint stalls;
+    int bubbles;
 
     function new(virtual gg_axis_if vif, int port, int gbps);
       this.vif = vif;
@@ -215,8 +216,9 @@ package gg_tb_pkg;
             keep[i] = 1'b1;
           end
 
-          // wait for the beat's slot at line rate
+          // wait for the beat's slot at line rate, and now and then a little longer
           while ((cycle + 1) * 1000 < next_mcycle && !abort) @(posedge vif.clk);
+          while ($urandom_range(99) < bubbles && !abort) @(posedge vif.clk);
           if (abort) break;
           vif.tdata <= data;
           vif.tkeep <= keep;

@@ -483,6 +483,103 @@ task automatic test_random_mixed();
   end
 endtask
 
+// Every port carries all eight classes. Both ATS classes are fed from
+// several ingress ports into their own shaped queues, two ports shape
+// classes 2 and 4 by credit, two run a gate list, and both sides of the
+// switch see backpressure. Admission is opened up so that no copy is
+// refused, and the ports with a gate list may lose copies only to the gate.
+int cbs_ports[2];
+int gate_ports[2];
+
+// Slopes in bits per cycle with 16 fraction bits, at a share of the port rate
+task automatic shape_class(int port, int tclass, int percent);
+  longint rate = longint'(port_gbps(port)) * 1000;
+  longint idle = rate * percent / 100;
+  regs.table_write(TBL_CBS, port * 8 + tclass,
+                   cbs_entry(int'(idle * 2048 / 10), int'((idle - rate) * 2048 / 10), 16000, -12200));
+endtask
+
+// Class 7 is closed for 15 us in every 50 us and classes 0 to 5 for 5 us.
+// Class 6 is never closed, and every window holds a 1,518-byte frame at 1 Gb/s.
+task automatic run_gate_list(int port);
+  int gates[4] = '{8'hff, 8'hc0, 8'h7f, 8'hff};
+  longint intervals[4] = '{20_000, 5_000, 15_000, 10_000};
+  for (int entry = 0; entry < 4; entry++)
+    regs.table_write(TBL_TAS_GCL, port * 64 + entry, tas_gcl_entry(gates[entry], intervals[entry]));
+  regs.table_write(TBL_TAS, port, tas_entry(0, 50_000, 4, 8'hff, 1'b1));
+endtask
+
+task automatic test_random_classes();
+  int frames = 2;
+  int shaped_to[2];
+  void'($value$plusargs("frames=%d", frames));
+  bring_up();
+  cbs_ports = '{0, 1};
+  gate_ports = '{2 % NUM_PORTS, NUM_PORTS - 2};
+  shaped_to = '{0, NUM_PORTS - 3};
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    regs.table_write(TBL_QM_ADMIT, p, qm_admit_entry(16'hffff, 0, 16'hffff, 0));
+    tx_mon[p].backpressure = 25;
+    rx_drv[p].bubbles = 10;
+  end
+  tolerate_nobuf = 1'b1;
+  learn_stations(1);
+
+  // shaped queue by ingress port, and one instance per destination and ATS class
+  shaped_queue_map();
+  for (int k = 0; k < 2; k++)
+    for (int tclass = 5; tclass <= 6; tclass++) begin
+      int handle = 20 + 2 * k + tclass - 5;
+      shaped_pcp = tclass;
+      shaped_stream(handle, mac_of(shaped_to[k]), 1, handle + 20, (24 + 8 * k) * NS, 3000, handle - 12,
+                    64'd1_000_000 * NS);
+    end
+  for (int k = 0; k < 2; k++) begin
+    shape_class(cbs_ports[k], 2, 30);
+    shape_class(cbs_ports[k], 4, 20);
+    run_gate_list(gate_ports[k]);
+    set_tolerant(gate_ports[k], 1'b1, TOLERATE_GATE);
+  end
+
+  // every class on every port, from random sources, in bursts
+  for (int round = 0; round < frames; round++)
+    for (int to = 0; to < NUM_PORTS; to++)
+      for (int prio = 0; prio < 8; prio++) begin
+        int from = $urandom_range(NUM_PORTS - 2);
+        int len = ($urandom_range(3) == 0) ? $urandom_range(1518, 600) : $urandom_range(400, 60);
+        gg_frame frame;
+        if (from >= to) from++;
+        frame = frame_to(from, mac_of(to), len, 1, prio);
+        frame.gap = $urandom_range(3) == 0 ? $urandom_range(400) : 0;
+        send(from, frame);
+      end
+
+  // shaped frames from several ingress ports compete in each ATS class
+  for (int n = 0; n < 24 * frames; n++) begin
+    int k = n % 2;
+    int from = $urandom_range(NUM_PORTS - 2);
+    gg_frame frame;
+    if (from >= shaped_to[k]) from++;
+    frame = frame_to(from, mac_of(shaped_to[k]), $urandom_range(800, 60), 1, 5 + (n / 2) % 2);
+    frame.gap = $urandom_range(200);
+    send(from, frame);
+  end
+
+  // bursts that the shaper and the gates must hold back
+  for (int k = 0; k < 2; k++)
+    for (int n = 0; n < 8 * frames; n++) begin
+      int to = (n % 2) ? gate_ports[k] : cbs_ports[k];
+      int from = $urandom_range(NUM_PORTS - 2);
+      int prio = (n % 2) ? 7 : 2 + 2 * ((n / 2) % 2);
+      if (from >= to) from++;
+      send(from, frame_to(from, mac_of(to), $urandom_range(400, 100), 1, prio));
+    end
+
+  // a few broadcasts in every class
+  for (int prio = 0; prio < 8; prio++) send(prio % NUM_PORTS, frame_to(prio % NUM_PORTS, 48'hff_ff_ff_ff_ff_ff, 100, 1, prio));
+  shaped_pcp = 6;
+endtask
+
 task automatic test_rx_errors();
   gg_frame frame;
   bring_up();
@@ -838,6 +935,7 @@ task automatic run_test(string name);
     "policing": test_policing();
     "registers": test_registers();
     "random_mixed": test_random_mixed();
+    "random_classes": test_random_classes();
     "rx_errors": test_rx_errors();
     "reset_traffic": test_reset_traffic();
     "line_rate": test_line_rate();
