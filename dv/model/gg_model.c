@@ -19,6 +19,9 @@
 #define MAX_INST 2048
 #define MAX_GROUPS 1024
 #define DECISION_RING 65536
+#define NOT_SEEN (1ll << 60)
+#define TOLERATE_REFUSED 1
+#define TOLERATE_GATE 2
 
 typedef struct {
   int valid;
@@ -122,6 +125,61 @@ typedef struct {
   int count;
 } expect_queue_t;
 
+#define GCL_ENTRIES 64
+
+// Gate list of one port, in gPTP picoseconds
+typedef struct {
+  int running;
+  int disabled_gates;
+  int64_t start;
+  int64_t cycle_time;
+  int len;
+  uint8_t gates[GCL_ENTRIES];
+  int64_t interval[GCL_ENTRIES];
+} gate_phase_t;
+
+typedef struct {
+  int64_t base;
+  int64_t cycle_time;
+  int len;
+  int disabled_gates;
+  uint8_t gates[GCL_ENTRIES];
+  int64_t interval[GCL_ENTRIES];
+  // the phase before a change, the phase after it and the time it starts
+  gate_phase_t old_phase;
+  gate_phase_t phase;
+  int64_t phase_from;
+  int64_t change_cycle;
+  int max_sdu[GG_NUM_CLASSES];
+} tas_port_t;
+
+// Credit-based shaper of one class, in bits with 16 fraction bits. The
+// credit is known only within bounds, because the dequeue cycle and the
+// cycle a head becomes visible are known only within bounds.
+typedef struct {
+  int enable;
+  int64_t enable_cycle;
+  int64_t idle_slope;
+  int64_t send_slope;
+  int64_t hi_credit;
+  int64_t lo_credit;
+  int64_t credit_low;
+  int64_t credit_high;
+  int64_t sending_from;
+  int64_t sending_to;
+} cbs_class_t;
+
+// What the selector of one port has done so far
+typedef struct {
+  cbs_class_t cbs[GG_NUM_CLASSES];
+  int64_t cbs_cycle;
+  int64_t hide_from;
+  int64_t hide_to;
+  int64_t last_start;
+  int64_t last_end;
+  int64_t last_est_end;
+} select_port_t;
+
 typedef struct {
   int num_ports;
   int num_inst;
@@ -145,12 +203,20 @@ typedef struct {
   meter_t meter[MAX_INST];
   sgate_t sgate[32];
   int en_sgate;
+  int en_cbs;
+  int en_tas;
   uint64_t gate_running_frames;
   ats_inst_t inst[MAX_INST];
   ats_group_t group[MAX_GROUPS];
   ats_port_group_t port_group[GG_MAX_PORTS * 8];
   port_out_t port_out[GG_MAX_PORTS];
   int sq_map[GG_MAX_PORTS * 8];
+  tas_port_t tas[GG_MAX_PORTS];
+  select_port_t select[GG_MAX_PORTS];
+  int64_t zero_cycle;
+  char message[512];
+  uint64_t starts_checked;
+  uint64_t starts_contested;
 
   // receive assembly
   uint8_t rx_buf[GG_MAX_PORTS][GG_MAX_FRAME + 8];
@@ -172,6 +238,8 @@ typedef struct {
   uint64_t drops[GG_MAX_PORTS][GG_DROP_CODES];
   uint64_t drop_octets[GG_MAX_PORTS][GG_DROP_CODES];
   uint64_t refused_octets[GG_MAX_PORTS];
+  uint64_t gate_drops[GG_MAX_PORTS];
+  uint64_t gate_drop_octets[GG_MAX_PORTS];
   uint64_t learn_fails;
   uint64_t frames_in;
   uint64_t copies_out;
@@ -266,6 +334,20 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
     model.port_in[port].ingress_filter = 0;
     model.port_in[port].learn_en = 1;
     model.port_out[port].tx_enable = 1;
+    model.port_out[port].rate_mbps = 10000;
+    model.tas[port].disabled_gates = 0xff;
+    model.tas[port].phase.disabled_gates = 0xff;
+    model.tas[port].old_phase.disabled_gates = 0xff;
+    model.tas[port].change_cycle = -(1ll << 40);
+    model.select[port].last_start = -(1ll << 40);
+    model.select[port].last_end = -(1ll << 40);
+    model.select[port].last_est_end = -(1ll << 60);
+    model.select[port].hide_from = -(1ll << 40);
+    model.select[port].hide_to = -(1ll << 40);
+    for (int tclass = 0; tclass < GG_NUM_CLASSES; tclass++) {
+      model.select[port].cbs[tclass].sending_from = -(1ll << 40);
+      model.select[port].cbs[tclass].sending_to = -(1ll << 40);
+    }
     for (int prio = 0; prio < 8; prio++) {
       model.port_out[port].prio_to_class[prio] = prio;
       model.port_out[port].pcp_remap[prio] = prio;
@@ -276,8 +358,17 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
 // Reset of the switch at a cycle: every frame held is lost and time restarts
 void gg_model_reset(long long zero_cycle, int incr) {
   int ports = model.num_ports, inst = model.num_inst, cells = model.num_cells, en_sgate = model.en_sgate;
+  int en_cbs = model.en_cbs, en_tas = model.en_tas;
   gg_model_init(ports, inst, cells);
   model.en_sgate = en_sgate;
+  model.en_cbs = en_cbs;
+  model.en_tas = en_tas;
+  model.zero_cycle = zero_cycle;
+  for (int port = 0; port < GG_MAX_PORTS; port++) {
+    model.select[port].last_start = zero_cycle;
+    model.select[port].last_end = zero_cycle;
+    model.select[port].cbs_cycle = zero_cycle;
+  }
   model.base_cycle = zero_cycle;
   model.base_acc = 0;
   model.incr = (uint32_t)incr;
@@ -285,7 +376,45 @@ void gg_model_reset(long long zero_cycle, int incr) {
 
 void gg_model_set_max_frame_len(int len) { model.max_frame_len = len; }
 
-void gg_model_set_features(int en_sgate) { model.en_sgate = en_sgate; }
+void gg_model_set_features(int en_sgate, int en_cbs, int en_tas) {
+  model.en_sgate = en_sgate;
+  model.en_cbs = en_cbs;
+  model.en_tas = en_tas;
+}
+
+// gPTP time in picoseconds while PTP_INCR keeps its reset value of 3.125 ns
+static int64_t ptp_at(int64_t cycle) { return (cycle - model.zero_cycle) * 3125; }
+
+// A change makes the admin list oper at the base time, or at the first cycle
+// boundary at least 512 ns ahead when the base time is not
+static void tas_commit(tas_port_t *tas, int64_t cycle, const uint32_t *data) {
+  int64_t now = ptp_at(cycle);
+  gate_phase_t next;
+  tas->base = (int64_t)field(data, 0, 64) * 1000;
+  tas->cycle_time = (int64_t)field(data, 64, 32) * 1000;
+  tas->len = (int)field(data, 96, 7);
+  tas->disabled_gates = (int)field(data, 103, 8);
+  if (!field(data, 112, 1)) return;
+  memset(&next, 0, sizeof(next));
+  next.disabled_gates = tas->disabled_gates;
+  tas->old_phase = now >= tas->phase_from ? tas->phase : tas->old_phase;
+  tas->change_cycle = cycle;
+  tas->phase_from = now;
+  if (field(data, 111, 1) && tas->cycle_time > 0 && tas->len > 0) {
+    next.running = 1;
+    next.cycle_time = tas->cycle_time;
+    next.len = tas->len > GCL_ENTRIES ? GCL_ENTRIES : tas->len;
+    memcpy(next.gates, tas->gates, sizeof(next.gates));
+    memcpy(next.interval, tas->interval, sizeof(next.interval));
+    next.start = tas->base;
+    if (next.start < now + 512000) {
+      int64_t cycles = (now + 512000 - tas->base + tas->cycle_time - 1) / tas->cycle_time;
+      next.start = tas->base + cycles * tas->cycle_time;
+    }
+    tas->phase_from = next.start;
+  }
+  tas->phase = next;
+}
 
 // Table commits, in merge order
 void gg_model_commit(long long cycle, int table, int index, const uint32_t *data) {
@@ -415,6 +544,36 @@ void gg_model_commit(long long cycle, int table, int index, const uint32_t *data
     }
     case GG_TBL_SQ_MAP:
       model.sq_map[index % (GG_MAX_PORTS * 8)] = (int)field(data, 0, 4);
+      break;
+    case GG_TBL_CBS: {
+      cbs_class_t *cbs = &model.select[(index / 8) % GG_MAX_PORTS].cbs[index % 8];
+      if (index >= model.num_ports * 8 || !model.en_cbs) break;
+      cbs->idle_slope = (int64_t)field(data, 0, 32);
+      cbs->send_slope = (int64_t)(int32_t)field(data, 32, 32);
+      cbs->hi_credit = (int64_t)(int32_t)field(data, 64, 32) * 65536;
+      cbs->lo_credit = (int64_t)(int32_t)field(data, 96, 32) * 65536;
+      if (field(data, 128, 1) && !cbs->enable) {
+        cbs->credit_low = 0;
+        cbs->credit_high = 0;
+        cbs->enable_cycle = cycle;
+      }
+      cbs->enable = (int)field(data, 128, 1);
+      break;
+    }
+    case GG_TBL_TAS_GCL: {
+      tas_port_t *tas = &model.tas[(index / GCL_ENTRIES) % GG_MAX_PORTS];
+      if (index >= model.num_ports * GCL_ENTRIES || !model.en_tas) break;
+      tas->gates[index % GCL_ENTRIES] = (uint8_t)field(data, 0, 8);
+      tas->interval[index % GCL_ENTRIES] = (int64_t)field(data, 8, 32) * 1000;
+      break;
+    }
+    case GG_TBL_TAS_MAXSDU:
+      if (index >= model.num_ports * 8 || !model.en_tas) break;
+      model.tas[index / 8].max_sdu[index % 8] = (int)field(data, 0, 14);
+      break;
+    case GG_TBL_TAS:
+      if (index >= model.num_ports || !model.en_tas) break;
+      tas_commit(&model.tas[index], cycle, data);
       break;
     default:
       break;
@@ -729,6 +888,10 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
       entry->in_len = len & 0x3fff;
       entry->queue = tclass * GG_SHAPED_QUEUES + shaped;
       entry->elig = decision.elig;
+      entry->seen_early = NOT_SEEN;
+      entry->seen_late = NOT_SEEN;
+      entry->passed_by = -1;
+      entry->oversize = model.tas[out_port].max_sdu[tclass] != 0 && entry->in_len > model.tas[out_port].max_sdu[tclass];
       entry->data = edit_frame(bytes, len, &header, &decision, out_port, &entry->len);
       expect_push(out_port, entry->queue, entry);
       model.copies_out++;
@@ -783,6 +946,20 @@ static int same_bytes(const gg_expect_t *entry, int port) {
 
 void gg_model_tx_pop(int port, int queue);
 
+// A copy that never came, on a port that may lose copies to egress
+// admission or to the time-aware gate
+static void skip_head(int port, int queue) {
+  gg_expect_t *head = model.expect[port][queue].head;
+  if (!head->oversize && (model.tolerant[port] & TOLERATE_REFUSED)) {
+    model.refused_octets[port] += (uint64_t)head->in_len;
+    model.refused[port]++;
+  } else {
+    model.gate_drop_octets[port] += (uint64_t)head->in_len;
+    model.gate_drops[port]++;
+  }
+  gg_model_tx_pop(port, queue);
+}
+
 // Matches the collected frame against the head of every queue of the port.
 // Returns the queue index, -1 when it matches a frame behind a queue head
 // (order error), -2 when it matches nothing. On a port that tolerates
@@ -795,12 +972,11 @@ int gg_model_tx_match(int port) {
   for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
     for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
       if (same_bytes(entry, port)) {
-        if (!model.tolerant[port]) return -1;
-        while (model.expect[port][queue].head != entry) {
-          model.refused_octets[port] += (uint64_t)model.expect[port][queue].head->in_len;
-          gg_model_tx_pop(port, queue);
-          model.refused[port]++;
-        }
+        int skippable = 1;
+        for (gg_expect_t *ahead = model.expect[port][queue].head; ahead != entry; ahead = ahead->next)
+          if (!ahead->oversize) skippable = 0;
+        if (!model.tolerant[port] && !skippable) return -1;
+        while (model.expect[port][queue].head != entry) skip_head(port, queue);
         return queue;
       }
   return -2;
@@ -812,13 +988,12 @@ void gg_model_set_tolerant(int port, int on) { model.tolerant[port] = on; }
 long long gg_model_refused(int port, int take_rest) {
   if (take_rest)
     for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
-      while (model.expect[port][queue].head) {
-        model.refused_octets[port] += (uint64_t)model.expect[port][queue].head->in_len;
-        gg_model_tx_pop(port, queue);
-        model.refused[port]++;
-      }
+      while (model.expect[port][queue].head) skip_head(port, queue);
   return (long long)model.refused[port];
 }
+
+long long gg_model_gate_drops(int port) { return (long long)model.gate_drops[port]; }
+long long gg_model_gate_drop_octets(int port) { return (long long)model.gate_drop_octets[port]; }
 
 // A frame the switch dropped for want of buffer: its copies are removed
 void gg_model_cancel(long long serial, int in_port, int len) {
@@ -891,9 +1066,12 @@ void gg_model_tx_report(int port) {
   printf("\n");
 }
 
+// Copies still to be sent. Copies above the maximum SDU of their class are
+// left out, because the gate drops them.
 int gg_model_outstanding(int port) {
   int count = 0;
-  for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++) count += model.expect[port][queue].count;
+  for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+    for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next) count += !entry->oversize;
   return count;
 }
 
@@ -922,4 +1100,398 @@ void gg_model_flush(void) {
     model.tx_len[port] = 0;
   }
   model.ring_head = model.ring_tail;
+}
+
+// Transmission selection. The selector judges every head at the judged
+// start J of its dequeue cycle D, which the ports do not show. A frame seen
+// starting in cycle S is accepted when some D between the previous start and
+// S - MIN_DEQ_TO_START lets the selector pick it, with every head that only
+// may have been visible then counted both ways.
+#define LEAD_CYCLES 24
+#define MIN_DEQ_TO_START 8
+#define QM_HEAD_LAT 4
+#define ITEM_TO_HEAD 5
+#define HEAD_TO_DEQ 2
+#define INPUT_WAIT_SLACK 16
+#define GATE_TOL_PS 31250
+#define ATS_CLASS_LOW 5
+#define ATS_CLASS_HIGH 6
+
+void gg_model_qm_item(long long serial, long long cycle) {
+  for (int port = 0; port < model.num_ports; port++) {
+    int copy = 0;
+    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+      for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
+        if (entry->serial == (uint64_t)serial) copy = 1;
+    if (!copy) continue;
+    for (int lower = 0; lower < port; lower++)
+      for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+        for (gg_expect_t *entry = model.expect[lower][queue].head; entry; entry = entry->next)
+          if (entry->serial == (uint64_t)serial) copy++;
+    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+      for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
+        if (entry->serial == (uint64_t)serial) {
+          entry->seen_early = cycle + ITEM_TO_HEAD + HEAD_TO_DEQ;
+          entry->seen_late = cycle + ITEM_TO_HEAD + HEAD_TO_DEQ + (copy - 1) + INPUT_WAIT_SLACK;
+        }
+  }
+}
+
+// Frame time in local time units: length plus FCS, preamble and gap
+static int64_t frame_time(int port, int len) {
+  int rate = model.port_out[port].rate_mbps;
+  int64_t tpb = rate < 2 ? (1ll << 32) - 1 : ((8000ll << 16) + rate - 1) / rate;
+  return (int64_t)((len < 60 ? 60 : len) + 24) * tpb;
+}
+
+static int64_t frame_time_ps(int port, int len) { return frame_time(port, len) * 1000 >> TIME_FRAC; }
+
+typedef struct {
+  int open;
+  int sure;
+} gate_view_t;
+
+// Gate of a class judged at gPTP time now for a frame judged to start at
+// judged. The entry current at now must be open and hold J, and the frame
+// must end by the time the class's gate next closes, which may lie entries
+// or cycles ahead.
+static int64_t entry_length(const gate_phase_t *phase, int entry) {
+  int64_t start = 0, end;
+  for (int index = 0; index < entry; index++) start += phase->interval[index];
+  if (start >= phase->cycle_time) return 0;
+  end = start + phase->interval[entry];
+  if (entry == phase->len - 1 || end > phase->cycle_time) end = phase->cycle_time;
+  return end - start;
+}
+
+static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now, int64_t judged, int64_t guard) {
+  gate_view_t view = {1, 1};
+  int64_t offset, entry_start = 0, entry_end = 0, base, close, walked;
+  int entry = 0, next;
+  if (!phase->running) {
+    view.open = (phase->disabled_gates >> tclass) & 1;
+    return view;
+  }
+  offset = (now - phase->start) % phase->cycle_time;
+  base = now - offset;
+  for (entry = 0; entry < phase->len; entry++) {
+    entry_end = entry_start + phase->interval[entry];
+    if (entry == phase->len - 1 || entry_end > phase->cycle_time) entry_end = phase->cycle_time;
+    if (offset < entry_end) break;
+    entry_start = entry_end;
+  }
+  if (entry == phase->len) entry = phase->len - 1;
+  view.open = (phase->gates[entry] >> tclass) & 1 && judged < base + entry_end;
+
+  // close time, walking on through the open entries of the class
+  close = base + entry_end;
+  walked = entry_end - entry_start;
+  next = entry;
+  while (view.open) {
+    next = (next + 1) % phase->len;
+    if (!((phase->gates[next] >> tclass) & 1)) break;
+    close += entry_length(phase, next);
+    walked += entry_length(phase, next);
+    if (walked > phase->cycle_time) {
+      close = INT64_MAX / 2;
+      break;
+    }
+  }
+  view.open = view.open && judged + guard <= close;
+  view.sure = offset - entry_start >= GATE_TOL_PS && entry_end - offset >= GATE_TOL_PS &&
+              llabs(judged - (base + entry_end)) >= GATE_TOL_PS && llabs(judged + guard - close) >= GATE_TOL_PS &&
+              now - phase->start >= (phase->len + 8) * 3125ll + GATE_TOL_PS;
+  return view;
+}
+
+static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t judged_cycle, int guard_len) {
+  const tas_port_t *tas = &model.tas[port];
+  gate_view_t view = {1, 1};
+  int64_t now = ptp_at(now_cycle), judged = ptp_at(judged_cycle), guard = frame_time_ps(port, guard_len);
+  if (!model.en_tas) return view;
+  view = phase_view(now >= tas->phase_from ? &tas->phase : &tas->old_phase, tclass, now, judged, guard);
+
+  // the change reaches the selector a few cycles off the commit seen here
+  if (llabs(now - tas->phase_from) < GATE_TOL_PS || llabs(now_cycle - tas->change_cycle) < GATE_TOL_PS / 3125) {
+    gate_view_t other = phase_view(now >= tas->phase_from ? &tas->old_phase : &tas->phase, tclass, now, judged,
+                                   guard);
+    if (other.open != view.open) view.sure = 0;
+    view.open |= other.open;
+  }
+  return view;
+}
+
+static int gate_running(int port) {
+  return model.en_tas && (model.tas[port].phase.running || model.tas[port].old_phase.running);
+}
+
+typedef struct {
+  gg_expect_t *entry;
+  int tclass;
+  int shaped;
+} candidate_t;
+
+// Shaper credit
+#define CBS_TOL_CYCLES 4
+
+static int64_t cbs_send(const cbs_class_t *cbs, int64_t credit) {
+  credit += cbs->send_slope;
+  return credit < cbs->lo_credit ? cbs->lo_credit : credit;
+}
+
+static int64_t cbs_wait(const cbs_class_t *cbs, int64_t credit) {
+  credit += cbs->idle_slope;
+  return credit > cbs->hi_credit ? cbs->hi_credit : credit;
+}
+
+static int64_t cbs_rest(const cbs_class_t *cbs, int64_t credit) {
+  if (credit >= 0) return 0;
+  credit += cbs->idle_slope;
+  return credit > 0 ? 0 : credit;
+}
+
+static int cbs_sending(const cbs_class_t *cbs, int64_t cycle, int sure) {
+  if (sure) return cycle >= cbs->sending_from + 2 && cycle <= cbs->sending_to - 1;
+  return cycle >= cbs->sending_from + 1 && cycle <= cbs->sending_to + 1;
+}
+
+// Both bounds move through every state the class may be in at each cycle
+static void cbs_advance(select_port_t *select, int64_t to_cycle, const int64_t *seen_early, const int64_t *seen_late) {
+  if (!model.en_cbs) return;
+  for (int64_t cycle = select->cbs_cycle + 1; cycle <= to_cycle; cycle++)
+    for (int tclass = 0; tclass < GG_NUM_CLASSES; tclass++) {
+      cbs_class_t *cbs = &select->cbs[tclass];
+      int64_t low = cbs->credit_low, high = cbs->credit_high, next_low = INT64_MAX, next_high = INT64_MIN;
+      int send_sure, wait_sure, hidden;
+      if (!cbs->enable || cycle <= cbs->enable_cycle) continue;
+      send_sure = cbs_sending(cbs, cycle, 1);
+      hidden = cycle >= select->hide_from && cycle <= select->hide_to;
+      wait_sure = seen_late[tclass] <= cycle && !hidden;
+      if (cbs_sending(cbs, cycle, 0)) {
+        next_low = cbs_send(cbs, low);
+        next_high = cbs_send(cbs, high);
+      }
+      if (!send_sure && seen_early[tclass] <= cycle) {
+        if (cbs_wait(cbs, low) < next_low) next_low = cbs_wait(cbs, low);
+        if (cbs_wait(cbs, high) > next_high) next_high = cbs_wait(cbs, high);
+      }
+      if (!send_sure && !wait_sure) {
+        if (cbs_rest(cbs, low) < next_low) next_low = cbs_rest(cbs, low);
+        if (cbs_rest(cbs, high) > next_high) next_high = cbs_rest(cbs, high);
+      }
+
+      // heads hidden after a dequeue: the credit may also hold
+      if (!send_sure && hidden) {
+        if (low < next_low) next_low = low;
+        if (high > next_high) next_high = high;
+      }
+      cbs->credit_low = next_low;
+      cbs->credit_high = next_high;
+    }
+  if (to_cycle > select->cbs_cycle) select->cbs_cycle = to_cycle;
+}
+
+// A class qualifies when its credit, projected over the lead by the slope
+// that applies, is not negative
+static int cbs_allows(int port, int tclass, int64_t cycle, int sure) {
+  const cbs_class_t *cbs = &model.select[port].cbs[tclass];
+  int64_t tolerance, slope_low, slope_high;
+  if (!model.en_cbs || !cbs->enable) return 1;
+  tolerance = CBS_TOL_CYCLES * (cbs->idle_slope + llabs(cbs->send_slope));
+  slope_low = slope_high = cbs->idle_slope;
+  if (cbs_sending(cbs, cycle, 0)) slope_low = cbs->send_slope;
+  if (cbs_sending(cbs, cycle, 1)) slope_high = cbs->send_slope;
+  if (sure) return cbs->credit_low + LEAD_CYCLES * slope_low >= tolerance;
+  return cbs->credit_high + LEAD_CYCLES * slope_high >= -tolerance;
+}
+
+// Judged start of a dequeue in cycle D, in local time and as a cycle
+static void judged_start(const select_port_t *select, int64_t est_cycle, int64_t cycle, int64_t *time, int64_t *at) {
+  if (select->last_est_end > (int64_t)time_at(cycle)) {
+    *time = select->last_est_end;
+    *at = est_cycle;
+  } else if (cycle <= select->last_end) {
+    *time = (int64_t)time_at(cycle);
+    *at = cycle;
+  } else {
+    *time = (int64_t)time_at(cycle + LEAD_CYCLES);
+    *at = cycle + LEAD_CYCLES;
+  }
+}
+
+static int is_ats(int tclass) { return tclass == ATS_CLASS_LOW || tclass == ATS_CLASS_HIGH; }
+
+// A head that beats the frame in its ATS class whether or not it is eligible
+static int earlier_in_class(const candidate_t *head, const candidate_t *frame) {
+  return head->tclass == frame->tclass && is_ats(head->tclass) &&
+         (head->entry->elig < frame->entry->elig ||
+          (head->entry->elig == frame->entry->elig && head->shaped < frame->shaped));
+}
+
+static int must_qualify(int port, const candidate_t *head, int64_t cycle, int64_t judged_low, int64_t judged_cycle) {
+  gate_view_t gate;
+  if (head->entry->seen_late > cycle || (int64_t)head->entry->elig > judged_low) return 0;
+  if (!cbs_allows(port, head->tclass, cycle, 1)) return 0;
+  gate = gate_view(port, head->tclass, cycle, judged_cycle, head->entry->in_len + 4);
+  return gate.open && gate.sure;
+}
+
+static void describe(char *text, size_t size, const candidate_t *head) {
+  snprintf(text, size, "serial %llu (%d bytes, class %d queue %d, E %llx)", (unsigned long long)head->entry->serial,
+           head->entry->in_len, head->tclass, head->shaped, (unsigned long long)head->entry->elig);
+}
+
+// Checks the frame that started in first_cycle, the head of queue, against
+// the selection rules. Returns 0 when it may start then, 1 with a message.
+int gg_model_tx_check(int port, int queue, long long first_cycle, long long last_cycle) {
+  select_port_t *select = &model.select[port];
+  candidate_t heads[GG_QUEUES_PER_PORT], frame;
+  int count = 0, allowed = 0, blocked = -1, contested = 0, deferred, relaxed = 0;
+  int64_t est_cycle, low, high, must_low, start, dequeue_cycle = 0, seen_early[GG_NUM_CLASSES], seen_late[GG_NUM_CLASSES];
+  char seen[160], other[160];
+
+  frame.entry = model.expect[port][queue].head;
+  frame.tclass = queue / GG_SHAPED_QUEUES;
+  frame.shaped = queue % GG_SHAPED_QUEUES;
+  model.message[0] = 0;
+  describe(seen, sizeof(seen), &frame);
+  if (frame.entry->passed_by >= 0) {
+    snprintf(model.message, sizeof(model.message),
+             "port %d: %s starts in cycle %lld after serial %lld, which it had to precede (passed it at gPTP %lld ns)",
+             port, seen, first_cycle, (long long)frame.entry->passed_by, (long long)(frame.entry->passed_at / 1000));
+    return 1;
+  }
+  for (int index = 0; index < GG_QUEUES_PER_PORT; index++) {
+    gg_expect_t *head = model.expect[port][index].head;
+    if (head && head->oversize && head->seen_early <= first_cycle) relaxed = 1;
+    if (!head || index == queue || head->seen_early == NOT_SEEN || head->oversize) continue;
+    heads[count].entry = head;
+    heads[count].tclass = index / GG_SHAPED_QUEUES;
+    heads[count].shaped = index % GG_SHAPED_QUEUES;
+    count++;
+  }
+
+  // dequeue window
+  est_cycle = gg_model_cycle_of_time(select->last_est_end);
+  low = select->last_start + 2;
+  if (est_cycle - LEAD_CYCLES + 1 > low) low = est_cycle - LEAD_CYCLES + 1;
+  high = first_cycle - MIN_DEQ_TO_START;
+  must_low = select->last_start + model.num_ports + QM_HEAD_LAT + 2;
+  if (must_low <= low) must_low = low + 1;
+  deferred = model.tolerant[port] || gate_running(port);
+
+  // nothing can be picked before the first head is seen
+  start = frame.entry->seen_early;
+  for (int index = 0; index < count; index++)
+    if (heads[index].entry->seen_early < start) start = heads[index].entry->seen_early;
+  if (start < low) start = low;
+
+  // when a class surely and may have a head waiting
+  for (int tclass = 0; tclass < GG_NUM_CLASSES; tclass++) seen_early[tclass] = seen_late[tclass] = NOT_SEEN;
+  for (int index = 0; index < GG_QUEUES_PER_PORT; index++)
+    for (gg_expect_t *entry = model.expect[port][index].head; entry; entry = entry->next) {
+      int tclass = index / GG_SHAPED_QUEUES;
+      if (entry->seen_early < seen_early[tclass]) seen_early[tclass] = entry->seen_early;
+      if (entry->seen_late < seen_late[tclass] && !model.tolerant[port]) seen_late[tclass] = entry->seen_late;
+    }
+  cbs_advance(select, start - 1, seen_early, seen_late);
+
+  for (int64_t cycle = start; cycle <= high && !allowed; cycle++) {
+    int64_t judged_low = INT64_MAX, judged_high = INT64_MIN, judged_cycle = cycle, time, at;
+    int frame_may;
+    // J is formed two cycles before the commit
+    for (int64_t near = cycle - 3; near <= cycle - 1; near++) {
+      judged_start(select, est_cycle, near, &time, &at);
+      if (time < judged_low) judged_low = time;
+      if (time > judged_high) judged_high = time;
+      if (near == cycle - 2) judged_cycle = at;
+    }
+
+    cbs_advance(select, cycle, seen_early, seen_late);
+    frame_may = frame.entry->seen_early <= cycle && (int64_t)frame.entry->elig <= judged_high &&
+                gate_view(port, frame.tclass, cycle, judged_cycle, frame.entry->in_len + 4).open &&
+                cbs_allows(port, frame.tclass, cycle, 0);
+    blocked = -1;
+    contested = 0;
+    for (int index = 0; index < count && blocked < 0; index++) {
+      const candidate_t *head = &heads[index];
+      if (head->entry->seen_late > cycle) continue;
+      contested = 1;
+      if (earlier_in_class(head, &frame) ||
+          (head->tclass > frame.tclass && must_qualify(port, head, cycle, judged_low, judged_cycle)))
+        blocked = index;
+    }
+    if (frame_may && blocked < 0) {
+      allowed = 1;
+      dequeue_cycle = cycle;
+      break;
+    }
+
+    // the winner among the heads that surely qualify is dequeued now at the
+    // latest, unless a drop the ports do not show may have held the port
+    if (cycle >= must_low && !relaxed) {
+      int winner = -1;
+      for (int index = 0; index < count; index++) {
+        const candidate_t *head = &heads[index];
+        if (!must_qualify(port, head, cycle, judged_low, judged_cycle)) continue;
+        if (winner < 0 || head->tclass > heads[winner].tclass || earlier_in_class(head, &heads[winner])) winner = index;
+      }
+      if (winner >= 0) {
+        blocked = winner;
+        break;
+      }
+    }
+  }
+
+  if (!allowed) {
+    if (blocked >= 0) {
+      describe(other, sizeof(other), &heads[blocked]);
+      if (deferred) {
+        // the other head may have been refused or dropped at the gate, which
+        // only its absence to the end of the test shows
+        heads[blocked].entry->passed_by = (int64_t)frame.entry->serial;
+        heads[blocked].entry->passed_at = ptp_at(first_cycle);
+      } else {
+        snprintf(model.message, sizeof(model.message),
+                 "port %d: %s starts in cycle %lld, but %s had to be dequeued first", port, seen, first_cycle, other);
+      }
+    } else {
+      snprintf(model.message, sizeof(model.message),
+               "port %d: %s starts in cycle %lld, but no dequeue cycle from %lld to %lld could select it", port, seen,
+               first_cycle, (long long)low, (long long)high);
+    }
+  }
+
+  // no frame overruns the close of its gate
+  if (model.message[0] == 0 && gate_running(port)) {
+    const tas_port_t *tas = &model.tas[port];
+    int64_t now = ptp_at(first_cycle);
+    const gate_phase_t *phase = now >= tas->phase_from ? &tas->phase : &tas->old_phase;
+    gate_view_t view = phase_view(phase, frame.tclass, now, now, frame_time_ps(port, model.tx_len[port]));
+    if (phase->running && view.sure && !view.open && llabs(now - tas->phase_from) >= GATE_TOL_PS)
+      snprintf(model.message, sizeof(model.message),
+               "port %d: %s starts in cycle %lld at gPTP %lld ps and does not fit its open gate", port, seen,
+               first_cycle, (long long)now);
+  }
+
+  // heads hidden, and the dequeued class's credit held, after the dequeue
+  select->hide_from = (allowed ? dequeue_cycle : low) + 1;
+  select->hide_to = high + (model.num_ports > 15 ? model.num_ports : 15) + QM_HEAD_LAT;
+  cbs_advance(select, first_cycle, seen_early, seen_late);
+  select->cbs[frame.tclass].sending_from = first_cycle;
+  select->cbs[frame.tclass].sending_to =
+      gg_model_cycle_of_time((int64_t)time_at(first_cycle) + frame_time(port, model.tx_len[port]));
+  model.starts_checked++;
+  if (allowed && contested) model.starts_contested++;
+  select->last_start = first_cycle;
+  select->last_end = last_cycle;
+  select->last_est_end = (int64_t)time_at(first_cycle) + frame_time(port, model.tx_len[port]);
+  return model.message[0] != 0;
+}
+
+const char *gg_model_message(void) { return model.message; }
+
+// Starts checked, and those at which another head surely competed
+long long gg_model_starts(int contested) {
+  return (long long)(contested ? model.starts_contested : model.starts_checked);
 }
