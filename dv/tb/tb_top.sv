@@ -238,6 +238,7 @@ module tb_top
   `include "gg_tests.svh"
   `include "gg_tests_review.svh"
   `include "gg_tests_mutants.svh"
+  `include "gg_tests_features.svh"
 
   initial begin
     string name;
@@ -267,6 +268,7 @@ module tb_top
     $display("test %s: %0d ports, %0d instances, %0d cells, gates %0d, shaper %0d, time-aware gate %0d", name,
              NUM_PORTS, NUM_INST, NUM_CELLS, EN_SGATE, EN_CBS, EN_TAS);
     if (is_mutant_test(name)) run_mutant_test(name);
+    else if (is_feature_test(name)) run_feature_test(name);
     else run_test(name);
     finish_test();
   end

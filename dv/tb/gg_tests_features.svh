@@ -1,0 +1,422 @@
+// Top-level tests of gPTP time, event timestamps, FDB aging and the gates on gPTP time
+
+localparam logic [15:0] ADDR_PTP_INCR = 16'h002C;
+localparam logic [15:0] ADDR_PTP_STEP0 = 16'h0030;
+localparam logic [15:0] ADDR_PTP_STEP1 = 16'h0034;
+localparam logic [15:0] ADDR_PTP_STEP2 = 16'h0038;
+localparam logic [15:0] ADDR_PTP_NOW0 = 16'h0048;
+localparam logic [15:0] ADDR_PTP_NOW1 = 16'h004C;
+localparam logic [15:0] ADDR_PTP_NOW2 = 16'h0050;
+localparam logic [15:0] ADDR_TS_IN_INFO = 16'h0140;
+localparam logic [15:0] ADDR_TS_OUT_INFO = 16'h0150;
+
+localparam int IRQ_CMD_DONE = 0;
+localparam int IRQ_TS_IN_AVAIL = 2;
+localparam int IRQ_TS_OUT_AVAIL = 3;
+localparam int IRQ_TS_IN_OVF = 4;
+localparam int IRQ_TS_OUT_OVF = 5;
+
+// gPTP accumulator in 2^-24 ns, as segments of one increment each. A segment
+// starts at the first cycle whose value it gives.
+longint ptp_seg_start[$];
+longint ptp_seg_incr[$];
+longint ptp_seg_base[$];
+
+function automatic longint ptp_acc(longint at_cycle);
+  longint start = reset_release_cycle + TIME_ZERO_DELAY, incr = TIME_INCR_RESET, base = 0;
+  if (at_cycle < start) return 0;
+  foreach (ptp_seg_start[i])
+    if (ptp_seg_start[i] <= at_cycle) begin
+      start = ptp_seg_start[i];
+      incr = ptp_seg_incr[i];
+      base = ptp_seg_base[i];
+    end
+  return base + (at_cycle - start) * incr;
+endfunction
+
+// tb_ptp_now of a cycle, in 2^-16 ns
+function automatic longint ptp_units(longint at_cycle);
+  return ptp_acc(at_cycle) >>> 8;
+endfunction
+
+// Whole ns of gPTP time, as the gate lists see it
+function automatic longint ptp_whole_ns(longint at_cycle);
+  return ptp_acc(at_cycle) >>> 24;
+endfunction
+
+// First cycle at or after from_cycle whose whole gPTP ns reach target_ns
+function automatic longint ptp_cycle_reaching(longint target_ns, longint from_cycle);
+  longint at = from_cycle;
+  while (ptp_whole_ns(at) < target_ns) at++;
+  return at;
+endfunction
+
+function automatic longint ptp_incr_at(longint at_cycle);
+  longint incr = TIME_INCR_RESET;
+  foreach (ptp_seg_start[i]) if (ptp_seg_start[i] <= at_cycle) incr = ptp_seg_incr[i];
+  return incr;
+endfunction
+
+function automatic void ptp_tracker_reset();
+  ptp_seg_start.delete();
+  ptp_seg_incr.delete();
+  ptp_seg_base.delete();
+endfunction
+
+// The new increment first counts in the sum that ends cycle H + 1
+task automatic set_ptp_incr(int incr);
+  longint start;
+  regs.write(ADDR_PTP_INCR, incr);
+  start = axil.last_write_cycle + 1;
+  ptp_seg_base.push_back(ptp_acc(start));
+  ptp_seg_start.push_back(start);
+  ptp_seg_incr.push_back(longint'(unsigned'(incr)));
+endtask
+
+// Signed step in 2^-16 ns, first seen in tb_ptp_now of cycle H + 2
+task automatic ptp_step(longint step);
+  longint start;
+  regs.write(ADDR_PTP_STEP0, step[31:0]);
+  regs.write(ADDR_PTP_STEP1, step[63:32]);
+  regs.write(ADDR_PTP_STEP2, step < 0 ? 32'h0000_ffff : 32'h0);
+  start = axil.last_write_cycle + 2;
+  ptp_seg_base.push_back(ptp_acc(start) + (step <<< 8));
+  ptp_seg_incr.push_back(ptp_incr_at(start));
+  ptp_seg_start.push_back(start);
+endtask
+
+// PTP_NOW0 returns the time of the cycle after its AR handshake
+task automatic check_ptp_now(string where);
+  logic [31:0] low, middle, high;
+  longint expected;
+  regs.read(ADDR_PTP_NOW0, low);
+  expected = ptp_units(axil.last_read_cycle + 1);
+  regs.read(ADDR_PTP_NOW1, middle);
+  regs.read(ADDR_PTP_NOW2, high);
+  check({middle, low} == expected && high == 32'(expected < 0 ? 16'hffff : 16'h0),
+        $sformatf("%s: PTP_NOW reads %04h_%08h_%08h, expected %016h", where, high, middle, low, expected));
+endtask
+
+task automatic check_local_now(string where);
+  logic [31:0] low, high;
+  longint expected;
+  regs.read(REG_NOW0, low);
+  expected = gg_model_time_at(axil.last_read_cycle + 1);
+  regs.read(REG_NOW1, high);
+  check({high[7:0], low} == expected[39:0] && high[15:8] == expected[47:40],
+        $sformatf("%s: NOW reads %02h_%02h_%08h, expected %012h", where, high[15:8], high[7:0], low,
+                  expected[47:0]));
+endtask
+
+// First bytes of every frame at the ports
+typedef struct {
+  longint first_cycle;
+  longint last_cycle;
+  int port;
+  int len;
+  bit tuser;
+  byte unsigned head[64];
+} port_frame_t;
+
+bit frame_capture_on;
+port_frame_t captured[2][16][$];
+port_frame_t capture_open[2][16];
+int capture_len[2][16];
+int capture_checked[2][16];
+
+function automatic void capture_port_beat(int side, int port, logic [63:0] data, logic [7:0] keep, logic last,
+                                          logic user);
+  int count = 8;
+  if (capture_len[side][port] == 0) begin
+    capture_open[side][port].first_cycle = cycle;
+    capture_open[side][port].port = port;
+  end
+  if (last) begin
+    count = 0;
+    for (int i = 0; i < 8; i++) if (keep[i]) count = i + 1;
+  end
+  for (int i = 0; i < count; i++)
+    if (capture_len[side][port] + i < 64) capture_open[side][port].head[capture_len[side][port]+i] = data[8*i+:8];
+  capture_len[side][port] += count;
+  if (last) begin
+    capture_open[side][port].last_cycle = cycle;
+    capture_open[side][port].len = capture_len[side][port];
+    capture_open[side][port].tuser = user;
+    captured[side][port].push_back(capture_open[side][port]);
+    capture_len[side][port] = 0;
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n || in_reset || !frame_capture_on) begin
+    for (int p = 0; p < 16; p++) begin
+      capture_len[0][p] = 0;
+      capture_len[1][p] = 0;
+    end
+  end else begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rx_tvalid[p] && rx_tready[p] === 1'b1)
+        capture_port_beat(0, p, rx_tdata[p], rx_tkeep[p], rx_tlast[p], rx_tuser[p]);
+      if (tx_tvalid[p] === 1'b1 && tx_tready[p])
+        capture_port_beat(1, p, tx_tdata[p], tx_tkeep[p], tx_tlast[p], tx_tuser[p]);
+    end
+  end
+end
+
+// PTP event frames and their timestamp entries
+typedef struct {
+  int port;
+  int msg_type;
+  int seq_id;
+  bit seq_known;
+  longint stamp;
+  longint last_cycle;
+} ts_entry_t;
+
+function automatic gg_frame ptp_frame(int from, longint da, int len, int vid, int msg_type, int seq_id);
+  gg_frame frame = make_frame(da, mac_of(from), vid, 0, len, next_tag, 16'h88f7);
+  int at = (vid >= 0) ? 18 : 14;
+  next_tag++;
+
+  // transportSpecific in the high nibble must not matter
+  if (frame.len() > at) frame.data[at] = byte'(8'h10 | msg_type[3:0]);
+  if (frame.len() > at + 31) begin
+    frame.data[at+30] = byte'(seq_id >> 8);
+    frame.data[at+31] = byte'(seq_id);
+  end
+  return frame;
+endfunction
+
+// An ingress event is a good PTP frame with messageType below 8. Its
+// sequenceId is undefined when the frame is too short to hold it.
+function automatic bit ingress_event(port_frame_t frame, output ts_entry_t entry);
+  bit has_tag = frame.head[12] == 8'h81 && frame.head[13] == 8'h00;
+  int at = has_tag ? 16 : 12;
+  entry.port = frame.port;
+  entry.msg_type = frame.head[at+2] & 15;
+  entry.seq_id = (int'(frame.head[at+32]) << 8) | frame.head[at+33];
+  entry.seq_known = frame.len >= at + 34;
+  entry.stamp = ptp_units(frame.first_cycle);
+  entry.last_cycle = frame.last_cycle;
+  return frame.len >= at + 3 && {frame.head[at], frame.head[at+1]} == 16'h88f7 && entry.msg_type < 8 &&
+         !frame.tuser && frame.len >= at + 2 && frame.len <= 1518;
+endfunction
+
+// An egress event needs the sent EtherType, a messageType below 8 and six beats
+function automatic bit egress_event(port_frame_t frame, output ts_entry_t entry);
+  bit has_tag = frame.head[12] == 8'h81 && frame.head[13] == 8'h00;
+  int at = has_tag ? 16 : 12;
+  entry.port = frame.port;
+  entry.msg_type = frame.head[at+2] & 15;
+  entry.seq_id = (int'(frame.head[at+32]) << 8) | frame.head[at+33];
+  entry.seq_known = 1'b1;
+  entry.stamp = ptp_units(frame.first_cycle);
+  entry.last_cycle = frame.last_cycle;
+  return frame.len > 40 && {frame.head[at], frame.head[at+1]} == 16'h88f7 && entry.msg_type < 8;
+endfunction
+
+// Reports of one cycle enter in ascending port order
+function automatic void sort_entries(ref ts_entry_t entries[$]);
+  for (int i = 1; i < entries.size(); i++)
+    for (int j = i; j > 0; j--) begin
+      ts_entry_t a = entries[j-1], b = entries[j];
+      if (a.last_cycle > b.last_cycle || (a.last_cycle == b.last_cycle && a.port > b.port)) begin
+        entries[j-1] = b;
+        entries[j] = a;
+      end
+    end
+endfunction
+
+// Events of the frames captured since the last call
+function automatic void new_events(int side, ref ts_entry_t entries[$]);
+  entries.delete();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    while (capture_checked[side][p] < captured[side][p].size()) begin
+      ts_entry_t entry;
+      bit is_event;
+      if (side == 0) is_event = ingress_event(captured[side][p][capture_checked[side][p]], entry);
+      else is_event = egress_event(captured[side][p][capture_checked[side][p]], entry);
+      if (is_event) entries.push_back(entry);
+      capture_checked[side][p]++;
+    end
+  end
+  sort_entries(entries);
+endfunction
+
+task automatic pop_timestamp(int side, output logic [31:0] info, output logic [95:0] stamp);
+  logic [15:0] base = side ? ADDR_TS_OUT_INFO : ADDR_TS_IN_INFO;
+  regs.read(base, info);
+  for (int word = 0; word < 3; word++) regs.read(base + 16'(4 * (word + 1)), stamp[32*word+:32]);
+endtask
+
+// Pops the FIFO of one side and compares it with the expected entries, the
+// first keep of them in order. Then the FIFO must be empty.
+task automatic check_fifo(int side, ts_entry_t expected[$], int keep, string where);
+  string name = side ? "egress" : "ingress";
+  logic [31:0] info;
+  logic [95:0] stamp, last_stamp;
+  for (int i = 0; i < keep && i < expected.size(); i++) begin
+    ts_entry_t entry = expected[i];
+    pop_timestamp(side, info, stamp);
+    check(info[31] && info[27:24] == 4'(entry.port) && info[19:16] == 4'(entry.msg_type) &&
+          (!entry.seq_known || info[15:0] == 16'(entry.seq_id)),
+          $sformatf("%s %s entry %0d: INFO %08h, expected port %0d messageType %0d sequenceId %04h", where, name, i,
+                    info, entry.port, entry.msg_type, entry.seq_id));
+    check(stamp == 96'(entry.stamp),
+          $sformatf("%s %s entry %0d (port %0d sequenceId %04h): time %04h_%016h, expected %016h", where, name, i,
+                    entry.port, entry.seq_id, stamp[79:64], stamp[63:0], entry.stamp));
+    last_stamp = stamp;
+  end
+
+  // an empty FIFO reads zero and keeps the TIME words
+  pop_timestamp(side, info, stamp);
+  check(info == 32'h0, $sformatf("%s %s FIFO: INFO %08h after the expected entries", where, name, info));
+  if (expected.size() > 0)
+    check(stamp == last_stamp, $sformatf("%s %s FIFO: TIME words changed by a read of the empty FIFO", where, name));
+endtask
+
+// gPTP event frames stamped at ingress and egress under a trimmed gPTP rate
+task automatic test_ptp_timestamps();
+  int fast_ports[5] = '{NUM_PORTS - 5, NUM_PORTS - 4, NUM_PORTS - 3, NUM_PORTS - 2, NUM_PORTS - 1};
+  ts_entry_t rx_events[$], tx_events[$];
+  logic [31:0] status;
+  int seq = 16'h1230;
+  bring_up();
+  learn_stations(1);
+  frame_capture_on = 1'b1;
+  set_ptp_incr(32'h0320_0123);
+  check_ptp_now("trimmed rate");
+  regs.write(REG_IRQ_STATUS, 32'h7f);
+
+  // event and general messages, tagged and untagged, one port at a time
+  for (int n = 0; n < 12; n++) begin
+    int from = (3 * n) % NUM_PORTS, to = (from + 1 + n % 3) % NUM_PORTS;
+    int vid = (n % 2) ? 1 : -1;
+    int msg_type = (n % 4 == 3) ? 8 + n % 8 : n % 8;
+    send(from, ptp_frame(from, mac_of(to), 60 + 37 * n, vid, msg_type, seq++));
+    if (n % 4 == 1) send(from, frame_to(from, mac_of(to), 90, vid));
+  end
+
+  // an errored event frame, and one of 40 bytes that is too short to be
+  // stamped at egress and whose sequenceId is past its end
+  begin
+    gg_frame frame = ptp_frame(0, mac_of(1), 100, -1, 2, seq++);
+    frame.tuser = 1'b1;
+    send(0, frame);
+    send(2, ptp_frame(2, mac_of(3), 40, -1, 1, seq++));
+  end
+  drain();
+  new_events(0, rx_events);
+  new_events(1, tx_events);
+  $display("round 1: %0d ingress and %0d egress events", rx_events.size(), tx_events.size());
+  check(rx_events.size() >= 8 && tx_events.size() >= 7, "too few event frames in round 1");
+  regs.read(REG_IRQ_STATUS, status);
+  check(status[IRQ_TS_IN_AVAIL] && status[IRQ_TS_OUT_AVAIL],
+        $sformatf("IRQ_STATUS %08h with both FIFOs holding entries", status));
+  check_fifo(0, rx_events, 16, "round 1");
+  check_fifo(1, tx_events, 16, "round 1");
+
+  // AVAIL comes back while a FIFO holds an entry and stays clear once empty
+  regs.write(REG_IRQ_STATUS, 32'h0c);
+  regs.read(REG_IRQ_STATUS, status);
+  check(!status[IRQ_TS_IN_AVAIL] && !status[IRQ_TS_OUT_AVAIL],
+        $sformatf("IRQ_STATUS %08h after both FIFOs were emptied and cleared", status));
+
+  // equal frames on the fast ports, queued in one cycle, end in one cycle
+  for (int round = 0; round < 3; round++) begin
+    @(negedge clk);
+    foreach (fast_ports[i]) begin
+      int from = fast_ports[i], to = fast_ports[(i + 1 + round) % 5];
+      send(from, ptp_frame(from, mac_of(to), 64 + 8 * round, round == 1 ? 1 : -1, i, seq++));
+    end
+    drain();
+    new_events(0, rx_events);
+    new_events(1, tx_events);
+    begin
+      int same = 0;
+      for (int i = 1; i < rx_events.size(); i++) if (rx_events[i].last_cycle == rx_events[i-1].last_cycle) same++;
+      check(same > 0, $sformatf("round %0d: no two event frames ended in one cycle", round + 2));
+    end
+    check_fifo(0, rx_events, 16, $sformatf("round %0d", round + 2));
+    check_fifo(1, tx_events, 16, $sformatf("round %0d", round + 2));
+  end
+  check_ptp_now("end");
+endtask
+
+// Both FIFOs overflow. The first 16 reports stay, the rest are dropped and
+// set the overflow causes, which drive irq when enabled.
+task automatic test_ptp_ts_overflow();
+  int fast_ports[5] = '{NUM_PORTS - 5, NUM_PORTS - 4, NUM_PORTS - 3, NUM_PORTS - 2, NUM_PORTS - 1};
+  ts_entry_t rx_events[$], tx_events[$];
+  logic [31:0] status;
+  int seq = 16'h4000;
+  bring_up();
+  learn_stations(1);
+  frame_capture_on = 1'b1;
+  regs.write(REG_IRQ_ENABLE, (1 << IRQ_TS_IN_OVF) | (1 << IRQ_TS_OUT_OVF));
+  regs.write(REG_IRQ_STATUS, 32'h7f);
+  repeat (2) @(posedge clk);
+  check(irq === 1'b0, "irq high with every cause cleared");
+
+  // events in VLAN 50, which has no members, are stamped at ingress only
+  send(fast_ports[0], ptp_frame(fast_ports[0], mac_of(0), 80, 50, 0, seq++));
+  drain();
+  regs.read(REG_IRQ_STATUS, status);
+  check(status[6:0] == 7'(1 << IRQ_TS_IN_AVAIL), $sformatf("IRQ_STATUS %08h with one ingress entry", status));
+  check(irq === 1'b0, "irq high for a cause that is not enabled");
+
+  for (int n = 0; n < 19; n++) begin
+    int from = fast_ports[n % 5];
+    send(from, ptp_frame(from, mac_of(0), 64 + 16 * (n % 3), 50, n % 8, seq++));
+  end
+  drain();
+  new_events(0, rx_events);
+  new_events(1, tx_events);
+  check(rx_events.size() == 20 && tx_events.size() == 0,
+        $sformatf("%0d ingress and %0d egress events, expected 20 and 0", rx_events.size(), tx_events.size()));
+  regs.read(REG_IRQ_STATUS, status);
+  check(status[IRQ_TS_IN_OVF] && status[IRQ_TS_IN_AVAIL] && !status[IRQ_TS_OUT_OVF] && !status[IRQ_TS_OUT_AVAIL],
+        $sformatf("IRQ_STATUS %08h after 20 ingress events", status));
+  check(irq === 1'b1, "irq low with TS_IN_OVF set and enabled");
+  check_fifo(0, rx_events, 16, "ingress overflow");
+
+  // the overflow clears, AVAIL stays clear on the empty FIFO, irq falls
+  regs.write(REG_IRQ_STATUS, (1 << IRQ_TS_IN_OVF) | (1 << IRQ_TS_IN_AVAIL));
+  regs.read(REG_IRQ_STATUS, status);
+  check(status[6:0] == 7'h0, $sformatf("IRQ_STATUS %08h after the ingress causes were cleared", status));
+  check(irq === 1'b0, "irq still high after TS_IN_OVF was cleared");
+
+  // two broadcast events give an egress report on every other port
+  send(fast_ports[1], ptp_frame(fast_ports[1], 48'hff_ff_ff_ff_ff_ff, 70, -1, 3, seq++));
+  send(fast_ports[1], ptp_frame(fast_ports[1], 48'hff_ff_ff_ff_ff_ff, 90, 1, 1, seq++));
+  drain();
+  new_events(0, rx_events);
+  new_events(1, tx_events);
+  check(tx_events.size() == 2 * (NUM_PORTS - 1), $sformatf("%0d egress events", tx_events.size()));
+  regs.read(REG_IRQ_STATUS, status);
+  check(status[IRQ_TS_OUT_OVF] == (tx_events.size() > 16) && !status[IRQ_TS_IN_OVF] && status[IRQ_TS_IN_AVAIL],
+        $sformatf("IRQ_STATUS %08h after %0d egress events", status, tx_events.size()));
+  check(irq === (tx_events.size() > 16), $sformatf("irq %b after the egress burst", irq));
+
+  // AVAIL is set again at once while entries remain
+  regs.write(REG_IRQ_STATUS, 1 << IRQ_TS_OUT_AVAIL);
+  regs.read(REG_IRQ_STATUS, status);
+  check(status[IRQ_TS_OUT_AVAIL], "TS_OUT_AVAIL stayed clear with entries in the egress FIFO");
+  check_fifo(1, tx_events, 16, "egress overflow");
+  check_fifo(0, rx_events, 16, "after the egress burst");
+  regs.write(REG_IRQ_STATUS, 32'h7f);
+  repeat (2) @(posedge clk);
+  check(irq === 1'b0, "irq still high after every cause was cleared");
+endtask
+
+function automatic bit is_feature_test(string name);
+  return name == "ptp_timestamps" || name == "ptp_ts_overflow";
+endfunction
+
+task automatic run_feature_test(string name);
+  case (name)
+    "ptp_timestamps": test_ptp_timestamps();
+    "ptp_ts_overflow": test_ptp_ts_overflow();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
