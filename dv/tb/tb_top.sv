@@ -239,6 +239,7 @@ module tb_top
   `include "gg_tests_review.svh"
   `include "gg_tests_mutants.svh"
   `include "gg_tests_features.svh"
+  `include "gg_tests_regbus.svh"
 
   initial begin
     string name;
@@ -269,6 +270,7 @@ module tb_top
              NUM_PORTS, NUM_INST, NUM_CELLS, EN_SGATE, EN_CBS, EN_TAS);
     if (is_mutant_test(name)) run_mutant_test(name);
     else if (is_feature_test(name)) run_feature_test(name);
+    else if (is_regbus_test(name)) run_regbus_test(name);
     else run_test(name);
     finish_test();
   end

@@ -1,0 +1,338 @@
+// Top-level tests of the register bus timing and of table command range checks
+
+`include "gg_axil_rand.svh"
+
+gg_axil_rand bus;
+
+// Cycle in which init_done rises after the last reset
+function automatic longint init_cycle();
+  return reset_release_cycle + TIME_ZERO_DELAY + gg_init_cycles(NUM_CELLS);
+endfunction
+
+// Bus rules, checked on every cycle while bus_watch_on is set
+bit bus_watch_on;
+bit b_owed, r_owed;
+longint write_cycle_h, read_cycle_t;
+logic watch_bvalid, watch_bready, watch_rvalid, watch_rready;
+logic [1:0] watch_bresp, watch_rresp;
+logic [31:0] watch_rdata;
+int bus_rule_errors;
+
+function automatic void bus_rule(bit ok, string message);
+  if (!ok) bus_rule_errors++;
+  check(ok, message);
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n || !bus_watch_on) begin
+    b_owed = 1'b0;
+    r_owed = 1'b0;
+    watch_bvalid = 1'b0;
+    watch_rvalid = 1'b0;
+  end else begin
+    automatic bit aw_handshake = axil_if.awvalid && axil_if.awready === 1'b1;
+    automatic bit ar_handshake = axil_if.arvalid && axil_if.arready === 1'b1;
+
+    // nothing is taken before init_done
+    if (cycle < init_cycle())
+      bus_rule(axil_if.awready !== 1'b1 && axil_if.wready !== 1'b1 && axil_if.arready !== 1'b1,
+               $sformatf("ready high %0d cycles before init_done", init_cycle() - cycle));
+
+    // AWREADY and WREADY together, only with both valids and no response waiting
+    bus_rule(axil_if.awready === axil_if.wready,
+             $sformatf("AWREADY %b and WREADY %b differ", axil_if.awready, axil_if.wready));
+    if (axil_if.awready === 1'b1)
+      bus_rule(axil_if.awvalid && axil_if.wvalid && !b_owed,
+               $sformatf("AWREADY high with AWVALID %b WVALID %b, response owed %b", axil_if.awvalid,
+                         axil_if.wvalid, b_owed));
+
+    // write responses in cycle H + 1, held until taken
+    if (watch_bvalid && !watch_bready)
+      bus_rule(axil_if.bvalid === 1'b1 && axil_if.bresp === watch_bresp, "write response changed before BREADY");
+    if (axil_if.bvalid === 1'b1) begin
+      bus_rule(b_owed, "BVALID without a write");
+      if (!watch_bvalid)
+        bus_rule(cycle == write_cycle_h + 1,
+                 $sformatf("BVALID rises %0d cycles after the write cycle", cycle - write_cycle_h));
+    end else if (b_owed) begin
+      bus_rule(cycle != write_cycle_h + 1, "BVALID low in the cycle after the write cycle");
+    end
+    if (axil_if.bvalid === 1'b1 && axil_if.bready) b_owed = 1'b0;
+    if (aw_handshake) begin
+      b_owed = 1'b1;
+      write_cycle_h = cycle;
+    end
+
+    // reads: ARREADY high whenever no read is in progress, RVALID in T + 3
+    if (cycle >= init_cycle())
+      bus_rule(axil_if.arready === !r_owed,
+               $sformatf("ARREADY %b with a read in progress %b", axil_if.arready, r_owed));
+    if (watch_rvalid && !watch_rready)
+      bus_rule(axil_if.rvalid === 1'b1 && axil_if.rresp === watch_rresp && axil_if.rdata === watch_rdata,
+               "read response changed before RREADY");
+    if (axil_if.rvalid === 1'b1) begin
+      bus_rule(r_owed, "RVALID without a read");
+      if (!watch_rvalid)
+        bus_rule(cycle == read_cycle_t + 3,
+                 $sformatf("RVALID rises %0d cycles after the AR handshake", cycle - read_cycle_t));
+    end else if (r_owed) begin
+      bus_rule(cycle != read_cycle_t + 3, "RVALID low 3 cycles after the AR handshake");
+    end
+    if (axil_if.rvalid === 1'b1 && axil_if.rready) r_owed = 1'b0;
+    if (ar_handshake) begin
+      r_owed = 1'b1;
+      read_cycle_t = cycle;
+    end
+
+    watch_bvalid = axil_if.bvalid === 1'b1;
+    watch_bready = axil_if.bready;
+    watch_bresp = axil_if.bresp;
+    watch_rvalid = axil_if.rvalid === 1'b1;
+    watch_rready = axil_if.rready;
+    watch_rresp = axil_if.rresp;
+    watch_rdata = axil_if.rdata;
+  end
+end
+
+// Registers the random accesses use. A write lands at the end of its write
+// cycle H and a read sees every write with H at or before its AR handshake.
+typedef enum {
+  REG_KIND_RW,
+  REG_KIND_CONST,
+  REG_KIND_NOW,
+  REG_KIND_NOW_HIGH,
+  REG_KIND_PTP_NOW,
+  REG_KIND_PTP_HIGH,
+  REG_KIND_UNLISTED
+} reg_kind_e;
+
+typedef struct {
+  logic [15:0] addr;
+  reg_kind_e kind;
+  logic [31:0] mask;
+  logic [31:0] value;
+} reg_desc_t;
+
+reg_desc_t reg_table[$];
+logic [15:0] unlisted_addr[] = '{16'h0018, 16'h001C, 16'h003C, 16'h0054, 16'h005C, 16'h0084, 16'h008C, 16'h0098,
+                                16'h00FC, 16'h0160, 16'h0200, 16'h1000, 16'hFFFC};
+
+function automatic void add_reg(logic [15:0] addr, reg_kind_e kind, logic [31:0] mask, logic [31:0] value);
+  reg_desc_t desc;
+  desc.addr = addr;
+  desc.kind = kind;
+  desc.mask = mask;
+  desc.value = value;
+  reg_table.push_back(desc);
+endfunction
+
+function automatic void build_reg_table();
+  reg_table.delete();
+  add_reg(REG_ID, REG_KIND_CONST, 0, ID_VALUE);
+  add_reg(REG_BUILD, REG_KIND_CONST, 0, 32'(NUM_PORTS) | (32'(NUM_INST) << 16));
+  add_reg(REG_BUILD_CELLS, REG_KIND_CONST, 0, 32'(NUM_CELLS));
+  add_reg(REG_STATUS, REG_KIND_CONST, 0, 32'h1);
+  add_reg(REG_IRQ_STATUS, REG_KIND_CONST, 0, 32'h0);
+  add_reg(REG_IRQ_ENABLE, REG_KIND_RW, 32'h7f, 0);
+  add_reg(REG_MAX_FRAME_LEN, REG_KIND_RW, 32'h3fff, 32'd1518);
+  add_reg(REG_AGE_PERIOD, REG_KIND_RW, 32'hffff_ffff, 0);
+  add_reg(REG_TIME_INCR, REG_KIND_CONST, 0, TIME_INCR_RESET);
+  add_reg(ADDR_PTP_INCR, REG_KIND_CONST, 0, TIME_INCR_RESET);
+  add_reg(ADDR_PTP_STEP0, REG_KIND_RW, 32'hffff_ffff, 0);
+  add_reg(ADDR_PTP_STEP1, REG_KIND_RW, 32'hffff_ffff, 0);
+  add_reg(REG_NOW0, REG_KIND_NOW, 0, 0);
+  add_reg(REG_NOW1, REG_KIND_NOW_HIGH, 0, 0);
+  add_reg(ADDR_PTP_NOW0, REG_KIND_PTP_NOW, 0, 0);
+  add_reg(ADDR_PTP_NOW1, REG_KIND_PTP_HIGH, 0, 0);
+  add_reg(ADDR_PTP_NOW2, REG_KIND_PTP_HIGH, 0, 0);
+  for (int word = 0; word < 8; word++) add_reg(REG_STAGE0 + 16'(4 * word), REG_KIND_RW, 32'hffff_ffff, 0);
+  add_reg(REG_CMD, REG_KIND_CONST, 0, 0);
+  add_reg(REG_CNT_CTRL, REG_KIND_CONST, 0, 0);
+  add_reg(REG_CNT_SEL, REG_KIND_RW, 32'h8000_ffff, 0);
+  for (int word = 0; word < 16; word++) add_reg(REG_CNT_DATA0 + 16'(4 * word), REG_KIND_CONST, 0, 0);
+  for (int word = 0; word < 8; word++) add_reg(16'h0140 + 16'(4 * word), REG_KIND_CONST, 0, 0);
+  foreach (unlisted_addr[i]) add_reg(unlisted_addr[i], REG_KIND_UNLISTED, 0, 0);
+endfunction
+
+function automatic int find_reg(logic [15:0] addr);
+  foreach (reg_table[i]) if (reg_table[i].addr == {addr[15:2], 2'b00}) return i;
+  return -1;
+endfunction
+
+// Writes that may be generated at random: never TIME_INCR, PTP_INCR, the
+// step trigger, CMD or CNT_CTRL, which act on the core
+function automatic logic [15:0] random_write_addr();
+  int pick;
+  do pick = $urandom_range(reg_table.size() - 1);
+  while (reg_table[pick].kind != REG_KIND_RW && $urandom_range(3) != 0 ||
+         reg_table[pick].addr inside {REG_TIME_INCR, ADDR_PTP_INCR, REG_CMD, REG_CNT_CTRL, REG_IRQ_STATUS});
+  return reg_table[pick].addr;
+endfunction
+
+function automatic logic [15:0] random_read_addr();
+  return reg_table[$urandom_range(reg_table.size() - 1)].addr;
+endfunction
+
+// Compares every finished access of the random master with the register
+// rules. Writes count from their write cycle, the later of the two handshakes.
+longint now_latched, ptp_latched;
+int same_cycle_reads;
+int checked_reads;
+
+function automatic void check_accesses(string where, int from_write, int from_read);
+  int w = from_write;
+  for (int r = from_read; r < bus.reads.size(); r++) begin
+    axil_access_t access = bus.reads[r];
+    int index = find_reg(access.addr);
+    logic [31:0] expected = 0;
+    logic [1:0] expected_resp = 2'b00;
+    reg_desc_t desc;
+    if (access.resp_cycle < 0) begin
+      fail($sformatf("%s: read %0d of %04h got no response", where, r, access.addr));
+      continue;
+    end
+    desc = reg_table[index];
+    checked_reads++;
+    for (int i = 0; i < bus.writes.size(); i++)
+      if (bus.writes[i].addr_cycle == access.addr_cycle && find_reg(bus.writes[i].addr) == index) same_cycle_reads++;
+    case (desc.kind)
+      REG_KIND_RW: begin
+        expected = desc.value;
+        for (int i = 0; i < bus.writes.size(); i++)
+          if (bus.writes[i].resp_cycle >= 0 && find_reg(bus.writes[i].addr) == index &&
+              bus.writes[i].addr_cycle <= access.addr_cycle && bus.writes[i].data_cycle <= access.addr_cycle)
+            expected = bus.writes[i].data & desc.mask;
+      end
+      REG_KIND_CONST: expected = desc.value;
+      REG_KIND_NOW: begin
+        now_latched = gg_model_time_at(access.addr_cycle + 1);
+        expected = now_latched[31:0];
+      end
+      REG_KIND_NOW_HIGH: expected = {16'h0, now_latched[47:40], now_latched[39:32]};
+      REG_KIND_PTP_NOW: begin
+        ptp_latched = ptp_units(access.addr_cycle + 1);
+        expected = ptp_latched[31:0];
+      end
+      REG_KIND_PTP_HIGH: expected = (desc.addr == ADDR_PTP_NOW1) ? ptp_latched[63:32] : 32'h0;
+      REG_KIND_UNLISTED: expected_resp = 2'b10;
+      default: ;
+    endcase
+    check(access.rdata == expected && access.resp == expected_resp,
+          $sformatf("%s: read of %04h with AR in cycle %0d: %08h response %0d, expected %08h response %0d", where,
+                    access.addr, access.addr_cycle, access.rdata, access.resp, expected, expected_resp));
+  end
+  for (int i = from_write; i < bus.writes.size(); i++) begin
+    axil_access_t access = bus.writes[i];
+    int index = find_reg(access.addr);
+    logic [1:0] expected_resp = (reg_table[index].kind == REG_KIND_UNLISTED) ? 2'b10 : 2'b00;
+    if (access.resp_cycle < 0) begin
+      fail($sformatf("%s: write %0d to %04h got no response", where, i, access.addr));
+      continue;
+    end
+    check(access.resp == expected_resp, $sformatf("%s: write to %04h got response %0d, expected %0d", where,
+                                                  access.addr, access.resp, expected_resp));
+  end
+  check(bus.b_next == bus.writes.size() && bus.r_next == bus.reads.size(),
+        $sformatf("%s: %0d write and %0d read responses for %0d writes and %0d reads", where, bus.b_next,
+                  bus.r_next, bus.writes.size(), bus.reads.size()));
+endfunction
+
+// Random reads and writes, interleaved, until all have answered
+task automatic random_accesses(string where, int count, int aw_delay, int w_delay, int ar_delay, int ready_percent);
+  int first_write = bus.writes.size(), first_read = bus.reads.size(), waited = 0;
+  bus.aw_delay = aw_delay;
+  bus.w_delay = w_delay;
+  bus.ar_delay = ar_delay;
+  bus.bready_percent = ready_percent;
+  bus.rready_percent = ready_percent;
+  for (int n = 0; n < count; n++) begin
+    if ($urandom_range(1)) bus.write(random_write_addr(), $urandom());
+    else bus.read(random_read_addr());
+  end
+  while (!bus.done() && waited < 50 * count + 1000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check_accesses(where, first_write, first_read);
+endtask
+
+// Reset, then a write and a read of one register offered in the first cycle
+// after reset. Both are taken in the cycle init_done rises, the write first.
+task automatic first_cycle_access(string where);
+  int first_write, first_read;
+  logic [31:0] value = 32'h0000_0055 ^ 32'($urandom_range(16'h7f));
+  bus.release_bus();
+  bus.forget();
+  apply_reset();
+  ptp_tracker_reset();
+  now_latched = 0;
+  ptp_latched = 0;
+  first_write = bus.writes.size();
+  first_read = bus.reads.size();
+  bus.write(REG_IRQ_ENABLE, value);
+  bus.read(REG_IRQ_ENABLE);
+  bus.active = 1'b1;
+  bus.offer_now();
+  while (!bus.done() && cycle < init_cycle() + 100) @(posedge clk);
+  in_reset = 1'b0;
+  check(bus.writes[first_write].addr_cycle == init_cycle() && bus.writes[first_write].data_cycle == init_cycle(),
+        $sformatf("%s: first write taken in cycles %0d and %0d, init_done rises in %0d", where,
+                  bus.writes[first_write].addr_cycle, bus.writes[first_write].data_cycle, init_cycle()));
+  check(bus.reads[first_read].addr_cycle == init_cycle(),
+        $sformatf("%s: first read taken in cycle %0d, init_done rises in %0d", where,
+                  bus.reads[first_read].addr_cycle, init_cycle()));
+  check_accesses(where, first_write, first_read);
+endtask
+
+task automatic test_regbus_random();
+  int rounds = 300;
+  void'($value$plusargs("accesses=%d", rounds));
+  build_reg_table();
+  bus = new(axil_if);
+  fork
+    bus.run();
+  join_none
+  bus_watch_on = 1'b1;
+  first_cycle_access("after reset");
+
+  // every channel random, then back to back, then AW well ahead of W and W
+  // well ahead of AW
+  random_accesses("random timing", rounds, 4, 4, 4, 60);
+  random_accesses("back to back", rounds / 2, 0, 0, 0, 100);
+  random_accesses("AW first", rounds / 4, 0, 8, 2, 80);
+  random_accesses("W first", rounds / 4, 8, 0, 2, 80);
+  random_accesses("slow responses", rounds / 4, 1, 1, 1, 15);
+
+  // a reset in mid-access drops every access without a response
+  for (int n = 0; n < 40; n++) begin
+    if (n % 2) bus.write(random_write_addr(), $urandom());
+    else bus.read(random_read_addr());
+  end
+  bus.aw_delay = 1;
+  bus.w_delay = 1;
+  bus.ar_delay = 1;
+  bus.bready_percent = 30;
+  bus.rready_percent = 30;
+  repeat (30 + $urandom_range(20)) @(posedge clk);
+  check(!bus.done(), "every access finished before the reset");
+  first_cycle_access("after a reset in mid-access");
+  random_accesses("after the second reset", rounds / 2, 3, 3, 3, 60);
+
+  bus.release_bus();
+  bus_watch_on = 1'b0;
+  $display("%0d reads checked, %0d of them taken in the write cycle of a write to the same register", checked_reads,
+           same_cycle_reads);
+  check(same_cycle_reads > 0, "no read met a write to its register in one cycle");
+  check(bus_rule_errors == 0, $sformatf("%0d bus rule violations", bus_rule_errors));
+endtask
+
+function automatic bit is_regbus_test(string name);
+  return name == "regbus_random";
+endfunction
+
+task automatic run_regbus_test(string name);
+  case (name)
+    "regbus_random": test_regbus_random();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
