@@ -409,14 +409,202 @@ task automatic test_ptp_ts_overflow();
   check(irq === 1'b0, "irq still high after every cause was cleared");
 endtask
 
+// FDB aging against our own copy of the visit order. Each tick visits the
+// next set, and a learned entry goes at the second visit of its set after its
+// last refresh. The reference model does not age, so every removal we predict
+// is handed to it as a write of an empty entry in the cycle of the visit.
+typedef struct {
+  longint mac;
+  int port;
+  int set;
+  bit valid;
+  bit hit;
+  longint removed_cycle;
+} aged_station_t;
+
+aged_station_t aged_stations[$];
+longint aging_start;
+longint aging_period;
+localparam int AGING_MARGIN = 150;
+
+function automatic int aged_index(longint mac);
+  foreach (aged_stations[i]) if (aged_stations[i].mac == mac) return i;
+  return -1;
+endfunction
+
+function automatic void track_station(longint mac, int port, bit hit);
+  aged_station_t station;
+  station.mac = mac;
+  station.port = port;
+  station.set = gg_model_fdb_set(mac, 1);
+  station.valid = 1'b1;
+  station.hit = hit;
+  station.removed_cycle = -1;
+  foreach (aged_stations[i])
+    check(aged_stations[i].set != station.set, $sformatf("stations %012h and %012h share FDB set %0d",
+                                                        aged_stations[i].mac, mac, station.set));
+  aged_stations.push_back(station);
+endfunction
+
+function automatic longint visit_cycle(int set, int round);
+  return aging_start + (longint'(set) + longint'(FDB_SETS) * round) * aging_period;
+endfunction
+
+task automatic aging_shadow();
+  for (longint tick = 0;; tick++) begin
+    int set = int'(tick % FDB_SETS);
+    longint at = aging_start + tick * aging_period;
+    int found = -1;
+    foreach (aged_stations[i]) if (aged_stations[i].set == set) found = i;
+    if (found < 0) continue;
+    while (cycle < at) @(posedge clk);
+    if (!aged_stations[found].valid) continue;
+    if (aged_stations[found].hit) begin
+      aged_stations[found].hit = 1'b0;
+    end else begin
+      commit_t commit;
+      aged_stations[found].valid = 1'b0;
+      aged_stations[found].removed_cycle = at;
+      commit.due = cycle;
+      commit.table_id = TBL_FDB;
+      commit.index = set * FDB_WAYS;
+      commit.data = '0;
+      commit_queue.push_back(commit);
+    end
+  end
+endtask
+
+// True when no tracked set is visited from AGING_MARGIN cycles before at to
+// room + AGING_MARGIN cycles after it
+function automatic bit aging_clear(longint at, int room);
+  longint round = longint'(FDB_SETS) * aging_period;
+  foreach (aged_stations[i]) begin
+    longint offset = (at - visit_cycle(aged_stations[i].set, 0)) % round;
+    if (offset < 0) offset += round;
+    if (offset < AGING_MARGIN || offset > round - room - AGING_MARGIN) return 0;
+  end
+  return 1;
+endfunction
+
+task automatic wait_aging_clear(int room);
+  while (!aging_clear(cycle, room)) @(posedge clk);
+endtask
+
+// A frame from a tracked station, finished well clear of any visit. Its SA
+// refreshes the station or learns it again in way 0.
+task automatic send_clear(int from, longint da);
+  int index = aged_index(mac_of(from));
+  wait_aging_clear(400);
+  send(from, frame_to(from, da, 64 + 4 * (next_tag % 9)));
+  while (!rx_drv[from].idle()) @(posedge clk);
+  repeat (60) @(posedge clk);
+  if (index >= 0) begin
+    aged_stations[index].valid = 1'b1;
+    aged_stations[index].hit = 1'b1;
+  end
+endtask
+
+task automatic check_fdb_entry(longint mac, string where);
+  int index = aged_index(mac);
+  aged_station_t station = aged_stations[index];
+  bit [255:0] entry;
+  wait_aging_clear(200);
+  regs.table_read(TBL_FDB, station.set * FDB_WAYS, entry);
+  if (station.valid)
+    check(entry[60] && entry[47:0] == mac[47:0] && entry[59:48] == 12'd1 && !entry[61] && entry[62] == station.hit &&
+          entry[79:64] == 16'(1 << station.port) && entry[83:80] == 4'(station.port),
+          $sformatf("%s: FDB entry of %012h reads %021h, expected hit %0d port %0d", where, mac, entry[83:0],
+                    station.hit, station.port));
+  else
+    check(!entry[60], $sformatf("%s: FDB entry of %012h still valid (%021h)", where, mac, entry[83:0]));
+endtask
+
+task automatic test_fdb_aging();
+  int sender = NUM_PORTS - 5, passive = 0, active = 1, soft_port = 3;
+  longint soft_mac = mac_of(20);
+  longint round;
+  bit [255:0] entry;
+  bring_up();
+  learn_stations();
+  for (int p = 0; p < NUM_PORTS; p++) track_station(mac_of(p), p, 1'b1);
+
+  // a learned-kind entry written by software with its hit bit clear
+  entry = fdb_entry(soft_mac, 1, 1 << soft_port, 1'b0, soft_port);
+  entry[62] = 1'b0;
+  regs.table_write(TBL_FDB, gg_model_fdb_set(soft_mac, 1) * FDB_WAYS, entry);
+  track_station(soft_mac, soft_port, 1'b0);
+
+  aging_period = 4;
+  round = longint'(FDB_SETS) * aging_period;
+  regs.write(REG_AGE_PERIOD, 32'(aging_period));
+  aging_start = axil.last_write_cycle + 1;
+  fork
+    aging_shadow();
+  join_none
+
+  // before the first visits every entry forwards
+  send_clear(sender, soft_mac);
+  send_clear(sender, mac_of(passive));
+  check_fdb_entry(soft_mac, "before the first visit");
+
+  // the first visit removes the entry written with hit clear and clears the
+  // hit bits of the others
+  wait_aging_clear(round / 2);
+  while (cycle < visit_cycle(aged_stations[aged_index(soft_mac)].set, 0) + AGING_MARGIN) @(posedge clk);
+  wait_aging_clear(400);
+  check_fdb_entry(soft_mac, "after the first visit");
+  check_fdb_entry(mac_of(passive), "after the first visit");
+  send_clear(sender, soft_mac);
+  send_clear(active, mac_of(passive));
+
+  // the passive station is still there just before its second visit and
+  // gone just after it, while the active station stays
+  begin
+    int set = aged_stations[aged_index(mac_of(passive))].set;
+    longint second = visit_cycle(set, 1);
+    while (cycle < second - 3 * AGING_MARGIN) @(posedge clk);
+    regs.table_read(TBL_FDB, set * FDB_WAYS, entry);
+    check(entry[60] && axil.last_write_cycle < second - AGING_MARGIN,
+          $sformatf("passive station's entry %021h, read in cycle %0d, its second visit is due in %0d", entry[83:0],
+                    axil.last_write_cycle, second));
+    while (cycle < second + AGING_MARGIN) @(posedge clk);
+    regs.table_read(TBL_FDB, set * FDB_WAYS, entry);
+    check(!entry[60], $sformatf("passive station's entry %021h still valid after its second visit", entry[83:0]));
+  end
+  check_fdb_entry(mac_of(active), "after the passive station aged");
+  send_clear(sender, mac_of(passive));
+  send_clear(sender, mac_of(active));
+
+  // the active station keeps sending every half round and never ages, the
+  // passive one learns again
+  send_clear(passive, mac_of(sender));
+  send_clear(sender, mac_of(passive));
+  for (int n = 0; n < 6; n++) begin
+    repeat (round / 2) @(posedge clk);
+    send_clear(active, mac_of(sender));
+  end
+  check_fdb_entry(mac_of(active), "after three rounds");
+  send_clear(sender, mac_of(active));
+  send_clear(sender, mac_of(soft_port));
+  begin
+    int removed = 0;
+    foreach (aged_stations[i]) if (aged_stations[i].removed_cycle >= 0) removed++;
+    $display("aging: %0d of %0d tracked entries removed, passive station at cycle %0d", removed,
+             aged_stations.size(), aged_stations[aged_index(mac_of(passive))].removed_cycle);
+    check(aged_stations[aged_index(mac_of(active))].removed_cycle < 0, "the active station was aged out");
+    check(removed >= NUM_PORTS - 2, $sformatf("only %0d entries aged out", removed));
+  end
+endtask
+
 function automatic bit is_feature_test(string name);
-  return name == "ptp_timestamps" || name == "ptp_ts_overflow";
+  return name == "ptp_timestamps" || name == "ptp_ts_overflow" || name == "fdb_aging";
 endfunction
 
 task automatic run_feature_test(string name);
   case (name)
     "ptp_timestamps": test_ptp_timestamps();
     "ptp_ts_overflow": test_ptp_ts_overflow();
+    "fdb_aging": test_fdb_aging();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
