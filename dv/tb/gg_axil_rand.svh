@@ -109,13 +109,13 @@ class gg_axil_rand;
       if (!active) continue;
 
       // address and data of writes
-      if (aw_on && vif.awready === 1'b1) begin
+      if (aw_on && vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
         writes[aw_next].addr_cycle = cycle;
         aw_next++;
         aw_on = 1'b0;
         aw_wait = $urandom_range(aw_delay);
       end
-      if (w_on && vif.wready === 1'b1) begin
+      if (w_on && vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
         writes[w_next].data_cycle = cycle;
         w_next++;
         w_on = 1'b0;
@@ -149,7 +149,7 @@ class gg_axil_rand;
       vif.bready <= ($urandom_range(99) < bready_percent);
 
       // reads
-      if (ar_on && vif.arready === 1'b1) begin
+      if (ar_on && vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
         reads[ar_next].addr_cycle = cycle;
         ar_next++;
         ar_on = 1'b0;

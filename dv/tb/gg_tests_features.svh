@@ -1,5 +1,7 @@
 // Top-level tests of gPTP time, event timestamps, FDB aging and the gates on gPTP time
 
+`include "gg_axil_rand.svh"
+
 localparam logic [15:0] ADDR_PTP_INCR = 16'h002C;
 localparam logic [15:0] ADDR_PTP_STEP0 = 16'h0030;
 localparam logic [15:0] ADDR_PTP_STEP1 = 16'h0034;
@@ -596,8 +598,225 @@ task automatic test_fdb_aging();
   end
 endtask
 
+// A write and a read of the random master, the read offered lag cycles after
+// the write. Returns the write cycle H and the AR handshake cycle T.
+gg_axil_rand time_bus;
+
+task automatic write_then_read(logic [15:0] write_addr, logic [31:0] data, logic [15:0] read_addr, int lag,
+                               output longint write_cycle, output longint read_cycle, output logic [31:0] value);
+  int first_write, first_read;
+  if (time_bus == null) begin
+    time_bus = new(axil_if);
+    fork
+      time_bus.run();
+    join_none
+  end
+  time_bus.aw_delay = 0;
+  time_bus.w_delay = 0;
+  time_bus.ar_delay = 0;
+  time_bus.bready_percent = 100;
+  time_bus.rready_percent = 100;
+  first_write = time_bus.writes.size();
+  first_read = time_bus.reads.size();
+  @(posedge clk);
+  time_bus.active = 1'b1;
+  time_bus.write(write_addr, data);
+  time_bus.offer_now();
+  repeat (lag) @(posedge clk);
+  time_bus.read(read_addr);
+  time_bus.offer_now();
+  while (!time_bus.done()) @(posedge clk);
+  time_bus.release_bus();
+  @(posedge clk);
+  write_cycle = time_bus.writes[first_write].addr_cycle;
+  if (time_bus.writes[first_write].data_cycle > write_cycle) write_cycle = time_bus.writes[first_write].data_cycle;
+  read_cycle = time_bus.reads[first_read].addr_cycle;
+  value = time_bus.reads[first_read].rdata;
+  check(time_bus.writes[first_write].resp == 2'b00 && time_bus.reads[first_read].resp == 2'b00,
+        $sformatf("write of %04h or read of %04h failed", write_addr, read_addr));
+endtask
+
+// Frames whose last beat lands in a chosen cycle. A frame queued at the
+// falling edge of an idle fast port ends a fixed number of cycles later.
+int end_delay[16];
+
+task automatic measure_end_delay(int port, longint da, int len, int vid, int pcp);
+  longint queued;
+  int ends = rx_end_cycles[port].size();
+  @(negedge clk);
+  queued = cycle;
+  send(port, frame_to(port, da, len, vid, pcp));
+  while (rx_end_cycles[port].size() == ends) @(posedge clk);
+  end_delay[port] = int'(rx_end_cycles[port][ends] - queued);
+endtask
+
+task automatic send_ending_at(int port, longint end_cycle, longint da, int len, int vid, int pcp);
+  while (cycle < end_cycle - end_delay[port]) @(negedge clk);
+  check(cycle == end_cycle - end_delay[port], $sformatf("port %0d: too late to end a frame in cycle %0d", port,
+                                                        end_cycle));
+  send(port, frame_to(port, da, len, vid, pcp));
+endtask
+
+// The state the reference model applies to a stream gate, handed over after
+// the frames that end in the cycle before the gate shows it
+task automatic model_gate_state_at(int gate, longint shown_cycle, int state);
+  commit_t commit;
+  while (cycle < shown_cycle - 8) @(posedge clk);
+  commit.due = shown_cycle - 1;
+  commit.table_id = TBL_SGATE;
+  commit.index = gate;
+  commit.data = sgate_entry(state);
+  commit_queue.push_back(commit);
+endtask
+
+// Local and gPTP rate trims and gPTP steps, read back in the cycles around
+// each write, then a stream gate and a time-aware gate whose lists run on
+// the stepped and trimmed gPTP time
+task automatic test_ptp_gates();
+  int fast[4] = '{NUM_PORTS - 5, NUM_PORTS - 4, NUM_PORTS - 3, NUM_PORTS - 2};
+  int to = 2, tas_port = 3, gate = 7, handle = 9, pcp = 3;
+  longint write_cycle, read_cycle, expected;
+  logic [31:0] value;
+  int local_incrs[3] = '{32'h0320_0abc, 32'h031f_f000, 32'h0320_0000};
+  int ptp_incrs[2] = '{32'h0328_0000, 32'h0320_4321};
+  bring_up();
+  learn_stations(1);
+  frame_capture_on = 1'b1;
+
+  // local time: a read performed in H + 1 still grows by the old increment
+  for (int n = 0; n < 3; n++) begin
+    write_then_read(REG_TIME_INCR, local_incrs[n], REG_NOW0, n % 2, write_cycle, read_cycle, value);
+    gg_model_set_incr(write_cycle + 1, local_incrs[n], TIME_INCR_FRAC);
+    regs.time_incr = local_incrs[n];
+    expected = gg_model_time_at(read_cycle + 1);
+    check(value == expected[31:0], $sformatf("NOW0 %08h with AR %0d cycles after TIME_INCR, expected %08h", value,
+                                             read_cycle - write_cycle, expected[31:0]));
+    check_local_now("after a local time trim");
+  end
+
+  // gPTP rate
+  foreach (ptp_incrs[n]) begin
+    write_then_read(ADDR_PTP_INCR, ptp_incrs[n], ADDR_PTP_NOW0, n, write_cycle, read_cycle, value);
+    ptp_seg_base.push_back(ptp_acc(write_cycle + 1));
+    ptp_seg_start.push_back(write_cycle + 1);
+    ptp_seg_incr.push_back(longint'(unsigned'(ptp_incrs[n])));
+    expected = ptp_units(read_cycle + 1);
+    check(value == expected[31:0], $sformatf("PTP_NOW0 %08h with AR %0d cycles after PTP_INCR, expected %08h",
+                                             value, read_cycle - write_cycle, expected[31:0]));
+    check_ptp_now("after a gPTP rate trim");
+  end
+
+  // gPTP steps: forward 1.5 ms, back 1.25 us, forward 0.75 ms; tb_ptp_now
+  // first includes a step in cycle H + 2
+  begin
+    longint steps[3] = '{64'd1_500_000 * NS + 64'h1234, -64'd1_250 * NS, 64'd750_000 * NS};
+    foreach (steps[n]) begin
+      longint start;
+      regs.write(ADDR_PTP_STEP0, steps[n][31:0]);
+      regs.write(ADDR_PTP_STEP1, steps[n][63:32]);
+      write_then_read(ADDR_PTP_STEP2, steps[n] < 0 ? 32'h0000_ffff : 32'h0, ADDR_PTP_NOW0, n % 2, write_cycle,
+                      read_cycle, value);
+      start = write_cycle + 2;
+      ptp_seg_base.push_back(ptp_acc(start) + (steps[n] <<< 8));
+      ptp_seg_incr.push_back(ptp_incr_at(start));
+      ptp_seg_start.push_back(start);
+      expected = ptp_units(read_cycle + 1);
+      check(value == expected[31:0], $sformatf("PTP_NOW0 %08h with AR %0d cycles after a step, expected %08h", value,
+                                               read_cycle - write_cycle, expected[31:0]));
+      check_ptp_now("after a gPTP step");
+    end
+  end
+
+  // stream gate on the stepped time: closed 3 us, open 4 us, 7 us cycle
+  begin
+    longint base_ns, boundary_ns[4], shown[4];
+    int states[4] = '{0, 1, 0, 1};
+    int hits[4][4];
+    // stopped and open first, so that the gate shows the same state to the
+    // reference model until the list starts
+    regs.table_write(TBL_SGATE, gate, sgate_entry(1));
+    regs.table_write(TBL_SGATE_GCL, gate * 16, sgate_gcl_entry(0, 3000));
+    regs.table_write(TBL_SGATE_GCL, gate * 16 + 1, sgate_gcl_entry(1, 4000));
+    regs.table_write(TBL_FILTER, handle, filter_entry(-1) | (256'(1) << 16) | (256'(gate) << 17));
+    regs.table_write(TBL_STREAM_TCAM, 0, stream_entry(mac_of(to), 1, pcp, handle));
+    foreach (fast[i]) measure_end_delay(fast[i], mac_of(to), 64, 1, pcp);
+    drain(20000);
+    base_ns = (ptp_whole_ns(cycle) / 1000) * 1000 + 20_000;
+    regs.table_write(TBL_SGATE, gate, sgate_list_entry(1, 2, 7000, base_ns));
+
+    // the list starts at the base, and each entry shows two cycles after
+    // gPTP time reaches its start
+    foreach (boundary_ns[k]) begin
+      boundary_ns[k] = base_ns + (k == 0 ? 0 : (k == 1 ? 3000 : (k == 2 ? 7000 : 10000)));
+      shown[k] = ptp_cycle_reaching(boundary_ns[k], cycle) + 2;
+    end
+    $display("stream gate boundaries shown in cycles %0d, %0d, %0d, %0d", shown[0], shown[1], shown[2], shown[3]);
+    fork
+      foreach (shown[k]) model_gate_state_at(gate, shown[k], states[k]);
+    join_none
+
+    // frames ending two cycles before to one cycle after each boundary; the
+    // start of the list is left a few cycles of slack
+    foreach (shown[k]) begin
+      foreach (fast[i]) begin
+        automatic int port = fast[i];
+        automatic longint at = shown[k] - 2 + i + (k == 0 ? (i < 2 ? -4 : 4) : 0);
+        fork
+          send_ending_at(port, at, mac_of(to), 64, 1, pcp);
+        join_none
+      end
+      while (cycle < shown[k] + 8) @(posedge clk);
+    end
+    drain(20000);
+    foreach (shown[k])
+      foreach (fast[i])
+        foreach (rx_end_cycles[fast[i]][j]) if (rx_end_cycles[fast[i]][j] - shown[k] == i - 2) hits[k][i]++;
+    for (int k = 1; k < 4; k++)
+      check(hits[k][1] > 0 && hits[k][2] > 0,
+            $sformatf("boundary %0d: no frame ended right before or right at cycle %0d", k, shown[k]));
+  end
+
+  // time-aware gate on the stepped time: every class closed for 4 us, then
+  // class 2 open for 6 us, 10 us cycle
+  begin
+    longint base_ns, open_cycle, close_ns;
+    int tags[$];
+    regs.table_write(TBL_TAS, tas_port, tas_entry(0, 10_000, 2, 8'h00, 1'b0));
+    regs.table_write(TBL_TAS_GCL, tas_port * 64, tas_gcl_entry(8'h00, 4000));
+    regs.table_write(TBL_TAS_GCL, tas_port * 64 + 1, tas_gcl_entry(8'h04, 6000));
+    for (int n = 0; n < 6; n++) begin
+      int tag;
+      send(fast[n % 4], tagged_frame(fast[n % 4], mac_of(tas_port), 200 + 20 * n, 1, 2, tag));
+      tags.push_back(tag);
+    end
+    repeat (600) @(posedge clk);
+    check(captured[1][tas_port].size() == 0, "frames left the time-aware gate port while every gate was closed");
+    base_ns = (ptp_whole_ns(cycle) / 1000) * 1000 + 20_000;
+    regs.table_write(TBL_TAS, tas_port, tas_entry(base_ns, 10_000, 2, 8'h00, 1'b1));
+    open_cycle = ptp_cycle_reaching(base_ns + 4000, cycle);
+    close_ns = base_ns + 10_000;
+    drain(40000);
+    check(captured[1][tas_port].size() == 6, $sformatf("%0d of 6 frames through the time-aware gate",
+                                                       captured[1][tas_port].size()));
+    foreach (captured[1][tas_port][i]) begin
+      port_frame_t frame = captured[1][tas_port][i];
+      longint start_ns = ptp_whole_ns(frame.first_cycle);
+      longint offset = (start_ns - base_ns) % 10_000;
+      check(start_ns >= base_ns + 4000 && offset >= 4000,
+            $sformatf("frame %0d starts %0d ns into the gate cycle, in the closed entry", i, offset));
+      if (i == 0) begin
+        $display("time-aware gate: opens in cycle %0d, first frame starts %0d cycles later", open_cycle,
+                 frame.first_cycle - open_cycle);
+        check(frame.first_cycle >= open_cycle && frame.first_cycle <= open_cycle + 40,
+              $sformatf("first frame starts %0d cycles after the gate opens", frame.first_cycle - open_cycle));
+      end
+    end
+  end
+endtask
+
 function automatic bit is_feature_test(string name);
-  return name == "ptp_timestamps" || name == "ptp_ts_overflow" || name == "fdb_aging";
+  return name == "ptp_timestamps" || name == "ptp_ts_overflow" || name == "fdb_aging" ||
+         name == "ptp_gates";
 endfunction
 
 task automatic run_feature_test(string name);
@@ -605,6 +824,7 @@ task automatic run_feature_test(string name);
     "ptp_timestamps": test_ptp_timestamps();
     "ptp_ts_overflow": test_ptp_ts_overflow();
     "fdb_aging": test_fdb_aging();
+    "ptp_gates": test_ptp_gates();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

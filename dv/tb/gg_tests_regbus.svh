@@ -1,7 +1,5 @@
 // Top-level tests of the register bus timing and of table command range checks
 
-`include "gg_axil_rand.svh"
-
 gg_axil_rand bus;
 
 // Cycle in which init_done rises after the last reset
