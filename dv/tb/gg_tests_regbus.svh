@@ -324,13 +324,134 @@ task automatic test_regbus_random();
   check(bus_rule_errors == 0, $sformatf("%0d bus rule violations", bus_rule_errors));
 endtask
 
+// Entries of each table in this build
+function automatic int table_size(int table_id);
+  case (table_id)
+    TBL_STREAM_HASH: return STREAM_SETS * STREAM_WAYS;
+    TBL_STREAM_TCAM: return STREAM_TCAM;
+    TBL_FDB: return FDB_SETS * FDB_WAYS;
+    TBL_VLAN: return NUM_VLANS;
+    TBL_PORT_IN, TBL_PORT_OUT, TBL_TAS, TBL_BM_ADMIT, TBL_QM_ADMIT: return NUM_PORTS;
+    TBL_FILTER, TBL_METER, TBL_ATS_INST: return NUM_INST;
+    TBL_SGATE: return NUM_SGATES;
+    TBL_SGATE_GCL: return NUM_SGATES * SGATE_LIST;
+    TBL_ATS_GROUP: return NUM_INST / 2;
+    TBL_ATS_PORT_GROUP, TBL_SQ_MAP, TBL_CBS, TBL_TAS_MAXSDU: return NUM_PORTS * NUM_CLASSES;
+    TBL_TAS_GCL: return NUM_PORTS * TAS_LIST;
+    default: return 0;
+  endcase
+endfunction
+
+int range_table_ids[] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 16, 17, 18, 19, 20, 21, 22, 23};
+
+// A command that must fail. The staging registers hold stage, and a READ
+// or WRITE must end with error set, CMD_DONE set and the staging untouched.
+task automatic expect_refused(bit is_read, int table_id, int index, bit [255:0] stage, string what);
+  logic [31:0] value;
+  int polls = 0;
+  bit [255:0] new_entry;
+  for (int word = 0; word < 8; word++) regs.write(REG_STAGE0 + 16'(4 * word), stage[32*word+:32]);
+  regs.write(REG_IRQ_STATUS, 1 << IRQ_CMD_DONE);
+  regs.write(REG_CMD, (is_read ? 32'h0100_0000 : 32'h0) | (32'(table_id) << 16) | 32'(index[15:0]));
+  do begin
+    regs.read(REG_CMD, value);
+    polls++;
+  end while (value[CMD_BUSY_BIT] && polls < 2000);
+  check(!value[CMD_BUSY_BIT] && value[CMD_ERROR_BIT],
+        $sformatf("%s: %s of table %0d index %0d ends with CMD %08h, expected error", what,
+                  is_read ? "READ" : "WRITE", table_id, index, value));
+  regs.read(REG_IRQ_STATUS, value);
+  check(value[IRQ_CMD_DONE], $sformatf("%s: CMD_DONE not set", what));
+  for (int word = 0; word < 8; word++) begin
+    regs.read(REG_STAGE0 + 16'(4 * word), value);
+    new_entry[32*word+:32] = value;
+  end
+  check(new_entry == stage, $sformatf("%s: staging changed to %064h", what, new_entry));
+endtask
+
+// A field naming something this build does not have, written over a good
+// entry that must read back the same afterwards
+task automatic expect_field_refused(int table_id, int index, bit [255:0] good, bit [255:0] bad, string what);
+  bit [255:0] old_entry, new_entry;
+  regs.table_write(table_id, index, good);
+  regs.table_read(table_id, index, old_entry);
+  expect_refused(1'b0, table_id, index, bad, what);
+  regs.table_read(table_id, index, new_entry);
+  check(new_entry == old_entry, $sformatf("%s: entry changed from %064h to %064h", what, old_entry, new_entry));
+endtask
+
+// Table commands past the build's tables and entries naming stream handles,
+// instances, meters, groups and ports that the build does not have
+task automatic test_table_range();
+  bit [255:0] stage, good, bad, entry;
+  bring_up();
+  regs.write(REG_IRQ_STATUS, 32'h7f);
+
+  // indexes past every table, WRITE and READ, with an entry at index 0 that
+  // an index cut to the table's width would reach
+  foreach (range_table_ids[i]) begin
+    int table_id = range_table_ids[i], size = table_size(table_id);
+    int past[2];
+    past[0] = size;
+    past[1] = $urandom_range(65535, size + 1);
+    for (int word = 0; word < 8; word++) stage[32*word+:32] = $urandom();
+    foreach (past[n]) begin
+      expect_refused(1'b0, table_id, past[n], stage, $sformatf("table %0d index %0d", table_id, past[n]));
+      expect_refused(1'b1, table_id, past[n], stage, $sformatf("table %0d index %0d", table_id, past[n]));
+    end
+  end
+
+  // stream handles
+  good = stream_entry(mac_of(77), 1, 0, NUM_INST - 1);
+  bad = stream_entry(mac_of(77), 1, 0, NUM_INST);
+  expect_field_refused(TBL_STREAM_HASH, 5, good, bad, "hashed stream entry with handle NUM_INST");
+  bad = stream_entry(mac_of(77), 1, 0, 2047);
+  expect_field_refused(TBL_STREAM_TCAM, 31, good, bad, "ternary stream entry with handle 2047");
+
+  // ATS instance and meter of a stream filter
+  good = filter_entry(NUM_INST - 1, 300, 1'b0, NUM_INST - 1);
+  expect_field_refused(TBL_FILTER, 1, good, filter_entry(NUM_INST, 300, 1'b0, 3),
+                       "filter naming ATS instance NUM_INST");
+  expect_field_refused(TBL_FILTER, 2, good, filter_entry(2, 300, 1'b0, NUM_INST),
+                       "filter naming meter NUM_INST");
+
+  // scheduler groups
+  good = ats_inst_entry(int'(8 * NS), 3000, NUM_INST / 2 - 1);
+  expect_field_refused(TBL_ATS_INST, 1, good, ats_inst_entry(int'(8 * NS), 3000, NUM_INST / 2),
+                       "instance in group NUM_INST / 2");
+  expect_field_refused(TBL_ATS_PORT_GROUP, 8, ats_port_group_entry(3, 1'b1),
+                       ats_port_group_entry(NUM_INST / 2, 1'b1), "port default group NUM_INST / 2");
+
+  // ports
+  if (NUM_PORTS < 16) begin
+    int set = gg_model_fdb_set(mac_of(90), 1);
+    good = fdb_entry(mac_of(90), 1, 0, 1'b0, NUM_PORTS - 1);
+    expect_field_refused(TBL_FDB, set * 4, good, fdb_entry(mac_of(90), 1, 0, 1'b0, NUM_PORTS),
+                         "learned FDB entry on port NUM_PORTS");
+    good = fdb_entry(mac_of(91), 1, 3, 1'b1);
+    set = gg_model_fdb_set(mac_of(91), 1);
+    expect_field_refused(TBL_FDB, set * 4 + 1, good, fdb_entry(mac_of(91), 1, 3 | (1 << NUM_PORTS), 1'b1),
+                         "static FDB entry with port NUM_PORTS in its mask");
+    expect_field_refused(TBL_VLAN, 200, vlan_entry(3, 1), vlan_entry(3 | (1 << NUM_PORTS), 1),
+                         "VLAN member mask with port NUM_PORTS");
+    expect_field_refused(TBL_VLAN, 201, vlan_entry(3, 1), vlan_entry(3, 1 | (1 << NUM_PORTS)),
+                         "VLAN untagged mask with port NUM_PORTS");
+  end
+
+  // a good command after the refused ones clears the error
+  regs.table_write(TBL_VLAN, 202, vlan_entry(5, 0));
+  regs.table_read(TBL_VLAN, 202, entry);
+  check(entry == vlan_entry(5, 0), $sformatf("VLAN 202 reads %064h", entry));
+endtask
+
 function automatic bit is_regbus_test(string name);
-  return name == "regbus_random";
+  return name == "regbus_random" || name == "table_range";
 endfunction
 
 task automatic run_regbus_test(string name);
   case (name)
     "regbus_random": test_regbus_random();
+    "table_range": test_table_range();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
