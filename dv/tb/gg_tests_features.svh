@@ -807,7 +807,9 @@ task automatic test_ptp_gates();
       if (i == 0) begin
         $display("time-aware gate: opens in cycle %0d, first frame starts %0d cycles later", open_cycle,
                  frame.first_cycle - open_cycle);
-        check(frame.first_cycle >= open_cycle && frame.first_cycle <= open_cycle + 40,
+        // the new entry is judged from 5 cycles after gPTP time reaches its
+        // start, and an idle port starts within 16 cycles of the commit
+        check(frame.first_cycle >= open_cycle && frame.first_cycle <= open_cycle + 21,
               $sformatf("first frame starts %0d cycles after the gate opens", frame.first_cycle - open_cycle));
       end
     end
