@@ -211,7 +211,7 @@ function automatic bit egress_event(port_frame_t frame, output ts_entry_t entry)
   entry.port = frame.port;
   entry.msg_type = frame.head[at+2] & 15;
   entry.seq_id = (int'(frame.head[at+32]) << 8) | frame.head[at+33];
-  entry.seq_known = 1'b1;
+  entry.seq_known = frame.len >= at + 34;
   entry.stamp = ptp_units(frame.first_cycle);
   entry.last_cycle = frame.last_cycle;
   return frame.len > 40 && {frame.head[at], frame.head[at+1]} == 16'h88f7 && entry.msg_type < 8;
@@ -342,6 +342,21 @@ task automatic test_ptp_timestamps();
     check_fifo(0, rx_events, 16, $sformatf("round %0d", round + 2));
     check_fifo(1, tx_events, 16, $sformatf("round %0d", round + 2));
   end
+
+  // a tag inserted or rewritten on egress moves the sent EtherType and the
+  // sequenceId by four bytes, and a 40-byte frame grows to six beats
+  regs.table_write(TBL_VLAN, 1, vlan_entry(all_ports_mask, all_ports_mask & ~32'h30));
+  send(0, ptp_frame(0, mac_of(4), 80, -1, 0, seq++));
+  send(1, ptp_frame(1, mac_of(5), 40, -1, 1, seq++));
+  send(2, ptp_frame(2, mac_of(4), 100, 1, 2, seq++));
+  send(3, ptp_frame(3, mac_of(6), 90, 1, 3, seq++));
+  drain();
+  new_events(0, rx_events);
+  new_events(1, tx_events);
+  check(tx_events.size() == 4, $sformatf("%0d of 4 egress events with tags inserted and rewritten",
+                                         tx_events.size()));
+  check_fifo(0, rx_events, 16, "egress tags");
+  check_fifo(1, tx_events, 16, "egress tags");
   check_ptp_now("end");
 endtask
 
