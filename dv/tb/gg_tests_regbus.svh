@@ -268,6 +268,7 @@ task automatic first_cycle_access(string where);
   first_write = bus.writes.size();
   first_read = bus.reads.size();
   bus.write(REG_IRQ_ENABLE, value);
+  bus.read(REG_NOW0);
   bus.read(REG_IRQ_ENABLE);
   bus.active = 1'b1;
   bus.offer_now();
@@ -280,6 +281,12 @@ task automatic first_cycle_access(string where);
         $sformatf("%s: first read taken in cycle %0d, init_done rises in %0d", where,
                   bus.reads[first_read].addr_cycle, init_cycle()));
   check_accesses(where, first_write, first_read);
+
+  // local time is zero in cycle 0, so the first read of NOW0 returns N + 1
+  // cycles of the reset increment
+  check(bus.reads[first_read].rdata == 32'((gg_init_cycles(NUM_CELLS) + 1) * 64'h3_2000),
+        $sformatf("%s: first NOW0 reads %08h, expected %0d cycles of 3.125 ns", where, bus.reads[first_read].rdata,
+                  gg_init_cycles(NUM_CELLS) + 1));
 endtask
 
 task automatic test_regbus_random();
