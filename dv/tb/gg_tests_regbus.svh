@@ -451,14 +451,89 @@ task automatic test_table_range();
   check(entry == vlan_entry(5, 0), $sformatf("VLAN 202 reads %064h", entry));
 endtask
 
+// Software that keeps one ordered command in flight sees it enter the merge
+// order in cycle A = H + 1, after the frames whose last beat came in cycle A
+// or earlier and before the later ones.
+localparam int ORDER_CYCLE_AFTER_WRITE = 1;
+
+task automatic test_commit_order();
+  int fast[5] = '{NUM_PORTS - 5, NUM_PORTS - 4, NUM_PORTS - 3, NUM_PORTS - 2, NUM_PORTS - 1};
+  int rounds = 6;
+  int ends_at_order[5];
+  bring_up();
+  learn_stations();
+  foreach (fast[i]) measure_end_delay(fast[i], mac_of(0), 64, -1, 0);
+  drain(20000);
+
+  for (int round = 0; round < rounds; round++) begin
+    longint station = mac_of(60 + round);
+    int set = gg_model_fdb_set(station, 1);
+    bit [255:0] entry = fdb_entry(station, 1, 1 << (round % 3 + 1), 1'b1);
+    longint target, order_cycle;
+    longint write_cycle;
+    commit_t commit;
+    int first_write;
+
+    // the static entry turns a flood into a unicast between frames that end
+    // two cycles before to two cycles after the order cycle
+    for (int word = 0; word < 8; word++) regs.write(REG_STAGE0 + 16'(4 * word), entry[32*word+:32]);
+    target = cycle + 120;
+    order_cycle = target + ORDER_CYCLE_AFTER_WRITE;
+    foreach (fast[i]) begin
+      automatic int port = fast[i];
+      automatic longint at = order_cycle - 2 + i;
+      fork
+        send_ending_at(port, at, station, 64, -1, 0);
+      join_none
+    end
+    commit.due = order_cycle;
+    commit.table_id = TBL_FDB;
+    commit.index = set * FDB_WAYS + round % FDB_WAYS;
+    commit.data = entry;
+
+    // the command is offered in cycle target, when no write response is owed
+    if (time_bus == null) begin
+      time_bus = new(axil_if);
+      fork
+        time_bus.run();
+      join_none
+    end
+    time_bus.aw_delay = 0;
+    time_bus.w_delay = 0;
+    time_bus.bready_percent = 100;
+    time_bus.rready_percent = 100;
+    while (cycle < target - 1) @(posedge clk);
+    commit_queue.push_back(commit);
+    first_write = time_bus.writes.size();
+    time_bus.active = 1'b1;
+    time_bus.write(REG_CMD, 32'((TBL_FDB << 16) | commit.index));
+    time_bus.offer_now();
+    while (!time_bus.done()) @(posedge clk);
+    time_bus.release_bus();
+    write_cycle = time_bus.writes[first_write].addr_cycle;
+    if (time_bus.writes[first_write].data_cycle > write_cycle) write_cycle = time_bus.writes[first_write].data_cycle;
+    check(write_cycle == target, $sformatf("round %0d: CMD write taken in cycle %0d, offered in %0d", round,
+                                           write_cycle, target));
+    regs.wait_cmd();
+    drain(20000);
+    foreach (fast[i])
+      foreach (rx_end_cycles[fast[i]][j]) if (rx_end_cycles[fast[i]][j] - order_cycle == i - 2) ends_at_order[i]++;
+  end
+  $display("frames ending 2, 1, 0 cycles before and 1, 2 after the order cycle: %0d %0d %0d %0d %0d",
+           ends_at_order[0], ends_at_order[1], ends_at_order[2], ends_at_order[3], ends_at_order[4]);
+  check(ends_at_order[2] == rounds && ends_at_order[3] == rounds,
+        "frames did not end in the order cycle and the cycle after it in every round");
+endtask
+
 function automatic bit is_regbus_test(string name);
-  return name == "regbus_random" || name == "table_range";
+  return name == "regbus_random" || name == "table_range" || name == "commit_order";
 endfunction
 
 task automatic run_regbus_test(string name);
   case (name)
     "regbus_random": test_regbus_random();
     "table_range": test_table_range();
+    "commit_order": test_commit_order();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
