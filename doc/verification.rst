@@ -169,6 +169,40 @@ top_random_*                    The random test at NUM_PORTS 4 and 16, NUM_INST 
                                 EN_TAS all 0.
 ==============================  ==============================================================  ======
 
+Feature and register bus tests
+------------------------------
+
+These tests are listed in ``dv/tb/features/tests.list``. The reference model
+runs no gate lists, aging or timestamps, so each test computes those results
+itself from the specification: gPTP time from the cycle count and every
+PTP_INCR and step write, the FDB visit order from AGE_PERIOD, and gate states
+from the lists. Where a frame's fate depends on them, the test hands the
+predicted gate state or FDB removal to the model as a table write in the cycle
+it takes effect, so the scoreboard still checks every frame.
+
+======================  ========================================================================
+Test                    What it does
+======================  ========================================================================
+top_ptp_timestamps      PTP event and general frames, tagged and untagged, under a trimmed gPTP
+                        rate. Every ingress and egress FIFO entry is compared with the port,
+                        messageType, sequenceId and the gPTP time of the first beat, in order.
+top_ptp_ts_overflow     Twenty ingress and 24 egress events overflow both FIFOs. The first 16
+                        are kept, the overflow and AVAIL causes set, clear and drive ``irq``.
+top_fdb_aging           AGE_PERIOD of 4 cycles. A passive station is read back just before and
+                        after its second visit, an active one never ages, frames flood again.
+top_ptp_gates           Local and gPTP rate trims and steps read in the cycles around each
+                        write, a stream gate with frames ending on both sides of each entry
+                        change, and a time-aware gate opening on the stepped time.
+top_regbus_random       Random valid and ready timing on all five channels, back-to-back and
+                        AW or W first, bus timing rules on every cycle, accesses in the first
+                        cycle after reset and after a reset in mid-access. Also at 4 ports.
+top_commit_order        Ordered FDB commits from one command in flight, with frames ending two
+                        cycles before to two cycles after its merge order cycle.
+top_table_range         Table commands past every table and entries naming handles, instances,
+                        meters, groups or ports the build lacks must fail. Also at 4 ports and
+                        64 instances. Both are in ``dv/known_failures.list``.
+======================  ========================================================================
+
 Cover points
 ------------
 
