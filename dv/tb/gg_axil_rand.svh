@@ -6,6 +6,7 @@ typedef struct {
   bit is_write;
   longint addr_cycle;
   longint data_cycle;
+  longint valid_cycle;
   longint resp_cycle;
   logic [1:0] resp;
   logic [31:0] rdata;
@@ -40,6 +41,7 @@ class gg_axil_rand;
     access.is_write = 1'b1;
     access.addr_cycle = -1;
     access.data_cycle = -1;
+    access.valid_cycle = -1;
     access.resp_cycle = -1;
     writes.push_back(access);
   endfunction
@@ -49,6 +51,7 @@ class gg_axil_rand;
     access.addr = addr;
     access.is_write = 1'b0;
     access.addr_cycle = -1;
+    access.valid_cycle = -1;
     access.resp_cycle = -1;
     reads.push_back(access);
   endfunction
@@ -139,6 +142,8 @@ class gg_axil_rand;
       vif.wvalid <= w_on;
 
       // write responses
+      if (vif.bvalid === 1'b1 && b_next < writes.size() && writes[b_next].valid_cycle < 0)
+        writes[b_next].valid_cycle = cycle;
       if (vif.bvalid === 1'b1 && vif.bready) begin
         if (b_next < writes.size()) begin
           writes[b_next].resp_cycle = cycle;
@@ -162,6 +167,8 @@ class gg_axil_rand;
         end else ar_wait--;
       end
       vif.arvalid <= ar_on;
+      if (vif.rvalid === 1'b1 && r_next < reads.size() && reads[r_next].valid_cycle < 0)
+        reads[r_next].valid_cycle = cycle;
       if (vif.rvalid === 1'b1 && vif.rready) begin
         if (r_next < reads.size()) begin
           reads[r_next].resp_cycle = cycle;

@@ -614,7 +614,8 @@ task automatic test_fdb_aging();
 endtask
 
 // A write and a read of the random master, the read offered lag cycles after
-// the write. Returns the write cycle H and the AR handshake cycle T.
+// the write. Returns the write cycle H, one before BVALID rises, and the cycle
+// before the read is performed, three before RVALID rises.
 gg_axil_rand time_bus;
 
 task automatic write_then_read(logic [15:0] write_addr, logic [31:0] data, logic [15:0] read_addr, int lag,
@@ -643,9 +644,8 @@ task automatic write_then_read(logic [15:0] write_addr, logic [31:0] data, logic
   while (!time_bus.done()) @(posedge clk);
   time_bus.release_bus();
   @(posedge clk);
-  write_cycle = time_bus.writes[first_write].addr_cycle;
-  if (time_bus.writes[first_write].data_cycle > write_cycle) write_cycle = time_bus.writes[first_write].data_cycle;
-  read_cycle = time_bus.reads[first_read].addr_cycle;
+  write_cycle = time_bus.writes[first_write].valid_cycle - 1;
+  read_cycle = time_bus.reads[first_read].valid_cycle - 3;
   value = time_bus.reads[first_read].rdata;
   check(time_bus.writes[first_write].resp == 2'b00 && time_bus.reads[first_read].resp == 2'b00,
         $sformatf("write of %04h or read of %04h failed", write_addr, read_addr));

@@ -172,7 +172,8 @@ function automatic logic [15:0] random_read_addr();
 endfunction
 
 // Compares every finished access of the random master with the register
-// rules. Writes count from their write cycle, the later of the two handshakes.
+// rules. A read sees the writes whose two handshakes came no later than its
+// own, and a time register is read in the cycle two before RVALID rises.
 longint now_latched, ptp_latched;
 int same_cycle_reads;
 int checked_reads;
@@ -203,12 +204,12 @@ function automatic void check_accesses(string where, int from_write, int from_re
       end
       REG_KIND_CONST: expected = desc.value;
       REG_KIND_NOW: begin
-        now_latched = gg_model_time_at(access.addr_cycle + 1);
+        now_latched = gg_model_time_at(access.valid_cycle - 2);
         expected = now_latched[31:0];
       end
       REG_KIND_NOW_HIGH: expected = {16'h0, now_latched[47:40], now_latched[39:32]};
       REG_KIND_PTP_NOW: begin
-        ptp_latched = ptp_units(access.addr_cycle + 1);
+        ptp_latched = ptp_units(access.valid_cycle - 2);
         expected = ptp_latched[31:0];
       end
       REG_KIND_PTP_HIGH: expected = (desc.addr == ADDR_PTP_NOW1) ? ptp_latched[63:32] : 32'h0;
@@ -510,8 +511,7 @@ task automatic test_commit_order();
     time_bus.offer_now();
     while (!time_bus.done()) @(posedge clk);
     time_bus.release_bus();
-    write_cycle = time_bus.writes[first_write].addr_cycle;
-    if (time_bus.writes[first_write].data_cycle > write_cycle) write_cycle = time_bus.writes[first_write].data_cycle;
+    write_cycle = time_bus.writes[first_write].valid_cycle - 1;
     check(write_cycle == target, $sformatf("round %0d: CMD write taken in cycle %0d, offered in %0d", round,
                                            write_cycle, target));
     regs.wait_cmd();
