@@ -7,14 +7,21 @@ function automatic longint init_cycle();
   return reset_release_cycle + TIME_ZERO_DELAY + gg_init_cycles(NUM_CELLS);
 endfunction
 
-// Bus rules, checked on every cycle while bus_watch_on is set
+// Bus rules, checked on every cycle while bus_watch_on is set. We keep the
+// slave's state as the registers section defines it: up to two unpaired
+// addresses and data words, one write performed per cycle in order, and a
+// read performed once the writes it must see are done.
 bit bus_watch_on;
-bit b_owed, r_owed;
-longint write_cycle_h, read_cycle_t;
-logic watch_bvalid, watch_bready, watch_rvalid, watch_rready;
-logic [1:0] watch_bresp, watch_rresp;
-logic [31:0] watch_rdata;
 int bus_rule_errors;
+int addr_waiting, data_waiting;
+longint addr_handshakes, data_handshakes, writes_performed;
+bit response_pending;
+logic [1:0] response_held;
+bit read_busy, read_done;
+longint read_cycle_t, read_cycle_r, writes_needed;
+logic [31:0] rdata_held;
+logic [1:0] rresp_held;
+bit rvalid_before, rready_before, bvalid_before, bready_before;
 
 function automatic void bus_rule(bit ok, string message);
   if (!ok) bus_rule_errors++;
@@ -23,72 +30,87 @@ endfunction
 
 always @(posedge clk) begin
   if (!rst_n || !bus_watch_on) begin
-    b_owed = 1'b0;
-    r_owed = 1'b0;
-    watch_bvalid = 1'b0;
-    watch_rvalid = 1'b0;
+    addr_waiting = 0;
+    data_waiting = 0;
+    addr_handshakes = 0;
+    data_handshakes = 0;
+    writes_performed = 0;
+    response_pending = 1'b0;
+    read_busy = 1'b0;
+    bvalid_before = 1'b0;
+    rvalid_before = 1'b0;
   end else begin
+    automatic bit ready_time = cycle >= init_cycle();
     automatic bit aw_handshake = axil_if.awvalid && axil_if.awready === 1'b1;
+    automatic bit w_handshake = axil_if.wvalid && axil_if.wready === 1'b1;
     automatic bit ar_handshake = axil_if.arvalid && axil_if.arready === 1'b1;
+    automatic bit performed;
 
-    // nothing is taken before init_done
-    if (cycle < init_cycle())
-      bus_rule(axil_if.awready !== 1'b1 && axil_if.wready !== 1'b1 && axil_if.arready !== 1'b1,
-               $sformatf("ready high %0d cycles before init_done", init_cycle() - cycle));
+    // readies from the state at the start of the cycle
+    bus_rule(axil_if.awready === (ready_time && addr_waiting < 2),
+             $sformatf("AWREADY %b with %0d addresses waiting", axil_if.awready, addr_waiting));
+    bus_rule(axil_if.wready === (ready_time && data_waiting < 2),
+             $sformatf("WREADY %b with %0d data words waiting", axil_if.wready, data_waiting));
+    bus_rule(axil_if.arready === (ready_time && !read_busy),
+             $sformatf("ARREADY %b with a read in progress %b", axil_if.arready, read_busy));
 
-    // AWREADY and WREADY together, only with both valids and no response waiting
-    bus_rule(axil_if.awready === axil_if.wready,
-             $sformatf("AWREADY %b and WREADY %b differ", axil_if.awready, axil_if.wready));
-    if (axil_if.awready === 1'b1)
-      bus_rule(axil_if.awvalid && axil_if.wvalid && !b_owed,
-               $sformatf("AWREADY high with AWVALID %b WVALID %b, response owed %b", axil_if.awvalid,
-                         axil_if.wvalid, b_owed));
-
-    // write responses in cycle H + 1, held until taken
-    if (watch_bvalid && !watch_bready)
-      bus_rule(axil_if.bvalid === 1'b1 && axil_if.bresp === watch_bresp, "write response changed before BREADY");
-    if (axil_if.bvalid === 1'b1) begin
-      bus_rule(b_owed, "BVALID without a write");
-      if (!watch_bvalid)
-        bus_rule(cycle == write_cycle_h + 1,
-                 $sformatf("BVALID rises %0d cycles after the write cycle", cycle - write_cycle_h));
-    end else if (b_owed) begin
-      bus_rule(cycle != write_cycle_h + 1, "BVALID low in the cycle after the write cycle");
-    end
-    if (axil_if.bvalid === 1'b1 && axil_if.bready) b_owed = 1'b0;
+    // a response is valid from the cycle after its write and held until taken
+    bus_rule(axil_if.bvalid === response_pending,
+             $sformatf("BVALID %b, a response is %0s", axil_if.bvalid, response_pending ? "owed" : "not owed"));
+    if (bvalid_before && !bready_before && response_pending)
+      bus_rule(axil_if.bresp === response_held, "BRESP changed before BREADY");
+    response_held = axil_if.bresp;
     if (aw_handshake) begin
-      b_owed = 1'b1;
-      write_cycle_h = cycle;
+      addr_waiting++;
+      addr_handshakes++;
+    end
+    if (w_handshake) begin
+      data_waiting++;
+      data_handshakes++;
     end
 
-    // reads: ARREADY high whenever no read is in progress, RVALID in T + 3
-    if (cycle >= init_cycle())
-      bus_rule(axil_if.arready === !r_owed,
-               $sformatf("ARREADY %b with a read in progress %b", axil_if.arready, r_owed));
-    if (watch_rvalid && !watch_rready)
-      bus_rule(axil_if.rvalid === 1'b1 && axil_if.rresp === watch_rresp && axil_if.rdata === watch_rdata,
-               "read response changed before RREADY");
-    if (axil_if.rvalid === 1'b1) begin
-      bus_rule(r_owed, "RVALID without a read");
-      if (!watch_rvalid)
-        bus_rule(cycle == read_cycle_t + 3,
-                 $sformatf("RVALID rises %0d cycles after the AR handshake", cycle - read_cycle_t));
-    end else if (r_owed) begin
-      bus_rule(cycle != read_cycle_t + 3, "RVALID low 3 cycles after the AR handshake");
+    // the read is performed in cycle R, once the writes paired by cycle T
+    // are performed, and RVALID follows in R + 2
+    if (read_busy && !read_done && cycle > read_cycle_t && writes_performed >= writes_needed) begin
+      read_done = 1'b1;
+      read_cycle_r = cycle;
     end
-    if (axil_if.rvalid === 1'b1 && axil_if.rready) r_owed = 1'b0;
+    if (read_busy) begin
+      automatic bit due = read_done && cycle >= read_cycle_r + 2;
+      bus_rule(axil_if.rvalid === due, $sformatf("RVALID %b %0d cycles after the AR handshake, read performed %0s",
+                                                 axil_if.rvalid, cycle - read_cycle_t,
+                                                 read_done ? $sformatf("in cycle T + %0d", read_cycle_r - read_cycle_t) :
+                                                 "not yet"));
+      if (rvalid_before && !rready_before)
+        bus_rule(axil_if.rdata === rdata_held && axil_if.rresp === rresp_held, "read response changed before RREADY");
+      if (axil_if.rvalid === 1'b1 && axil_if.rready) read_busy = 1'b0;
+    end else begin
+      bus_rule(axil_if.rvalid !== 1'b1, "RVALID without a read");
+    end
+    rdata_held = axil_if.rdata;
+    rresp_held = axil_if.rresp;
     if (ar_handshake) begin
-      r_owed = 1'b1;
+      read_busy = 1'b1;
+      read_done = 1'b0;
       read_cycle_t = cycle;
+      writes_needed = (addr_handshakes < data_handshakes) ? addr_handshakes : data_handshakes;
     end
 
-    watch_bvalid = axil_if.bvalid === 1'b1;
-    watch_bready = axil_if.bready;
-    watch_bresp = axil_if.bresp;
-    watch_rvalid = axil_if.rvalid === 1'b1;
-    watch_rready = axil_if.rready;
-    watch_rresp = axil_if.rresp;
-    watch_rdata = axil_if.rdata;
+    // one write per cycle, in order, when both halves are in and the last
+    // response is gone or being taken
+    performed = addr_waiting > 0 && data_waiting > 0 && (axil_if.bvalid !== 1'b1 || axil_if.bready);
+    if (axil_if.bvalid === 1'b1 && axil_if.bready) response_pending = 1'b0;
+    if (performed) begin
+      addr_waiting--;
+      data_waiting--;
+      writes_performed++;
+      response_pending = 1'b1;
+    end
+
+    bvalid_before = axil_if.bvalid === 1'b1;
+    bready_before = axil_if.bready;
+    rvalid_before = axil_if.rvalid === 1'b1;
+    rready_before = axil_if.rready;
   end
 end
 
@@ -176,6 +198,7 @@ endfunction
 // own, and a time register is read in the cycle two before RVALID rises.
 longint now_latched, ptp_latched;
 int same_cycle_reads;
+int delayed_reads;
 int checked_reads;
 
 function automatic void check_accesses(string where, int from_write, int from_read);
@@ -192,8 +215,12 @@ function automatic void check_accesses(string where, int from_write, int from_re
     end
     desc = reg_table[index];
     checked_reads++;
+    if (access.valid_cycle > access.addr_cycle + 3) delayed_reads++;
     for (int i = 0; i < bus.writes.size(); i++)
-      if (bus.writes[i].addr_cycle == access.addr_cycle && find_reg(bus.writes[i].addr) == index) same_cycle_reads++;
+      if (find_reg(bus.writes[i].addr) == index &&
+          (bus.writes[i].addr_cycle > bus.writes[i].data_cycle ? bus.writes[i].addr_cycle : bus.writes[i].data_cycle)
+          == access.addr_cycle)
+        same_cycle_reads++;
     case (desc.kind)
       REG_KIND_RW: begin
         expected = desc.value;
@@ -237,7 +264,9 @@ function automatic void check_accesses(string where, int from_write, int from_re
 endfunction
 
 // Random reads and writes, interleaved, until all have answered
-task automatic random_accesses(string where, int count, int aw_delay, int w_delay, int ar_delay, int ready_percent);
+task automatic random_accesses(string where, int count, int aw_delay, int w_delay, int ar_delay, int ready_percent,
+                               bit narrow = 0);
+  logic [15:0] narrow_addr[3] = '{REG_IRQ_ENABLE, REG_STAGE0, REG_CNT_SEL};
   int first_write = bus.writes.size(), first_read = bus.reads.size(), waited = 0;
   bus.aw_delay = aw_delay;
   bus.w_delay = w_delay;
@@ -245,7 +274,9 @@ task automatic random_accesses(string where, int count, int aw_delay, int w_dela
   bus.bready_percent = ready_percent;
   bus.rready_percent = ready_percent;
   for (int n = 0; n < count; n++) begin
-    if ($urandom_range(1)) bus.write(random_write_addr(), $urandom());
+    if (narrow && $urandom_range(1)) bus.write(narrow_addr[$urandom_range(2)], $urandom());
+    else if (narrow) bus.read(narrow_addr[$urandom_range(2)]);
+    else if ($urandom_range(1)) bus.write(random_write_addr(), $urandom());
     else bus.read(random_read_addr());
   end
   while (!bus.done() && waited < 50 * count + 1000) begin
@@ -269,8 +300,8 @@ task automatic first_cycle_access(string where);
   first_write = bus.writes.size();
   first_read = bus.reads.size();
   bus.write(REG_IRQ_ENABLE, value);
-  bus.read(REG_NOW0);
   bus.read(REG_IRQ_ENABLE);
+  bus.read(REG_NOW0);
   bus.active = 1'b1;
   bus.offer_now();
   while (!bus.done() && cycle < init_cycle() + 100) @(posedge clk);
@@ -283,11 +314,14 @@ task automatic first_cycle_access(string where);
                   bus.reads[first_read].addr_cycle, init_cycle()));
   check_accesses(where, first_write, first_read);
 
-  // local time is zero in cycle 0, so the first read of NOW0 returns N + 1
-  // cycles of the reset increment
-  check(bus.reads[first_read].rdata == 32'((gg_init_cycles(NUM_CELLS) + 1) * 64'h3_2000),
-        $sformatf("%s: first NOW0 reads %08h, expected %0d cycles of 3.125 ns", where, bus.reads[first_read].rdata,
-                  gg_init_cycles(NUM_CELLS) + 1));
+  // local time is zero in cycle 0, N cycles before the first handshake, and
+  // NOW0 is read two cycles before RVALID rises
+  begin
+    longint cycles = bus.reads[first_read+1].valid_cycle - 2 - (init_cycle() - gg_init_cycles(NUM_CELLS));
+    check(bus.reads[first_read+1].rdata == 32'(cycles * 64'h3_2000),
+          $sformatf("%s: NOW0 reads %08h, expected %0d cycles of 3.125 ns", where, bus.reads[first_read+1].rdata,
+                    cycles));
+  end
 endtask
 
 task automatic test_regbus_random();
@@ -308,6 +342,7 @@ task automatic test_regbus_random();
   random_accesses("AW first", rounds / 4, 0, 8, 2, 80);
   random_accesses("W first", rounds / 4, 8, 0, 2, 80);
   random_accesses("slow responses", rounds / 4, 1, 1, 1, 15);
+  random_accesses("three registers", rounds / 2, 1, 1, 0, 90, 1'b1);
 
   // a reset in mid-access drops every access without a response
   for (int n = 0; n < 40; n++) begin
@@ -326,9 +361,10 @@ task automatic test_regbus_random();
 
   bus.release_bus();
   bus_watch_on = 1'b0;
-  $display("%0d reads checked, %0d of them taken in the write cycle of a write to the same register", checked_reads,
-           same_cycle_reads);
+  $display("%0d reads checked, %0d taken with the last handshake of a write to the same register, %0d waited for writes",
+           checked_reads, same_cycle_reads, delayed_reads);
   check(same_cycle_reads > 0, "no read met a write to its register in one cycle");
+  check(delayed_reads > 0, "no read waited for an earlier write");
   check(bus_rule_errors == 0, $sformatf("%0d bus rule violations", bus_rule_errors));
 endtask
 
@@ -385,6 +421,12 @@ task automatic expect_field_refused(int table_id, int index, bit [255:0] good, b
   regs.table_read(table_id, index, old_entry);
   expect_refused(1'b0, table_id, index, bad, what);
   regs.table_read(table_id, index, new_entry);
+
+  // the bucket time of an instance moves with the sweep clamp
+  if (table_id == TBL_ATS_INST) begin
+    old_entry[231:192] = '0;
+    new_entry[231:192] = '0;
+  end
   check(new_entry == old_entry, $sformatf("%s: entry changed from %064h to %064h", what, old_entry, new_entry));
 endtask
 
@@ -436,15 +478,22 @@ task automatic test_table_range();
     good = fdb_entry(mac_of(90), 1, 0, 1'b0, NUM_PORTS - 1);
     expect_field_refused(TBL_FDB, set * 4, good, fdb_entry(mac_of(90), 1, 0, 1'b0, NUM_PORTS),
                          "learned FDB entry on port NUM_PORTS");
-    good = fdb_entry(mac_of(91), 1, 3, 1'b1);
+
+    // port masks are not refused, their bits past the build read as zero
     set = gg_model_fdb_set(mac_of(91), 1);
-    expect_field_refused(TBL_FDB, set * 4 + 1, good, fdb_entry(mac_of(91), 1, 3 | (1 << NUM_PORTS), 1'b1),
-                         "static FDB entry with port NUM_PORTS in its mask");
-    expect_field_refused(TBL_VLAN, 200, vlan_entry(3, 1), vlan_entry(3 | (1 << NUM_PORTS), 1),
-                         "VLAN member mask with port NUM_PORTS");
-    expect_field_refused(TBL_VLAN, 201, vlan_entry(3, 1), vlan_entry(3, 1 | (1 << NUM_PORTS)),
-                         "VLAN untagged mask with port NUM_PORTS");
+    regs.table_write(TBL_FDB, set * 4 + 1, fdb_entry(mac_of(91), 1, 3 | (1 << NUM_PORTS), 1'b1));
+    regs.table_read(TBL_FDB, set * 4 + 1, entry);
+    check(entry[79:64] == 16'h3, $sformatf("static FDB mask reads %04h, expected 0003", entry[79:64]));
+    regs.table_write(TBL_VLAN, 200, vlan_entry(3 | (1 << NUM_PORTS), 1 | (1 << NUM_PORTS)));
+    regs.table_read(TBL_VLAN, 200, entry);
+    check(entry == vlan_entry(3, 1), $sformatf("VLAN 200 reads %064h", entry));
   end
+
+  // stream entries without valid, filters without the enables and port
+  // groups without enable are not checked
+  regs.table_write(TBL_STREAM_TCAM, 30, stream_entry(mac_of(78), 1, 0, 2047) & ~(256'(1) << 63));
+  regs.table_write(TBL_FILTER, 3, filter_entry(-1, 0, 1'b0, -1) | (256'(2047) << 23) | (256'(2047) << 35));
+  regs.table_write(TBL_ATS_PORT_GROUP, 9, ats_port_group_entry(1023, 1'b0));
 
   // a good command after the refused ones clears the error
   regs.table_write(TBL_VLAN, 202, vlan_entry(5, 0));
