@@ -194,13 +194,16 @@ top_ptp_gates           Local and gPTP rate trims and steps read in the cycles a
                         write, a stream gate with frames ending on both sides of each entry
                         change, and a time-aware gate opening on the stepped time.
 top_regbus_random       Random valid and ready timing on all five channels, back-to-back and
-                        AW or W first, bus timing rules on every cycle, accesses in the first
-                        cycle after reset and after a reset in mid-access. Also at 4 ports.
+                        AW or W first. The slave's readies, write and read cycles and responses
+                        are checked on every cycle, and every read against the writes it must
+                        see. Accesses in the first cycle after reset and after a reset in
+                        mid-access. Also at 4 ports and 64 instances.
 top_commit_order        Ordered FDB commits from one command in flight, with frames ending two
                         cycles before to two cycles after its merge order cycle.
 top_table_range         Table commands past every table and entries naming handles, instances,
-                        meters, groups or ports the build lacks must fail. Also at 4 ports and
-                        64 instances. Both are in ``dv/known_failures.list``.
+                        meters, groups or ports the build lacks are refused and change nothing.
+                        Port masks past the build read as zero. Also at 4 ports and 64
+                        instances.
 ======================  ========================================================================
 
 Cover points
