@@ -388,6 +388,12 @@ endfunction
 
 int range_table_ids[] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 16, 17, 18, 19, 20, 21, 22, 23};
 
+// The bucket and group times of the shaper move with the sweep clamp
+function automatic bit [255:0] stable_bits(int table_id, bit [255:0] entry);
+  if (table_id == TBL_ATS_INST || table_id == TBL_ATS_GROUP) entry[231:192] = '0;
+  return entry;
+endfunction
+
 // A command that must fail. The staging registers hold stage, and a READ
 // or WRITE must end with error set, CMD_DONE set and the staging untouched.
 task automatic expect_refused(bit is_read, int table_id, int index, bit [255:0] stage, string what);
@@ -421,13 +427,8 @@ task automatic expect_field_refused(int table_id, int index, bit [255:0] good, b
   regs.table_read(table_id, index, old_entry);
   expect_refused(1'b0, table_id, index, bad, what);
   regs.table_read(table_id, index, new_entry);
-
-  // the bucket time of an instance moves with the sweep clamp
-  if (table_id == TBL_ATS_INST) begin
-    old_entry[231:192] = '0;
-    new_entry[231:192] = '0;
-  end
-  check(new_entry == old_entry, $sformatf("%s: entry changed from %064h to %064h", what, old_entry, new_entry));
+  check(stable_bits(table_id, new_entry) == stable_bits(table_id, old_entry),
+        $sformatf("%s: entry changed from %064h to %064h", what, old_entry, new_entry));
 endtask
 
 // Table commands past the build's tables and entries naming stream handles,
@@ -437,8 +438,8 @@ task automatic test_table_range();
   bring_up();
   regs.write(REG_IRQ_STATUS, 32'h7f);
 
-  // indexes past every table, WRITE and READ, with an entry at index 0 that
-  // an index cut to the table's width would reach
+  // indexes past every table, WRITE and READ, and the entry that an index
+  // cut to the table's width would reach
   foreach (range_table_ids[i]) begin
     int table_id = range_table_ids[i], size = table_size(table_id);
     int past[2];
@@ -446,8 +447,16 @@ task automatic test_table_range();
     past[1] = $urandom_range(65535, size + 1);
     for (int word = 0; word < 8; word++) stage[32*word+:32] = $urandom();
     foreach (past[n]) begin
+      int alias_index = past[n] % (1 << $clog2(size));
+      bit [255:0] old_entry, new_entry;
+      if (alias_index >= size) alias_index = past[n] % size;
+      regs.table_read(table_id, alias_index, old_entry);
       expect_refused(1'b0, table_id, past[n], stage, $sformatf("table %0d index %0d", table_id, past[n]));
       expect_refused(1'b1, table_id, past[n], stage, $sformatf("table %0d index %0d", table_id, past[n]));
+      regs.table_read(table_id, alias_index, new_entry);
+      check(stable_bits(table_id, new_entry) == stable_bits(table_id, old_entry),
+            $sformatf("table %0d: refused WRITE to index %0d changed index %0d to %064h", table_id, past[n],
+                      alias_index, new_entry));
     end
   end
 
