@@ -10,8 +10,6 @@ localparam int TAS_OPEN_START_CYCLES = 24;
 // Idle cycles allowed between back-to-back frames of an open class
 localparam int TAS_GAP_CYCLES = 40;
 
-localparam int CNT_TX_GATE_DROP = 14;
-
 function automatic int tas_source(int tclass);
   return NUM_PORTS - 5 + tclass % 4;
 endfunction
