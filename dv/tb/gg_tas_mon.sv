@@ -4,6 +4,7 @@ module gg_tas_mon
   import gg_tb_pkg::*;
 #(
     parameter int NUM_PORTS = 13,
+    parameter bit EN_TAS = 1'b1,
     parameter int TIME_ZERO_DELAY = 2
 ) (
     input logic                             clk,
@@ -226,7 +227,8 @@ module gg_tas_mon
   function automatic void take_change(int port, longint at_cycle);
     gg_tas_list list = new();
     longint now_ps = ptp_ps(at_cycle);
-    list.running  = staged[111];
+    // a build without the gate keeps every gate open
+    list.running  = EN_TAS && staged[111];
     list.base_ps  = longint'(staged[63:0]) * 1000;
     list.cycle_ps = longint'(staged[95:64]) * 1000;
     list.length   = int'(staged[102:96]);

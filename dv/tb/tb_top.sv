@@ -178,6 +178,7 @@ module tb_top
 
   gg_tas_mon #(
       .NUM_PORTS      (NUM_PORTS),
+      .EN_TAS         (EN_TAS),
       .TIME_ZERO_DELAY(TIME_ZERO_DELAY)
   ) u_tas_mon (
       .clk         (clk),
