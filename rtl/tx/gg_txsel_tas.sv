@@ -271,26 +271,33 @@ module gg_txsel_tas
     end
   end
 
-  // Entry and close times in local time
+  // Entry and close times in local time. We register the offset between the
+  // two times first and add it to each gPTP time, which keeps one adder per
+  // path. The offset is a cycle old, which moves a time by one cycle of the
+  // rate difference.
+  localparam int SHORT_W = ETIME_W - TIME_FRAC_W;
+
   gg_etime_t now_ext;
-  logic [NS_W-1:0] ptp_ns;
-  logic [NS_W-1:0] end_left;
-  logic [NUM_CLASSES-1:0][NS_W-1:0] close_left;
+  gg_etime_t offset_q;
   logic unused_engine;
 
-  assign now_ext  = {tb_epoch, tb_now};
-  assign ptp_ns   = tb_ptp_now[PTP_TIME_W-1-:NS_W];
-  assign end_left = walk_entry_end - ptp_ns;
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_close_left
-    assign close_left[c] = walk_close[c] - ptp_ns;
+  assign now_ext = {tb_epoch, tb_now};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_q <= '0;
+    end else begin
+      offset_q <= now_ext - {tb_ptp_now[TIME_FRAC_W+:SHORT_W], TIME_FRAC_W'(0)};
+    end
   end
 
-  // Close times lie less than 2^31 ns ahead under the list bounds, so the
-  // upper bits of the differences carry nothing
+  // Close times lie less than 2^31 ns ahead under the list bounds, so only
+  // the low bits of each gPTP time are needed
   always_comb begin
-    unused_engine = ^{gate_state, admin_q.change, change_entry.change, end_left[NS_W-1:ETIME_W-TIME_FRAC_W]};
+    unused_engine = ^{gate_state, admin_q.change, change_entry.change,
+                      walk_entry_end[NS_W-1:SHORT_W]};
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      unused_engine ^= ^close_left[c][NS_W-1:ETIME_W-TIME_FRAC_W];
+      unused_engine ^= ^walk_close[c][NS_W-1:SHORT_W];
     end
   end
 
@@ -306,10 +313,10 @@ module gg_txsel_tas
       tas_running   <= walk_running;
       tas_valid     <= walk_valid;
       tas_gates     <= walk_running ? walk_gates : admin_q.disabled_gates;
-      tas_entry_end <= now_ext + {end_left[ETIME_W-TIME_FRAC_W-1:0], TIME_FRAC_W'(0)};
+      tas_entry_end <= offset_q + {walk_entry_end[SHORT_W-1:0], TIME_FRAC_W'(0)};
       tas_never     <= walk_never;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        tas_close[c] <= now_ext + {close_left[c][ETIME_W-TIME_FRAC_W-1:0], TIME_FRAC_W'(0)};
+        tas_close[c] <= offset_q + {walk_close[c][SHORT_W-1:0], TIME_FRAC_W'(0)};
       end
     end
   end
