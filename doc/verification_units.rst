@@ -1,8 +1,9 @@
 Unit testbenches
 ================
 
-The shaper and the cell buffer each have a testbench of their own, because
-their corner cases are hard to reach through the whole switch. Each testbench
+The shaper, the cell buffer and the transmit path each have a testbench of
+their own, because their corner cases are hard to reach through the whole
+switch. Each testbench
 drives the unit's ports directly and checks every output, cycle by cycle,
 against a model written from the interface specification alone. Expected
 values never come from the design. The bound checker of the unit runs in every
@@ -136,3 +137,52 @@ bm_ports16                        random at NUM_PORTS = 16                      
 The model starts the round-robin pointers so that port 0 comes first after
 reset, which the specification does not state. Every test takes less than
 forty seconds.
+
+Transmit path
+-------------
+
+``dv/unit/tx/tb_tx.sv`` runs one port's ``gg_txsel`` and ``gg_tx`` with a
+queue model (the copy 4 cycles after the dequeue), a buffer model (the first
+word 3 cycles after the grant, the link 2 cycles after it) and a MAC model
+with random or held tready. The MAC model checks every frame byte for byte
+against the VLAN edit of the specification, and that no frame starts before
+its E. Every dropped copy must be the oldest frame not yet started, must be
+counted with its L, and every sent or dropped copy must be released once, in
+order. The gate tests check each sent frame against the gate list in gPTP
+time: its class must be open at the start and stay open, through later
+entries and cycles, until the frame time has passed.
+
+================================  ==================================================  ==========
+Test                              Contents                                            Result
+================================  ==================================================  ==========
+tx_random and variants            400 frames of random length and tag edits, with     pass
+                                  backpressure, a random start state, and the build
+                                  without shaper and gate
+tx_line_rate                      64-byte frames at 10 Gb/s, 16 cycles per frame      pass
+tx_preselect, tx_preselect_ats    a higher class or an earlier head arriving just     pass
+                                  after a head that is not yet eligible
+tx_start_at_elig                  preselected head starts within 3 cycles of E        pass
+tx_cbs                            class 2 at 250 Mb/s on a 1 Gb/s port, MAC at one    pass
+                                  beat per cycle, credit bounds at every start
+tx_tas_guard                      class 3 open 3 us of 6 us, every frame fits         pass
+tx_tas_late_start                 the same with MAC stalls, late frames dropped       pass
+tx_tas_mac_stall                  a frame that just fits misses its latest start and  pass
+                                  is dropped, the port goes on
+tx_tas_long_span                  class 0 open in all four 8 us entries sends         pass
+                                  1,518-byte frames with no latest start
+tx_tas_late_drop                  a 1,000-byte frame misses its latest start behind   pass
+                                  a held frame, is dropped and counted
+tx_tas_protected                  class 7 starts 64 cycles after the port frees,      pass
+                                  behind a dropped class 3 frame
+tx_tas_maxsdu                     read-back, drops above the limit, a head that fits  pass
+                                  no window is dropped and its class goes on
+tx_tas_disable                    dequeue of a closed class exactly D + 5             pass
+tx_tas_ptp_rate                   gPTP 0.1 % fast, frames within 3 ns of each close   pass
+tx_tas_swap                       a new list at its base time, frames fit each list   pass
+tx_free_start                     a waiting head starts at most 16 cycles after the   pass
+                                  port frees, MAC fast or held
+tx_reset_mid_frame                reset during a frame, a read right after it         pass
+================================  ==================================================  ==========
+
+``make test TESTS=tx`` runs the suite in a few seconds.
+

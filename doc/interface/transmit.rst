@@ -143,11 +143,12 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
        start passes first.
      - 16 cycles after the commit or E, whichever is later, when the port is
        idle and the buffer grants each read within 4 cycles
-   * - Start after the port frees. A head that is valid and qualifies in
-       every cycle from 40 cycles before the port frees (tx_txsel_busy
-       falls) starts no later than 16 cycles after it frees. Its first beat
-       may be offered up to 24 cycles before the estimated end, right after
-       the last beat of the frame before it.
+   * - Start after the port frees. The port frees at the later of the
+       estimated end of the frame on the wire and the cycle after its last
+       beat is accepted. A head that is valid and qualifies in every cycle
+       from 40 cycles before the port frees starts no later than 16 cycles
+       after it frees. Its first beat may be offered up to 24 cycles before
+       the estimated end, right after the last beat of the frame before it.
      - 16 cycles
 
 A model can therefore compute, for each frame start on a port, the first
@@ -305,7 +306,8 @@ same rate from then on. When the two increments differ by a relative rate r,
 a frame ends up to (J + frame time - now) × r away from where the judgement
 put it, which is below 0.2 ns for a 1,518-byte frame at 1 Gb/s and
 r = 10 ppm. Software keeps the rates close by its trim and leaves that
-margin in the gate list.
+margin in the gate list. The tx_tas_ptp_rate test runs gPTP time 0.1 % fast
+and checks every frame against that bound.
 
 Maximum SDU
 ~~~~~~~~~~~
