@@ -1122,7 +1122,7 @@ module tb_tx #(
     enqueue(make_frame(5, 78, 0, 1, 0));
     enqueue(make_frame(5, 77, 0, 1, 0));
     expect_drops++;
-    wait_done(lens.size() + 2, 100000);
+    wait_done($size(lens) + 2, 100000);
     foreach (dropped_q[i]) begin
       if (dropped_q[i].cls == 2 ? dropped_q[i].len <= 1000 : dropped_q[i].len <= 77) begin
         $error("class %0d frame of %0d bytes dropped", dropped_q[i].cls, dropped_q[i].len);
@@ -1238,25 +1238,56 @@ module tb_tx #(
     end
   endtask
 
-  // A new list replaces the running one at its base time. Frames judged under
-  // either list fit that list's windows.
+  // A new list replaces the running one at its base time, and a change
+  // written while it is pending waits for that swap. It brings back the first
+  // list, which the swap left in the admin bank. Frames judged under each list
+  // fit that list's windows.
   task automatic test_tas_swap();
     int gates_a[2] = '{8'h08, 8'h01};
     longint intervals_a[2] = '{3000, 3000};
     int gates_b[3] = '{8'h09, 8'h20, 8'h01};
     longint intervals_b[3] = '{2000, 2000, 2000};
-    longint base_a, base_b;
-    int n = 60;
+    logic [CMD_DATA_W-1:0] entry, back;
+    longint base_a, base_b, base_c;
+    int n = 0;
     set_port(10000);
     base_a = ptp_ns_now() + 2000;
     set_list(gates_a, intervals_a, 6000, base_a);
-    for (int i = 0; i < n; i++) begin
-      int cls = (i % 3 == 0) ? 0 : (i % 3 == 1) ? 3 : 5;
-      enqueue(make_frame(cls, $urandom_range(64, 900), 0, 1, 0));
-    end
-    while (ptp_ns_now() < base_a + 20000) @(negedge clk);
-    base_b = base_a + 60000;
-    set_list(gates_b, intervals_b, 6000, base_b);
+    base_b = base_a + 40000;
+    base_c = base_b + 40000;
+    fork
+      while (ptp_ns_now() < base_c + 20000) begin
+        int cls = (n % 3 == 0) ? 0 : 3;
+        if (n % 7 == 0 && ptp_ns_now() > base_b && ptp_ns_now() < base_c - 10000) cls = 5;
+        enqueue(make_frame(cls, $urandom_range(64, 900), 0, 1, 0));
+        n++;
+        repeat (300) @(negedge clk);
+      end
+      begin
+        while (ptp_ns_now() < base_a + 20000) @(negedge clk);
+        set_list(gates_b, intervals_b, 6000, base_b);
+        read_cmd(TBL_TAS, PORT, back);
+        if (!back[112]) begin
+          $error("change of list B not pending");
+          errors++;
+        end
+        entry = '0;
+        entry[63:0] = 64'(base_c);
+        entry[95:64] = 32'd6000;
+        entry[102:96] = 7'd2;
+        entry[110:103] = 8'hff;
+        entry[111] = 1'b1;
+        entry[112] = 1'b1;
+        write_cmd(TBL_TAS, PORT, entry);
+        while (ptp_ns_now() < base_c + 1000) @(negedge clk);
+        read_cmd(TBL_TAS, PORT, back);
+        if (back[112] || back[63:0] != 64'(base_c)) begin
+          $error("list C not oper: change %0d base %0d", back[112], back[63:0]);
+          errors++;
+        end
+        checks++;
+      end
+    join
     wait_done(n, 400000);
     foreach (sent_q[i]) begin
       automatic frame_c f = sent_q[i];
@@ -1264,7 +1295,9 @@ module tb_tx #(
       if (f.start_ptp_ns < base_a) continue;
       if (f.start_ptp_ns < base_b)
         close = close_at(f.start_ptp_ns, f.cls, gates_a, base_a, intervals_a);
-      else close = close_at(f.start_ptp_ns, f.cls, gates_b, base_b, intervals_b);
+      else if (f.start_ptp_ns < base_c)
+        close = close_at(f.start_ptp_ns, f.cls, gates_b, base_b, intervals_b);
+      else close = close_at(f.start_ptp_ns, f.cls, gates_a, base_c, intervals_a);
       if (close < 0 || f.start_ptp_ns + wire_ns(f.len) > close) begin
         $error("class %0d frame %0d at %0d ns does not fit its list", f.cls, f.id,
                f.start_ptp_ns - base_a);
