@@ -121,14 +121,14 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
        commit from cycle t + 1 and can be dequeued in t + 2. A head shown in
        t + 1 or later is not part of a commit in t + 1.
      - 1 cycle
-   * - Lead of the dequeue. In a commit in cycle C, J is now of cycle C - 1
+   * - Lead of the dequeue. In a commit in cycle C, J is now of cycle C - 2
        plus 24 cycles on an idle port, or the estimated end of the frame on
-       the wire as seen in C - 1 (or now of C - 1 when that has passed).
-     - J at most 23 cycles after now of the commit cycle on an idle port
+       the wire as seen in C - 1 (or now of C - 2 when that end has passed).
+     - J at most 22 cycles after now of the commit cycle on an idle port
    * - Earliest commit after a frame. The next commit is no earlier than two
        cycles after the previous frame's first beat is accepted or its drop
        starts, QM_HEAD_LAT + 2 = 6 cycles after the previous commit, and the
-       cycle C in which its estimated end is at most now(C - 1) + 24 cycles.
+       cycle C in which its estimated end is at most now(C - 2) + 24 cycles.
      - first cycle that meets all three
    * - Gate entry change. A new gate entry is judged in commits from 5 cycles
        after the cycle in which gPTP time reaches its start. While J lies past

@@ -265,17 +265,28 @@ module gg_txsel
       };
 
   // Judged start. J is the later of now and the estimated end of the frame
-  // on the wire, or now plus the lead on an idle port. Each compare against J
-  // is made for all three candidates and picked afterwards, so the registers
-  // below see one subtract and a select.
-  gg_etime_t lead_now;
+  // on the wire, or now plus the lead on an idle port. We take now and now
+  // plus the lead from registers, a cycle old, to keep the time base out of
+  // the compares. Each compare against J is made for all three candidates and
+  // picked afterwards, so the registers below see one subtract and a select.
+  gg_etime_t now_q;
+  gg_etime_t lead_now_q;
   logic busy_ahead;
   logic pick_idle;
   logic pick_end;
   logic window_q;
 
-  assign lead_now   = now_ext + LEAD_TIME;
-  assign busy_ahead = gg_etime_after(tx_txsel_busy_end, now_ext);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q      <= '0;
+      lead_now_q <= LEAD_TIME;
+    end else begin
+      now_q      <= now_ext;
+      lead_now_q <= now_ext + LEAD_TIME;
+    end
+  end
+
+  assign busy_ahead = gg_etime_after(tx_txsel_busy_end, now_q);
   assign pick_idle  = !tx_txsel_busy;
   assign pick_end   = tx_txsel_busy && busy_ahead;
 
@@ -292,7 +303,7 @@ module gg_txsel
     if (!rst_n) begin
       window_q <= 1'b0;
     end else begin
-      window_q <= !tx_txsel_busy || !gg_etime_after(tx_txsel_busy_end, lead_now);
+      window_q <= !tx_txsel_busy || !gg_etime_after(tx_txsel_busy_end, lead_now_q);
     end
   end
 
@@ -327,13 +338,13 @@ module gg_txsel
       end else begin
         elig_ok_q[c] <= pick_flag(
             !gg_etime_after(
-                elig_in, lead_now
+                elig_in, lead_now_q
             ),
             !gg_etime_after(
                 elig_in, tx_txsel_busy_end
             ),
             !gg_etime_after(
-                elig_in, now_ext)
+                elig_in, now_q)
         );
         oversize_q[c] <= tas_max_sdu[c] != '0 && len_in > tas_max_sdu[c];
       end
@@ -348,7 +359,7 @@ module gg_txsel
         end else begin
           duration_q[c] <= TIME_W'(wire_bytes * tpb_q);
           close_left_q[c] <= pick_time(
-              tas_close[c] - lead_now, tas_close[c] - tx_txsel_busy_end, tas_close[c] - now_ext
+              tas_close[c] - lead_now_q, tas_close[c] - tx_txsel_busy_end, tas_close[c] - now_q
           );
           close_q[c] <= tas_close[c];
         end
@@ -375,13 +386,13 @@ module gg_txsel
       never_q <= tas_never;
       in_entry_q <= tas_valid && pick_flag(
           gg_etime_after(
-              tas_entry_end, lead_now
+              tas_entry_end, lead_now_q
           ),
           gg_etime_after(
               tas_entry_end, tx_txsel_busy_end
           ),
           gg_etime_after(
-              tas_entry_end, now_ext)
+              tas_entry_end, now_q)
       );
       running_q <= tas_running;
       walk_ok_q <= !tas_running || tas_valid;
