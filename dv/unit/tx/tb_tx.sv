@@ -971,15 +971,19 @@ module tb_tx #(
 
   // Class 0 open in all four 8 us entries, class 7 in entries 1 and 3 only.
   // Full-size class 0 frames run across the entry boundaries and carry no
-  // latest start, and class 7 frames end within their entries.
+  // latest start, and class 7 frames end within their entries. A fifth entry
+  // that closes every gate lies past the cycle end and never runs, so the
+  // walk must skip it.
   task automatic test_tas_long_span();
     int gates[4] = '{8'h01, 8'h81, 8'h01, 8'h81};
     longint intervals[4] = '{8000, 8000, 8000, 8000};
+    int list_gates[5] = '{8'h01, 8'h81, 8'h01, 8'h81, 8'h00};
+    longint list_intervals[5] = '{8000, 8000, 8000, 8000, 5000};
     longint base_ns;
     int n0 = 0, n7 = 0, bounded0 = 0;
     set_port(1000);
     base_ns = ptp_ns_now() + 2000;
-    set_list(gates, intervals, 32000, base_ns);
+    set_list(list_gates, list_intervals, 32000, base_ns);
     while (ptp_ns_now() < base_ns + 100) @(negedge clk);
     for (int i = 0; i < 12; i++) begin
       enqueue(make_frame(0, 1518, 0, 1, 0));
