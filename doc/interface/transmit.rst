@@ -121,14 +121,14 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
        commit from cycle t + 1 and can be dequeued in t + 2. A head shown in
        t + 1 or later is not part of a commit in t + 1.
      - 1 cycle
-   * - Lead of the dequeue. In a commit in cycle C, J is now of cycle C - 1
+   * - Lead of the dequeue. In a commit in cycle C, J is now of cycle C - 2
        plus 24 cycles on an idle port, or the estimated end of the frame on
-       the wire as seen in C - 1 (or now of C - 1 when that has passed).
-     - J at most 23 cycles after now of the commit cycle on an idle port
+       the wire as seen in C - 1 (or now of C - 2 when that end has passed).
+     - J at most 22 cycles after now of the commit cycle on an idle port
    * - Earliest commit after a frame. The next commit is no earlier than two
        cycles after the previous frame's first beat is accepted or its drop
        starts, QM_HEAD_LAT + 2 = 6 cycles after the previous commit, and the
-       cycle C in which its estimated end is at most now(C - 1) + 24 cycles.
+       cycle C in which its estimated end is at most now(C - 2) + 24 cycles.
      - first cycle that meets all three
    * - Gate entry change. A new gate entry is judged in commits from 5 cycles
        after the cycle in which gPTP time reaches its start. While J lies past
@@ -143,11 +143,12 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
        start passes first.
      - 16 cycles after the commit or E, whichever is later, when the port is
        idle and the buffer grants each read within 4 cycles
-   * - Start after the port frees. A head that is valid and qualifies in
-       every cycle from 40 cycles before the port frees (tx_txsel_busy
-       falls) starts no later than 16 cycles after it frees. Its first beat
-       may be offered up to 24 cycles before the estimated end, right after
-       the last beat of the frame before it.
+   * - Start after the port frees. The port frees at the later of the
+       estimated end of the frame on the wire and the cycle after its last
+       beat is accepted. A head that is valid and qualifies in every cycle
+       from 40 cycles before the port frees starts no later than 16 cycles
+       after it frees. Its first beat may be offered up to 24 cycles before
+       the estimated end, right after the last beat of the frame before it.
      - 16 cycles
 
 A model can therefore compute, for each frame start on a port, the first
@@ -305,7 +306,8 @@ same rate from then on. When the two increments differ by a relative rate r,
 a frame ends up to (J + frame time - now) × r away from where the judgement
 put it, which is below 0.2 ns for a 1,518-byte frame at 1 Gb/s and
 r = 10 ppm. Software keeps the rates close by its trim and leaves that
-margin in the gate list.
+margin in the gate list. The tx_tas_ptp_rate test runs gPTP time 0.1 % fast
+and checks every frame against that bound.
 
 Maximum SDU
 ~~~~~~~~~~~
