@@ -178,7 +178,12 @@ psfp_gate_replace                 new lists on all 32 running gates, most from a
 psfp_gate_pending                 a gate that never ran, a stopped one and a running  pass
                                   one, read back while their changes are pending and
                                   after their boundaries
+psfp_gate_reset                   reset with every gate running and four changes      pass
+                                  pending, reads in the first cycle after clearing,
+                                  then every list started again
+psfp_gate_randinit                psfp_gate_lists from a random start state           pass
 ================================  ==================================================  ==========
 
-The longest wait for an entry fetch was 71 cycles, in ``psfp_gate_replace``,
-against the bound of 192. Every test takes less than five seconds.
+The longest wait for an entry fetch was 73 cycles, in ``psfp_gate_reset`` and
+``psfp_gate_randinit``, against the bound of 192. Every test takes less than
+five seconds.

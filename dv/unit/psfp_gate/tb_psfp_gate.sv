@@ -282,7 +282,10 @@ module tb_psfp_gate;
   int start_cycle = -1;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      start_cycle  = -1;
+      read_waiting = 1'b0;
+    end else begin
       automatic int n = int'(cycle);
       automatic int g = int'(view_gate);
       if (start_cycle < 0) start_cycle = n;
@@ -527,6 +530,42 @@ module tb_psfp_gate;
     finish_model_checks(3);
   endtask
 
+  // Clearing after reset, one list word per cycle
+  task automatic clear_after_reset();
+    init_busy <= 1'b1;
+    for (int i = 0; i < INIT_CYCLES; i++) begin
+      init_index <= SG_LIST_ADDR_W'(i);
+      @(posedge clk);
+    end
+    init_busy <= 1'b0;
+  endtask
+
+  // A reset with every gate running and four changes pending. The tables
+  // are read in the first cycle after clearing, and the lists started again.
+  task automatic test_reset();
+    logic [CMD_DATA_W-1:0] data;
+    random_view = 1'b1;
+    start_all(0, ptp_ns() + 30000);
+    run_for(50000);
+    for (int g = 0; g < 4; g++) table_write(TBL_SGATE, g, sgate_entry(1, 1, 0, 2, 8000, ptp_ns() + 40000));
+    run_for(3000);
+    item_s1 <= '0;
+    #0.5 rst_n = 1'b0;
+    model_reset();
+    repeat (3) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    clear_after_reset();
+    table_read(TBL_SGATE, 0, data);
+    check(data == '0, $sformatf("gate 0 reads %h after reset", data[134:0]));
+    idle(7);
+    table_read(TBL_SGATE_GCL, 1, data);
+    check(data == '0, $sformatf("gate 0 entry 1 reads %h after reset", data[36:0]));
+    idle(7);
+    start_all(1, ptp_ns() + 30000);
+    run_for(100000);
+    finish_model_checks(NUM_SGATES);
+  endtask
+
   // Every list entry of a few gates holds its own value, and the admin
   // parameters read back as written
   task automatic test_readback();
@@ -628,11 +667,7 @@ module tb_psfp_gate;
     if (!$value$plusargs("test=%s", test_name)) test_name = "readback";
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
-    for (int i = 0; i < INIT_CYCLES; i++) begin
-      init_index <= SG_LIST_ADDR_W'(i);
-      @(posedge clk);
-    end
-    init_busy <= 1'b0;
+    clear_after_reset();
     idle(4);
 
     case (test_name)
@@ -641,6 +676,7 @@ module tb_psfp_gate;
       "lists": test_lists();
       "replace": test_replace();
       "pending": test_pending();
+      "reset": test_reset();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
 
