@@ -1,11 +1,10 @@
 // Shared entry fetch of the stream gates. After a gate shows a new entry, one
-// pass through this pipeline reads that entry's interval, places its end on
-// the schedule and reads the state of its successor, so the gate can switch
-// again at the end on its own. A pending config change gets a shorter pass
-// that reads the state of the new list's first entry. A pass is issued every
-// other cycle, and its two list reads fall on cycles of opposite parity, so
-// passes never meet at the read port. A read of the list by software takes
-// the port, and a pass that loses it is dropped and issued again.
+// pass reads that entry's interval, places its end on the schedule and reads
+// the state of its successor, and a pending change gets a shorter pass that
+// reads the first state of the new list. Passes start every other cycle and
+// make their two list reads on cycles of opposite parity, so they never meet
+// at the read port, and a pass that loses the port to a software read is
+// dropped and started again.
 module gg_psfp_gate_fetch
   import gg_pkg::*;
   import gg_psfp_pkg::*;
