@@ -66,8 +66,8 @@ module gg_psfp_gate_fetch
   logic [SG_NS_W-1:0] s1_start_q;
   logic s1_restart;
   logic [SG_INDEX_W-1:0] s1_entry;
-  logic [SG_NS_W-1:0] s1_remaining;
-  logic [SG_NS_W-1:0] s1_cycle_end;
+  logic [SG_INTERVAL_W-1:0] s1_start_offset;
+  logic [SG_INTERVAL_W-1:0] s1_remaining;
   logic s1_keep;
 
   // Second stage: entry interval, end and successor
@@ -78,9 +78,10 @@ module gg_psfp_gate_fetch
   logic [SG_INDEX_W-1:0] s2_entry_q;
   logic s2_last_q;
   logic [SG_NS_W-1:0] s2_start_q;
-  logic [SG_NS_W-1:0] s2_remaining_q;
-  logic [SG_NS_W-1:0] s2_cycle_end_q;
+  logic [SG_INTERVAL_W-1:0] s2_start_offset_q;
+  logic [SG_INTERVAL_W-1:0] s2_remaining_q;
   logic s2_wrap;
+  logic [SG_INTERVAL_W-1:0] s2_step;
   logic [SG_NS_W-1:0] s2_end;
   logic [SG_INDEX_W-1:0] s2_successor;
   logic s2_keep;
@@ -90,7 +91,7 @@ module gg_psfp_gate_fetch
   logic [SGATE_W-1:0] s3_gate_q;
   logic [SG_INDEX_W-1:0] s3_entry_q;
   logic [SG_NS_W-1:0] s3_end_q;
-  logic [SG_NS_W-1:0] s3_cycle_end_q;
+  logic [SG_INTERVAL_W-1:0] s3_end_offset_q;
 
   function automatic logic [SGATE_W-1:0] lowest(logic [NUM_SGATES-1:0] mask);
     lowest = '0;
@@ -151,7 +152,7 @@ module gg_psfp_gate_fetch
       .wr_data(run_wr_data)
   );
 
-  assign run_wr_data = '{index: s3_entry_q, cycle_end: s3_cycle_end_q};
+  assign run_wr_data = '{index: s3_entry_q, end_offset: s3_end_offset_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,14 +174,12 @@ module gg_psfp_gate_fetch
     end
   end
 
-  // Entry that starts now. A new list or a finished cycle restarts at entry
-  // 0, where the remaining cycle is the whole cycle time.
-  assign s1_restart = s1_fresh_q || s1_start_q == run_rd_data.cycle_end;
+  // Entry that starts now, and its offset in the cycle. A new list or a
+  // finished cycle restarts at entry 0 and offset 0.
+  assign s1_restart = s1_fresh_q || run_rd_data.end_offset == sched_rd_data.cycle_time;
   assign s1_entry = (s1_prime_q || s1_restart) ? '0 : run_rd_data.index + 1'b1;
-  assign s1_remaining = s1_restart ? SG_NS_W'(sched_rd_data.cycle_time) :
-      run_rd_data.cycle_end - s1_start_q;
-  assign s1_cycle_end = s1_restart ? s1_start_q + SG_NS_W'(sched_rd_data.cycle_time) :
-      run_rd_data.cycle_end;
+  assign s1_start_offset = s1_restart ? '0 : run_rd_data.end_offset;
+  assign s1_remaining = sched_rd_data.cycle_time - s1_start_offset;
   assign s1_keep = s1_valid_q && !list_port_busy &&
       !(s1_prime_q ? prime_flush[s1_gate_q] : service_flush[s1_gate_q]);
 
@@ -193,8 +192,8 @@ module gg_psfp_gate_fetch
       s2_entry_q <= '0;
       s2_last_q <= 1'b0;
       s2_start_q <= '0;
+      s2_start_offset_q <= '0;
       s2_remaining_q <= '0;
-      s2_cycle_end_q <= '0;
     end else begin
       s2_valid_q <= s1_keep;
       if (s1_valid_q) begin
@@ -204,15 +203,16 @@ module gg_psfp_gate_fetch
         s2_entry_q <= s1_entry;
         s2_last_q <= SG_LENGTH_W'(s1_entry) == sched_rd_data.length - 1'b1;
         s2_start_q <= s1_start_q;
+        s2_start_offset_q <= s1_start_offset;
         s2_remaining_q <= s1_remaining;
-        s2_cycle_end_q <= s1_cycle_end;
       end
     end
   end
 
   // The last entry, and one that reaches the cycle end, end at the cycle end
-  assign s2_wrap = s2_last_q || SG_NS_W'(list_rd_data.interval) >= s2_remaining_q;
-  assign s2_end = s2_wrap ? s2_cycle_end_q : s2_start_q + SG_NS_W'(list_rd_data.interval);
+  assign s2_wrap = s2_last_q || list_rd_data.interval >= s2_remaining_q;
+  assign s2_step = s2_wrap ? s2_remaining_q : list_rd_data.interval;
+  assign s2_end = s2_start_q + SG_NS_W'(s2_step);
   assign s2_successor = s2_wrap ? '0 : s2_entry_q + 1'b1;
   assign s2_keep = s2_valid_q && !s2_prime_q && !list_port_busy && !service_flush[s2_gate_q];
 
@@ -222,14 +222,14 @@ module gg_psfp_gate_fetch
       s3_gate_q <= '0;
       s3_entry_q <= '0;
       s3_end_q <= '0;
-      s3_cycle_end_q <= '0;
+      s3_end_offset_q <= '0;
     end else begin
       s3_valid_q <= s2_keep;
       if (s2_valid_q) begin
         s3_gate_q <= s2_gate_q;
         s3_entry_q <= s2_entry_q;
         s3_end_q <= s2_end;
-        s3_cycle_end_q <= s2_cycle_end_q;
+        s3_end_offset_q <= s2_start_offset_q + s2_step;
       end
     end
   end

@@ -99,7 +99,7 @@ package gg_psfp_pkg;
 
   typedef struct packed {
     logic [SG_INDEX_W-1:0] index;
-    logic [SG_NS_W-1:0] cycle_end;
+    logic [SG_INTERVAL_W-1:0] end_offset;
   } psfp_sg_run_t;
 
   // Gate as a frame sees it
