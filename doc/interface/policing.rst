@@ -123,7 +123,8 @@ Bits     Field          Meaning
 TBL_SGATE_GCL has 16 entries per gate at index gate x 16 + entry. Bits 31:0
 hold the interval in ns and bits 36:32 the state. Bits 127:1 of a TBL_SGATE
 write are kept for read-back whatever config_change says. The status bits of
-a read are those of the cycle in which it is answered. Without EN_SGATE all
+a read are those of the cycle before the answer appears on ``psfp_csr_rsp``.
+Without EN_SGATE all
 four gate tables read as zero and every gate is open.
 
 Lists and config changes
@@ -137,12 +138,13 @@ config change, and not while a change is pending. After reset every entry of
 both banks is zero and every gate is stopped and closed.
 
 A TBL_SGATE write with config_change set and enable clear, or with a cycle
-time of zero, or a length of zero or above 16, stops the gate at once. The
-gate shows init_state from the cycle after the write, and a pending change is
-dropped.
+time of zero, or a length of zero or above 16, stops the gate at once. If the
+write is on ``lkp_psfp_item`` in cycle c, the gate shows init_state from cycle
+c + 2 on, and a pending change is dropped.
 
-Any other write with config_change set is a config change. Let t be the gPTP
-time one cycle before the write reaches the gate. The new list takes over at
+Any other write with config_change set is a config change. Let t be the whole
+ns of ``tb_ptp_now`` in the cycle in which the write is on ``lkp_psfp_item``.
+The new list takes over at
 the first cycle boundary of the new schedule that is later than t + 512 ns.
 That boundary is base_time when the base is later, and otherwise base +
 n x cycle_time for the smallest such n. For example, with base 1,000 ns, cycle
