@@ -38,10 +38,6 @@ module gg_psfp_gate
   localparam int GATE_DATA_W = $bits(psfp_sgate_t) - 1;
   localparam logic [CMD_INDEX_W-1:0] GCL_INDEX_LIMIT = CMD_INDEX_W'(NUM_SGATES * SGATE_LIST);
 
-  // A new list takes over at a boundary later than this lead after the
-  // change, which covers its placement and the fetch of its first entry.
-  localparam logic [SG_NS_W-1:0] CHANGE_LEAD = SG_NS_W'(512);
-
   logic cmd_sgate;
   logic cmd_gcl;
   logic cmd_write;
@@ -70,7 +66,6 @@ module gg_psfp_gate
   psfp_sgate_entry_t list_rd_data;
 
   logic [SG_NS_W-1:0] now_q;
-  logic [SG_NS_W-1:0] change_from;
 
   // Config change decode
   logic change_write;
@@ -201,8 +196,7 @@ module gg_psfp_gate
   assign change_write = !init_busy && cmd_write && cmd_sgate && cmd_cfg.config_change;
   assign admin_valid = cmd_cfg.enable && cmd_cfg.cycle_time != '0 && cmd_cfg.length != '0 &&
       cmd_cfg.length <= SG_LENGTH_W'(SGATE_LIST);
-  assign change_from = now_q + CHANGE_LEAD;
-  assign base_lead = cmd_cfg.base_time - now_q - CHANGE_LEAD;
+  assign base_lead = cmd_cfg.base_time - now_q - SG_CHANGE_LEAD;
   assign base_ahead = base_lead != '0 && !base_lead[SG_NS_W-1];
 
   always_comb begin
@@ -216,8 +210,8 @@ module gg_psfp_gate
   assign place_job = '{
           gate: cmd_gate,
           generation: generation_q[cmd_gate] + 1'b1,
-          start: change_from,
-          dividend: change_from - cmd_cfg.base_time,
+          now: now_q,
+          base_time: cmd_cfg.base_time,
           cycle_time: cmd_cfg.cycle_time
       };
 

@@ -1,8 +1,8 @@
 // Boundary placement for stream gate config changes whose base time has
-// already passed. One serial remainder, shared by all gates, finds
-// (start - base) mod cycle_time one bit per cycle, and the new list then
-// takes over at start - remainder + cycle_time. Jobs are served in order, and
-// one more can wait while a job is in work.
+// already passed. From start = now + lead, one serial remainder shared by all
+// gates finds (start - base) mod cycle_time one bit per cycle, and the new
+// list then takes over at start - remainder + cycle_time. Jobs are served in
+// order, and one more can wait while a job is in work.
 module gg_psfp_gate_place
   import gg_pkg::*;
   import gg_psfp_pkg::*;
@@ -24,8 +24,10 @@ module gg_psfp_gate_place
   localparam int REM_W = SG_INTERVAL_W + 1;
   localparam int COUNT_W = 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PLACE_IDLE,
+    PLACE_START,
+    PLACE_OFFSET,
     PLACE_DIVIDE,
     PLACE_SPAN,
     PLACE_BOUNDARY
@@ -33,6 +35,8 @@ module gg_psfp_gate_place
 
   place_state_e state_q;
   psfp_sg_place_t job_q;
+  logic [SG_NS_W-1:0] start_q;
+  logic [SG_NS_W-1:0] dividend_q;
   psfp_sg_place_t head;
   logic queue_empty;
   logic queue_pop;
@@ -65,8 +69,8 @@ module gg_psfp_gate_place
 
   assign queue_pop = state_q == PLACE_IDLE && !queue_empty;
 
-  // Restoring remainder, dividend shifted out of job_q
-  assign remainder_shift = {remainder_q, job_q.dividend[SG_NS_W-1]};
+  // Restoring remainder, dividend shifted out at the top
+  assign remainder_shift = {remainder_q, dividend_q[SG_NS_W-1]};
   assign remainder_next = (remainder_shift >= {1'b0, job_q.cycle_time}) ?
       SG_INTERVAL_W'(remainder_shift - {1'b0, job_q.cycle_time}) : SG_INTERVAL_W'(remainder_shift);
 
@@ -74,6 +78,8 @@ module gg_psfp_gate_place
     if (!rst_n) begin
       state_q <= PLACE_IDLE;
       job_q <= '0;
+      start_q <= '0;
+      dividend_q <= '0;
       remainder_q <= '0;
       step_q <= '0;
       span_q <= '0;
@@ -87,12 +93,20 @@ module gg_psfp_gate_place
             job_q <= head;
             remainder_q <= '0;
             step_q <= '0;
-            state_q <= PLACE_DIVIDE;
+            state_q <= PLACE_START;
           end
+        end
+        PLACE_START: begin
+          start_q <= job_q.now + SG_CHANGE_LEAD;
+          state_q <= PLACE_OFFSET;
+        end
+        PLACE_OFFSET: begin
+          dividend_q <= start_q - job_q.base_time;
+          state_q <= PLACE_DIVIDE;
         end
         PLACE_DIVIDE: begin
           remainder_q <= remainder_next;
-          job_q.dividend <= job_q.dividend << 1;
+          dividend_q <= dividend_q << 1;
           step_q <= step_q + 1'b1;
           if (step_q == STEP_W'(SG_NS_W - 1)) begin
             state_q <= PLACE_SPAN;
@@ -103,7 +117,7 @@ module gg_psfp_gate_place
           state_q <= PLACE_BOUNDARY;
         end
         PLACE_BOUNDARY: begin
-          boundary_q <= job_q.start + SG_NS_W'(span_q);
+          boundary_q <= start_q + SG_NS_W'(span_q);
           done_q <= 1'b1;
           state_q <= PLACE_IDLE;
         end

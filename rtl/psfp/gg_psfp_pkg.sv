@@ -82,12 +82,16 @@ package gg_psfp_pkg;
     logic [BUCKET_W-1:0] commit;
   } psfp_meter_state_t;
 
+  // A new gate list takes over at a boundary later than this lead after the
+  // change, which covers its placement and the fetch of its first entry.
+  localparam logic [SG_NS_W-1:0] SG_CHANGE_LEAD = SG_NS_W'(512);
+
   // A config change waiting for its boundary to be placed
   typedef struct packed {
     logic [SGATE_W-1:0] gate;
     logic [SG_GEN_W-1:0] generation;
-    logic [SG_NS_W-1:0] start;
-    logic [SG_NS_W-1:0] dividend;
+    logic [SG_NS_W-1:0] now;
+    logic [SG_NS_W-1:0] base_time;
     logic [SG_INTERVAL_W-1:0] cycle_time;
   } psfp_sg_place_t;
 
