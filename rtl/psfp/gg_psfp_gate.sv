@@ -70,8 +70,13 @@ module gg_psfp_gate
   // Config change decode
   logic change_write;
   logic admin_valid;
+  psfp_sg_place_t start_job;
+  logic start_valid_q;
+  psfp_sg_place_t start_job_q;
   logic [SG_NS_W-1:0] base_lead;
   logic base_ahead;
+  logic [NUM_SGATES-1:0] direct_accept;
+  logic [NUM_SGATES-1:0] place_accept;
   logic [NUM_SGATES-1:0] stop_gate;
   logic [NUM_SGATES-1:0] start_gate;
 
@@ -190,14 +195,12 @@ module gg_psfp_gate
     end
   end
 
-  // Config changes. A change that cannot run stops the gate at once. A base
-  // time past the lead is the boundary itself, and any other goes to the
-  // shared remainder.
+  // Config changes. A change that cannot run stops the gate at once. For
+  // any other, the cycle after, a base time past the lead is the boundary
+  // itself and an earlier one goes to the shared remainder.
   assign change_write = !init_busy && cmd_write && cmd_sgate && cmd_cfg.config_change;
   assign admin_valid = cmd_cfg.enable && cmd_cfg.cycle_time != '0 && cmd_cfg.length != '0 &&
       cmd_cfg.length <= SG_LENGTH_W'(SGATE_LIST);
-  assign base_lead = cmd_cfg.base_time - now_q - SG_CHANGE_LEAD;
-  assign base_ahead = base_lead != '0 && !base_lead[SG_NS_W-1];
 
   always_comb begin
     stop_gate = '0;
@@ -206,14 +209,38 @@ module gg_psfp_gate
     start_gate[cmd_gate] = change_write && admin_valid;
   end
 
-  assign place_push = change_write && admin_valid && !base_ahead;
-  assign place_job = '{
+  assign start_job = '{
           gate: cmd_gate,
           generation: generation_q[cmd_gate] + 1'b1,
           now: now_q,
           base_time: cmd_cfg.base_time,
           cycle_time: cmd_cfg.cycle_time
       };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_valid_q <= 1'b0;
+      start_job_q   <= '0;
+    end else begin
+      start_valid_q <= change_write && admin_valid;
+      if (change_write && admin_valid) begin
+        start_job_q <= start_job;
+      end
+    end
+  end
+
+  assign base_lead  = start_job_q.base_time - start_job_q.now - SG_CHANGE_LEAD;
+  assign base_ahead = base_lead != '0 && !base_lead[SG_NS_W-1];
+  assign place_push = start_valid_q && !base_ahead;
+  assign place_job  = start_job_q;
+
+  // A boundary is taken only by the latest change of its gate
+  for (genvar g = 0; g < NUM_SGATES; g++) begin : g_accept
+    assign direct_accept[g] = start_valid_q && base_ahead && start_job_q.gate == SGATE_W'(g) &&
+        start_job_q.generation == generation_q[g] && pending_q[g] && !placed_q[g];
+    assign place_accept[g] = direct_accept[g] || (place_done && place_gate == SGATE_W'(g) &&
+        place_generation == generation_q[g] && pending_q[g] && !placed_q[g]);
+  end
 
   gg_psfp_gate_place u_place (
       .clk            (clk),
@@ -321,7 +348,6 @@ module gg_psfp_gate
       placed_q <= '0;
       first_ready_q <= '0;
       generation_q <= '0;
-      boundary_q <= '0;
       first_state_q <= '0;
     end else begin
       for (int g = 0; g < NUM_SGATES; g++) begin
@@ -331,26 +357,33 @@ module gg_psfp_gate
           first_ready_q[g] <= 1'b0;
         end else if (start_gate[g]) begin
           pending_q[g] <= 1'b1;
-          placed_q[g] <= base_ahead;
+          placed_q[g] <= 1'b0;
           first_ready_q[g] <= 1'b0;
           generation_q[g] <= generation_q[g] + 1'b1;
-          if (base_ahead) begin
-            boundary_q[g] <= cmd_cfg.base_time;
-          end
         end else if (switch_now[g]) begin
           pending_q[g] <= 1'b0;
           placed_q[g] <= 1'b0;
           first_ready_q[g] <= 1'b0;
         end else begin
-          if (place_done && place_gate == SGATE_W'(g) && place_generation == generation_q[g] &&
-              pending_q[g] && !placed_q[g]) begin
-            placed_q[g]   <= 1'b1;
-            boundary_q[g] <= place_boundary;
+          if (place_accept[g]) begin
+            placed_q[g] <= 1'b1;
           end
           if (prime_done && prime_gate == SGATE_W'(g)) begin
             first_state_q[g] <= prime_state;
             first_ready_q[g] <= 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boundary_q <= '0;
+    end else begin
+      for (int g = 0; g < NUM_SGATES; g++) begin
+        if (place_accept[g]) begin
+          boundary_q[g] <= direct_accept[g] ? start_job_q.base_time : place_boundary;
         end
       end
     end
