@@ -442,8 +442,9 @@ module tb_psfp_gate;
     finish_model_checks(NUM_SGATES);
   endtask
 
-  // New lists on running gates, on boundaries found from a base in the past
-  // and one in the future. Changes are 100 cycles apart.
+  // New lists on running gates, on boundaries found from a base in the past,
+  // from one within a few ns of the 512 ns lead, and from one far in the
+  // future. Changes are 100 cycles apart.
   task automatic test_replace();
     logic [36:0] entries[$];
     longint cycle_ns;
@@ -456,7 +457,8 @@ module tb_psfp_gate;
       write_list(g, entries);
     end
     for (int g = 0; g < NUM_SGATES; g++) begin
-      longint unsigned base_ns = (g % 5 == 4) ? ptp_ns() + 30000 + 1000 * g : 1000 * g;
+      longint unsigned base_ns = (g % 5 == 4) ? ptp_ns() + 30000 + 1000 * g :
+          (g % 5 == 3) ? ptp_ns() + 505 + g % 16 : 1000 * g;
       make_list(g, 3, entries, cycle_ns);
       table_write(TBL_SGATE, g, sgate_entry(1, 1, 0, entries.size(), cycle_ns, base_ns));
       idle(40);
