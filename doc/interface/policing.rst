@@ -177,7 +177,7 @@ cycles, one pass starts every other cycle, first entries of new lists go
 first, and a read of TBL_SGATE_GCL by software takes the RAM port, after
 which the pass it displaced starts again. A config change whose base time is
 not later than t + 512 ns goes to one shared serial remainder, which places
-it in 70 cycles, and one more change can wait while it works. The first entry
+it in 71 cycles, and one more change can wait while it works. The first entry
 of a placed list is then fetched like any other. The bounds below keep every
 gate switching exactly as stated above, and the checker bound into the gate
 unit asserts each of them in simulation.
