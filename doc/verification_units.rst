@@ -173,8 +173,9 @@ psfp_gate_lists                   all 32 gates on different lists taken over in 
                                   cycle, gates 0 to 15 changing together every 2 us,
                                   lists cut and stretched by their cycle end, then
                                   half of the gates stopped
-psfp_gate_replace                 new lists on all 32 running gates, most from a      pass
-                                  base time in the past, 100 cycles apart
+psfp_gate_replace                 new lists on all 32 running gates, 100 cycles       pass
+                                  apart, from base times in the past, within 8 ns
+                                  of the 512 ns lead and in the future
 psfp_gate_pending                 a gate that never ran, a stopped one and a running  pass
                                   one, read back while their changes are pending and
                                   after their boundaries
