@@ -2,9 +2,8 @@ Unit testbenches
 ================
 
 The shaper, the cell buffer, the register block, the stream gates and the
-transmit path each have a testbench of
-their own, because their corner cases are hard to reach through the whole
-switch. Each testbench
+transmit path each have a testbench of their own, because their corner cases
+are hard to reach through the whole switch. Each testbench
 drives the unit's ports directly and checks every output, cycle by cycle,
 against a model written from the interface specification alone. Expected
 values never come from the design. The bound checker of the unit runs in every
@@ -213,6 +212,34 @@ Reads of TBL_SGATE_GCL are at least eight cycles apart, as the specification
 requires. Frames themselves are not driven, because the view is all a frame
 check reads.
 
+================================  ==================================================  ==========
+Test                              Contents                                            Result
+================================  ==================================================  ==========
+psfp_gate_readback                list entries and parameters of five gates read      pass
+                                  back, reads of other tables answered with zero
+psfp_gate_change                  one gate open 2 us and closed 2 us, every change    pass
+                                  shown two cycles after gPTP time reaches it, under
+                                  a flood of reads of another table
+psfp_gate_lists                   all 32 gates on different lists taken over in one   pass
+                                  cycle, gates 0 to 15 changing together every 2 us,
+                                  lists cut and stretched by their cycle end, then
+                                  half of the gates stopped
+psfp_gate_replace                 new lists on all 32 running gates, 100 cycles       pass
+                                  apart, from base times in the past, within 8 ns
+                                  of the 512 ns lead and in the future
+psfp_gate_pending                 a gate that never ran, a stopped one and a running  pass
+                                  one, read back while their changes are pending and
+                                  after their boundaries
+psfp_gate_reset                   reset with every gate running and four changes      pass
+                                  pending, reads in the first cycle after clearing,
+                                  then every list started again
+psfp_gate_randinit                psfp_gate_lists from a random start state           pass
+================================  ==================================================  ==========
+
+The longest wait for an entry fetch was 73 cycles, in ``psfp_gate_reset`` and
+``psfp_gate_randinit``, against the bound of 192. Every test takes less than
+five seconds.
+
 Transmit path
 -------------
 
@@ -230,25 +257,6 @@ entries and cycles, until the frame time has passed.
 ================================  ==================================================  ==========
 Test                              Contents                                            Result
 ================================  ==================================================  ==========
-psfp_gate_readback                list entries and parameters of five gates read      pass
-                                  back, reads of other tables answered with zero
-psfp_gate_change                  one gate open 2 us and closed 2 us, every change    pass
-                                  shown two cycles after gPTP time reaches it, under
-                                  a flood of reads of another table
-psfp_gate_lists                   all 32 gates on different lists taken over in one   pass
-                                  cycle, gates 0 to 15 changing together every 2 us,
-                                  lists cut and stretched by their cycle end, then
-                                  half of the gates stopped
-psfp_gate_replace                 new lists on all 32 running gates, most from a      pass
-                                  base time in the past, 100 cycles apart
-psfp_gate_pending                 a gate that never ran, a stopped one and a running  pass
-                                  one, read back while their changes are pending and
-                                  after their boundaries
-================================  ==================================================  ==========
-
-The longest wait for an entry fetch was 71 cycles, in ``psfp_gate_replace``,
-against the bound of 192. Every test takes less than five seconds.
-
 tx_random and variants            400 frames of random length and tag edits, with     pass
                                   backpressure, a random start state, and the build
                                   without shaper and gate
@@ -280,4 +288,3 @@ tx_reset_mid_frame                reset during a frame, a read right after it   
 ================================  ==================================================  ==========
 
 ``make test TESTS=tx`` runs the suite in a few seconds.
-

@@ -282,7 +282,10 @@ module tb_psfp_gate;
   int start_cycle = -1;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      start_cycle  = -1;
+      read_waiting = 1'b0;
+    end else begin
       automatic int n = int'(cycle);
       automatic int g = int'(view_gate);
       if (start_cycle < 0) start_cycle = n;
@@ -439,8 +442,9 @@ module tb_psfp_gate;
     finish_model_checks(NUM_SGATES);
   endtask
 
-  // New lists on running gates, on boundaries found from a base in the past
-  // and one in the future. Changes are 100 cycles apart.
+  // New lists on running gates, on boundaries found from a base in the past,
+  // from one within a few ns of the 512 ns lead, and from one far in the
+  // future. Changes are 100 cycles apart.
   task automatic test_replace();
     logic [36:0] entries[$];
     longint cycle_ns;
@@ -453,7 +457,8 @@ module tb_psfp_gate;
       write_list(g, entries);
     end
     for (int g = 0; g < NUM_SGATES; g++) begin
-      longint unsigned base_ns = (g % 5 == 4) ? ptp_ns() + 30000 + 1000 * g : 1000 * g;
+      longint unsigned base_ns = (g % 5 == 4) ? ptp_ns() + 30000 + 1000 * g :
+          (g % 5 == 3) ? ptp_ns() + 505 + g % 16 : 1000 * g;
       make_list(g, 3, entries, cycle_ns);
       table_write(TBL_SGATE, g, sgate_entry(1, 1, 0, entries.size(), cycle_ns, base_ns));
       idle(40);
@@ -525,6 +530,42 @@ module tb_psfp_gate;
     end
     run_for(10000);
     finish_model_checks(3);
+  endtask
+
+  // Clearing after reset, one list word per cycle
+  task automatic clear_after_reset();
+    init_busy <= 1'b1;
+    for (int i = 0; i < INIT_CYCLES; i++) begin
+      init_index <= SG_LIST_ADDR_W'(i);
+      @(posedge clk);
+    end
+    init_busy <= 1'b0;
+  endtask
+
+  // A reset with every gate running and four changes pending. The tables
+  // are read in the first cycle after clearing, and the lists started again.
+  task automatic test_reset();
+    logic [CMD_DATA_W-1:0] data;
+    random_view = 1'b1;
+    start_all(0, ptp_ns() + 30000);
+    run_for(50000);
+    for (int g = 0; g < 4; g++) table_write(TBL_SGATE, g, sgate_entry(1, 1, 0, 2, 8000, ptp_ns() + 40000));
+    run_for(3000);
+    item_s1 <= '0;
+    #0.5 rst_n = 1'b0;
+    model_reset();
+    repeat (3) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    clear_after_reset();
+    table_read(TBL_SGATE, 0, data);
+    check(data == '0, $sformatf("gate 0 reads %h after reset", data[134:0]));
+    idle(7);
+    table_read(TBL_SGATE_GCL, 1, data);
+    check(data == '0, $sformatf("gate 0 entry 1 reads %h after reset", data[36:0]));
+    idle(7);
+    start_all(1, ptp_ns() + 30000);
+    run_for(100000);
+    finish_model_checks(NUM_SGATES);
   endtask
 
   // Every list entry of a few gates holds its own value, and the admin
@@ -628,11 +669,7 @@ module tb_psfp_gate;
     if (!$value$plusargs("test=%s", test_name)) test_name = "readback";
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
-    for (int i = 0; i < INIT_CYCLES; i++) begin
-      init_index <= SG_LIST_ADDR_W'(i);
-      @(posedge clk);
-    end
-    init_busy <= 1'b0;
+    clear_after_reset();
     idle(4);
 
     case (test_name)
@@ -641,6 +678,7 @@ module tb_psfp_gate;
       "lists": test_lists();
       "replace": test_replace();
       "pending": test_pending();
+      "reset": test_reset();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
 
