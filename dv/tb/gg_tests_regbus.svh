@@ -22,6 +22,9 @@ longint read_cycle_t, read_cycle_r, writes_needed;
 logic [31:0] rdata_held;
 logic [1:0] rresp_held;
 bit rvalid_before, rready_before, bvalid_before, bready_before;
+logic [15:0] waiting_addr[$];
+longint staging_hold_until;
+int held_writes;
 
 function automatic void bus_rule(bit ok, string message);
   if (!ok) bus_rule_errors++;
@@ -35,6 +38,8 @@ always @(posedge clk) begin
     addr_handshakes = 0;
     data_handshakes = 0;
     writes_performed = 0;
+    waiting_addr.delete();
+    staging_hold_until = 0;
     response_pending = 1'b0;
     read_busy = 1'b0;
     bvalid_before = 1'b0;
@@ -63,6 +68,7 @@ always @(posedge clk) begin
     if (aw_handshake) begin
       addr_waiting++;
       addr_handshakes++;
+      waiting_addr.push_back({axil_if.awaddr[15:2], 2'b00});
     end
     if (w_handshake) begin
       data_waiting++;
@@ -97,10 +103,18 @@ always @(posedge clk) begin
     end
 
     // one write per cycle, in order, when both halves are in and the last
-    // response is gone or being taken
+    // response is gone or being taken. The only commands here are direct
+    // WRITEs, which complete in H + 1, so staging and CMD writes are held
+    // until H + 2.
     performed = addr_waiting > 0 && data_waiting > 0 && (axil_if.bvalid !== 1'b1 || axil_if.bready);
+    if (performed && waiting_addr[0] inside {[REG_STAGE0 : REG_CMD]} && cycle < staging_hold_until) begin
+      performed = 1'b0;
+      held_writes++;
+    end
     if (axil_if.bvalid === 1'b1 && axil_if.bready) response_pending = 1'b0;
     if (performed) begin
+      if (waiting_addr[0] == REG_CMD) staging_hold_until = cycle + 2;
+      void'(waiting_addr.pop_front());
       addr_waiting--;
       data_waiting--;
       writes_performed++;
@@ -286,6 +300,29 @@ task automatic random_accesses(string where, int count, int aw_delay, int w_dela
   check_accesses(where, first_write, first_read);
 endtask
 
+// Direct WRITE commands to TBL_SQ_MAP between staging writes and reads, so
+// that staging writes wait behind busy commands
+task automatic command_accesses(string where, int count);
+  int first_write = bus.writes.size(), first_read = bus.reads.size(), waited = 0;
+  bus.aw_delay = 1;
+  bus.w_delay = 1;
+  bus.ar_delay = 1;
+  bus.bready_percent = 90;
+  bus.rready_percent = 90;
+  for (int n = 0; n < count; n++) begin
+    int pick = $urandom_range(9);
+    logic [15:0] stage_addr = REG_STAGE0 + 16'(4 * $urandom_range(7));
+    if (pick < 3) bus.write(REG_CMD, (32'(TBL_SQ_MAP) << 16) | 32'($urandom_range(NUM_PORTS * 8 - 1)));
+    else if (pick < 7) bus.write(stage_addr, $urandom());
+    else bus.read(stage_addr);
+  end
+  while (!bus.done() && waited < 50 * count + 1000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check_accesses(where, first_write, first_read);
+endtask
+
 // Reset, then a write and a read of one register offered in the first cycle
 // after reset. Both are taken in the cycle init_done rises, the write first.
 task automatic first_cycle_access(string where);
@@ -344,6 +381,10 @@ task automatic test_regbus_random();
   random_accesses("slow responses", rounds / 4, 1, 1, 1, 15);
   random_accesses("three registers", rounds / 2, 1, 1, 0, 90, 1'b1);
 
+  // table commands in flight hold the staging writes; CMD and IRQ_STATUS
+  // no longer read zero after them, so the reset below comes next
+  command_accesses("staging behind commands", rounds / 2);
+
   // a reset in mid-access drops every access without a response
   for (int n = 0; n < 40; n++) begin
     if (n % 2) bus.write(random_write_addr(), $urandom());
@@ -365,6 +406,8 @@ task automatic test_regbus_random();
            checked_reads, same_cycle_reads, delayed_reads);
   check(same_cycle_reads > 0, "no read met a write to its register in one cycle");
   check(delayed_reads > 0, "no read waited for an earlier write");
+  $display("%0d cycles with a staging write held by a table command", held_writes);
+  check(held_writes > 0, "no staging write was held by a table command");
   check(bus_rule_errors == 0, $sformatf("%0d bus rule violations", bus_rule_errors));
 endtask
 
