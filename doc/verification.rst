@@ -196,8 +196,9 @@ top_ptp_gates           Local and gPTP rate trims and steps read in the cycles a
 top_regbus_random       Random valid and ready timing on all five channels, back-to-back and
                         AW or W first. The slave's readies, write and read cycles and responses
                         are checked on every cycle, and every read against the writes it must
-                        see. Accesses in the first cycle after reset and after a reset in
-                        mid-access. Also at 4 ports and 64 instances.
+                        see. Staging writes held behind direct table commands, accesses in the
+                        first cycle after reset and after a reset in mid-access. Also at 4
+                        ports and 64 instances.
 top_commit_order        Ordered FDB commits from one command in flight, with frames ending two
                         cycles before to two cycles after its merge order cycle.
 top_table_range         Table commands past every table and entries naming handles, instances,
