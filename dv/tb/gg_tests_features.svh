@@ -165,6 +165,12 @@ always @(posedge clk) begin
   end
 end
 
+// irq of every cycle while logging is on
+bit irq_log_on;
+logic irq_log[longint];
+
+always @(posedge clk) if (irq_log_on) irq_log[cycle] = irq;
+
 // PTP event frames and their timestamp entries
 typedef struct {
   int port;
@@ -397,11 +403,19 @@ task automatic test_ptp_ts_overflow();
   check(irq === 1'b1, "irq low with TS_IN_OVF set and enabled");
   check_fifo(0, rx_events, 16, "ingress overflow");
 
-  // the overflow clears, AVAIL stays clear on the empty FIFO, irq falls
-  regs.write(REG_IRQ_STATUS, (1 << IRQ_TS_IN_OVF) | (1 << IRQ_TS_IN_AVAIL));
-  regs.read(REG_IRQ_STATUS, status);
-  check(status[6:0] == 7'h0, $sformatf("IRQ_STATUS %08h after the ingress causes were cleared", status));
-  check(irq === 1'b0, "irq still high after TS_IN_OVF was cleared");
+  // the overflow clears, AVAIL stays clear on the empty FIFO, and irq
+  // falls in cycle H + 2 after the clear is written in cycle H
+  begin
+    longint write_cycle, read_cycle;
+    irq_log_on = 1'b1;
+    write_then_read(REG_IRQ_STATUS, (1 << IRQ_TS_IN_OVF) | (1 << IRQ_TS_IN_AVAIL), REG_IRQ_STATUS, 0, write_cycle,
+                    read_cycle, status);
+    repeat (4) @(posedge clk);
+    irq_log_on = 1'b0;
+    check(status[6:0] == 7'h0, $sformatf("IRQ_STATUS %08h after the ingress causes were cleared", status));
+    check(irq_log[write_cycle+1] === 1'b1 && irq_log[write_cycle+2] === 1'b0,
+          $sformatf("irq %b %b in the two cycles after the clear", irq_log[write_cycle+1], irq_log[write_cycle+2]));
+  end
 
   // two broadcast events give an egress report on every other port
   send(fast_ports[1], ptp_frame(fast_ports[1], 48'hff_ff_ff_ff_ff_ff, 70, -1, 3, seq++));
