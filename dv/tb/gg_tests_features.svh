@@ -18,8 +18,7 @@ localparam int IRQ_TS_OUT_AVAIL = 3;
 localparam int IRQ_TS_IN_OVF = 4;
 localparam int IRQ_TS_OUT_OVF = 5;
 
-// gPTP accumulator in 2^-24 ns, as segments of one increment each. A segment
-// starts at the first cycle whose value it gives.
+// gPTP accumulator in 2^-24 ns, one segment per increment or step
 longint ptp_seg_start[$];
 longint ptp_seg_incr[$];
 longint ptp_seg_base[$];
@@ -257,8 +256,7 @@ task automatic pop_timestamp(int side, output logic [31:0] info, output logic [9
   for (int word = 0; word < 3; word++) regs.read(base + 16'(4 * (word + 1)), stamp[32*word+:32]);
 endtask
 
-// Pops the FIFO of one side and compares it with the expected entries, the
-// first keep of them in order. Then the FIFO must be empty.
+// Pop and compare one FIFO
 task automatic check_fifo(int side, ts_entry_t expected[$], int keep, string where);
   string name = side ? "egress" : "ingress";
   logic [31:0] info;
@@ -305,8 +303,7 @@ task automatic test_ptp_timestamps();
     if (n % 4 == 1) send(from, frame_to(from, mac_of(to), 90, vid));
   end
 
-  // an errored event frame, and one of 40 bytes that is too short to be
-  // stamped at egress and whose sequenceId is past its end
+  // errored and 40-byte event frames
   begin
     gg_frame frame = ptp_frame(0, mac_of(1), 100, -1, 2, seq++);
     frame.tuser = 1'b1;
@@ -366,8 +363,7 @@ task automatic test_ptp_timestamps();
   check_ptp_now("end");
 endtask
 
-// Both FIFOs overflow. The first 16 reports stay, the rest are dropped and
-// set the overflow causes, which drive irq when enabled.
+// Overflow of both FIFOs
 task automatic test_ptp_ts_overflow();
   int fast_ports[5] = '{NUM_PORTS - 5, NUM_PORTS - 4, NUM_PORTS - 3, NUM_PORTS - 2, NUM_PORTS - 1};
   ts_entry_t rx_events[$], tx_events[$];
@@ -505,8 +501,7 @@ task automatic aging_shadow();
   end
 endtask
 
-// True when no tracked set is visited from AGING_MARGIN cycles before at to
-// room + AGING_MARGIN cycles after it
+// No tracked set visited around this window
 function automatic bit aging_clear(longint at, int room);
   longint round = longint'(FDB_SETS) * aging_period;
   foreach (aged_stations[i]) begin
@@ -521,8 +516,7 @@ task automatic wait_aging_clear(int room);
   while (!aging_clear(cycle, room)) @(posedge clk);
 endtask
 
-// A frame from a tracked station, finished well clear of any visit. Its SA
-// refreshes the station or learns it again in way 0.
+// Frame from a tracked station, clear of visits
 task automatic send_clear(int from, longint da);
   int index = aged_index(mac_of(from));
   wait_aging_clear(400);
@@ -578,8 +572,7 @@ task automatic test_fdb_aging();
   send_clear(sender, mac_of(passive));
   check_fdb_entry(soft_mac, "before the first visit");
 
-  // the first visit removes the entry written with hit clear and clears the
-  // hit bits of the others
+  // first visit
   wait_aging_clear(round / 2);
   while (cycle < visit_cycle(aged_stations[aged_index(soft_mac)].set, 0) + AGING_MARGIN) @(posedge clk);
   wait_aging_clear(400);
@@ -588,8 +581,7 @@ task automatic test_fdb_aging();
   send_clear(sender, soft_mac);
   send_clear(active, mac_of(passive));
 
-  // the passive station is still there just before its second visit and
-  // gone just after it, while the active station stays
+  // second visit of the passive station
   begin
     int set = aged_stations[aged_index(mac_of(passive))].set;
     longint second = visit_cycle(set, 1);
@@ -606,8 +598,7 @@ task automatic test_fdb_aging();
   send_clear(sender, mac_of(passive));
   send_clear(sender, mac_of(active));
 
-  // the active station keeps sending every half round and never ages, the
-  // passive one learns again
+  // active station over three rounds
   send_clear(passive, mac_of(sender));
   send_clear(sender, mac_of(passive));
   for (int n = 0; n < 6; n++) begin
@@ -698,9 +689,7 @@ task automatic model_gate_state_at(int gate, longint shown_cycle, int state);
   commit_queue.push_back(commit);
 endtask
 
-// Local and gPTP rate trims and gPTP steps, read back in the cycles around
-// each write, then a stream gate and a time-aware gate whose lists run on
-// the stepped and trimmed gPTP time
+// Rate trims, steps and gates on gPTP time
 task automatic test_ptp_gates();
   int fast[4] = '{NUM_PORTS - 5, NUM_PORTS - 4, NUM_PORTS - 3, NUM_PORTS - 2};
   int to = 2, tas_port = 3, gate = 7, handle = 9, pcp = 3;
@@ -784,8 +773,7 @@ task automatic test_ptp_gates();
       foreach (shown[k]) model_gate_state_at(gate, shown[k], states[k]);
     join_none
 
-    // frames ending two cycles before to one cycle after each boundary; the
-    // start of the list is left a few cycles of slack
+    // frames around each boundary
     foreach (shown[k]) begin
       foreach (fast[i]) begin
         automatic int port = fast[i];

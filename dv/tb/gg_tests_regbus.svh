@@ -128,8 +128,7 @@ always @(posedge clk) begin
   end
 end
 
-// Registers the random accesses use. A write lands at the end of its write
-// cycle H and a read sees every write with H at or before its AR handshake.
+// Registers the random accesses use
 typedef enum {
   REG_KIND_RW,
   REG_KIND_CONST,
@@ -207,9 +206,7 @@ function automatic logic [15:0] random_read_addr();
   return reg_table[$urandom_range(reg_table.size() - 1)].addr;
 endfunction
 
-// Compares every finished access of the random master with the register
-// rules. A read sees the writes whose two handshakes came no later than its
-// own, and a time register is read in the cycle two before RVALID rises.
+// Finished accesses against the register rules
 longint now_latched, ptp_latched;
 int same_cycle_reads;
 int delayed_reads;
@@ -300,8 +297,7 @@ task automatic random_accesses(string where, int count, int aw_delay, int w_dela
   check_accesses(where, first_write, first_read);
 endtask
 
-// Direct WRITE commands to TBL_SQ_MAP between staging writes and reads, so
-// that staging writes wait behind busy commands
+// Staging writes behind direct table commands
 task automatic command_accesses(string where, int count);
   int first_write = bus.writes.size(), first_read = bus.reads.size(), waited = 0;
   bus.aw_delay = 1;
@@ -372,8 +368,7 @@ task automatic test_regbus_random();
   bus_watch_on = 1'b1;
   first_cycle_access("after reset");
 
-  // every channel random, then back to back, then AW well ahead of W and W
-  // well ahead of AW
+  // random, back to back, AW first, W first
   random_accesses("random timing", rounds, 4, 4, 4, 60);
   random_accesses("back to back", rounds / 2, 0, 0, 0, 100);
   random_accesses("AW first", rounds / 4, 0, 8, 2, 80);
@@ -437,8 +432,7 @@ function automatic bit [255:0] stable_bits(int table_id, bit [255:0] entry);
   return entry;
 endfunction
 
-// A command that must fail. The staging registers hold stage, and a READ
-// or WRITE must end with error set, CMD_DONE set and the staging untouched.
+// Command that must be refused
 task automatic expect_refused(bit is_read, int table_id, int index, bit [255:0] stage, string what);
   logic [31:0] value;
   int polls = 0;
@@ -462,8 +456,7 @@ task automatic expect_refused(bit is_read, int table_id, int index, bit [255:0] 
   check(new_entry == stage, $sformatf("%s: staging changed to %064h", what, new_entry));
 endtask
 
-// A field naming something this build does not have, written over a good
-// entry that must read back the same afterwards
+// Refused field over a good entry
 task automatic expect_field_refused(int table_id, int index, bit [255:0] good, bit [255:0] bad, string what);
   bit [255:0] old_entry, new_entry;
   regs.table_write(table_id, index, good);
@@ -474,8 +467,7 @@ task automatic expect_field_refused(int table_id, int index, bit [255:0] good, b
         $sformatf("%s: entry changed from %064h to %064h", what, old_entry, new_entry));
 endtask
 
-// Table commands past the build's tables and entries naming stream handles,
-// instances, meters, groups and ports that the build does not have
+// Table commands past the build
 task automatic test_table_range();
   bit [255:0] stage, good, bad, entry;
   bring_up();
