@@ -188,6 +188,8 @@ top_ptp_timestamps      PTP event and general frames, tagged and untagged, under
                         messageType, sequenceId and the gPTP time of the first beat, in order.
 top_ptp_ts_overflow     Twenty ingress and 24 egress events overflow both FIFOs. The first 16
                         are kept, the overflow and AVAIL causes set, clear and drive ``irq``.
+top_ptp_ts_full_pop     A full ingress FIFO popped in the cycle the next report is written keeps
+                        no room for it, and popped one cycle earlier takes it.
 top_fdb_aging           AGE_PERIOD of 4 cycles. A passive station is read back just before and
                         after its second visit, an active one never ages, frames flood again.
 top_ptp_gates           Local and gPTP rate trims and steps read in the cycles around each

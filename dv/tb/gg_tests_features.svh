@@ -670,11 +670,15 @@ task automatic measure_end_delay(int port, longint da, int len, int vid, int pcp
   end_delay[port] = int'(rx_end_cycles[port][ends] - queued);
 endtask
 
-task automatic send_ending_at(int port, longint end_cycle, longint da, int len, int vid, int pcp);
+task automatic send_frame_ending_at(int port, longint end_cycle, gg_frame frame);
   while (cycle < end_cycle - end_delay[port]) @(negedge clk);
   check(cycle == end_cycle - end_delay[port], $sformatf("port %0d: too late to end a frame in cycle %0d", port,
                                                         end_cycle));
-  send(port, frame_to(port, da, len, vid, pcp));
+  send(port, frame);
+endtask
+
+task automatic send_ending_at(int port, longint end_cycle, longint da, int len, int vid, int pcp);
+  send_frame_ending_at(port, end_cycle, frame_to(port, da, len, vid, pcp));
 endtask
 
 // The state the reference model applies to a stream gate, handed over after
@@ -833,9 +837,76 @@ task automatic test_ptp_gates();
   end
 endtask
 
+// A pop of a full ingress FIFO in the cycle a report is written does not
+// make room for it, and a pop one cycle earlier does
+task automatic test_ptp_ts_full_pop();
+  int port = NUM_PORTS - 5;
+  int seq = 16'h6000;
+  ts_entry_t events[$];
+  logic [31:0] status;
+  bring_up();
+  learn_stations(1);
+  frame_capture_on = 1'b1;
+  measure_end_delay(port, mac_of(0), 64, 50, 0);
+  drain(20000);
+  new_events(0, events);
+  if (time_bus == null) begin
+    time_bus = new(axil_if);
+    fork
+      time_bus.run();
+    join_none
+  end
+  time_bus.ar_delay = 0;
+  time_bus.rready_percent = 100;
+
+  for (int round = 0; round < 2; round++) begin
+    bit room = (round == 1);
+    longint last_cycle;
+    int first_read;
+    logic [31:0] info;
+    ts_entry_t kept[$];
+    regs.write(REG_IRQ_STATUS, 32'h7f);
+
+    // sixteen events fill the FIFO
+    for (int n = 0; n < 16; n++) send(port, ptp_frame(port, mac_of(0), 64, 50, n % 8, seq++));
+    drain(20000);
+
+    // the seventeenth is reported in cycle L + 1 and written in L + 2, and
+    // the pop is performed in L + 2 or, to make room, in L + 1
+    last_cycle = cycle + 200;
+    fork
+      send_frame_ending_at(port, last_cycle, ptp_frame(port, mac_of(0), 64, 50, 5, seq++));
+    join_none
+    while (cycle < last_cycle - (room ? 1 : 0)) @(posedge clk);
+    first_read = time_bus.reads.size();
+    time_bus.active = 1'b1;
+    time_bus.read(ADDR_TS_IN_INFO);
+    time_bus.offer_now();
+    while (!time_bus.done()) @(posedge clk);
+    time_bus.release_bus();
+    drain(20000);
+    new_events(0, events);
+    check(events.size() == 17 && events[16].last_cycle == last_cycle,
+          $sformatf("round %0d: %0d events, the last one ending %0d cycles off", round, events.size(),
+                    events[events.size()-1].last_cycle - last_cycle));
+    check(time_bus.reads[first_read].valid_cycle - 2 == last_cycle + (room ? 1 : 2),
+          $sformatf("round %0d: pop performed in cycle L + %0d", round,
+                    time_bus.reads[first_read].valid_cycle - 2 - last_cycle));
+    info = time_bus.reads[first_read].rdata;
+    check(info[31] && info[15:0] == 16'(events[0].seq_id),
+          $sformatf("round %0d: timed pop returned %08h, expected sequenceId %04h", round, info, events[0].seq_id));
+
+    // the first entry was popped, the seventeenth is kept only with room
+    for (int i = 1; i < (room ? 17 : 16); i++) kept.push_back(events[i]);
+    regs.read(REG_IRQ_STATUS, status);
+    check(status[IRQ_TS_IN_OVF] == !room, $sformatf("round %0d: IRQ_STATUS %08h", round, status));
+    check_fifo(0, kept, 16, $sformatf("round %0d", round));
+  end
+endtask
+
 function automatic bit is_feature_test(string name);
   return name == "ptp_timestamps" || name == "ptp_ts_overflow" || name == "fdb_aging" ||
-         name == "ptp_gates";
+         name == "ptp_gates" || name == "ptp_ts_full_pop";
 endfunction
 
 task automatic run_feature_test(string name);
@@ -844,6 +915,7 @@ task automatic run_feature_test(string name);
     "ptp_ts_overflow": test_ptp_ts_overflow();
     "fdb_aging": test_fdb_aging();
     "ptp_gates": test_ptp_gates();
+    "ptp_ts_full_pop": test_ptp_ts_full_pop();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
