@@ -184,8 +184,9 @@ it takes effect, so the scoreboard still checks every frame.
 Test                    What it does
 ======================  ========================================================================
 top_ptp_timestamps      PTP event and general frames, tagged and untagged, under a trimmed gPTP
-                        rate. Every ingress and egress FIFO entry is compared with the port,
-                        messageType, sequenceId and the gPTP time of the first beat, in order.
+                        rate and after a step. Every ingress and egress FIFO entry is compared
+                        with the port, messageType, sequenceId and the gPTP time of the first
+                        beat, in order, with tags inserted and removed on egress.
 top_ptp_ts_overflow     Twenty ingress and 24 egress events overflow both FIFOs. The first 16
                         are kept, the overflow and AVAIL causes set, clear and drive ``irq``.
 top_ptp_ts_full_pop     A full ingress FIFO popped in the cycle the next report is written keeps

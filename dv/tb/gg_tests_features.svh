@@ -327,6 +327,10 @@ task automatic test_ptp_timestamps();
   check(!status[IRQ_TS_IN_AVAIL] && !status[IRQ_TS_OUT_AVAIL],
         $sformatf("IRQ_STATUS %08h after both FIFOs were emptied and cleared", status));
 
+  // stamps follow a step back of 20 us
+  ptp_step(-64'd20_000 * NS + 64'h1_2345);
+  check_ptp_now("after a step");
+
   // equal frames on the fast ports, queued in one cycle, end in one cycle
   for (int round = 0; round < 3; round++) begin
     @(negedge clk);
