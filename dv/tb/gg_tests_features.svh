@@ -785,7 +785,7 @@ task automatic test_ptp_gates();
     foreach (shown[k]) begin
       foreach (fast[i]) begin
         automatic int port = fast[i];
-        automatic longint at = shown[k] - 2 + i + (k == 0 ? (i < 2 ? -4 : 4) : 0);
+        automatic longint at = shown[k] - 2 + i;
         fork
           send_ending_at(port, at, mac_of(to), 64, 1, pcp);
         join_none
@@ -796,7 +796,7 @@ task automatic test_ptp_gates();
     foreach (shown[k])
       foreach (fast[i])
         foreach (rx_end_cycles[fast[i]][j]) if (rx_end_cycles[fast[i]][j] - shown[k] == i - 2) hits[k][i]++;
-    for (int k = 1; k < 4; k++)
+    for (int k = 0; k < 4; k++)
       check(hits[k][1] > 0 && hits[k][2] > 0,
             $sformatf("boundary %0d: no frame ended right before or right at cycle %0d", k, shown[k]));
   end
