@@ -18,8 +18,7 @@ localparam int IRQ_TS_OUT_AVAIL = 3;
 localparam int IRQ_TS_IN_OVF = 4;
 localparam int IRQ_TS_OUT_OVF = 5;
 
-// gPTP accumulator in 2^-24 ns, as segments of one increment each. A segment
-// starts at the first cycle whose value it gives.
+// gPTP accumulator in 2^-24 ns, one segment per increment or step
 longint ptp_seg_start[$];
 longint ptp_seg_incr[$];
 longint ptp_seg_base[$];
@@ -165,6 +164,12 @@ always @(posedge clk) begin
   end
 end
 
+// irq of every cycle while logging is on
+bit irq_log_on;
+logic irq_log[longint];
+
+always @(posedge clk) if (irq_log_on) irq_log[cycle] = irq;
+
 // PTP event frames and their timestamp entries
 typedef struct {
   int port;
@@ -251,8 +256,7 @@ task automatic pop_timestamp(int side, output logic [31:0] info, output logic [9
   for (int word = 0; word < 3; word++) regs.read(base + 16'(4 * (word + 1)), stamp[32*word+:32]);
 endtask
 
-// Pops the FIFO of one side and compares it with the expected entries, the
-// first keep of them in order. Then the FIFO must be empty.
+// Pop and compare one FIFO
 task automatic check_fifo(int side, ts_entry_t expected[$], int keep, string where);
   string name = side ? "egress" : "ingress";
   logic [31:0] info;
@@ -299,8 +303,7 @@ task automatic test_ptp_timestamps();
     if (n % 4 == 1) send(from, frame_to(from, mac_of(to), 90, vid));
   end
 
-  // an errored event frame, and one of 40 bytes that is too short to be
-  // stamped at egress and whose sequenceId is past its end
+  // errored and 40-byte event frames
   begin
     gg_frame frame = ptp_frame(0, mac_of(1), 100, -1, 2, seq++);
     frame.tuser = 1'b1;
@@ -323,6 +326,10 @@ task automatic test_ptp_timestamps();
   regs.read(REG_IRQ_STATUS, status);
   check(!status[IRQ_TS_IN_AVAIL] && !status[IRQ_TS_OUT_AVAIL],
         $sformatf("IRQ_STATUS %08h after both FIFOs were emptied and cleared", status));
+
+  // stamps follow a step back of 20 us
+  ptp_step(-64'd20_000 * NS + 64'h1_2345);
+  check_ptp_now("after a step");
 
   // equal frames on the fast ports, queued in one cycle, end in one cycle
   for (int round = 0; round < 3; round++) begin
@@ -360,8 +367,7 @@ task automatic test_ptp_timestamps();
   check_ptp_now("end");
 endtask
 
-// Both FIFOs overflow. The first 16 reports stay, the rest are dropped and
-// set the overflow causes, which drive irq when enabled.
+// Overflow of both FIFOs
 task automatic test_ptp_ts_overflow();
   int fast_ports[5] = '{NUM_PORTS - 5, NUM_PORTS - 4, NUM_PORTS - 3, NUM_PORTS - 2, NUM_PORTS - 1};
   ts_entry_t rx_events[$], tx_events[$];
@@ -397,11 +403,19 @@ task automatic test_ptp_ts_overflow();
   check(irq === 1'b1, "irq low with TS_IN_OVF set and enabled");
   check_fifo(0, rx_events, 16, "ingress overflow");
 
-  // the overflow clears, AVAIL stays clear on the empty FIFO, irq falls
-  regs.write(REG_IRQ_STATUS, (1 << IRQ_TS_IN_OVF) | (1 << IRQ_TS_IN_AVAIL));
-  regs.read(REG_IRQ_STATUS, status);
-  check(status[6:0] == 7'h0, $sformatf("IRQ_STATUS %08h after the ingress causes were cleared", status));
-  check(irq === 1'b0, "irq still high after TS_IN_OVF was cleared");
+  // the overflow clears, AVAIL stays clear on the empty FIFO, and irq
+  // falls in cycle H + 2 after the clear is written in cycle H
+  begin
+    longint write_cycle, read_cycle;
+    irq_log_on = 1'b1;
+    write_then_read(REG_IRQ_STATUS, (1 << IRQ_TS_IN_OVF) | (1 << IRQ_TS_IN_AVAIL), REG_IRQ_STATUS, 0, write_cycle,
+                    read_cycle, status);
+    repeat (4) @(posedge clk);
+    irq_log_on = 1'b0;
+    check(status[6:0] == 7'h0, $sformatf("IRQ_STATUS %08h after the ingress causes were cleared", status));
+    check(irq_log[write_cycle+1] === 1'b1 && irq_log[write_cycle+2] === 1'b0,
+          $sformatf("irq %b %b in the two cycles after the clear", irq_log[write_cycle+1], irq_log[write_cycle+2]));
+  end
 
   // two broadcast events give an egress report on every other port
   send(fast_ports[1], ptp_frame(fast_ports[1], 48'hff_ff_ff_ff_ff_ff, 70, -1, 3, seq++));
@@ -491,8 +505,7 @@ task automatic aging_shadow();
   end
 endtask
 
-// True when no tracked set is visited from AGING_MARGIN cycles before at to
-// room + AGING_MARGIN cycles after it
+// No tracked set visited around this window
 function automatic bit aging_clear(longint at, int room);
   longint round = longint'(FDB_SETS) * aging_period;
   foreach (aged_stations[i]) begin
@@ -507,8 +520,7 @@ task automatic wait_aging_clear(int room);
   while (!aging_clear(cycle, room)) @(posedge clk);
 endtask
 
-// A frame from a tracked station, finished well clear of any visit. Its SA
-// refreshes the station or learns it again in way 0.
+// Frame from a tracked station, clear of visits
 task automatic send_clear(int from, longint da);
   int index = aged_index(mac_of(from));
   wait_aging_clear(400);
@@ -564,8 +576,7 @@ task automatic test_fdb_aging();
   send_clear(sender, mac_of(passive));
   check_fdb_entry(soft_mac, "before the first visit");
 
-  // the first visit removes the entry written with hit clear and clears the
-  // hit bits of the others
+  // first visit
   wait_aging_clear(round / 2);
   while (cycle < visit_cycle(aged_stations[aged_index(soft_mac)].set, 0) + AGING_MARGIN) @(posedge clk);
   wait_aging_clear(400);
@@ -574,8 +585,7 @@ task automatic test_fdb_aging();
   send_clear(sender, soft_mac);
   send_clear(active, mac_of(passive));
 
-  // the passive station is still there just before its second visit and
-  // gone just after it, while the active station stays
+  // second visit of the passive station
   begin
     int set = aged_stations[aged_index(mac_of(passive))].set;
     longint second = visit_cycle(set, 1);
@@ -592,8 +602,7 @@ task automatic test_fdb_aging();
   send_clear(sender, mac_of(passive));
   send_clear(sender, mac_of(active));
 
-  // the active station keeps sending every half round and never ages, the
-  // passive one learns again
+  // active station over three rounds
   send_clear(passive, mac_of(sender));
   send_clear(sender, mac_of(passive));
   for (int n = 0; n < 6; n++) begin
@@ -665,11 +674,15 @@ task automatic measure_end_delay(int port, longint da, int len, int vid, int pcp
   end_delay[port] = int'(rx_end_cycles[port][ends] - queued);
 endtask
 
-task automatic send_ending_at(int port, longint end_cycle, longint da, int len, int vid, int pcp);
+task automatic send_frame_ending_at(int port, longint end_cycle, gg_frame frame);
   while (cycle < end_cycle - end_delay[port]) @(negedge clk);
   check(cycle == end_cycle - end_delay[port], $sformatf("port %0d: too late to end a frame in cycle %0d", port,
                                                         end_cycle));
-  send(port, frame_to(port, da, len, vid, pcp));
+  send(port, frame);
+endtask
+
+task automatic send_ending_at(int port, longint end_cycle, longint da, int len, int vid, int pcp);
+  send_frame_ending_at(port, end_cycle, frame_to(port, da, len, vid, pcp));
 endtask
 
 // The state the reference model applies to a stream gate, handed over after
@@ -684,9 +697,7 @@ task automatic model_gate_state_at(int gate, longint shown_cycle, int state);
   commit_queue.push_back(commit);
 endtask
 
-// Local and gPTP rate trims and gPTP steps, read back in the cycles around
-// each write, then a stream gate and a time-aware gate whose lists run on
-// the stepped and trimmed gPTP time
+// Rate trims, steps and gates on gPTP time
 task automatic test_ptp_gates();
   int fast[4] = '{NUM_PORTS - 5, NUM_PORTS - 4, NUM_PORTS - 3, NUM_PORTS - 2};
   int to = 2, tas_port = 3, gate = 7, handle = 9, pcp = 3;
@@ -770,12 +781,11 @@ task automatic test_ptp_gates();
       foreach (shown[k]) model_gate_state_at(gate, shown[k], states[k]);
     join_none
 
-    // frames ending two cycles before to one cycle after each boundary; the
-    // start of the list is left a few cycles of slack
+    // frames around each boundary
     foreach (shown[k]) begin
       foreach (fast[i]) begin
         automatic int port = fast[i];
-        automatic longint at = shown[k] - 2 + i + (k == 0 ? (i < 2 ? -4 : 4) : 0);
+        automatic longint at = shown[k] - 2 + i;
         fork
           send_ending_at(port, at, mac_of(to), 64, 1, pcp);
         join_none
@@ -786,7 +796,7 @@ task automatic test_ptp_gates();
     foreach (shown[k])
       foreach (fast[i])
         foreach (rx_end_cycles[fast[i]][j]) if (rx_end_cycles[fast[i]][j] - shown[k] == i - 2) hits[k][i]++;
-    for (int k = 1; k < 4; k++)
+    for (int k = 0; k < 4; k++)
       check(hits[k][1] > 0 && hits[k][2] > 0,
             $sformatf("boundary %0d: no frame ended right before or right at cycle %0d", k, shown[k]));
   end
@@ -831,9 +841,76 @@ task automatic test_ptp_gates();
   end
 endtask
 
+// A pop of a full ingress FIFO in the cycle a report is written does not
+// make room for it, and a pop one cycle earlier does
+task automatic test_ptp_ts_full_pop();
+  int port = NUM_PORTS - 5;
+  int seq = 16'h6000;
+  ts_entry_t events[$];
+  logic [31:0] status;
+  bring_up();
+  learn_stations(1);
+  frame_capture_on = 1'b1;
+  measure_end_delay(port, mac_of(0), 64, 50, 0);
+  drain(20000);
+  new_events(0, events);
+  if (time_bus == null) begin
+    time_bus = new(axil_if);
+    fork
+      time_bus.run();
+    join_none
+  end
+  time_bus.ar_delay = 0;
+  time_bus.rready_percent = 100;
+
+  for (int round = 0; round < 2; round++) begin
+    bit room = (round == 1);
+    longint last_cycle;
+    int first_read;
+    logic [31:0] info;
+    ts_entry_t kept[$];
+    regs.write(REG_IRQ_STATUS, 32'h7f);
+
+    // sixteen events fill the FIFO
+    for (int n = 0; n < 16; n++) send(port, ptp_frame(port, mac_of(0), 64, 50, n % 8, seq++));
+    drain(20000);
+
+    // the seventeenth is reported in cycle L + 1 and written in L + 2, and
+    // the pop is performed in L + 2 or, to make room, in L + 1
+    last_cycle = cycle + 200;
+    fork
+      send_frame_ending_at(port, last_cycle, ptp_frame(port, mac_of(0), 64, 50, 5, seq++));
+    join_none
+    while (cycle < last_cycle - (room ? 1 : 0)) @(posedge clk);
+    first_read = time_bus.reads.size();
+    time_bus.active = 1'b1;
+    time_bus.read(ADDR_TS_IN_INFO);
+    time_bus.offer_now();
+    while (!time_bus.done()) @(posedge clk);
+    time_bus.release_bus();
+    drain(20000);
+    new_events(0, events);
+    check(events.size() == 17 && events[16].last_cycle == last_cycle,
+          $sformatf("round %0d: %0d events, the last one ending %0d cycles off", round, events.size(),
+                    events[events.size()-1].last_cycle - last_cycle));
+    check(time_bus.reads[first_read].valid_cycle - 2 == last_cycle + (room ? 1 : 2),
+          $sformatf("round %0d: pop performed in cycle L + %0d", round,
+                    time_bus.reads[first_read].valid_cycle - 2 - last_cycle));
+    info = time_bus.reads[first_read].rdata;
+    check(info[31] && info[15:0] == 16'(events[0].seq_id),
+          $sformatf("round %0d: timed pop returned %08h, expected sequenceId %04h", round, info, events[0].seq_id));
+
+    // the first entry was popped, the seventeenth is kept only with room
+    for (int i = 1; i < (room ? 17 : 16); i++) kept.push_back(events[i]);
+    regs.read(REG_IRQ_STATUS, status);
+    check(status[IRQ_TS_IN_OVF] == !room, $sformatf("round %0d: IRQ_STATUS %08h", round, status));
+    check_fifo(0, kept, 16, $sformatf("round %0d", round));
+  end
+endtask
+
 function automatic bit is_feature_test(string name);
   return name == "ptp_timestamps" || name == "ptp_ts_overflow" || name == "fdb_aging" ||
-         name == "ptp_gates";
+         name == "ptp_gates" || name == "ptp_ts_full_pop";
 endfunction
 
 task automatic run_feature_test(string name);
@@ -842,6 +919,7 @@ task automatic run_feature_test(string name);
     "ptp_ts_overflow": test_ptp_ts_overflow();
     "fdb_aging": test_fdb_aging();
     "ptp_gates": test_ptp_gates();
+    "ptp_ts_full_pop": test_ptp_ts_full_pop();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
