@@ -18,7 +18,7 @@ export SIM_ELAB_CMD
 
 # Synthesis of one top with the slow-corner libraries, macros last
 SYNTH_VARS := SYNTH_TOP SYNTH_DIR SYNTH_FILELIST SYNTH_LIBS SYNTH_SDC SYNTH_DONT_USE \
-  SYNTH_THREADS SYNTH_PARAMS SYNTH_KEEP_NETS SYNTH_STAGES SYNTH_MEM_MAX_BITS
+  SYNTH_THREADS SYNTH_PARAMS SYNTH_KEEP_NETS SYNTH_STAGES SYNTH_MEM_MAX_BITS SYNTH_KEEP_MODULES
 SYNTH_CMD = $(foreach v,$(SYNTH_VARS),$(v)='$($(v))') gatesyn tools/synth.tcl
 
 # Layout under OpenROAD-flow-scripts, with the router's own binary

@@ -47,6 +47,12 @@ read_rtl -top $top -ignore_assertions {*}$read_options {*}$sources
 set_design_rules -same_polarity -no_loops
 set_memory_limit [setting SYNTH_MEM_MAX_BITS 4096]
 
+# Units kept apart, for area by unit
+set keep_modules [setting SYNTH_KEEP_MODULES]
+if {$keep_modules ne ""} {
+  set_keep_hierarchy {*}$keep_modules
+}
+
 link_design $top
 read_sdc [setting SYNTH_SDC]
 
@@ -73,7 +79,13 @@ report_worst_slack -max -as_given > $out/wns.rpt
 report_tns -max -as_given > $out/tns.rpt
 report_checks -group_path_count 100000 -slack_max 0 -format end -as_given > $out/violators.rpt
 report_checks -group_path_count 40 -as_given > $out/paths.rpt
+report_checks -from [all_inputs] -to [all_outputs] -group_path_count 100000 -format end \
+  -as_given > $out/port_paths.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 write_register_record -flat $out/registers.txt
 
-write_netlist -flat $out/$top.v
+if {$keep_modules ne ""} {
+  write_netlist -flat -paths $out/$top.v
+} else {
+  write_netlist -flat $out/$top.v
+}
