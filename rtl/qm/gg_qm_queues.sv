@@ -54,6 +54,12 @@ module gg_qm_queues
   logic [PORT_IDX_W-1:0] gnt_index;
   logic gnt_any;
 
+  // Requested queue of each port
+  qm_qid_t [NUM_PORTS-1:0] req_qid;
+  qm_link_t [NUM_PORTS-1:0] req_head;
+  logic [NUM_PORTS-1:0] req_head_valid;
+  qm_entry_t [NUM_PORTS-1:0] req_tail;
+
   // Granted queue
   gg_port_t g_port;
   gg_deq_t g_deq;
@@ -126,32 +132,40 @@ module gg_qm_queues
     end
   end
 
-  // Granted queue and its successor. Queues are selected by compare, because
-  // port and queue indexes can hold values past the ends of the arrays.
-  assign g_port = gg_port_t'(gnt_index);
-  assign g_qid  = qm_qid(g_deq.tclass, g_deq.shaped_queue);
-
+  // Each port's requested queue is looked up while the arbiter decides, and
+  // the one-hot grant then picks a port. Queues are selected by compare,
+  // because a queue index can hold values past the end of the arrays.
   always_comb begin
-    g_deq = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (gnt_index == PORT_IDX_W'(p)) begin
-        g_deq = req_deq[p];
+      req_qid[p] = qm_qid(req_deq[p].tclass, req_deq[p].shaped_queue);
+      req_head[p] = '0;
+      req_head_valid[p] = 1'b0;
+      req_tail[p] = '0;
+      for (int q = 0; q < PORT_QUEUES; q++) begin
+        if (req_qid[p] == qm_qid_t'(q)) begin
+          req_head[p] = head_q[p][q];
+          req_head_valid[p] = head_valid_q[p][q];
+          req_tail[p] = tail_q[p][q];
+        end
       end
     end
   end
 
+  // Granted queue and its successor
+  assign g_port = gg_port_t'(gnt_index);
+
   always_comb begin
+    g_deq = '0;
+    g_qid = '0;
     g_head = '0;
     g_head_valid = 1'b0;
     g_tail = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int q = 0; q < PORT_QUEUES; q++) begin
-        if (gnt_index == PORT_IDX_W'(p) && g_qid == qm_qid_t'(q)) begin
-          g_head = head_q[p][q];
-          g_head_valid = head_valid_q[p][q];
-          g_tail = tail_q[p][q];
-        end
-      end
+      g_deq = g_deq | (gnt[p] ? req_deq[p] : '0);
+      g_qid = g_qid | (gnt[p] ? req_qid[p] : '0);
+      g_head = g_head | (gnt[p] ? req_head[p] : '0);
+      g_head_valid = g_head_valid | (gnt[p] && req_head_valid[p]);
+      g_tail = g_tail | (gnt[p] ? req_tail[p] : '0);
     end
   end
 
