@@ -17,7 +17,7 @@ BUILDS := full min
 params_full :=
 params_min := $(MIN_PARAMS)
 
-.PHONY: all check lint elab test mutants synth synth-run pnr pnr-synth pnr-unit pnr-unit-synth \
+.PHONY: all check lint elab test mutants synth synth-units synth-run pnr pnr-synth pnr-unit pnr-unit-synth \
   pnr-layout pnr-signoff pnr-equivalence pnr-gate-list pnr-gate-test pnr-gate-reset pnr-summary clean
 
 all: check
@@ -64,6 +64,16 @@ synth:
 	$(MAKE) --no-print-directory synth-run $(SYNTH_COMMON) SYNTH_TOP=$(SYNTH_TOP) \
 	  SYNTH_DIR=$(SYNTH_DIR) SYNTH_FILELIST=$(SYNTH_FILELIST)
 	python3 syn/timing_summary.py $(SYNTH_DIR)
+	$(MAKE) --no-print-directory synth-units
+
+# The same build with every unit kept whole, for cells, area and registers by unit
+synth-units:
+	mkdir -p $(BUILD)/synth/units
+	python3 syn/filelist.py $(FILELIST) > $(BUILD)/synth/units/design.f
+	$(MAKE) --no-print-directory synth-run $(SYNTH_COMMON) SYNTH_TOP=$(TOP) \
+	  SYNTH_DIR=$(BUILD)/synth/units SYNTH_FILELIST=$(BUILD)/synth/units/design.f \
+	  SYNTH_KEEP_MODULES='$(PNR_UNITS)'
+	python3 syn/unit_report.py $(BUILD)/synth/units
 
 synth-run:
 	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
