@@ -15,9 +15,9 @@ A frame goes through four steps:
    empty and the decode stage is free, the frame skips it.
 2. The decode stage looks up the egress class of every port, the shaped queue
    and the epoch-extended E.
-3. The admission stage checks all destination ports at once, writes the
-   descriptor with the copy count, and sends the frame either to the
-   replicator or to the discard walker of gg_bm.
+3. The admission stage checks all destination ports at once and sends the
+   frame either to the replicator or to the discard walker of gg_bm. The
+   descriptor with the copy count is written in the next cycle.
 4. The replicator queues one copy per cycle, lowest port first.
 
 We keep queue entries in a pool of ``2 * NUM_CELLS`` entries with its own free
@@ -120,8 +120,10 @@ For example, with the reset limits and 1,000 free cells, a port may hold
 
 Every refused copy is a counted drop. ``qm_csr_drop_valid[p]`` pulses for it,
 together with the frame's counter event. The copy count written into the
-descriptor is the number of admitted copies, and it is written before any copy
-is queued.
+descriptor is the number of admitted copies. The descriptor is written in the
+cycle after admission, the cycle in which the first copy is queued. A copy can
+be dequeued three cycles after its enqueue at the earliest, so the descriptor
+is always in place before its first read.
 
 The counts change as follows. Where several changes meet in one cycle, all of
 them are applied.
@@ -154,8 +156,8 @@ in adjacent cycles. Its ``drop`` field is the reason carried in
 Descriptor and eligibility time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The descriptor (``gg_desc_t``) is written at the head cell index when the frame
-passes admission with at least one copy. Its ``elig`` is the 40-bit E extended
+The descriptor (``gg_desc_t``) is written at the head cell index in the cycle
+after the frame passes admission with at least one copy. Its ``elig`` is the 40-bit E extended
 with the epoch of ``tb_now`` in the cycle the frame enters the decode stage:
 
 ==================================================  ==================
