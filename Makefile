@@ -89,13 +89,13 @@ GATE_SIM_OPTS = $(foreach p,$(PNR_PARAMS),$(SIM_PARAM_OPT)$(p)) $(GATE_SIM_FLAGS
 PNR_UNITS := gg_txsel gg_bm gg_rx gg_tx gg_tb gg_csr gg_ats gg_lkp gg_psfp gg_qm
 unit_params_gg_rx := PORT_ID=0
 unit_params_gg_tx := PORT_ID=0
-unit_params_gg_txsel := PORT_ID=0 EN_CBS=0 EN_TAS=0
+unit_params_gg_txsel := PORT_ID=0 EN_CBS=1 EN_TAS=1
 unit_params_gg_bm := NUM_PORTS=4 NUM_CELLS=1024
 unit_params_gg_tb := NUM_PORTS=4
 unit_params_gg_csr := NUM_PORTS=4 NUM_INST=64 NUM_CELLS=1024
 unit_params_gg_ats := NUM_PORTS=4 NUM_INST=64
 unit_params_gg_lkp := NUM_PORTS=4 NUM_INST=64
-unit_params_gg_psfp := NUM_PORTS=4 NUM_INST=64 EN_SGATE=0
+unit_params_gg_psfp := NUM_PORTS=4 NUM_INST=64 EN_SGATE=1
 unit_params_gg_qm := NUM_PORTS=4 NUM_CELLS=1024
 
 UNIT ?= gg_bm
