@@ -12,7 +12,7 @@ ARRAYS_SHOWN = 15
 
 
 def unit_of(path):
-    for part in path.split("."):
+    for part in re.split(r"[./]", path):
         name = re.sub(r"\[.*$", "", part)
         if name.startswith("u_"):
             return "gg_" + name[2:]
