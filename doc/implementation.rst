@@ -45,12 +45,62 @@ flops and tile larger ones from ASAP7 macros. One-port arrays use
 arrays use ``fakeregfile_128x64``. A tile row that the depth does not need reads
 as zero, so the registered row select never points past the array.
 
+The register file has a write mask with one bit per data bit, so
+``gg_ram_1r1w`` packs several words into each macro row. A row here is the
+64-bit row of one macro, or of several macros side by side when the words are
+wide. The wrapper packs 1, 2, 4 or 8 words into a row, whichever needs the
+fewest macros, and takes the smaller packing on a tie. A power of two keeps the
+address split into plain bit fields (word in the row, row in the macro, tile),
+so no divide is needed. A write drives its word into every slot of the row and
+sets the mask on its own slot only, so the other words of the row keep their
+data without a read-modify-write. A read registers its slot next to the tile
+select and picks the word out of the row, so the read latency stays one cycle.
+A read and a write that meet on one row in the same cycle read the old row, as
+the macro model does, so a read of the word being written still returns the old
+data and a read of a neighbouring word is not disturbed. Note that the macro's
+Liberty file does not state what a read of a row written in the same cycle
+returns. The unpacked wrapper relied on the same behaviour.
+
+As an example, the buffer's 4,096 cell links of 12 bits go four to a row, so
+they fill 1,024 rows in 8 macros where they took 32. The queue descriptors of
+130 bits go eight to a row of 17 macros side by side. These are the packings
+of the full-size build:
+
+====================================  ============  ===========  ===============
+Array                                 Words x bits  Words a row  Macros (before)
+====================================  ============  ===========  ===============
+gg_bm cell links, free list           4,096 x 12    4            8 each (32)
+gg_bm read counts                     4,096 x 5     8            4 (32)
+gg_qm entry free list                 8,192 x 13    4            16 (64)
+gg_qm link words                      8,192 x 91    2            96 (128)
+gg_qm descriptors                     4,096 x 130   8            68 (96)
+gg_lkp VLAN table                     4,096 x 32    2            16 (32)
+gg_lkp stream table, each way         256 x 75      2            3 (4)
+gg_ats instance state                 512 x 80      4            5 (8)
+gg_psfp filters                       512 x 46      4            3 (4)
+gg_psfp meter settings                512 x 132     4            9 (12)
+====================================  ============  ===========  ===============
+
+The counts are those the wrapper instantiates. Synthesis removes a macro whose
+outputs nothing reads, so its counts under Results can be lower. The other
+one-read one-write arrays keep one word a row, because packing would not save a
+macro. The model ``rtl/models/fakeregfile_128x64.sv`` has the pins of the LEF
+(separate read and write ports and the 64-bit ``wmask_in``) and writes only the
+bits whose mask bit is set. The testbench ``ram_wrappers`` runs the wrapper at
+the sizes above for each packing, at an odd depth and at flop size, against a
+reference array, and draws half its addresses from the rows on either side of
+each tile edge.
+
 Full-size synthesis
 -------------------
 
 ``make synth`` flattens ``rtl/gg.f`` without the macro simulation models and
 synthesizes ``gg_top`` with its default parameters. The run writes the netlist
-and its reports into ``build/synth/``:
+and its reports into ``build/synth/``. A second run of the same build
+(``make synth-units``) keeps the ten units whole, so that every cell of its
+netlist carries the path of its unit, and writes cells, area, macros and
+registers by unit into ``build/synth/units/units.txt``. The timing figures are
+those of the flat run.
 
 ============================  ==================================================
 File                          Contents
@@ -62,6 +112,10 @@ File                          Contents
 ``violators.rpt``             every endpoint with negative slack before buffering
 ``paths.rpt``                 the 40 worst of these paths in full
 ``timing_by_unit.txt``        the violators by unit, with the RTL lines
+``port_paths.rpt``            every path from an input port to an output port
+``registers.txt``             every register bit with its source and fate
+``units/units.txt``           cells, area, macros and registers by unit, and the
+                              largest register arrays (second run)
 ``synth.log``                 messages of the run
 ============================  ==================================================
 
@@ -99,18 +153,23 @@ and ``syn/constraints.sdc``. A unit's ports then carry the same 40% budgets as
 the top, which is stricter than the top itself for a grant that answers a request
 in the same cycle.
 
+Each unit is laid out with its optional features on, at the reduced sizes. The
+reduced top leaves the credit-based shaper, the time-aware gate and the stream
+gates out, and a layout of that build alone would never place them. So gg_txsel
+is laid out with ``EN_CBS=1 EN_TAS=1`` and gg_psfp with ``EN_SGATE=1``.
+
 ==========  ====================================
 Unit        Parameters
 ==========  ====================================
 gg_rx       PORT_ID=0
 gg_tx       PORT_ID=0
-gg_txsel    PORT_ID=0, EN_CBS=0, EN_TAS=0
+gg_txsel    PORT_ID=0, EN_CBS=1, EN_TAS=1
 gg_bm       NUM_PORTS=4, NUM_CELLS=1024
 gg_tb       NUM_PORTS=4
 gg_csr      NUM_PORTS=4, NUM_INST=64, NUM_CELLS=1024
 gg_ats      NUM_PORTS=4, NUM_INST=64
 gg_lkp      NUM_PORTS=4, NUM_INST=64
-gg_psfp     NUM_PORTS=4, NUM_INST=64, EN_SGATE=0
+gg_psfp     NUM_PORTS=4, NUM_INST=64, EN_SGATE=1
 gg_qm       NUM_PORTS=4, NUM_CELLS=1024
 ==========  ====================================
 
@@ -182,60 +241,157 @@ order of magnitude.
 Synthesis
 ~~~~~~~~~
 
-=========================================  ==========================  ================
-Figure                                     Target                      Value
-=========================================  ==========================  ================
-cells, full size                           ``make synth``              1,712,237
-registers, full size                       ``make synth``              394,288
-macros, full size                          ``make synth``              64 fakeram7_256x256,
-                                                                       689 fakeregfile_128x64
-area, full size                            ``make synth``              630,531
-setup slack by the layout estimate (WC)    ``make synth``              +31 ps
-setup slack before buffering (WC)          ``make synth``              -5,821 ps
-endpoints with negative slack before       ``make synth``              3,235
+Both columns were measured with ``make synth``. "Before" is the RTL before the
+gg_qm timing fixes and the packing of the register files, and "after" includes
+both.
+
+===========================================  =====================  =====================
+Figure (full size unless named)              Before                 After
+===========================================  =====================  =====================
+cells                                        1,717,786              1,704,512
+registers                                    394,313                394,358
+fakeram7_256x256 macros                      64                     64
+fakeregfile_128x64 macros                    689                    510
+area of the fakeregfile_128x64 macros        189,605                140,346
+area                                         631,041                580,662
+setup slack by the layout estimate (WC)      -100 ps                -13 ps
+setup slack before buffering (WC)            -5,582 ps              -1,332 ps
+endpoints with negative slack before         2,313                  5,131
 buffering
-synthesis run time                         ``make synth``              20 min
-cells, reduced top                         ``make pnr`` (pnr-synth)    428,368
-registers, reduced top                     ``make pnr`` (pnr-synth)    111,976
-macros, reduced top                        ``make pnr`` (pnr-synth)    16 fakeram7_256x256,
-                                                                       324 fakeregfile_128x64
-area, reduced top                          ``make pnr`` (pnr-synth)    199,336
-setup slack by the layout estimate (WC)    ``make pnr`` (pnr-synth)    +47 ps
-=========================================  ==========================  ================
+synthesis CPU time                           365 s                  354 s
+===========================================  =====================  =====================
 
-No run needed a longer period for the clock. The closest paths under the layout
-estimate of ``make synth`` are these:
+The reduced top was last synthesized by ``make pnr`` (pnr-synth) before these
+changes, and its figures were not measured again:
 
-=========  ==========================================  ==========================================  =======
-Slack      Start                                       End                                         Kind
-=========  ==========================================  ==========================================  =======
-+31 ps     ``judge_q``, gg_txsel.sv:167                ``txsel_tx_start_latest``, gg_txsel.sv:403  flops
-+49 ps     ``now_acc_q``, gg_tb.sv:61                  ``busy_end_q``, gg_tx.sv:470                flops
-+113 ps    input ``s_axil_awaddr``                     output ``s_axil_wready``                    ports
-+185 ps    input ``tx_tready``                         ``queue_q``, gg_tx_vlan.sv:159              input
-+474 ps    ``init_done_q`` of gg_bm                    output ``s_axil_arready``                   output
-=========  ==========================================  ==========================================  =======
+=========================================  ==========================
+Figure, reduced top                        Value (not rerun)
+=========================================  ==========================
+cells                                      428,368
+registers                                  111,976
+macros                                     16 fakeram7_256x256,
+                                           324 fakeregfile_128x64
+area                                       199,336
+setup slack by the layout estimate (WC)    +47 ps
+=========================================  ==========================
 
-Before buffering, these units have endpoints with negative slack. The worst
-path of each unit is named by the lines that assign its first and last
-register. They were found by ``make synth`` and are for the unit designers to
-check, because a path that only misses for want of buffers will close in
-layout.
+No run needed a longer period for the clock. The layout estimate still misses
+the clock by 13 ps, on a path of gg_txsel that neither change touched. It runs
+from a register that synthesis merged out of ``tas_cur_end[0]`` of every
+gg_txsel_tas (the netlist names it after a gg_psfp bit) through a 40-bit
+ripple adder to ``txsel_tx_start_latest`` (gg_txsel.sv:403). The same path
+missed by 100 ps before the changes and by 3 ps after the gg_qm fixes alone,
+so its slack moves with the rest of the netlist and must be mended in gg_txsel.
+The closest paths under the estimate are these:
+
+=========  ===============================================  ==========================================  =======
+Slack      Start                                            End                                         Kind
+=========  ===============================================  ==========================================  =======
+-13 ps     merged ``tas_cur_end[0]``, gg_txsel_tas          ``txsel_tx_start_latest``, gg_txsel.sv:403  flops
++173 ps    input ``s_axil_awaddr``                          output ``s_axil_wready``                    ports
++191 ps    input ``rx_tkeep``                               ``ready_q`` of gg_rx                        input
++240 ps    input ``tx_tready``                              ``queue_q``, gg_tx_vlan.sv:159              input
++410 ps    ``clear_q`` of gg_csr_cnt                        output ``s_axil_arready``                   output
+=========  ===============================================  ==========================================  =======
+
+Before buffering, these units have endpoints with negative slack in the run
+after the changes. The worst path of each unit is named by the lines that
+assign its first and last register. They are for the unit designers to check,
+because a path that only misses for want of buffers will close in layout.
 
 ========  =========  ===========  ====================================================================
 Unit      Ends       Worst        Worst path
 ========  =========  ===========  ====================================================================
-gg_qm     919        -5,821 ps    ``s1_frame_q`` gg_qm.sv:230 to ``used_q`` gg_qm_admit.sv:114
-gg_bm     674        -1,202 ps    ``bank_op_q`` gg_bm.sv:503 to ``unused_q`` gg_bm.sv:359
-gg_txsel  1,151      -306 ps      ``judge_q`` gg_txsel.sv:167 to ``txsel_tx_start_latest`` gg_txsel.sv:403
-gg_psfp   415        -208 ps      ``remainder_q`` gg_gcl.sv:218 to ``change_time_q`` gg_gcl.sv:207
-gg_csr    64         -196 ps      ``port_s2_q`` gg_csr_cnt.sv:393 to a counter macro
-gg_ats    4          -132 ps      ``item_s1`` gg_ats.sv:325 to ``partial_low_s1`` gg_ats_mul.sv:31
-gg_tx     8          -73 ps       ``rd_ptr_q`` gg_fifo.sv:54 to ``mem_q`` gg_fifo.sv:40
+gg_bm     547        -1,332 ps    ``bank_op_q`` gg_bm.sv:503 to ``unused_q`` gg_bm.sv:359
+gg_qm     460        -468 ps      ``wait_q`` gg_qm_queues.sv:116 to a link word macro (read address)
+gg_tx     544        -285 ps      input ``tx_tready`` to ``queue_q`` gg_tx_vlan.sv:159
+gg_txsel  1,214      -283 ps      ``held_q`` gg_txsel.sv:369 to ``duration_q`` gg_txsel.sv:150
+gg_rx     2,178      -216 ps      input ``rx_tkeep`` to ``mem_q`` gg_fifo.sv:40
+gg_psfp   184        -151 ps      ``s3_q`` gg_psfp_meter.sv:256 to ``s4_commit_over_q``
+                                  gg_psfp_meter.sv:312
+gg_ats    4          -127 ps      ``rd_row_q`` gg_ram_1r1w.sv:118 to ``partial_low_s1``
+                                  gg_ats_mul.sv:31
 ========  =========  ===========  ====================================================================
 
-The gg_qm path passes an adder output that drives 33 readers unbuffered, which
-alone costs 5.3 ns in this report.
+Before the changes, gg_qm had 746 such endpoints and the worst path of the
+design, -5,582 ps from ``s1_frame_q`` to ``used_q`` in the admission logic.
+That path went through the sum of the admitted copies, whose every bit also
+drove the write data of the 32 tile rows of the descriptor RAM. With 33 readers
+and no buffer, that one net cost 5.3 ns in the report. We fixed it in the RTL
+in two steps. The descriptor is now written one cycle after admission from a
+register of its own, so the copy sum only feeds ``used_q``. The earliest
+dequeue of a copy comes three cycles after that write, so no read can miss it.
+The cell threshold is also kept less the cell count of the frame that the next
+cycle checks, so the admission check compares a class count with a register
+and needs no adder. Both leave every decision and its cycle as they were.
+
+The fix for reads past the end of the gg_qm arrays first selected the head,
+tail and request of the granted port by compare on the port index, which put
+the compare after the arbiter and left 26,306 endpoints of gg_qm at -383 ps
+(``wait_q`` to ``head_q``). gg_qm_queues now looks up the requested queue of
+every port while the arbiter decides, and the one-hot grant picks one of them.
+
+Paths from inputs to outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``port_paths.rpt`` of ``make synth`` lists every output port that an input
+port reaches with no register between them. In the run after the changes there
+are two, ``s_axil_awready`` (+253 ps) and ``s_axil_wready`` (+215 ps). Both are
+the write enable of the register slave (gg_csr_axil), which ANDs
+``s_axil_awvalid``, ``s_axil_wvalid`` and a hold decoded from
+``s_axil_awaddr``. No other output of gg_top depends on an input in the same
+cycle.
+
+Registers and area by unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-units``, the second run of ``make synth``, keeps every unit whole,
+so it can count cells, area, macros and registers by unit. Each cell of this
+table gives the figure before and after the changes above, with the RTL of the
+same two columns as under Synthesis. A unit with one instance per port
+(gg_rx, gg_tx, gg_txsel) counts all 13 of them, and the top level includes the
+reset synchronizer. Keeping the units whole costs about 2% more cells than the
+flat run and stops the merging of equal registers across units, so the totals
+differ a little from the flat figures. This run meets the clock by the layout
+estimate with 33 ps to spare, while the flat run misses it by 13 ps.
+
+=========  =========  =================  =================  =====================
+Unit       Macros     Area               Registers          Cells
+=========  =========  =================  =================  =====================
+gg_bm      160 / 84   206,991 / 186,069  2,231 / 2,232      30,897 / 30,769
+gg_qm      256 / 180  120,270 / 99,106   79,598 / 79,745    323,369 / 320,023
+gg_txsel   13 / 13    67,475 / 67,581    67,522 / 67,535    412,313 / 413,679
+gg_psfp    28 / 24    64,384 / 63,284    91,736 / 91,743    368,322 / 368,316
+gg_lkp     208 / 188  63,386 / 57,878    10,333 / 10,339    40,530 / 40,147
+gg_tx      0 / 0      42,711 / 42,589    73,063 / 73,063    288,626 / 288,416
+gg_rx      0 / 0      30,167 / 30,154    55,743 / 55,743    197,852 / 196,876
+gg_csr     72 / 72    24,192 / 24,182    5,930 / 5,934      28,398 / 28,494
+gg_tb      0 / 0      6,098 / 5,984      6,126 / 6,126      42,018 / 41,350
+gg_ats     16 / 13    6,639 / 5,822      3,377 / 3,391      14,812 / 14,909
+top level  0 / 0      211 / 214          2 / 2              1,456 / 1,431
+total      753 / 574  632,524 / 582,863  395,661 / 395,853  1,748,593 / 1,744,410
+=========  =========  =================  =================  =====================
+
+The register files shrank in gg_qm, gg_bm, gg_lkp, gg_psfp and gg_ats, and
+their macro area fell by a quarter. The largest flop arrays are these
+(``units.txt`` lists 15, with the arrays of per-port units summed over the 13
+ports):
+
+==================================================  ========
+Array                                               Bits
+==================================================  ========
+gg_tx word FIFO (``u_word_fifo.mem_q``)             53,248
+gg_qm queue heads (``u_queues.head_q``)             43,966
+gg_rx input ring (``ring_q``)                       26,624
+gg_txsel shaper entries (``u_cbs.entry_q``)         13,416
+gg_rx end-of-frame queue (``u_eofq.mem_q``)         12,864
+gg_qm queue tails (``u_queues.tail_q``)             6,916
+gg_txsel heads (``head_q``)                         6,656
+==================================================  ========
+
+The word FIFO of gg_tx is a flop FIFO of 16 words of 256 bits in each port,
+and the queue heads of gg_qm are flops because every head of every port is
+offered to transmission selection in every cycle.
 
 Layout of the units
 ~~~~~~~~~~~~~~~~~~~
@@ -245,15 +401,19 @@ Each row was measured by ``make pnr-unit UNIT=<unit>``, the layout step of
 area is that of all instances in square micrometers, slacks are from the
 extracted parasitics of the routed layout, DRC is the count of the router's
 final report, and the layout time is the flow's own sum over its steps. The
-units with macros were run with ``JOBS=2`` and the others with the default of
-four. The rows of the four units without macros come from the run before
+rows of gg_txsel and gg_qm are from runs with ``JOBS=4`` on the current RTL,
+gg_txsel with the shaper and the time-aware gate and gg_qm with the packed
+register files and the timing fixes. The other rows are earlier runs and were
+not repeated. Of these, the units with macros were run with ``JOBS=2`` and the
+others with four, and the four units without macros were run before
 ``syn/macro_place.tcl`` was added, which changes nothing in a layout without
-macros.
+macros. gg_psfp has not been laid out with its stream gates yet, and its row is
+the build without them.
 
 ========  =======  ======  ======  ========  =======  =========  =======  ===  ======  ===========
 Unit      Cells    Macros  Area    WC setup  WC hold  BC setup   BC hold  DRC  Layout  Equivalence
 ========  =======  ======  ======  ========  =======  =========  =======  ===  ======  ===========
-gg_txsel  5,229    0       625     +270 ps   +15 ps   +1,075 ps  +9 ps    0    144 s   proved
+gg_txsel  38,994   1       5,674   +78 ps    +15 ps   +966 ps    +10 ps   0    238 s   proved
 gg_rx     18,981   0       2,592   +275 ps   +26 ps   +411 ps    +14 ps   0    301 s   proved
 gg_tx     25,806   0       3,510   +107 ps   +20 ps   +431 ps    +11 ps   0    466 s   proved
 gg_tb     23,653   0       3,248   +250 ps   +16 ps   +1,053 ps  +8 ps    0    372 s   proved
@@ -262,14 +422,18 @@ gg_bm     39,551   40      54,622  +149 ps   +26 ps   +360 ps    +11 ps   0    2
 gg_psfp   68,906   6       11,142  +466 ps   +24 ps   +1,309 ps  +8 ps    0    178 s   proved
 gg_csr    27,130   20      8,595   +236 ps   +21 ps   +409 ps    +11 ps   0    93 s    proved
 gg_lkp    106,467  208     68,159  +797 ps   +13 ps   +1,329 ps  +8 ps    0    598 s   proved
-gg_qm     149,600  72      39,663  +254 ps   +25 ps   +1,003 ps  +9 ps    0    648 s   proved
+gg_qm     138,903  45      31,769  +221 ps   +16 ps   +1,013 ps  +9 ps    0    866 s   proved
 ========  =======  ======  ======  ========  =======  =========  =======  ===  ======  ===========
 
-Every unit passes every check: every net is routed, the router reports no DRC
+Every row passes every check: every net is routed, the router reports no DRC
 violation, setup and hold slack are positive at WC and BC, and the routed
-netlist is proved equal to the RTL. Each unit was run on its own with
-``make pnr-unit``, and ``make pnr`` as a whole, with its synthesis of the
-reduced top and the gate-level runs, was not run again after the change.
+netlist is proved equal to the RTL. The proofs of gg_txsel and gg_qm ran with
+unknown values of the reference taken as free, never as don't-care. gg_qm had
+72 macros, 149,600 cells and 39,663 square micrometers in its earlier layout,
+and gg_txsel without its optional features had 5,229 cells. Note that the
+layout of gg_txsel is a trial of the flow on the feature build, because its
+time-aware gate is being reworked. ``make pnr`` as a whole, with its synthesis
+of the reduced top and the gate-level runs, was not run again.
 
 Before ``syn/macro_place.tcl``, every unit with macros failed in detailed
 routing, and the violations sat on M4 along macro pin edges, as described under
@@ -320,15 +484,16 @@ Known issues
 * The reduced build has 428,368 cells, far above the 40,000 that one layout run
   should take, so no layout of the whole top exists. Even alone, gg_qm, gg_psfp,
   gg_lkp and gg_ats are above 40,000 cells at the smallest parameters.
-* The one-read one-write wrapper puts one word in each 64-bit row of
-  ``fakeregfile_128x64``. A 4,096-word array of 12 bits therefore takes 32
-  macros and uses 12 of their 64 bits. The full-size build holds 689 of these
-  macros, 30% of its area. Packing several words into a row under the macro's
-  write mask would cut this by up to four times, and it has not been done.
-* The figures before buffering name 3,235 endpoints that miss the clock in
-  ``make synth``. The layout estimate meets the clock with 31 ps to spare, so we
-  expect buffering to close most of them. Only a layout of the full-size design
+* The register files are packed, but they still take 24% of the full-size
+  area (140,346 of 580,662 square micrometers). Most of the remaining macros
+  hold wide words that fill their rows already (counters, FDB rows, link words
+  and descriptors).
+* The layout estimate of ``make synth`` misses the clock by 13 ps on a gg_txsel
+  path (see Synthesis), and 5,131 endpoints miss before buffering. We expect
+  buffering to close most of the latter. Only a layout of the full-size design
   can settle this, and none has been run.
+* Packing added a word select behind the read of packed arrays. It shows in
+  gg_ats, whose instance state read now misses by 127 ps before buffering.
 * Units are laid out against the same 40% port budgets as the top. A grant that
   answers a request in the same cycle gets 20% of the period at unit level,
   where the top gives it most of a cycle.
