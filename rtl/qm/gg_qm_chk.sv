@@ -32,9 +32,10 @@ module gg_qm_chk
     input logic        [NUM_PORTS-1:0] tx_qm_release_valid,
     input gg_release_t [NUM_PORTS-1:0] tx_qm_release,
 
-    input logic txsel_qm_deq_valid_any_pending,
-    input logic grant_any,
-    input logic grant_valid
+    input logic                 txsel_qm_deq_valid_any_pending,
+    input logic [NUM_PORTS-1:0] grant_ports,
+    input logic                 grant_any,
+    input logic                 grant_valid
 );
 
   localparam int POOL = 2 * NUM_CELLS;
@@ -145,6 +146,12 @@ module gg_qm_chk
   a_deq_of_head :
   assert property (@(posedge clk) disable iff (!checking) grant_any |-> grant_valid);
 
+  // The granted queue is picked by OR over the ports, so one port at most
+  a_grant_one_port :
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(
+      grant_ports
+  ) && grant_any == (grant_ports != '0));
+
 endmodule
 
 bind gg_qm gg_qm_chk #(
@@ -172,6 +179,7 @@ bind gg_qm gg_qm_chk #(
     .tx_qm_release_valid           (tx_qm_release_valid),
     .tx_qm_release                 (tx_qm_release),
     .txsel_qm_deq_valid_any_pending(|(txsel_qm_deq_valid & u_queues.pend_q)),
+    .grant_ports                   (u_queues.gnt),
     .grant_any                     (grant_any),
     .grant_valid                   (grant_valid)
 );
