@@ -401,14 +401,13 @@ Each row was measured by ``make pnr-unit UNIT=<unit>``, the layout step of
 area is that of all instances in square micrometers, slacks are from the
 extracted parasitics of the routed layout, DRC is the count of the router's
 final report, and the layout time is the flow's own sum over its steps. The
-rows of gg_txsel and gg_qm are from runs with ``JOBS=4`` on the current RTL,
-gg_txsel with the shaper and the time-aware gate and gg_qm with the packed
-register files and the timing fixes. The other rows are earlier runs and were
-not repeated. Of these, the units with macros were run with ``JOBS=2`` and the
-others with four, and the four units without macros were run before
-``syn/macro_place.tcl`` was added, which changes nothing in a layout without
-macros. gg_psfp has not been laid out with its stream gates yet, and its row is
-the build without them.
+rows of gg_txsel, gg_psfp and gg_qm are from runs with ``JOBS=4`` on the
+current RTL, gg_txsel with the shaper and the time-aware gate, gg_psfp with
+the stream gates and gg_qm with the packed register files and the timing fixes.
+The other rows are earlier runs and were not repeated. Of these, the units with
+macros were run with ``JOBS=2`` and the others with four, and the four units
+without macros were run before ``syn/macro_place.tcl`` was added, which changes
+nothing in a layout without macros.
 
 ========  =======  ======  ======  ========  =======  =========  =======  ===  ======  ===========
 Unit      Cells    Macros  Area    WC setup  WC hold  BC setup   BC hold  DRC  Layout  Equivalence
@@ -419,7 +418,7 @@ gg_tx     25,806   0       3,510   +107 ps   +20 ps   +431 ps    +11 ps   0    4
 gg_tb     23,653   0       3,248   +250 ps   +16 ps   +1,053 ps  +8 ps    0    372 s   proved
 gg_ats    49,376   2       7,282   +431 ps   +17 ps   +1,277 ps  +9 ps    0    156 s   proved
 gg_bm     39,551   40      54,622  +149 ps   +26 ps   +360 ps    +11 ps   0    218 s   proved
-gg_psfp   68,906   6       11,142  +466 ps   +24 ps   +1,309 ps  +8 ps    0    178 s   proved
+gg_psfp   403,237  6       59,410  +175 ps   +24 ps   +1,241 ps  +8 ps    0    924 s   proved
 gg_csr    27,130   20      8,595   +236 ps   +21 ps   +409 ps    +11 ps   0    93 s    proved
 gg_lkp    106,467  208     68,159  +797 ps   +13 ps   +1,329 ps  +8 ps    0    598 s   proved
 gg_qm     138,903  45      31,769  +221 ps   +16 ps   +1,013 ps  +9 ps    0    866 s   proved
@@ -427,12 +426,15 @@ gg_qm     138,903  45      31,769  +221 ps   +16 ps   +1,013 ps  +9 ps    0    8
 
 Every row passes every check: every net is routed, the router reports no DRC
 violation, setup and hold slack are positive at WC and BC, and the routed
-netlist is proved equal to the RTL. The proofs of gg_txsel and gg_qm ran with
-unknown values of the reference taken as free, never as don't-care. gg_qm had
-72 macros, 149,600 cells and 39,663 square micrometers in its earlier layout,
-and gg_txsel without its optional features had 5,229 cells. Note that the
-layout of gg_txsel is a trial of the flow on the feature build, because its
-time-aware gate is being reworked. ``make pnr`` as a whole, with its synthesis
+netlist is proved equal to the RTL. The proofs of gg_txsel, gg_psfp and gg_qm ran with
+unknown values of the reference taken as free, never as don't-care. The
+earlier rows were proved while the job still took them as don't-care whenever
+the reference held any, as the references of most units do (the default arm
+of a unique case, for example). gg_qm had 72 macros, 149,600 cells and 39,663
+square micrometers in its earlier layout. Without their optional features,
+gg_txsel had 5,229 cells and gg_psfp 68,906. Note that the layouts of gg_txsel
+and gg_psfp are trials of the flow on the feature builds, because the
+time-aware gate and the stream gates are being reworked. ``make pnr`` as a whole, with its synthesis
 of the reduced top and the gate-level runs, was not run again.
 
 Before ``syn/macro_place.tcl``, every unit with macros failed in detailed
@@ -483,7 +485,8 @@ Known issues
 
 * The reduced build has 428,368 cells, far above the 40,000 that one layout run
   should take, so no layout of the whole top exists. Even alone, gg_qm, gg_psfp,
-  gg_lkp and gg_ats are above 40,000 cells at the smallest parameters.
+  gg_lkp and gg_ats are above 40,000 cells at the smallest parameters. With its
+  stream gates, gg_psfp alone has 403,237 cells in layout.
 * The register files are packed, but they still take 24% of the full-size
   area (140,346 of 580,662 square micrometers). Most of the remaining macros
   hold wide words that fill their rows already (counters, FDB rows, link words
