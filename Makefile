@@ -17,7 +17,7 @@ BUILDS := full min
 params_full :=
 params_min := $(MIN_PARAMS)
 
-.PHONY: all check lint elab test mutants synth synth-run pnr pnr-synth pnr-unit pnr-unit-synth \
+.PHONY: all check lint elab test mutants synth synth-units synth-run pnr pnr-synth pnr-unit pnr-unit-synth \
   pnr-layout pnr-signoff pnr-equivalence pnr-gate-list pnr-gate-test pnr-gate-reset pnr-summary clean
 
 all: check
@@ -64,6 +64,16 @@ synth:
 	$(MAKE) --no-print-directory synth-run $(SYNTH_COMMON) SYNTH_TOP=$(SYNTH_TOP) \
 	  SYNTH_DIR=$(SYNTH_DIR) SYNTH_FILELIST=$(SYNTH_FILELIST)
 	python3 syn/timing_summary.py $(SYNTH_DIR)
+	$(MAKE) --no-print-directory synth-units
+
+# The same build with every unit kept whole, for cells, area and registers by unit
+synth-units:
+	mkdir -p $(BUILD)/synth/units
+	python3 syn/filelist.py $(FILELIST) > $(BUILD)/synth/units/design.f
+	$(MAKE) --no-print-directory synth-run $(SYNTH_COMMON) SYNTH_TOP=$(TOP) \
+	  SYNTH_DIR=$(BUILD)/synth/units SYNTH_FILELIST=$(BUILD)/synth/units/design.f \
+	  SYNTH_KEEP_MODULES='$(PNR_UNITS)'
+	python3 syn/unit_report.py $(BUILD)/synth/units
 
 synth-run:
 	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
@@ -79,7 +89,7 @@ GATE_SIM_OPTS = $(foreach p,$(PNR_PARAMS),$(SIM_PARAM_OPT)$(p)) $(GATE_SIM_FLAGS
 PNR_UNITS := gg_txsel gg_bm gg_rx gg_tx gg_tb gg_csr gg_ats gg_lkp gg_psfp gg_qm
 unit_params_gg_rx := PORT_ID=0
 unit_params_gg_tx := PORT_ID=0
-unit_params_gg_txsel := PORT_ID=0 EN_CBS=0 EN_TAS=0
+unit_params_gg_txsel := PORT_ID=0 EN_CBS=1 EN_TAS=1
 unit_params_gg_bm := NUM_PORTS=4 NUM_CELLS=1024
 unit_params_gg_tb := NUM_PORTS=4
 unit_params_gg_csr := NUM_PORTS=4 NUM_INST=64 NUM_CELLS=1024
