@@ -1,8 +1,9 @@
-// Gate control list engine. We run the oper list on gPTP time and show the
-// current entry's state and end time. A config change latches the admin
-// parameters, finds the first cycle boundary of the new schedule after the
-// change (a serial remainder, 64 cycles), fetches its first entry and swaps
-// the list banks at that boundary.
+// Gate control list engine of the time-aware gate. We run the oper list on
+// gPTP time and show the current entry's state and end time. A config change
+// latches the admin parameters, finds the first cycle boundary of the new
+// schedule after the change (a serial remainder, 64 cycles), fetches its first
+// entry and swaps the list banks at that boundary. The list walker shares our
+// read port and gets the cycles that software and our own fetches leave.
 module gg_gcl
   import gg_pkg::*;
 #(
@@ -30,6 +31,10 @@ module gg_gcl
     output logic [   STATE_W-1:0] list_rd_state,
     output logic [INTERVAL_W-1:0] list_rd_interval,
 
+    input  logic               walk_rd_en,
+    input  logic [INDEX_W-1:0] walk_rd_index,
+    output logic               walk_rd_grant,
+
     input logic                  config_change,
     input logic                  admin_enable,
     input logic [   STATE_W-1:0] admin_init_state,
@@ -37,12 +42,20 @@ module gg_gcl
     input logic [INTERVAL_W-1:0] admin_cycle_time,
     input logic [  LENGTH_W-1:0] admin_length,
 
-    output logic               config_pending,
-    output logic               oper_enable,
-    output logic [INDEX_W-1:0] oper_index,
-    output logic [STATE_W-1:0] gate_state,
-    output logic [   NS_W-1:0] gate_end_time,
-    output logic               gate_change
+    output logic                  config_pending,
+    output logic                  pend_placed,
+    output logic [      NS_W-1:0] pend_from,
+    output logic [      NS_W-1:0] pend_swap_time,
+    output logic [   STATE_W-1:0] pend_first_state,
+    output logic [      NS_W-1:0] pend_first_end,
+    output logic                  oper_enable,
+    output logic                  oper_bank,
+    output logic [INTERVAL_W-1:0] oper_cycle_time,
+    output logic [  LENGTH_W-1:0] oper_length,
+    output logic [   INDEX_W-1:0] oper_index,
+    output logic [   STATE_W-1:0] gate_state,
+    output logic [      NS_W-1:0] gate_end_time,
+    output logic                  gate_change
 );
 
   localparam int ENTRY_W = STATE_W + INTERVAL_W;
@@ -140,11 +153,12 @@ module gg_gcl
   // List RAM
   assign ram_wr_data = '{state: list_wr_state, interval: list_wr_interval};
 
-  // Software reads win the read port. The engine's own fetches wait a cycle,
-  // which the minimum interval covers.
+  // Software reads win the read port, then our own fetches, then the walker.
+  // Each of them uses the read data only in the cycle after its grant.
   always_comb begin
-    ram_rd_en   = 1'b0;
-    ram_rd_addr = '0;
+    ram_rd_en     = 1'b0;
+    ram_rd_addr   = '0;
+    walk_rd_grant = 1'b0;
     if (list_rd_en) begin
       ram_rd_en   = 1'b1;
       ram_rd_addr = {~oper_bank_q, list_rd_index};
@@ -154,6 +168,10 @@ module gg_gcl
     end else if (cfg_state_q == CFG_FETCH) begin
       ram_rd_en   = 1'b1;
       ram_rd_addr = {~oper_bank_q, INDEX_W'(0)};
+    end else if (walk_rd_en) begin
+      ram_rd_en     = 1'b1;
+      ram_rd_addr   = {oper_bank_q, walk_rd_index};
+      walk_rd_grant = 1'b1;
     end
   end
 
@@ -353,7 +371,15 @@ module gg_gcl
 
   // Outputs
   assign config_pending = cfg_state_q != CFG_IDLE;
+  assign pend_placed = cfg_state_q == CFG_WAIT;
+  assign pend_from = pend_from_q;
+  assign pend_swap_time = change_time_q;
+  assign pend_first_state = first_state_q;
+  assign pend_first_end = first_end_q;
   assign oper_enable = oper_enable_q;
+  assign oper_bank = oper_bank_q;
+  assign oper_cycle_time = oper_cycle_time_q;
+  assign oper_length = oper_length_q;
   assign oper_index = cur_index_q;
   assign gate_state = cur_state_q;
   assign gate_end_time = entry_end_q;

@@ -199,7 +199,7 @@ module gg_txsel
   end
 
   // Time-aware gate
-  logic tas_running;
+  logic tas_entry_bounded;
   logic tas_valid;
   logic [NUM_CLASSES-1:0] tas_gates;
   gg_etime_t tas_entry_end;
@@ -213,34 +213,34 @@ module gg_txsel
     gg_txsel_tas #(
         .PORT_ID(PORT_ID)
     ) u_tas (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .tb_now        (tb_now),
-        .tb_epoch      (tb_epoch),
-        .tb_ptp_now    (tb_ptp_now),
-        .csr_dcmd_valid(csr_dcmd_valid),
-        .csr_dcmd      (csr_dcmd),
-        .tas_csr_rsp   (tas_csr_rsp),
-        .tas_running   (tas_running),
-        .tas_valid     (tas_valid),
-        .tas_gates     (tas_gates),
-        .tas_entry_end (tas_entry_end),
-        .tas_close     (tas_close),
-        .tas_never     (tas_never),
-        .tas_max_sdu   (tas_max_sdu),
-        .tas_walk_late (tas_walk_late)
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .tb_now           (tb_now),
+        .tb_epoch         (tb_epoch),
+        .tb_ptp_now       (tb_ptp_now),
+        .csr_dcmd_valid   (csr_dcmd_valid),
+        .csr_dcmd         (csr_dcmd),
+        .tas_csr_rsp      (tas_csr_rsp),
+        .tas_entry_bounded(tas_entry_bounded),
+        .tas_valid        (tas_valid),
+        .tas_gates        (tas_gates),
+        .tas_entry_end    (tas_entry_end),
+        .tas_close        (tas_close),
+        .tas_never        (tas_never),
+        .tas_max_sdu      (tas_max_sdu),
+        .tas_walk_late    (tas_walk_late)
     );
   end else begin : g_no_tas
     localparam int GCL_ENTRY_W = $clog2(TAS_LIST);
 
-    assign tas_running   = 1'b0;
-    assign tas_valid     = 1'b0;
-    assign tas_gates     = '1;
-    assign tas_entry_end = '0;
-    assign tas_close     = '0;
-    assign tas_never     = '1;
-    assign tas_max_sdu   = '0;
-    assign tas_walk_late = 1'b0;
+    assign tas_entry_bounded = 1'b0;
+    assign tas_valid         = 1'b1;
+    assign tas_gates         = '1;
+    assign tas_entry_end     = '0;
+    assign tas_close         = '0;
+    assign tas_never         = '1;
+    assign tas_max_sdu       = '0;
+    assign tas_walk_late     = 1'b0;
 
     logic unused_ptp;
     assign unused_ptp = ^{tb_ptp_now, tas_close};
@@ -317,7 +317,7 @@ module gg_txsel
   logic [NUM_CLASSES-1:0] gates_q;
   logic [NUM_CLASSES-1:0] never_q;
   logic in_entry_q;
-  logic running_q;
+  logic entry_bounded_q;
   logic walk_ok_q;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_judge
@@ -376,11 +376,11 @@ module gg_txsel
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gates_q    <= '0;
-      never_q    <= '0;
-      in_entry_q <= 1'b0;
-      running_q  <= 1'b0;
-      walk_ok_q  <= 1'b0;
+      gates_q         <= '0;
+      never_q         <= '0;
+      in_entry_q      <= 1'b0;
+      entry_bounded_q <= 1'b0;
+      walk_ok_q       <= 1'b0;
     end else begin
       gates_q <= tas_gates;
       never_q <= tas_never;
@@ -394,8 +394,8 @@ module gg_txsel
           gg_etime_after(
               tas_entry_end, now_q)
       );
-      running_q <= tas_running;
-      walk_ok_q <= !tas_running || tas_valid;
+      entry_bounded_q <= tas_entry_bounded;
+      walk_ok_q <= tas_valid;
     end
   end
 
@@ -412,7 +412,7 @@ module gg_txsel
     // The gate is judged only while J lies in the current entry
     assign fits = never_q[c] || (!close_left_q[c][ETIME_W-1] &&
         close_left_q[c] >= ETIME_W'(duration_q[c]));
-    assign gate_ok[c] = gates_q[c] && (!running_q || (in_entry_q && fits));
+    assign gate_ok[c] = gates_q[c] && (!entry_bounded_q || in_entry_q) && fits;
     assign class_ok[c] = head_q[c].valid && (oversize_q[c] ||
         (elig_ok_q[c] && credit_ok[c] && gate_ok[c]));
     assign latest[c] = close_q[c] - ETIME_W'(duration_q[c]);
@@ -485,7 +485,7 @@ module gg_txsel
         txsel_qm_deq           <= '{tclass: winner, shaped_queue: head_q[winner].shaped_queue};
         txsel_tx_start_drop    <= oversize_q[winner];
         txsel_tx_start_time    <= head_q[winner].elig;
-        txsel_tx_start_bounded <= running_q && !never_q[winner];
+        txsel_tx_start_bounded <= !never_q[winner];
         txsel_tx_start_latest  <= latest[winner];
       end
     end

@@ -1,7 +1,8 @@
-// Time-aware gate of one port: table access around the shared gate list engine
-// and the list walker. We publish the current entry's gates, its end and the
-// close time of every open class moved to local time, so the selector can judge
-// a frame against the lead without gPTP arithmetic.
+// Time-aware gate of one port: table access around the gate list engine and
+// the list walker. We publish the current entry's gates, its end and the close
+// time of every open class moved to local time, so the selector can judge a
+// frame against the lead without gPTP arithmetic. A pending list change cuts
+// those times at its swap.
 module gg_txsel_tas
   import gg_pkg::*;
 #(
@@ -18,7 +19,7 @@ module gg_txsel_tas
     input  gg_cmd_t csr_dcmd,
     output gg_rsp_t tas_csr_rsp,
 
-    output logic                        tas_running,
+    output logic                        tas_entry_bounded,
     output logic                        tas_valid,
     output logic      [NUM_CLASSES-1:0] tas_gates,
     output gg_etime_t                   tas_entry_end,
@@ -97,7 +98,15 @@ module gg_txsel_tas
 
   // Gate list engine
   logic config_pending;
+  logic pend_placed;
+  logic [NS_W-1:0] pend_from;
+  logic [NS_W-1:0] pend_swap_time;
+  logic [NUM_CLASSES-1:0] pend_first_state;
+  logic [NS_W-1:0] pend_first_end;
   logic oper_enable;
+  logic oper_bank;
+  logic [INTERVAL_W-1:0] oper_cycle_time;
+  logic [LENGTH_W-1:0] oper_length;
   logic [ENTRY_W-1:0] oper_index;
   logic [NUM_CLASSES-1:0] gate_state;
   logic [NS_W-1:0] gate_end_time;
@@ -106,24 +115,14 @@ module gg_txsel_tas
   logic [INTERVAL_W-1:0] list_rd_interval;
 
   // Config changes. A change that would run a list is held while another is
-  // pending, so a list swap is seen exactly as the fall of config_pending and
-  // never coincides with a new change.
+  // pending and handed to the engine in the cycle after that one swaps, so a
+  // pending change always names the list that runs next.
   tas_entry_t change_q;
   logic change_held_q;
   logic change_write;
   logic change_valid;
   logic change_issue;
   tas_entry_t change_entry;
-  logic pending_seen_q;
-  logic list_swap;
-  logic bank_q;
-  logic [INTERVAL_W-1:0] pend_cycle_time_q;
-  logic [LENGTH_W-1:0] pend_length_q;
-  logic [INTERVAL_W-1:0] oper_cycle_time_q;
-  logic [LENGTH_W-1:0] oper_length_q;
-  logic oper_bank;
-  logic [INTERVAL_W-1:0] oper_cycle_time;
-  logic [LENGTH_W-1:0] oper_length;
 
   assign change_write = tas_write && admin_wr.change;
   assign change_entry = change_write ? admin_wr : change_q;
@@ -131,40 +130,23 @@ module gg_txsel_tas
       change_entry.list_len != '0 && change_entry.list_len <= LENGTH_W'(TAS_LIST);
   assign change_issue = change_write ? (!change_valid || !config_pending) :
       (change_held_q && !config_pending);
-  assign list_swap = pending_seen_q && !config_pending && oper_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      change_q          <= '0;
-      change_held_q     <= 1'b0;
-      pending_seen_q    <= 1'b0;
-      bank_q            <= 1'b0;
-      pend_cycle_time_q <= '0;
-      pend_length_q     <= '0;
-      oper_cycle_time_q <= '0;
-      oper_length_q     <= '0;
+      change_q      <= '0;
+      change_held_q <= 1'b0;
     end else begin
-      pending_seen_q <= config_pending;
       if (change_write) begin
         change_q <= admin_wr;
       end
       change_held_q <= change_write ? !change_issue : (change_held_q && !change_issue);
-      if (change_issue && change_valid) begin
-        pend_cycle_time_q <= change_entry.cycle_time;
-        pend_length_q     <= change_entry.list_len;
-      end
-      if (list_swap) begin
-        bank_q            <= ~bank_q;
-        oper_cycle_time_q <= pend_cycle_time_q;
-        oper_length_q     <= pend_length_q;
-      end
     end
   end
 
-  // The engine flips its banks at the swap, one cycle before we see it
-  assign oper_bank = bank_q ^ list_swap;
-  assign oper_cycle_time = list_swap ? pend_cycle_time_q : oper_cycle_time_q;
-  assign oper_length = list_swap ? pend_length_q : oper_length_q;
+  // Walker reads share the engine's read port
+  logic walk_rd_en;
+  logic [ENTRY_W-1:0] walk_rd_index;
+  logic walk_rd_grant;
 
   gg_gcl #(
       .DEPTH  (TAS_LIST),
@@ -181,6 +163,9 @@ module gg_txsel_tas
       .list_rd_index   (csr_dcmd.index[ENTRY_W-1:0]),
       .list_rd_state   (list_rd_state),
       .list_rd_interval(list_rd_interval),
+      .walk_rd_en      (walk_rd_en),
+      .walk_rd_index   (walk_rd_index),
+      .walk_rd_grant   (walk_rd_grant),
       .config_change   (change_issue),
       .admin_enable    (change_entry.enable),
       .admin_init_state(change_entry.disabled_gates),
@@ -188,7 +173,15 @@ module gg_txsel_tas
       .admin_cycle_time(change_entry.cycle_time),
       .admin_length    (change_entry.list_len),
       .config_pending  (config_pending),
+      .pend_placed     (pend_placed),
+      .pend_from       (pend_from),
+      .pend_swap_time  (pend_swap_time),
+      .pend_first_state(pend_first_state),
+      .pend_first_end  (pend_first_end),
       .oper_enable     (oper_enable),
+      .oper_bank       (oper_bank),
+      .oper_cycle_time (oper_cycle_time),
+      .oper_length     (oper_length),
       .oper_index      (oper_index),
       .gate_state      (gate_state),
       .gate_end_time   (gate_end_time),
@@ -209,10 +202,11 @@ module gg_txsel_tas
   ) u_walk (
       .clk             (clk),
       .rst_n           (rst_n),
-      .list_wr_en      (gcl_write),
-      .list_wr_index   (csr_dcmd.index[ENTRY_W-1:0]),
-      .list_wr_state   (gcl_wr.gates),
-      .list_wr_interval(gcl_wr.interval),
+      .list_rd_en      (walk_rd_en),
+      .list_rd_index   (walk_rd_index),
+      .list_rd_grant   (walk_rd_grant),
+      .list_rd_state   (list_rd_state),
+      .list_rd_interval(list_rd_interval),
       .oper_enable     (oper_enable),
       .oper_bank       (oper_bank),
       .oper_cycle_time (oper_cycle_time),
@@ -228,6 +222,65 @@ module gg_txsel_tas
       .walk_never      (walk_never),
       .walk_late       (tas_walk_late)
   );
+
+  // Windows at a pending swap. While a change with enable set is pending, no
+  // window runs past the swap, unless the class is open in the new list's
+  // first entry, and then the window ends with that entry. Until the swap is
+  // placed we only know that it lies at or after pend_from. A swap more than
+  // 2^30 ns ahead is left out, because no frame reaches it.
+  localparam int SHORT_W = ETIME_W - TIME_FRAC_W;
+  localparam logic [NS_W-1:0] SWAP_NEAR = NS_W'(1) << 30;
+
+  logic [NS_W-1:0] ptp_ns;
+  logic swap_near_q;
+  logic cap_on;
+  logic [SHORT_W-1:0] cap_time;
+  logic [SHORT_W-1:0] entry_over;
+  logic [NUM_CLASSES-1:0] old_never;
+  logic [NUM_CLASSES-1:0] capped;
+  logic [NUM_CLASSES-1:0][SHORT_W-1:0] close_over;
+  logic [NUM_CLASSES-1:0][SHORT_W-1:0] close_ns;
+  logic [NUM_CLASSES-1:0] never;
+  logic entry_bounded;
+  logic [SHORT_W-1:0] entry_end_ns;
+
+  assign ptp_ns = tb_ptp_now[PTP_TIME_W-1-:NS_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_near_q <= 1'b0;
+    end else begin
+      swap_near_q <= pend_swap_time - ptp_ns < SWAP_NEAR;
+    end
+  end
+
+  assign cap_on   = config_pending && (!pend_placed || swap_near_q);
+  assign cap_time = pend_placed ? pend_swap_time[SHORT_W-1:0] : pend_from[SHORT_W-1:0];
+
+  // Every time compared here lies within 2^31 ns of now, so the low bits
+  // compare modulo 2^32
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      close_over[c] = walk_close[c][SHORT_W-1:0] - cap_time;
+      old_never[c] = !walk_running || walk_never[c];
+      capped[c] = cap_on && (old_never[c] || !close_over[c][SHORT_W-1]);
+      if (!capped[c]) begin
+        close_ns[c] = walk_close[c][SHORT_W-1:0];
+      end else if (pend_placed && pend_first_state[c]) begin
+        close_ns[c] = pend_first_end[SHORT_W-1:0];
+      end else begin
+        close_ns[c] = cap_time;
+      end
+      never[c] = old_never[c] && !cap_on;
+    end
+    entry_over = cap_time - walk_entry_end[SHORT_W-1:0];
+    entry_bounded = walk_running || cap_on;
+    if (cap_on && (!walk_running || entry_over[SHORT_W-1])) begin
+      entry_end_ns = cap_time;
+    end else begin
+      entry_end_ns = walk_entry_end[SHORT_W-1:0];
+    end
+  end
 
   // Read-back, one cycle after the command for the list RAM
   always_ff @(posedge clk or negedge rst_n) begin
@@ -275,8 +328,6 @@ module gg_txsel_tas
   // two times first and add it to each gPTP time, which keeps one adder per
   // path. The offset is a cycle old, which moves a time by one cycle of the
   // rate difference.
-  localparam int SHORT_W = ETIME_W - TIME_FRAC_W;
-
   gg_etime_t now_ext;
   gg_etime_t offset_q;
   logic unused_engine;
@@ -294,8 +345,8 @@ module gg_txsel_tas
   // Close times lie less than 2^31 ns ahead under the list bounds, so only
   // the low bits of each gPTP time are needed
   always_comb begin
-    unused_engine = ^{gate_state, admin_q.change, change_entry.change,
-                      walk_entry_end[NS_W-1:SHORT_W]};
+    unused_engine = ^{gate_state, admin_q.change, change_entry.change, pend_from[NS_W-1:SHORT_W],
+                      pend_first_end[NS_W-1:SHORT_W], walk_entry_end[NS_W-1:SHORT_W]};
     for (int c = 0; c < NUM_CLASSES; c++) begin
       unused_engine ^= ^walk_close[c][NS_W-1:SHORT_W];
     end
@@ -303,20 +354,20 @@ module gg_txsel_tas
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tas_running   <= 1'b0;
-      tas_valid     <= 1'b0;
-      tas_gates     <= '1;
-      tas_entry_end <= '0;
-      tas_close     <= '0;
-      tas_never     <= '0;
+      tas_entry_bounded <= 1'b0;
+      tas_valid         <= 1'b1;
+      tas_gates         <= '1;
+      tas_entry_end     <= '0;
+      tas_close         <= '0;
+      tas_never         <= '1;
     end else begin
-      tas_running   <= walk_running;
-      tas_valid     <= walk_valid;
-      tas_gates     <= walk_running ? walk_gates : admin_q.disabled_gates;
-      tas_entry_end <= offset_q + {walk_entry_end[SHORT_W-1:0], TIME_FRAC_W'(0)};
-      tas_never     <= walk_never;
+      tas_entry_bounded <= entry_bounded;
+      tas_valid         <= !walk_running || walk_valid;
+      tas_gates         <= walk_running ? walk_gates : admin_q.disabled_gates;
+      tas_entry_end     <= offset_q + {entry_end_ns, TIME_FRAC_W'(0)};
+      tas_never         <= never;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        tas_close[c] <= offset_q + {walk_close[c][SHORT_W-1:0], TIME_FRAC_W'(0)};
+        tas_close[c] <= offset_q + {close_ns[c], TIME_FRAC_W'(0)};
       end
     end
   end

@@ -1,6 +1,6 @@
 // Gate list walker of the time-aware gate.
-// We keep a copy of the oper list and, while one entry runs, walk the list
-// from the next entry on, one entry per cycle, until every class open in that
+// While one entry runs, we read the oper list in the engine's RAM from the
+// next entry on, one entry per granted read, until every class open in that
 // entry has met an entry that closes it or we have gone once around the
 // cycle. When that entry becomes current we publish its gates, its end and the
 // close time of each open class, so the selector never searches the list.
@@ -17,10 +17,11 @@ module gg_txsel_walk
     input logic clk,
     input logic rst_n,
 
-    input logic                  list_wr_en,
-    input logic [   INDEX_W-1:0] list_wr_index,
-    input logic [   STATE_W-1:0] list_wr_state,
-    input logic [INTERVAL_W-1:0] list_wr_interval,
+    output logic                  list_rd_en,
+    output logic [   INDEX_W-1:0] list_rd_index,
+    input  logic                  list_rd_grant,
+    input  logic [   STATE_W-1:0] list_rd_state,
+    input  logic [INTERVAL_W-1:0] list_rd_interval,
 
     input logic                  oper_enable,
     input logic                  oper_bank,
@@ -44,26 +45,12 @@ module gg_txsel_walk
     logic [INTERVAL_W-1:0] interval;
   } entry_t;
 
-  // List copy, written like the engine's admin bank
-  logic rd_en;
-  logic [INDEX_W:0] rd_addr;
+  // Reads of the engine's oper bank
+  logic   rd_en;
+  logic   rd_go;
   entry_t rd_data;
-  entry_t wr_data;
 
-  assign wr_data = '{state: list_wr_state, interval: list_wr_interval};
-
-  gg_ram_1r1w #(
-      .DEPTH(2 * DEPTH),
-      .WIDTH($bits(entry_t))
-  ) u_list (
-      .clk    (clk),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(rd_data),
-      .wr_en  (list_wr_en),
-      .wr_addr({~oper_bank, list_wr_index}),
-      .wr_data(wr_data)
-  );
+  assign rd_data = '{state: list_rd_state, interval: list_rd_interval};
 
   // List start
   logic seen_enable_q;
@@ -121,9 +108,12 @@ module gg_txsel_walk
   assign walk_end = step && (active_next == '0 || follow == target_q);
 
   // An entry that is cut at the cycle end makes the read behind it void,
-  // because the walk goes on at entry 0
+  // because the walk goes on at entry 0. A read that is not granted is
+  // asked again in the next cycle.
   assign rd_en = walking_q && !walk_end;
-  assign rd_addr = {oper_bank, next_addr_q};
+  assign rd_go = rd_en && list_rd_grant;
+  assign list_rd_en = rd_en;
+  assign list_rd_index = next_addr_q;
 
   // The result of a walk applies once its entry is current
   assign apply = oper_enable && done_q && !list_start && oper_index == target_q;
@@ -161,11 +151,11 @@ module gg_txsel_walk
       left_q <= start_left;
       acc_q <= '0;
     end else if (walking_q) begin
-      rd_valid_q <= rd_en && !(step && cut && rd_index_q != last_index);
+      rd_valid_q <= rd_go && !(step && cut && rd_index_q != last_index);
       rd_index_q <= next_addr_q;
       if (step && cut) begin
         next_addr_q <= '0;
-      end else if (rd_en) begin
+      end else if (rd_go) begin
         next_addr_q <= (next_addr_q == last_index) ? '0 : next_addr_q + 1'b1;
       end
       if (step) begin
@@ -223,8 +213,10 @@ module gg_txsel_walk
     end
   end
 
-  assign walk_running = running_q;
-  assign walk_valid = valid_q;
+  // A list that starts or stops counts as running from the engine's first
+  // cycle of it to our last, and is not valid until its first walk is done
+  assign walk_running = running_q || oper_enable;
+  assign walk_valid = valid_q && !list_start;
 
   // An entry that starts before its walk is done breaks the list bounds
   assign walk_late = oper_enable && gate_change && !list_start && !apply;
