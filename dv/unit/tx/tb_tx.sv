@@ -1316,6 +1316,106 @@ module tb_tx #(
   endtask
 
 
+  // Window of a frame under list A until the swap and list B from it. A
+  // window open up to the swap goes on only if B opens the class at once.
+  function automatic longint close_at_swap(frame_c f, int gates_a[], longint base_a,
+                                           longint intervals_a[], int gates_b[], longint swap_ns,
+                                           longint intervals_b[]);
+    longint close;
+    if (f.start_ptp_ns >= swap_ns)
+      return close_at(f.start_ptp_ns, f.cls, gates_b, swap_ns, intervals_b);
+    close = close_at(f.start_ptp_ns, f.cls, gates_a, base_a, intervals_a);
+    if (close < swap_ns) return close;
+    if (!gates_b[0][f.cls]) return swap_ns;
+    return close_at(swap_ns, f.cls, gates_b, swap_ns, intervals_b);
+  endfunction
+
+  // Frames of every class wait 3 us before a list swap. No frame may run past
+  // the swap into a gate that the new list closes (class 3 would fit the old
+  // list), and a class open on both sides may send across it (a 1,000-byte
+  // class 7 frame, which fits no window of the old list alone).
+  task automatic test_tas_swap_waiting();
+    int gates_a[4] = '{8'h0f, 8'hf0, 8'h55, 8'haa};
+    longint intervals_a[4] = '{6000, 6000, 6000, 6000};
+    int gates_b[3] = '{8'hc3, 8'h3c, 8'hff};
+    longint intervals_b[3] = '{10000, 10000, 4000};
+    logic [CMD_DATA_W-1:0] back;
+    longint base_a, swap_ns, close, spanning_end;
+    frame_c spanning;
+    int n = 0;
+    int after_swap[8] = '{default: 0};
+    set_port(1000);
+    base_a  = ptp_ns_now() + 2000;
+    swap_ns = base_a + 6 * 24000;
+    set_list(gates_a, intervals_a, 24000, base_a);
+    while (ptp_ns_now() < base_a + 100) @(negedge clk);
+
+    // Old list traffic, then the new list pending
+    for (int i = 0; i < 16; i++) begin
+      enqueue(make_frame(i % 8, $urandom_range(64, 500), 0, 1, 0));
+      n++;
+    end
+    set_list(gates_b, intervals_b, 24000, swap_ns);
+    read_cmd(TBL_TAS, PORT, back);
+    if (!back[112]) begin
+      $error("change of the new list not pending");
+      errors++;
+    end
+    wait_done(n, 100000);
+    if (ptp_ns_now() > swap_ns - 3000) begin
+      $error("old list traffic ran until %0d ns before the swap", swap_ns - ptp_ns_now());
+      errors++;
+    end
+    while (ptp_ns_now() < swap_ns - 3000) @(negedge clk);
+
+    // Every class waits
+    spanning = make_frame(7, 1000, 0, 1, 0);
+    enqueue(spanning);
+    n++;
+    for (int c = 0; c < 7; c++) begin
+      enqueue(make_frame(c, 600, 0, 1, 0));
+      n++;
+    end
+    for (int c = 0; c < 8; c++) begin
+      enqueue(make_frame(c, $urandom_range(64, 1200), 0, 1, 0));
+      n++;
+    end
+    wait_done(n, 400000);
+
+    foreach (sent_q[i]) begin
+      automatic frame_c f = sent_q[i];
+      if (f.start_ptp_ns < base_a) continue;
+      close = close_at_swap(f, gates_a, base_a, intervals_a, gates_b, swap_ns, intervals_b);
+      if (close < 0 || f.start_ptp_ns + wire_ns(f.len) > close) begin
+        $error(
+            "class %0d frame %0d of %0d bytes from %0d ns to the swap overruns its gate by %0d ns",
+            f.cls, f.id, f.len, f.start_ptp_ns - swap_ns, f.start_ptp_ns + wire_ns(f.len) - close);
+        errors++;
+      end
+      if (f.start_ptp_ns >= swap_ns) after_swap[f.cls]++;
+      checks++;
+    end
+    spanning_end = spanning.start_ptp_ns + wire_ns(spanning.len);
+    if (!(spanning.start_ptp_ns < swap_ns && spanning_end > swap_ns)) begin
+      $error("class 7 frame from %0d ns to the swap did not cross it",
+             spanning.start_ptp_ns - swap_ns);
+      errors++;
+    end
+    foreach (after_swap[c]) begin
+      if (after_swap[c] == 0) begin
+        $error("no class %0d frame sent under the new list", c);
+        errors++;
+      end
+    end
+    if (drops_done != 0) begin
+      $error("%0d drops with the MAC always ready", drops_done);
+      errors++;
+    end
+    checks++;
+    $display("tas_swap_waiting: class 7 crosses the swap from %0d ns, frames after it by class %p",
+             spanning.start_ptp_ns - swap_ns, after_swap);
+  endtask
+
   // Reset in mid-frame: every frame held is dropped, and a read in the first
   // cycle after reset and later frames behave as after power-up
   task automatic test_reset();
@@ -1379,6 +1479,7 @@ module tb_tx #(
       "tas_disable": test_tas_disable();
       "tas_ptp_rate": test_tas_ptp_rate();
       "tas_swap": test_tas_swap();
+      "tas_swap_waiting": test_tas_swap_waiting();
       "free_start": test_free_start();
       default: begin
         $error("unknown test %s", test_name);
