@@ -55,9 +55,10 @@ gg_csr      one           AXI4-Lite slave, staged table commits, 64-bit counters
 ==========  ============  =============================================================
 
 Shared pieces sit beside them: the package ``gg_pkg`` with every record that
-crosses a unit boundary, the RAM wrappers, the reset synchronizer, a FIFO, a
-round-robin arbiter and the gate control list engine ``gg_gcl``, which serves
-both the stream gates and the time-aware gate.
+crosses a unit boundary, the RAM wrappers, the reset synchronizer, a FIFO and a
+round-robin arbiter. The gate control list engine ``gg_gcl`` also sits in the
+common folder, but only the time-aware gate uses it. The stream gates have
+their own engine in gg_psfp, with their lists in RAM.
 
 Why the pipeline never stalls
 -----------------------------

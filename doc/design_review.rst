@@ -205,3 +205,15 @@ class 7 open in entries 1 and 3.
        class 7 frames start behind its drain, within about 0.6 us of the
        window opening for a 1,518-byte frame.
      - top_tas_protected_window; tx_tas_protected.
+   * - DR-18
+     - A list of four 6 us entries (gates 0x0f, 0xf0, 0x55, 0xaa) is replaced
+       at a cycle boundary S by one of 10, 10 and 4 us (0xc3, 0x3c, 0xff). A
+       390-byte class 3 frame starts 2 us before S. The walker judges it
+       against the old list, where class 3 stays open until S + 6 us, but the
+       new entry 0 closes class 3 at S, 2 us into the frame.
+     - wrong result
+     - While a change is pending, every window is cut at the swap, unless the
+       new list's entry 0 opens the class, and then it ends with that entry.
+       Before the swap is placed the cut lies at the earliest possible swap.
+       Software writes a change at least one frame time before its swap.
+     - top_tas_admin_swap; tx_tas_swap_waiting.

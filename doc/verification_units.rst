@@ -282,6 +282,9 @@ tx_tas_disable                    dequeue of a closed class exactly D + 5       
 tx_tas_ptp_rate                   gPTP 0.1 % fast, frames within 3 ns of each close   pass
 tx_tas_swap                       a new list at its base time and a change held       pass
                                   while it is pending, frames fit each list
+tx_tas_swap_waiting               every class waits 3 us before a swap, no frame      pass
+                                  runs into a gate the new list closes, a class 7
+                                  frame open on both sides crosses it
 tx_free_start                     a waiting head starts at most 16 cycles after the   pass
                                   port frees, MAC fast or held
 tx_reset_mid_frame                reset during a frame, a read right after it         pass

@@ -260,61 +260,3 @@ Read-back
 A READ of any of the four tables answers on ``psfp_csr_rsp`` three cycles
 after the item appears on ``lkp_psfp_item``. A READ of an index past the table
 is answered with zero data.
-
-Gate control list engine
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-gg_gcl runs one gate control list, as used by the stream gates and by the
-transmit unit's time-aware gate. DEPTH sets the list length and STATE_W the
-width of a state. The list RAM has two banks. The oper list runs from one, and
-writes and reads of the list reach the other, the admin list. When a config
-change takes effect the banks swap, so the admin bank then holds the old oper
-list until software writes it again. A new list must be written completely
-before its config change, and not while a change is pending.
-
-================  =========  ==============  ================================================
-Signal            Direction  Width           Meaning
-================  =========  ==============  ================================================
-ptp_now           in         gg_ptp_time_t   gPTP time. Only the whole ns are used.
-list_wr_en        in         1               Write admin entry list_wr_index.
-list_wr_index     in         log2(DEPTH)
-list_wr_state     in         STATE_W
-list_wr_interval  in         32              Interval in ns.
-list_rd_en        in         1               Read admin entry list_rd_index.
-list_rd_index     in         log2(DEPTH)
-list_rd_state     out        STATE_W         Valid the cycle after list_rd_en.
-list_rd_interval  out        32              Valid the cycle after list_rd_en.
-config_change     in         1               Take the admin parameters below.
-admin_enable      in         1               Run the list. When clear, or when cycle time
-                                             or length is zero or length is above DEPTH,
-                                             the gate stops at once and shows
-                                             admin_init_state.
-admin_init_state  in         STATE_W
-admin_base_time   in         64              ns.
-admin_cycle_time  in         32              ns.
-admin_length      in         log2(DEPTH+1)   Entries used.
-config_pending    out        1               A change waits for its cycle boundary.
-oper_enable       out        1               The oper list runs.
-oper_index        out        log2(DEPTH)     Current entry.
-gate_state        out        STATE_W         Current state.
-gate_end_time     out        64              gPTP ns at which the current entry ends,
-                                             all ones when not running.
-gate_change       out        1               High in the first cycle a new entry is shown.
-================  =========  ==============  ================================================
-
-A config change takes effect at the first cycle boundary of the new schedule
-that is later than t + 512 ns, where t is the gPTP time (whole ns of
-``ptp_now``) one cycle before config_change. That boundary is admin_base_time
-when the base is later, and otherwise base + n x cycle for the smallest such n.
-The engine finds n with a serial remainder in about 70 cycles, which the
-512 ns lead covers. For example, with base 1,000 ns, cycle 250 ns and t =
-10,000 ns, the new list starts at 10,750 ns. Within a cycle the
-entries follow each other by their intervals. An entry that would run past the
-cycle end is cut there, and the last entry is stretched to it. Each entry must
-last at least five cycles (16 ns at 320 MHz), or the engine falls behind and
-catches up one entry every five cycles.
-
-The engine does not notice a step of gPTP time. After a forward step it
-catches up as above, and after a backward step it holds the current entry
-until its end time comes again, so software commits the schedule again after
-every step.

@@ -137,7 +137,12 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
      - 5 cycles
    * - List swap. When a new list becomes oper, no commit is made until the
        walk of its first entry is complete.
-     - list_len + 10 cycles after gPTP time reaches the swap
+     - list_len + 10 cycles after gPTP time reaches the swap, plus one for
+       each TBL_TAS_GCL read of the port in that time
+   * - List change. Windows are cut at the swap (Stopping and changing
+       lists) in commits from D + 4 on, D being the cycle in which the change
+       is handed to the engine.
+     - 4 cycles
    * - Start after the dequeue. The first beat waits for E, the copy, its
        first 8 words and the output register, and is dropped if the latest
        start passes first.
@@ -234,8 +239,8 @@ them on the wire. The tx_cbs test runs its MAC at one beat per cycle on a
 Time-aware gate
 ---------------
 
-The gate list runs on gPTP time in the shared gate list engine, with 64
-entries per port in two banks. Writes to TBL_TAS_GCL go to the admin bank.
+The gate list runs on gPTP time in the gate list engine (gg_gcl, see Gate
+control list engine below), with 64 entries per port in two banks. Writes to TBL_TAS_GCL go to the admin bank.
 A TBL_TAS write with change set hands the admin parameters to the engine,
 which makes the admin list oper at the base time, or at the first cycle
 boundary base + n × cycle_time that is at least 512 ns ahead when the base
@@ -263,8 +268,10 @@ of entry 1, 5 us later, so class 7 takes frames up to 600 bytes at that
 point.
 
 To find the close times without searching the list, a walker (gg_txsel_walk)
-keeps its own copy of the oper list and runs one entry ahead. While entry n
-is current, it walks the list from entry n + 1 at one entry per cycle, adding
+runs one entry ahead. It keeps no list of its own. It reads the oper bank of
+the engine's list RAM through the engine's read port, which serves software
+reads of TBL_TAS_GCL first, then the engine's own fetches, and the walker in
+the cycles that are left. While entry n is current, it walks the list from entry n + 1 at one entry per cycle, adding
 up the entry times as the engine will run them, until every class that is
 open in entry n + 1 has met an entry in which it is closed, or it has gone
 once around the cycle. A class still open then never closes. When entry n + 1
@@ -274,8 +281,13 @@ stay open across the change get the same close time again. The gate of a
 class is judged only while J lies before the end of the current entry, so a
 gate that opens between now and J is seen once its entry is current.
 
-The walk of one entry takes at most list_len + 4 cycles, and it must be done
-before that entry starts. When a new list becomes oper, the walker first walks
+The walk of one entry takes at most list_len + 4 cycles, plus one cycle for
+each read of the port's TBL_TAS_GCL and for each first-entry fetch of a list
+change that falls in it. The engine's fetch of the next entry never meets the
+walker, because it is made in the cycle in which the walk starts. The walk
+must be done before its entry starts, which a 512 ns entry (164 cycles) leaves
+room for with a 64-entry list and up to 95 such reads. Because one table
+command is in flight at a time, software cannot come near that. When a new list becomes oper, the walker first walks
 its entry 0, and no commit is made until that walk is done. Every running list
 must therefore meet these configuration bounds:
 
@@ -288,8 +300,9 @@ must therefore meet these configuration bounds:
 
 A TBL_TAS change with enable set that is written while another change is
 pending waits in the selector and is handed to the engine in the cycle after
-the pending list becomes oper, so the walker always knows which bank runs. A
-change with enable clear is handed over at once and cancels a waiting one.
+the pending list becomes oper, so a pending change always names the list that
+runs next. A change with enable clear is handed over at once and cancels a
+waiting one.
 
 An assertion in the selector's checker (a_walk_ahead) fails when an entry
 becomes current before its walk is done.
@@ -308,6 +321,79 @@ put it, which is below 0.2 ns for a 1,518-byte frame at 1 Gb/s and
 r = 10 ppm. Software keeps the rates close by its trim and leaves that
 margin in the gate list. The tx_tas_ptp_rate test runs gPTP time 0.1 % fast
 and checks every frame against that bound.
+
+Gate control list engine
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+gg_gcl runs the gate list of one port. DEPTH sets the list length (64 here)
+and STATE_W the width of a gate state (8). The list RAM has two banks. The
+oper list runs from one, and writes and reads of TBL_TAS_GCL reach the other,
+the admin list. When a change takes effect the banks swap, so the admin bank
+then holds the old oper list until software writes it again. A new list must
+be written completely before its change, and not while a change is pending.
+
+The RAM has one read port. Software reads win it, then the engine's fetch of
+its next entry, then the fetch of a new list's entry 0, then the walker. Each
+reader takes the read data in the cycle after its grant.
+
+================  =========  ==============  ================================================
+Signal            Direction  Width           Meaning
+================  =========  ==============  ================================================
+ptp_now           in         gg_ptp_time_t   gPTP time. Only the whole ns are used.
+list_wr_en        in         1               Write admin entry list_wr_index.
+list_wr_index     in         log2(DEPTH)
+list_wr_state     in         STATE_W
+list_wr_interval  in         32              Interval in ns.
+list_rd_en        in         1               Read admin entry list_rd_index.
+list_rd_index     in         log2(DEPTH)
+list_rd_state     out        STATE_W         Read data, valid the cycle after a grant.
+list_rd_interval  out        32              Read data, valid the cycle after a grant.
+walk_rd_en        in         1               The walker asks to read oper entry
+                                             walk_rd_index.
+walk_rd_index     in         log2(DEPTH)
+walk_rd_grant     out        1               The walker's read is made in this cycle.
+config_change     in         1               Take the admin parameters below.
+admin_enable      in         1               Run the list. When clear, or when cycle time
+                                             or length is zero or length is above DEPTH,
+                                             the gate stops at once and shows
+                                             admin_init_state.
+admin_init_state  in         STATE_W
+admin_base_time   in         64              ns.
+admin_cycle_time  in         32              ns.
+admin_length      in         log2(DEPTH+1)   Entries used.
+config_pending    out        1               A change waits for its cycle boundary.
+pend_placed       out        1               The swap time of the pending change is known.
+pend_from         out        64              Earliest possible swap, t + 512 ns.
+pend_swap_time    out        64              Swap time, valid with pend_placed.
+pend_first_state  out        STATE_W         Gates of the new entry 0, valid with
+                                             pend_placed.
+pend_first_end    out        64              End of the new entry 0, valid with
+                                             pend_placed.
+oper_enable       out        1               The oper list runs.
+oper_bank         out        1               Bank of the oper list.
+oper_cycle_time   out        32              Cycle time of the oper list.
+oper_length       out        log2(DEPTH+1)   Length of the oper list.
+oper_index        out        log2(DEPTH)     Current entry.
+gate_state        out        STATE_W         Current state.
+gate_end_time     out        64              gPTP ns at which the current entry ends,
+                                             all ones when not running.
+gate_change       out        1               High in the first cycle a new entry is shown.
+================  =========  ==============  ================================================
+
+A change takes effect at the first cycle boundary of the new schedule that is
+later than t + 512 ns, where t is the gPTP time (whole ns of ``ptp_now``) one
+cycle before config_change. That boundary is admin_base_time when the base is
+later, and otherwise base + n x cycle for the smallest such n. The engine
+finds n with a serial remainder in about 70 cycles, which the 512 ns lead
+covers. For example, with base 1,000 ns, cycle 250 ns and t = 10,000 ns, the
+new list starts at 10,750 ns. Within a cycle the entries follow each other by
+their intervals. An entry that would run past the cycle end is cut there, and
+the last entry is stretched to it.
+
+The engine does not notice a step of gPTP time. After a forward step it
+catches up one entry every five cycles, and after a backward step it holds the
+current entry until its end time comes again, so software commits the
+schedule again after every step.
 
 Maximum SDU
 ~~~~~~~~~~~
@@ -344,9 +430,44 @@ cycle in which the command is on csr_dcmd_valid. Commits from cycle D + 4 on,
 which show as txsel_qm_deq_valid from D + 5, are judged with the disabled
 gates and carry no latest start. A frame committed before keeps the window it
 was given. A new list becomes oper at its boundary as above. The walk of its
-first entry then holds commits for at most list_len + 10 cycles. A frame
-committed under the old list keeps the close time of the old list, because
-the new list is not looked at before it is oper.
+first entry then holds commits for at most list_len + 10 cycles.
+
+A frame never runs past a list swap into a gate that the new list closes. Let
+D be the cycle in which a change with enable set is handed to the engine (the
+cycle of its command, or the cycle after the swap it waited for). For commits
+from D + 4 on, until the swap, the gate is judged as follows:
+
+* a class whose open window under the running list ends before the swap keeps
+  that window;
+* a class whose window reaches the swap, or that never closes in the running
+  list, or that is open while no list runs, has its window end at the swap,
+  unless the new list's entry 0 opens it;
+* a class that the new list's entry 0 opens, and whose window reaches the
+  swap, has its window end where that entry ends (at its interval, or at the
+  new cycle end if that comes first). We stop there even when later entries
+  keep the class open, because the walker reads the new list only once it is
+  oper.
+
+The current entry is taken to end at the swap, so no class qualifies with J
+at or after the swap until the new list's entry 0 is current and walked. Every
+such frame carries a latest start. Until the engine has placed the swap, about
+70 cycles after D, it is only known to lie at or after t + 512 ns (t as in the
+placement rule above), and the windows are cut there instead. A swap more than
+2^30 ns ahead cuts nothing. A stop cancels the pending change, and with it the
+cut, at D + 4 as above.
+
+For example, a 1 Gb/s port runs four 6 us entries with gates 0x0f, 0xf0, 0x55
+and 0xaa, and the new list has gates 0xc3, 0x3c and 0xff for 10, 10 and 4 us
+with its swap S at a cycle boundary. At S - 3 us entry 3 (0xaa) runs. Class 3
+is open there and in the old entry 0, but the new entry 0 closes it, so its
+window ends at S and a 600-byte class 3 frame (4.9 us) waits for the new
+entry 1 at S + 10 us. Class 7 is closed in the old entry 0 but open in the
+new one, so its window runs to S + 10 us and a 1,000-byte class 7 frame
+(8.2 us) is sent across the swap.
+
+A frame committed before D + 4 keeps the window of the running list. To keep
+such a frame from overrunning the swap, software writes a change at least the
+longest frame time before its swap (12.3 us for 1,518 bytes at 1 Gb/s).
 
 .. list-table:: TBL_TAS entry, index port
    :header-rows: 1
