@@ -137,7 +137,7 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
      - 5 cycles
    * - List swap. When a new list becomes oper, no commit is made until the
        walk of its first entry is complete.
-     - list_len + 10 cycles after gPTP time reaches the swap, plus one for
+     - list_len + 10 cycles after gPTP time reaches the swap, plus two for
        each TBL_TAS_GCL read of the port in that time
    * - List change. Windows are cut at the swap (Stopping and changing
        lists) in commits from D + 4 on, D being the cycle in which the change
@@ -281,13 +281,14 @@ stay open across the change get the same close time again. The gate of a
 class is judged only while J lies before the end of the current entry, so a
 gate that opens between now and J is seen once its entry is current.
 
-The walk of one entry takes at most list_len + 4 cycles, plus one cycle for
-each read of the port's TBL_TAS_GCL and for each first-entry fetch of a list
-change that falls in it. The engine's fetch of the next entry never meets the
-walker, because it is made in the cycle in which the walk starts. The walk
-must be done before its entry starts, which a 512 ns entry (164 cycles) leaves
-room for with a 64-entry list and up to 95 such reads. Because one table
-command is in flight at a time, software cannot come near that. When a new list becomes oper, the walker first walks
+The walk of one entry takes at most list_len + 4 cycles, plus two cycles for
+each read of the port's TBL_TAS_GCL that falls in it (the read itself and the
+engine fetch it delays) and one for the first-entry fetch of a list change.
+The engine's own fetch of the next entry is otherwise made in the cycle in
+which the walk starts, so it never delays the walker. The walk must be done
+before its entry starts, which a 512 ns entry (164 cycles) leaves room for
+with a 64-entry list and up to 47 such reads. Because one table command is in
+flight at a time, software cannot come near that. When a new list becomes oper, the walker first walks
 its entry 0, and no commit is made until that walk is done. Every running list
 must therefore meet these configuration bounds:
 
