@@ -8,3 +8,4 @@ rtl/tx/gg_txsel_tas.sv
 rtl/tx/gg_txsel.sv
 rtl/tx/gg_tx_chk.sv
 rtl/tx/gg_txsel_chk.sv
+rtl/tx/gg_txsel_tas_chk.sv
