@@ -470,6 +470,10 @@ A frame committed before D + 4 keeps the window of the running list. To keep
 such a frame from overrunning the swap, software writes a change at least the
 longest frame time before its swap (12.3 us for 1,518 bytes at 1 Gb/s).
 
+Assertions in the gate's checker check the cut in every cycle while a change
+is pending: every class then has a close time (a_cut_bounded), and no close
+time or entry end lies past the cut (a_cut_close, a_cut_entry).
+
 .. list-table:: TBL_TAS entry, index port
    :header-rows: 1
 
