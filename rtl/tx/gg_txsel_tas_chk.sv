@@ -50,8 +50,13 @@ module gg_txsel_tas_chk
     assign open_on = pend_placed && pend_first_state[c];
     assign room = (open_on ? pend_first_end : cap_time) - close_ns[c];
 
+    // A list change that runs an admin bank never written reads X in
+    // simulation, and so does its entry 0. We leave such cycles out, because
+    // the cut is then as undefined as the list.
     a_cut_close :
-    assert property (@(posedge clk) disable iff (!active_q) cap_on |-> !room[WINDOW_W-1]);
+    assert property (@(posedge clk) disable iff (!active_q) cap_on && !$isunknown(
+        room
+    ) |-> !room[WINDOW_W-1]);
   end
 
   // Software reads keep their fixed answer cycle
