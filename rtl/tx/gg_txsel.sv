@@ -56,6 +56,7 @@ module gg_txsel
   localparam logic [TPB_W-1:0] TPB_RESET = TPB_W'(52429);
 
   gg_etime_t now_ext;
+  gg_etime_t now_q;
   assign now_ext = {tb_epoch, tb_now};
 
   // Time per byte from the port rate, by restoring division
@@ -135,6 +136,11 @@ module gg_txsel
   logic [NUM_CLASSES-1:0] credit_ok;
   logic [NUM_CLASSES-1:0] class_waiting;
   logic [NUM_CLASSES-1:0] class_sending;
+  logic start_seen_q;
+  logic [NUM_CLASSES-1:0] charge_on_q;
+  logic [NUM_CLASSES-1:0] charge_left;
+  logic unused_drain;
+  gg_etime_t charge_end_q[NUM_CLASSES];
   gg_rsp_t cbs_csr_rsp;
 
   // After a dequeue gg_qm hides the port's heads until they are up to date,
@@ -163,8 +169,36 @@ module gg_txsel
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cbs_state
     assign class_hidden[c] = hide_left_q != '0 && hide_class_q == gg_class_t'(c);
     assign class_waiting[c] = head_q[c].valid || (pending_q && pending_class_q == gg_class_t'(c));
-    assign class_sending[c] = tx_txsel_busy && !tx_txsel_busy_drain &&
-        tx_txsel_busy_class == gg_class_t'(c);
+    assign charge_left[c] = charge_on_q[c] && gg_etime_after(charge_end_q[c], now_q);
+    assign class_sending[c] = charge_left[c] ||
+        (start_seen_q && tx_txsel_busy_class == gg_class_t'(c));
+  end
+
+  // A class is charged from the cycle after its first beat to its estimated
+  // end, also when the next frame starts before that end. Drains never start
+  // a charge, so the port's drain flag is not needed here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen_q <= 1'b0;
+    end else begin
+      start_seen_q <= tx_txsel_started;
+    end
+  end
+
+  assign unused_drain = tx_txsel_busy_drain;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_charge
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        charge_on_q[c]  <= 1'b0;
+        charge_end_q[c] <= '0;
+      end else if (start_seen_q && tx_txsel_busy_class == gg_class_t'(c)) begin
+        charge_on_q[c]  <= 1'b1;
+        charge_end_q[c] <= tx_txsel_busy_end;
+      end else if (charge_on_q[c] && !charge_left[c]) begin
+        charge_on_q[c] <= 1'b0;
+      end
+    end
   end
 
   if (EN_CBS) begin : g_cbs
@@ -269,7 +303,6 @@ module gg_txsel
   // plus the lead from registers, a cycle old, to keep the time base out of
   // the compares. Each compare against J is made for all three candidates and
   // picked afterwards, so the registers below see one subtract and a select.
-  gg_etime_t now_q;
   gg_etime_t lead_now_q;
   logic busy_ahead;
   logic pick_idle;
