@@ -17,20 +17,23 @@ receive driver      One per port. Sends frames as 64-bit AXI4-Stream beats, pace
                     port's line rate (1 Gb/s on ports 0 to NUM_PORTS - 6, 10 Gb/s on the
                     rest and the host port) with 20 bytes of preamble and gap per frame.
                     A frame can carry extra idle cycles before it and a tuser error at
-                    its end. On the host port it drives ``host_rx_tdest``.
+                    its end, and beats can be held back at random. On the host port it
+                    drives ``host_rx_tdest``.
 receive monitor     Watches the accepted beats of every port and hands each frame to the
                     model in merge order (below).
 transmit monitor    One per port. Drives ``tx_tready`` with random backpressure, checks
                     tkeep, tuser, that tvalid stays high inside a frame and that
                     ``host_tx_tid`` names the ingress port.
 scoreboard          Compares every transmitted frame byte for byte with the model's
-                    expected copy for that port and checks the order within each queue,
-                    the start against E and, at the end, that nothing is left over.
+                    expected copy for that port, asks the model whether the frame may
+                    start in the cycle of its first beat, and checks at the end that
+                    nothing is left over.
 register master     AXI4-Lite master with random valid and ready timing.
 register layer      Register reads and writes, staged table writes with commit and
                     read-back, time increment, counter snapshot and counter reads.
 shaper monitor      Bound into ``gg_top`` on ``ats_qm_item``. Compares every frame item
-                    leaving ``gg_ats`` with the model's decision, in order.
+                    leaving ``gg_ats`` with the model's decision, in order, and tells the
+                    model the cycle in which each frame reaches ``gg_qm``.
 watchdog            Fails the test after a cycle limit (``+watchdog=N``).
 ==================  ====================================================================
 
@@ -65,16 +68,72 @@ classes, its shaped queue, after the VLAN edit of that port.
 Some behaviour is left out of the model, and the tests keep clear of it.
 FDB aging is not modeled, because a visit waits for the next idle pipeline
 slot, so tests leave AGE_PERIOD at zero. A stream gate is modeled only while
-its list is not running (it shows its init_state). The credit-based shaper,
-the time-aware gate and the PTP timestamp FIFOs are not modeled, and no
-top-level test enables them.
+its list is not running (it shows its init_state). The PTP timestamp FIFOs are
+not modeled. The gate lists are modeled only while PTP_INCR keeps its reset
+value and gPTP time is never stepped.
 
 Admission in the buffer and the queues is not modeled. Tests that avoid
 congestion expect every copy. Tests that may congest mark egress ports as
 tolerant: a copy missing ahead of a transmitted one in its queue is taken as
 refused, and at the end the count of those must equal the port's REFUSED
 counter. A frame that the shaper monitor sees dropped with DROP_RX_NOBUF in
-such a test is withdrawn from the model and must be counted as such.
+such a test is withdrawn from the model and must be counted as such. A port
+that runs a gate list is tolerant of copies dropped at their latest start in
+the same way, and those are counted against TX_GATE_DROP. A copy above the
+maximum SDU of its class is expected as a TX_GATE_DROP on every port.
+
+Transmit order
+--------------
+
+The model decides which frame each port may start next, from the rules of
+the selector in the transmit specification. Within a FIFO class the head goes
+first. Among the shaped queues of an ATS class the head with the earliest E
+goes first, and equal E goes to the lower queue index, whether or not that
+head is eligible. Across classes the highest class that qualifies wins. A
+class qualifies when its E is not later than the judged start J, its shaper
+credit projected over the lead is not negative, and its gate is open in the
+entry current at the judgement and stays open, through the following open
+entries, until the frame ends.
+
+The ports do not show the commit cycle C of a frame, so for a frame whose
+first beat is seen in cycle S the model tries every C from the earliest commit
+after the previous frame (two cycles after its first beat, and no earlier than
+the lead before its estimated end) up to S - 8. The frame is accepted when
+some C lets the selector pick it. For each C the model uses the freedoms of
+the transmit specification:
+
+* a head may be part of the commit from 7 cycles after its frame left
+  ``gg_ats`` (5 cycles to the head, 2 to the selector), and must be part of
+  it from 16 cycles later, plus one cycle for each lower port with a copy of
+  the same frame. The 16 cycles cover a short wait in the input queue of
+  ``gg_qm``, which the specification does not bound;
+* J is formed two cycles before C, give or take one cycle;
+* a gate is taken as certain only 10 cycles or more away from an entry
+  change, from the close of the class's gate, from a list change and from the
+  walk of a new list's first entry;
+* the credit of each class is kept as a lower and an upper bound. Each cycle
+  the class is sending (from the cycle after its first beat to its estimated
+  end), waiting (a head of the class may or must be visible) or resting, and
+  both bounds move through every state the class may be in. While heads may
+  be hidden after a dequeue, the credit may also hold. A class surely
+  qualifies when its lower bound plus 24 times its slope is at least four
+  cycles of slope above zero, and may qualify when its upper bound plus 24
+  times its slope is no more than that below zero.
+
+A head that surely qualifies from some C on, once the port's heads are up to
+date again (NUM_PORTS + 6 cycles after the previous start), must be committed
+by then. A frame that starts later than such a winner, or behind a higher
+class or an earlier E that surely qualified, fails the test. On a tolerant
+port the winner may have been refused or dropped at the gate, so the model
+only marks it, and the test fails if the marked frame is sent later. A copy
+above its maximum SDU is never a winner in the model, because its drop does
+not show at the ports.
+
+For example, on an idle 1 Gb/s port a class 6 head A from queue 3 with E at
+cycle 1,000 and a class 6 head B from queue 1 with E at cycle 1,040 have been
+visible since cycle 900. A class 2 frame seen starting in cycle 990 passes,
+since neither A nor B could qualify before J = C + 22 reached 1,000. B seen
+starting in cycle 1,060 fails, because A had the earlier E.
 
 Checks
 ------
@@ -85,11 +144,15 @@ Check                                   Where
 frame content after VLAN edit           scoreboard, every transmitted frame
 order within each class and shaped      scoreboard: a frame must be the head of its
 queue of a port                         queue
+order across classes and shaped         model, at every frame start
+queues, shaper credit, gates
 first beat not before E                 scoreboard, local time of the first beat
+no frame runs past its gate's close     model, gPTP time of the first beat
 host TID is the ingress port            transmit monitor and scoreboard
 E, drop reason, destinations, instance  shaper monitor, every frame, bit for bit
 and arrival time
-every copy sent or counted              end of test: no copy left, REFUSED counter
+every copy sent or counted              end of test: no copy left, REFUSED and
+                                        TX_GATE_DROP counters
 drop counters per port and reason       end of test, counter snapshot
 TX counter per port                     end of test, against frames seen
 AXI4-Lite responses                     every access
@@ -167,6 +230,18 @@ top_flood_oversubscribed_c1024  The same with NUM_CELLS = 1,024 and the reset ad
 top_random_*                    The random test at NUM_PORTS 4 and 16, NUM_INST 64 and 2,048,
                                 NUM_CELLS 1,024 and 16,384, and with EN_SGATE, EN_CBS and
                                 EN_TAS all 0.
+top_random_classes              Every class on every port from random sources, with 25 %
+                                backpressure on every egress port and random gaps between
+                                receive beats. Both ATS classes of two ports are fed from
+                                every other port, so up to 15 shaped queues compete. Ports 0
+                                and 1 shape classes 2 and 4 by credit (30 % and 20 % of the
+                                port rate) and take bursts of them. Ports 2 and
+                                NUM_PORTS - 2 run a four-entry gate list of 50 µs that closes
+                                class 7 for 15 µs and classes 0 to 5 for 5 µs, and take
+                                bursts of class 7. Admission is opened up, so no copy may be
+                                refused.
+top_random_classes_*            The same at the corners and on the reduced build, as for
+                                top_random.
 ==============================  ==============================================================  ======
 
 Cover points
@@ -195,21 +270,26 @@ an access offered in the first cycle after reset and taken in the cycle
 Results
 -------
 
-All 30 tests of ``dv/tb/tests.list`` passed on the design as committed with the
-testbench, with these measured figures.
+With the transmit order checked at every frame start, ``make test TESTS=top``
+ran 48 tests on the design as committed with the testbench. 44 passed and the
+four listed in ``dv/known_failures.list`` failed (top_random_classes at the
+default build, NUM_INST 64 and 2,048 and NUM_CELLS 1,024). They show a shaper
+that stops charging a class when the next frame starts before the class's own
+estimated end, and a guard band judged within the current gate entry rather
+than to the class's next close. The figures below were measured in that run.
 
 =============================================  ============  ==================
 Figure                                         Limit         Measured
 =============================================  ============  ==================
-idle store-and-forward latency                 48 cycles     38 to 39 cycles
+idle store-and-forward latency                 48 cycles     38 cycles
 E to first beat, shaped multicast, idle ports  16 cycles     2 cycles
 64-byte frames on every port, 10 Gb/s ports    line rate     9.998 Gb/s
 64-byte frames on every port, 1 Gb/s ports     line rate     1.000 Gb/s
 loss at line rate                              none          none
 =============================================  ============  ==================
 
-The tests timed one at a time took 6 to 27 s each. Run six at once on a
-machine shared with other simulations, they took 25 to 230 s.
+Run three at once on a machine shared with other simulations, the tests took
+8 to 95 s each.
 
 Running
 -------
