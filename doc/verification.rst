@@ -239,7 +239,10 @@ top_random_classes              Every class on every port from random sources, w
                                 NUM_PORTS - 2 run a four-entry gate list of 50 µs that closes
                                 class 7 for 15 µs and classes 0 to 5 for 5 µs, and take
                                 bursts of class 7. Admission is opened up, so no copy may be
-                                refused.
+                                refused. The test fails unless shaped queues of one class
+                                competed at least 10 times, any heads at least 50 times, a
+                                frame waited for a closed gate and a class waited for
+                                credit (the last two where the features are built).
 top_random_classes_*            The same at the corners and on the reduced build, as for
                                 top_random.
 ==============================  ==============================================================  ======
@@ -259,6 +262,9 @@ residence-time discard                                  top_ats_residence
 copy waits for E on an idle port (every port)           top_ats_multicast_start
 egress copy refused by admission                        top_flood_oversubscribed
 short frame to a new station within three cycles        top_learn_in_flight
+shaped queues of one ATS class compete                  top_random_classes_c1024
+frame waits for a closed gate                           top_random_classes_c1024
+class waits for shaper credit                           top_random_classes_c1024
 first access in the first cycle after reset             every test (bring-up)
 ======================================================  ===========================
 
@@ -271,12 +277,13 @@ Results
 -------
 
 With the transmit order checked at every frame start, ``make test TESTS=top``
-ran 48 tests on the design as committed with the testbench. 44 passed and the
-four listed in ``dv/known_failures.list`` failed (top_random_classes at the
-default build, NUM_INST 64 and 2,048 and NUM_CELLS 1,024). They show a shaper
-that stops charging a class when the next frame starts before the class's own
-estimated end, and a guard band judged within the current gate entry rather
-than to the class's next close. The figures below were measured in that run.
+ran 48 tests on the design as committed with the testbench. 42 passed and the
+six listed in ``dv/known_failures.list`` failed (top_random_classes at the
+default build, at NUM_PORTS 4 and 16, NUM_INST 64 and 2,048 and NUM_CELLS
+16,384). They show a shaper that stops charging a class when the next frame
+starts before the class's own estimated end, and a guard band judged within
+the current gate entry rather than to the class's next close. The figures
+below were measured in that run.
 
 =============================================  ============  ==================
 Figure                                         Limit         Measured

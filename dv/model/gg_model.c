@@ -215,8 +215,8 @@ typedef struct {
   select_port_t select[GG_MAX_PORTS];
   int64_t zero_cycle;
   char message[512];
-  uint64_t starts_checked;
-  uint64_t starts_contested;
+  uint64_t starts[GG_START_KINDS];
+  uint64_t credit_wait_cycles;
 
   // receive assembly
   uint8_t rx_buf[GG_MAX_PORTS][GG_MAX_FRAME + 8];
@@ -1287,6 +1287,8 @@ static void cbs_advance(select_port_t *select, int64_t to_cycle, const int64_t *
       }
       cbs->credit_low = next_low;
       cbs->credit_high = next_high;
+      if (wait_sure && !cbs_sending(cbs, cycle, 0) && next_high + LEAD_CYCLES * cbs->idle_slope < 0)
+        model.credit_wait_cycles++;
     }
   if (to_cycle > select->cbs_cycle) select->cbs_cycle = to_cycle;
 }
@@ -1346,7 +1348,9 @@ static void describe(char *text, size_t size, const candidate_t *head) {
 int gg_model_tx_check(int port, int queue, long long first_cycle, long long last_cycle) {
   select_port_t *select = &model.select[port];
   candidate_t heads[GG_QUEUES_PER_PORT], frame;
-  int count = 0, allowed = 0, blocked = -1, contested = 0, deferred, relaxed = 0;
+  int count = 0, allowed = 0, blocked = -1, contested = 0, same_class = 0, deferred, relaxed = 0;
+  int held_by_gate = 0;
+  gate_view_t gate;
   int64_t est_cycle, low, high, must_low, start, dequeue_cycle = 0, seen_early[GG_NUM_CLASSES], seen_late[GG_NUM_CLASSES];
   char seen[160], other[160];
 
@@ -1408,15 +1412,20 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
     }
 
     cbs_advance(select, cycle, seen_early, seen_late);
-    frame_may = frame.entry->seen_early <= cycle && (int64_t)frame.entry->elig <= judged_high &&
-                gate_view(port, frame.tclass, cycle, judged_cycle, frame.entry->in_len + 4).open &&
+    gate = gate_view(port, frame.tclass, cycle, judged_cycle, frame.entry->in_len + 4);
+    frame_may = frame.entry->seen_early <= cycle && (int64_t)frame.entry->elig <= judged_high && gate.open &&
                 cbs_allows(port, frame.tclass, cycle, 0);
+    if (frame.entry->seen_late <= cycle && (int64_t)frame.entry->elig <= judged_low) {
+      if (gate.sure && !gate.open) held_by_gate = 1;
+    }
     blocked = -1;
     contested = 0;
+    same_class = 0;
     for (int index = 0; index < count && blocked < 0; index++) {
       const candidate_t *head = &heads[index];
       if (head->entry->seen_late > cycle) continue;
       contested = 1;
+      if (head->tclass == frame.tclass) same_class = 1;
       if (earlier_in_class(head, &frame) ||
           (head->tclass > frame.tclass && must_qualify(port, head, cycle, judged_low, judged_cycle)))
         blocked = index;
@@ -1481,8 +1490,11 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   select->cbs[frame.tclass].sending_from = first_cycle;
   select->cbs[frame.tclass].sending_to =
       gg_model_cycle_of_time((int64_t)time_at(first_cycle) + frame_time(port, model.tx_len[port]));
-  model.starts_checked++;
-  if (allowed && contested) model.starts_contested++;
+  model.starts[GG_START_ALL]++;
+  if (allowed && contested) model.starts[GG_START_CONTESTED]++;
+  if (allowed && same_class && is_ats(frame.tclass)) model.starts[GG_START_ATS_CONTESTED]++;
+  if (allowed && held_by_gate) model.starts[GG_START_GATE_HELD]++;
+
   select->last_start = first_cycle;
   select->last_end = last_cycle;
   select->last_est_end = (int64_t)time_at(first_cycle) + frame_time(port, model.tx_len[port]);
@@ -1491,7 +1503,8 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
 
 const char *gg_model_message(void) { return model.message; }
 
-// Starts checked, and those at which another head surely competed
-long long gg_model_starts(int contested) {
-  return (long long)(contested ? model.starts_contested : model.starts_checked);
-}
+// Frame starts checked, of one kind
+long long gg_model_starts(int kind) { return (long long)model.starts[kind % GG_START_KINDS]; }
+
+// Cycles in which a class surely had a head waiting and surely too little credit
+long long gg_model_credit_wait_cycles(void) { return (long long)model.credit_wait_cycles; }

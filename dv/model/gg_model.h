@@ -51,6 +51,15 @@ enum gg_table {
   GG_TBL_TAS_MAXSDU = 23
 };
 
+// Kinds of frame starts counted by the selection check
+enum gg_start_kind {
+  GG_START_ALL = 0,
+  GG_START_CONTESTED = 1,
+  GG_START_ATS_CONTESTED = 2,
+  GG_START_GATE_HELD = 3,
+  GG_START_KINDS = 4
+};
+
 // One decision as it leaves the ATS stage, in merge order
 typedef struct gg_decision {
   uint64_t serial;

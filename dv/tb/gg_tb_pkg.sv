@@ -49,7 +49,8 @@ package gg_tb_pkg;
   import "DPI-C" function void gg_model_qm_item(longint serial, longint item_cycle);
   import "DPI-C" function int gg_model_tx_check(int port, int queue_index, longint first_cycle, longint last_cycle);
   import "DPI-C" function string gg_model_message();
-  import "DPI-C" function longint gg_model_starts(int contested);
+  import "DPI-C" function longint gg_model_starts(int kind);
+  import "DPI-C" function longint gg_model_credit_wait_cycles();
 
   // Register map
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -79,6 +80,12 @@ package gg_tb_pkg;
   localparam int CNT_TX = 12;
   localparam int CNT_REFUSED = 13;
   localparam int CNT_TX_GATE_DROP = 14;
+
+  // Frame starts counted by the model's selection check
+  localparam int START_ALL = 0;
+  localparam int START_CONTESTED = 1;
+  localparam int START_ATS_CONTESTED = 2;
+  localparam int START_GATE_HELD = 3;
   localparam int DROP_CODES = 12;
 
   // Cycle at which an ordered command enters the merge order, after its

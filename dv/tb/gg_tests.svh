@@ -238,8 +238,10 @@ task automatic finish_test();
     for (int p = 0; p < NUM_PORTS; p++) total += gg_model_drops(p, code);
     if (total > 0) $display("dropped with reason %0d: %0d frames", code, total);
   end
-  $display("selection: %0d frame starts checked, %0d with another head competing", gg_model_starts(0),
-           gg_model_starts(1));
+  $display("selection: %0d frame starts checked, %0d with another head competing, %0d of them in an ATS class",
+           gg_model_starts(START_ALL), gg_model_starts(START_CONTESTED), gg_model_starts(START_ATS_CONTESTED));
+  $display("selection: %0d frames held by a closed gate, %0d cycles of a class waiting for shaper credit",
+           gg_model_starts(START_GATE_HELD), gg_model_credit_wait_cycles());
   $display("shaper monitor: %0d frames, %0d shaped, %0d residence discards", u_dut.u_ats_mon.frames,
            u_dut.u_ats_mon.shaped, u_dut.u_ats_mon.residence_drops);
   for (int p = 0; p < NUM_PORTS; p++)
@@ -575,9 +577,37 @@ task automatic test_random_classes();
       send(from, frame_to(from, mac_of(to), $urandom_range(400, 100), 1, prio));
     end
 
+  // back-to-back bursts from a 10 Gb/s port that the shaper must space out,
+  // and class 7 frames spread over several cycles of the gate list
+  for (int k = 0; k < 2; k++) begin
+    int from = NUM_PORTS - 1 - k;
+    for (int n = 0; n < 4 * frames; n++)
+      send(from, frame_to(from, mac_of(cbs_ports[k]), $urandom_range(500, 300), 1, (n % 2) ? 4 : 2));
+    for (int n = 0; n < 4 * frames; n++) begin
+      gg_frame frame;
+      from = $urandom_range(NUM_PORTS - 2);
+      if (from >= gate_ports[k]) from++;
+      frame = frame_to(from, mac_of(gate_ports[k]), $urandom_range(400, 100), 1, 7);
+      frame.gap = $urandom_range(4000);
+      send(from, frame);
+    end
+  end
+
   // a few broadcasts in every class
   for (int prio = 0; prio < 8; prio++) send(prio % NUM_PORTS, frame_to(prio % NUM_PORTS, 48'hff_ff_ff_ff_ff_ff, 100, 1, prio));
   shaped_pcp = 6;
+  drain();
+
+  // the stimulus must really make heads compete and hold frames back
+  check(gg_model_starts(START_ATS_CONTESTED) >= 10,
+        $sformatf("only %0d starts with another shaped queue of the class competing",
+                  gg_model_starts(START_ATS_CONTESTED)));
+  check(gg_model_starts(START_CONTESTED) >= 50,
+        $sformatf("only %0d starts with another head competing", gg_model_starts(START_CONTESTED)));
+  if (EN_TAS)
+    check(gg_model_starts(START_GATE_HELD) > 0, "no frame waited for a closed gate");
+  if (EN_CBS)
+    check(gg_model_credit_wait_cycles() > 0, "no class waited for shaper credit");
 endtask
 
 task automatic test_rx_errors();
