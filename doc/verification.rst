@@ -296,7 +296,7 @@ loss at line rate                              none          none
 =============================================  ============  ==================
 
 Run three at once on a machine shared with other simulations, the tests took
-8 to 95 s each.
+6 to 93 s each.
 
 Running
 -------
