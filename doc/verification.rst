@@ -102,12 +102,12 @@ the lead before its estimated end) up to S - 8. The frame is accepted when
 some C lets the selector pick it. For each C the model uses the freedoms of
 the transmit specification:
 
-* a head may be part of the commit from 7 cycles after its frame left
-  ``gg_ats`` (5 cycles to the head, 2 to the selector), and must be part of
+* a head may be part of the commit from 6 cycles after its frame left
+  ``gg_ats`` (5 cycles to the head, 1 to the selector), and must be part of
   it from 16 cycles later, plus one cycle for each lower port with a copy of
   the same frame. The 16 cycles cover a short wait in the input queue of
   ``gg_qm``, which the specification does not bound;
-* J is formed two cycles before C, give or take one cycle;
+* J is formed one cycle before C, give or take one cycle;
 * a gate is taken as certain only 10 cycles or more away from an entry
   change, from the close of the class's gate, from a list change and from the
   walk of a new list's first entry;
@@ -132,7 +132,7 @@ not show at the ports.
 For example, on an idle 1 Gb/s port a class 6 head A from queue 3 with E at
 cycle 1,000 and a class 6 head B from queue 1 with E at cycle 1,040 have been
 visible since cycle 900. A class 2 frame seen starting in cycle 990 passes,
-since neither A nor B could qualify before J = C + 22 reached 1,000. B seen
+since neither A nor B could qualify before J = C + 23 reached 1,000. B seen
 starting in cycle 1,060 fails, because A had the earlier E.
 
 Checks

@@ -1111,7 +1111,7 @@ void gg_model_flush(void) {
 #define MIN_DEQ_TO_START 8
 #define QM_HEAD_LAT 4
 #define ITEM_TO_HEAD 5
-#define HEAD_TO_DEQ 2
+#define HEAD_TO_DEQ 1
 #define INPUT_WAIT_SLACK 16
 #define GATE_TOL_PS 31250
 #define ATS_CLASS_LOW 5
@@ -1200,7 +1200,7 @@ static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now
   view.open = view.open && judged + guard <= close;
   view.sure = offset - entry_start >= GATE_TOL_PS && entry_end - offset >= GATE_TOL_PS &&
               llabs(judged - (base + entry_end)) >= GATE_TOL_PS && llabs(judged + guard - close) >= GATE_TOL_PS &&
-              now - phase->start >= (phase->len + 8) * 3125ll + GATE_TOL_PS;
+              now - phase->start >= (phase->len + 10) * 3125ll + GATE_TOL_PS;
   return view;
 }
 
@@ -1403,12 +1403,12 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   for (int64_t cycle = start; cycle <= high && !allowed; cycle++) {
     int64_t judged_low = INT64_MAX, judged_high = INT64_MIN, judged_cycle = cycle, time, at;
     int frame_may;
-    // J is formed two cycles before the commit
-    for (int64_t near = cycle - 3; near <= cycle - 1; near++) {
+    // J is formed one cycle before the commit
+    for (int64_t near = cycle - 2; near <= cycle; near++) {
       judged_start(select, est_cycle, near, &time, &at);
       if (time < judged_low) judged_low = time;
       if (time > judged_high) judged_high = time;
-      if (near == cycle - 2) judged_cycle = at;
+      if (near == cycle - 1) judged_cycle = at;
     }
 
     cbs_advance(select, cycle, seen_early, seen_late);

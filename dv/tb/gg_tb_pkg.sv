@@ -331,7 +331,10 @@ package gg_tb_pkg;
     function automatic void final_check();
       for (int port = 0; port < num_ports; port++) begin
         int left = gg_model_outstanding(port);
-        if (tolerant[port] != 0) continue;
+        if (tolerant[port] != 0) begin
+          if (left != 0) gg_model_report_outstanding(port);
+          continue;
+        end
         check(left == 0, $sformatf("port %0d: %0d expected frames never sent", port, left));
         if (left != 0) gg_model_report_outstanding(port);
       end

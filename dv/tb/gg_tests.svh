@@ -168,6 +168,8 @@ function automatic bit only_tolerant_left();
   return 1;
 endfunction
 
+int drain_quiet = 4000;
+
 // Waits until every frame in is accounted for, then a little longer so that
 // a stray extra frame is seen. Copies refused by admission never come, so
 // the wait also ends once the ports have been quiet for a while.
@@ -181,7 +183,7 @@ task automatic drain(int limit = 150000);
   // the receive monitor hands the last frame to the model at the same edge
   repeat (2) @(posedge clk);
   while ((scoreboard.outstanding() > 0 || gg_model_pending_decisions() > 0) && waited < limit &&
-         !(gg_model_pending_decisions() == 0 && only_tolerant_left() && cycle - last_tx_cycle > 4000)) begin
+         !(gg_model_pending_decisions() == 0 && only_tolerant_left() && cycle - last_tx_cycle > drain_quiet)) begin
     @(posedge clk);
     waited++;
   end
@@ -525,6 +527,9 @@ task automatic test_random_classes();
     rx_drv[p].bubbles = 10;
   end
   tolerate_nobuf = 1'b1;
+
+  // a copy may wait a whole list cycle of 16,000 cycles for its gate
+  drain_quiet = 20000;
   learn_stations(1);
 
   // shaped queue by ingress port, and one instance per destination and ATS class
@@ -539,7 +544,10 @@ task automatic test_random_classes();
   for (int k = 0; k < 2; k++) begin
     shape_class(cbs_ports[k], 2, 30);
     shape_class(cbs_ports[k], 4, 20);
-    run_gate_list(gate_ports[k]);
+
+    // at four ports both gate ports are port 2, and its admin list must not be
+    // written again while the first change is pending
+    if (k == 0 || gate_ports[1] != gate_ports[0]) run_gate_list(gate_ports[k]);
     set_tolerant(gate_ports[k], 1'b1, TOLERATE_GATE);
   end
 
