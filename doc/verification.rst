@@ -277,13 +277,11 @@ Results
 -------
 
 With the transmit order checked at every frame start, ``make test TESTS=top``
-ran 48 tests on the design as committed with the testbench. 42 passed and the
-six listed in ``dv/known_failures.list`` failed (top_random_classes at the
-default build, at NUM_PORTS 4 and 16, NUM_INST 64 and 2,048 and NUM_CELLS
-16,384). They show a shaper that stops charging a class when the next frame
-starts before the class's own estimated end, and a guard band judged within
-the current gate entry rather than to the class's next close. The figures
-below were measured in that run.
+ran 48 tests on the design as committed with the testbench. 47 passed and
+top_random_classes_p4, listed in ``dv/known_failures.list``, failed. It shows a
+shaper that stops charging a class when the next frame starts before the
+class's own estimated end, so a frame of the class starts with less credit
+than the specification allows. The figures below were measured in that run.
 
 =============================================  ============  ==================
 Figure                                         Limit         Measured
@@ -296,7 +294,7 @@ loss at line rate                              none          none
 =============================================  ============  ==================
 
 Run three at once on a machine shared with other simulations, the tests took
-6 to 93 s each.
+7 to 74 s each.
 
 Running
 -------
