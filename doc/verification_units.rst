@@ -1,9 +1,9 @@
 Unit testbenches
 ================
 
-The shaper, the cell buffer, the register block and the stream gates each have a testbench of
-their own, because their corner cases are hard to reach through the whole
-switch. Each testbench
+The shaper, the cell buffer, the register block, the stream gates and the
+transmit path each have a testbench of their own, because their corner cases
+are hard to reach through the whole switch. Each testbench
 drives the unit's ports directly and checks every output, cycle by cycle,
 against a model written from the interface specification alone. Expected
 values never come from the design. The bound checker of the unit runs in every
@@ -224,12 +224,67 @@ psfp_gate_lists                   all 32 gates on different lists taken over in 
                                   cycle, gates 0 to 15 changing together every 2 us,
                                   lists cut and stretched by their cycle end, then
                                   half of the gates stopped
-psfp_gate_replace                 new lists on all 32 running gates, most from a      pass
-                                  base time in the past, 100 cycles apart
+psfp_gate_replace                 new lists on all 32 running gates, 100 cycles       pass
+                                  apart, from base times in the past, within 8 ns
+                                  of the 512 ns lead and in the future
 psfp_gate_pending                 a gate that never ran, a stopped one and a running  pass
                                   one, read back while their changes are pending and
                                   after their boundaries
+psfp_gate_reset                   reset with every gate running and four changes      pass
+                                  pending, reads in the first cycle after clearing,
+                                  then every list started again
+psfp_gate_randinit                psfp_gate_lists from a random start state           pass
 ================================  ==================================================  ==========
 
-The longest wait for an entry fetch was 71 cycles, in ``psfp_gate_replace``,
-against the bound of 192. Every test takes less than five seconds.
+The longest wait for an entry fetch was 73 cycles, in ``psfp_gate_reset`` and
+``psfp_gate_randinit``, against the bound of 192. Every test takes less than
+five seconds.
+
+Transmit path
+-------------
+
+``dv/unit/tx/tb_tx.sv`` runs one port's ``gg_txsel`` and ``gg_tx`` with a
+queue model (the copy 4 cycles after the dequeue), a buffer model (the first
+word 3 cycles after the grant, the link 2 cycles after it) and a MAC model
+with random or held tready. The MAC model checks every frame byte for byte
+against the VLAN edit of the specification, and that no frame starts before
+its E. Every dropped copy must be the oldest frame not yet started, must be
+counted with its L, and every sent or dropped copy must be released once, in
+order. The gate tests check each sent frame against the gate list in gPTP
+time: its class must be open at the start and stay open, through later
+entries and cycles, until the frame time has passed.
+
+================================  ==================================================  ==========
+Test                              Contents                                            Result
+================================  ==================================================  ==========
+tx_random and variants            400 frames of random length and tag edits, with     pass
+                                  backpressure, a random start state, and the build
+                                  without shaper and gate
+tx_line_rate                      64-byte frames at 10 Gb/s, 16 cycles per frame      pass
+tx_preselect, tx_preselect_ats    a higher class or an earlier head arriving just     pass
+                                  after a head that is not yet eligible
+tx_start_at_elig                  preselected head starts within 3 cycles of E        pass
+tx_cbs                            class 2 at 250 Mb/s on a 1 Gb/s port, MAC at one    pass
+                                  beat per cycle, credit bounds at every start
+tx_tas_guard                      class 3 open 3 us of 6 us, every frame fits         pass
+tx_tas_late_start                 the same with MAC stalls, late frames dropped       pass
+tx_tas_mac_stall                  a frame that just fits misses its latest start and  pass
+                                  is dropped, the port goes on
+tx_tas_long_span                  class 0 open in all four 8 us entries sends         pass
+                                  1,518-byte frames with no latest start
+tx_tas_late_drop                  a 1,000-byte frame misses its latest start behind   pass
+                                  a held frame, is dropped and counted
+tx_tas_protected                  class 7 starts 64 cycles after the port frees,      pass
+                                  behind a dropped class 3 frame
+tx_tas_maxsdu                     read-back, drops above the limit, a head that fits  pass
+                                  no window is dropped and its class goes on
+tx_tas_disable                    dequeue of a closed class exactly D + 5             pass
+tx_tas_ptp_rate                   gPTP 0.1 % fast, frames within 3 ns of each close   pass
+tx_tas_swap                       a new list at its base time and a change held       pass
+                                  while it is pending, frames fit each list
+tx_free_start                     a waiting head starts at most 16 cycles after the   pass
+                                  port frees, MAC fast or held
+tx_reset_mid_frame                reset during a frame, a read right after it         pass
+================================  ==================================================  ==========
+
+``make test TESTS=tx`` runs the suite in a few seconds.
