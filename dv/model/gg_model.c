@@ -217,6 +217,7 @@ typedef struct {
   char message[512];
   uint64_t starts[GG_START_KINDS];
   uint64_t credit_wait_cycles;
+  int ptp_unknown;
 
   // receive assembly
   uint8_t rx_buf[GG_MAX_PORTS][GG_MAX_FRAME + 8];
@@ -1209,6 +1210,12 @@ static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t ju
   gate_view_t view = {1, 1};
   int64_t now = ptp_at(now_cycle), judged = ptp_at(judged_cycle), guard = frame_time_ps(port, guard_len);
   if (!model.en_tas) return view;
+
+  // gPTP time is followed only while PTP_INCR keeps its reset value and no step is applied
+  if (model.ptp_unknown && (tas->phase.running || tas->old_phase.running)) {
+    view.sure = 0;
+    return view;
+  }
   view = phase_view(now >= tas->phase_from ? &tas->phase : &tas->old_phase, tclass, now, judged, guard);
 
   // the change reaches the selector a few cycles off the commit seen here
@@ -1472,7 +1479,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   }
 
   // no frame overruns the close of its gate
-  if (model.message[0] == 0 && gate_running(port)) {
+  if (model.message[0] == 0 && gate_running(port) && !model.ptp_unknown) {
     const tas_port_t *tas = &model.tas[port];
     int64_t now = ptp_at(first_cycle);
     const gate_phase_t *phase = now >= tas->phase_from ? &tas->phase : &tas->old_phase;
@@ -1502,6 +1509,8 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
 }
 
 const char *gg_model_message(void) { return model.message; }
+
+void gg_model_ptp_written(void) { model.ptp_unknown = 1; }
 
 // Frame starts checked, of one kind
 long long gg_model_starts(int kind) { return (long long)model.starts[kind % GG_START_KINDS]; }

@@ -51,6 +51,7 @@ package gg_tb_pkg;
   import "DPI-C" function string gg_model_message();
   import "DPI-C" function longint gg_model_starts(int kind);
   import "DPI-C" function longint gg_model_credit_wait_cycles();
+  import "DPI-C" function void gg_model_ptp_written();
 
   // Register map
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -62,6 +63,8 @@ package gg_tb_pkg;
   localparam logic [15:0] REG_MAX_FRAME_LEN = 16'h0020;
   localparam logic [15:0] REG_AGE_PERIOD = 16'h0024;
   localparam logic [15:0] REG_TIME_INCR = 16'h0028;
+  localparam logic [15:0] REG_PTP_INCR = 16'h002C;
+  localparam logic [15:0] REG_PTP_STEP2 = 16'h0038;
   localparam logic [15:0] REG_NOW0 = 16'h0040;
   localparam logic [15:0] REG_NOW1 = 16'h0044;
   localparam logic [15:0] REG_STAGE0 = 16'h0060;
@@ -225,7 +228,7 @@ package gg_tb_pkg;
 
           // wait for the beat's slot at line rate, and now and then a little longer
           while ((cycle + 1) * 1000 < next_mcycle && !abort) @(posedge vif.clk);
-          while ($urandom_range(99) < bubbles && !abort) @(posedge vif.clk);
+          while (bubbles > 0 && $urandom_range(99) < bubbles && !abort) @(posedge vif.clk);
           if (abort) break;
           vif.tdata <= data;
           vif.tkeep <= keep;

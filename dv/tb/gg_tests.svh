@@ -220,10 +220,14 @@ task automatic check_counters();
     check(frames == refused && octets == gg_model_refused_octets(p),
           $sformatf("port %0d: REFUSED counter %0d frames, %0d octets, missing %0d, %0d", p, frames, octets, refused,
                     gg_model_refused_octets(p)));
-    regs.port_counter(p, CNT_TX_GATE_DROP, frames, octets);
-    check(frames == gg_model_gate_drops(p) && octets == gg_model_gate_drop_octets(p),
-          $sformatf("port %0d: TX_GATE_DROP counter %0d frames, %0d octets, missing %0d, %0d", p, frames, octets,
-                    gg_model_gate_drops(p), gg_model_gate_drop_octets(p)));
+
+    // only where the test lets the gate drop copies, which the model then counts
+    if (tolerant[p][TOLERATE_GATE]) begin
+      regs.port_counter(p, CNT_TX_GATE_DROP, frames, octets);
+      check(frames == gg_model_gate_drops(p) && octets == gg_model_gate_drop_octets(p),
+            $sformatf("port %0d: TX_GATE_DROP counter %0d frames, %0d octets, missing %0d, %0d", p, frames, octets,
+                      gg_model_gate_drops(p), gg_model_gate_drop_octets(p)));
+    end
   end
 endtask
 
