@@ -318,11 +318,13 @@ Results
 -------
 
 With the transmit order checked at every frame start, ``make test TESTS=top``
-ran 48 tests on the design as committed with the testbench. 47 passed and
-top_random_classes_p4, listed in ``dv/known_failures.list``, failed. It shows a
-shaper that stops charging a class when the next frame starts before the
-class's own estimated end, so a frame of the class starts with less credit
-than the specification allows. The figures below were measured in that run.
+ran 62 tests on the design as committed with the testbench. 59 passed, and
+the three listed in ``dv/known_failures.list`` failed. top_random_classes and
+top_random_classes_p4 show a shaper that stops charging a class when the next
+frame starts before the class's own estimated end, so a frame of the class
+starts with less credit than the specification allows. top_tas_admin_swap
+shows a frame that runs past its gate close after a list swap. The figures
+below were measured in that run.
 
 =============================================  ============  ==================
 Figure                                         Limit         Measured
@@ -335,7 +337,7 @@ loss at line rate                              none          none
 =============================================  ============  ==================
 
 Run three at once on a machine shared with other simulations, the tests took
-7 to 74 s each.
+7 to 65 s each.
 
 Running
 -------
