@@ -69,8 +69,10 @@ Some behaviour is left out of the model, and the tests keep clear of it.
 FDB aging is not modeled, because a visit waits for the next idle pipeline
 slot, so tests leave AGE_PERIOD at zero. A stream gate is modeled only while
 its list is not running (it shows its init_state). The PTP timestamp FIFOs are
-not modeled. The gate lists are modeled only while PTP_INCR keeps its reset
-value and gPTP time is never stepped.
+not modeled. The gate lists follow gPTP time only while PTP_INCR keeps its
+reset value and no step is applied. After a write to PTP_INCR or a step
+register, the model takes the gate of every class on a port with a running
+list as possibly open and never certain.
 
 Admission in the buffer and the queues is not modeled. Tests that avoid
 congestion expect every copy. Tests that may congest mark egress ports as
