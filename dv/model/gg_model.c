@@ -215,8 +215,9 @@ typedef struct {
   select_port_t select[GG_MAX_PORTS];
   int64_t zero_cycle;
   char message[512];
-  uint64_t starts_checked;
-  uint64_t starts_contested;
+  uint64_t starts[GG_START_KINDS];
+  uint64_t credit_wait_cycles;
+  int ptp_unknown;
 
   // receive assembly
   uint8_t rx_buf[GG_MAX_PORTS][GG_MAX_FRAME + 8];
@@ -1111,7 +1112,7 @@ void gg_model_flush(void) {
 #define MIN_DEQ_TO_START 8
 #define QM_HEAD_LAT 4
 #define ITEM_TO_HEAD 5
-#define HEAD_TO_DEQ 2
+#define HEAD_TO_DEQ 1
 #define INPUT_WAIT_SLACK 16
 #define GATE_TOL_PS 31250
 #define ATS_CLASS_LOW 5
@@ -1200,7 +1201,7 @@ static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now
   view.open = view.open && judged + guard <= close;
   view.sure = offset - entry_start >= GATE_TOL_PS && entry_end - offset >= GATE_TOL_PS &&
               llabs(judged - (base + entry_end)) >= GATE_TOL_PS && llabs(judged + guard - close) >= GATE_TOL_PS &&
-              now - phase->start >= (phase->len + 8) * 3125ll + GATE_TOL_PS;
+              now - phase->start >= (phase->len + 10) * 3125ll + GATE_TOL_PS;
   return view;
 }
 
@@ -1209,6 +1210,12 @@ static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t ju
   gate_view_t view = {1, 1};
   int64_t now = ptp_at(now_cycle), judged = ptp_at(judged_cycle), guard = frame_time_ps(port, guard_len);
   if (!model.en_tas) return view;
+
+  // gPTP time is followed only while PTP_INCR keeps its reset value and no step is applied
+  if (model.ptp_unknown && (tas->phase.running || tas->old_phase.running)) {
+    view.sure = 0;
+    return view;
+  }
   view = phase_view(now >= tas->phase_from ? &tas->phase : &tas->old_phase, tclass, now, judged, guard);
 
   // the change reaches the selector a few cycles off the commit seen here
@@ -1287,6 +1294,8 @@ static void cbs_advance(select_port_t *select, int64_t to_cycle, const int64_t *
       }
       cbs->credit_low = next_low;
       cbs->credit_high = next_high;
+      if (wait_sure && !cbs_sending(cbs, cycle, 0) && next_high + LEAD_CYCLES * cbs->idle_slope < 0)
+        model.credit_wait_cycles++;
     }
   if (to_cycle > select->cbs_cycle) select->cbs_cycle = to_cycle;
 }
@@ -1346,7 +1355,9 @@ static void describe(char *text, size_t size, const candidate_t *head) {
 int gg_model_tx_check(int port, int queue, long long first_cycle, long long last_cycle) {
   select_port_t *select = &model.select[port];
   candidate_t heads[GG_QUEUES_PER_PORT], frame;
-  int count = 0, allowed = 0, blocked = -1, contested = 0, deferred, relaxed = 0;
+  int count = 0, allowed = 0, blocked = -1, contested = 0, same_class = 0, deferred, relaxed = 0;
+  int held_by_gate = 0;
+  gate_view_t gate;
   int64_t est_cycle, low, high, must_low, start, dequeue_cycle = 0, seen_early[GG_NUM_CLASSES], seen_late[GG_NUM_CLASSES];
   char seen[160], other[160];
 
@@ -1399,24 +1410,29 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   for (int64_t cycle = start; cycle <= high && !allowed; cycle++) {
     int64_t judged_low = INT64_MAX, judged_high = INT64_MIN, judged_cycle = cycle, time, at;
     int frame_may;
-    // J is formed two cycles before the commit
-    for (int64_t near = cycle - 3; near <= cycle - 1; near++) {
+    // J is formed one cycle before the commit
+    for (int64_t near = cycle - 2; near <= cycle; near++) {
       judged_start(select, est_cycle, near, &time, &at);
       if (time < judged_low) judged_low = time;
       if (time > judged_high) judged_high = time;
-      if (near == cycle - 2) judged_cycle = at;
+      if (near == cycle - 1) judged_cycle = at;
     }
 
     cbs_advance(select, cycle, seen_early, seen_late);
-    frame_may = frame.entry->seen_early <= cycle && (int64_t)frame.entry->elig <= judged_high &&
-                gate_view(port, frame.tclass, cycle, judged_cycle, frame.entry->in_len + 4).open &&
+    gate = gate_view(port, frame.tclass, cycle, judged_cycle, frame.entry->in_len + 4);
+    frame_may = frame.entry->seen_early <= cycle && (int64_t)frame.entry->elig <= judged_high && gate.open &&
                 cbs_allows(port, frame.tclass, cycle, 0);
+    if (frame.entry->seen_late <= cycle && (int64_t)frame.entry->elig <= judged_low) {
+      if (gate.sure && !gate.open) held_by_gate = 1;
+    }
     blocked = -1;
     contested = 0;
+    same_class = 0;
     for (int index = 0; index < count && blocked < 0; index++) {
       const candidate_t *head = &heads[index];
       if (head->entry->seen_late > cycle) continue;
       contested = 1;
+      if (head->tclass == frame.tclass) same_class = 1;
       if (earlier_in_class(head, &frame) ||
           (head->tclass > frame.tclass && must_qualify(port, head, cycle, judged_low, judged_cycle)))
         blocked = index;
@@ -1463,7 +1479,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   }
 
   // no frame overruns the close of its gate
-  if (model.message[0] == 0 && gate_running(port)) {
+  if (model.message[0] == 0 && gate_running(port) && !model.ptp_unknown) {
     const tas_port_t *tas = &model.tas[port];
     int64_t now = ptp_at(first_cycle);
     const gate_phase_t *phase = now >= tas->phase_from ? &tas->phase : &tas->old_phase;
@@ -1481,8 +1497,11 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   select->cbs[frame.tclass].sending_from = first_cycle;
   select->cbs[frame.tclass].sending_to =
       gg_model_cycle_of_time((int64_t)time_at(first_cycle) + frame_time(port, model.tx_len[port]));
-  model.starts_checked++;
-  if (allowed && contested) model.starts_contested++;
+  model.starts[GG_START_ALL]++;
+  if (allowed && contested) model.starts[GG_START_CONTESTED]++;
+  if (allowed && same_class && is_ats(frame.tclass)) model.starts[GG_START_ATS_CONTESTED]++;
+  if (allowed && held_by_gate) model.starts[GG_START_GATE_HELD]++;
+
   select->last_start = first_cycle;
   select->last_end = last_cycle;
   select->last_est_end = (int64_t)time_at(first_cycle) + frame_time(port, model.tx_len[port]);
@@ -1491,7 +1510,10 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
 
 const char *gg_model_message(void) { return model.message; }
 
-// Starts checked, and those at which another head surely competed
-long long gg_model_starts(int contested) {
-  return (long long)(contested ? model.starts_contested : model.starts_checked);
-}
+void gg_model_ptp_written(void) { model.ptp_unknown = 1; }
+
+// Frame starts checked, of one kind
+long long gg_model_starts(int kind) { return (long long)model.starts[kind % GG_START_KINDS]; }
+
+// Cycles in which a class surely had a head waiting and surely too little credit
+long long gg_model_credit_wait_cycles(void) { return (long long)model.credit_wait_cycles; }

@@ -49,7 +49,9 @@ package gg_tb_pkg;
   import "DPI-C" function void gg_model_qm_item(longint serial, longint item_cycle);
   import "DPI-C" function int gg_model_tx_check(int port, int queue_index, longint first_cycle, longint last_cycle);
   import "DPI-C" function string gg_model_message();
-  import "DPI-C" function longint gg_model_starts(int contested);
+  import "DPI-C" function longint gg_model_starts(int kind);
+  import "DPI-C" function longint gg_model_credit_wait_cycles();
+  import "DPI-C" function void gg_model_ptp_written();
 
   // Register map
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -61,6 +63,8 @@ package gg_tb_pkg;
   localparam logic [15:0] REG_MAX_FRAME_LEN = 16'h0020;
   localparam logic [15:0] REG_AGE_PERIOD = 16'h0024;
   localparam logic [15:0] REG_TIME_INCR = 16'h0028;
+  localparam logic [15:0] REG_PTP_INCR = 16'h002C;
+  localparam logic [15:0] REG_PTP_STEP2 = 16'h0038;
   localparam logic [15:0] REG_NOW0 = 16'h0040;
   localparam logic [15:0] REG_NOW1 = 16'h0044;
   localparam logic [15:0] REG_STAGE0 = 16'h0060;
@@ -79,6 +83,12 @@ package gg_tb_pkg;
   localparam int CNT_TX = 12;
   localparam int CNT_REFUSED = 13;
   localparam int CNT_TX_GATE_DROP = 14;
+
+  // Frame starts counted by the model's selection check
+  localparam int START_ALL = 0;
+  localparam int START_CONTESTED = 1;
+  localparam int START_ATS_CONTESTED = 2;
+  localparam int START_GATE_HELD = 3;
   localparam int DROP_CODES = 12;
 
   // Cycle at which an ordered command enters the merge order, after its
@@ -218,7 +228,7 @@ package gg_tb_pkg;
 
           // wait for the beat's slot at line rate, and now and then a little longer
           while ((cycle + 1) * 1000 < next_mcycle && !abort) @(posedge vif.clk);
-          while ($urandom_range(99) < bubbles && !abort) @(posedge vif.clk);
+          while (bubbles > 0 && $urandom_range(99) < bubbles && !abort) @(posedge vif.clk);
           if (abort) break;
           vif.tdata <= data;
           vif.tkeep <= keep;
@@ -324,7 +334,10 @@ package gg_tb_pkg;
     function automatic void final_check();
       for (int port = 0; port < num_ports; port++) begin
         int left = gg_model_outstanding(port);
-        if (tolerant[port] != 0) continue;
+        if (tolerant[port] != 0) begin
+          if (left != 0) gg_model_report_outstanding(port);
+          continue;
+        end
         check(left == 0, $sformatf("port %0d: %0d expected frames never sent", port, left));
         if (left != 0) gg_model_report_outstanding(port);
       end

@@ -168,6 +168,8 @@ function automatic bit only_tolerant_left();
   return 1;
 endfunction
 
+int drain_quiet = 4000;
+
 // Waits until every frame in is accounted for, then a little longer so that
 // a stray extra frame is seen. Copies refused by admission never come, so
 // the wait also ends once the ports have been quiet for a while.
@@ -181,7 +183,7 @@ task automatic drain(int limit = 150000);
   // the receive monitor hands the last frame to the model at the same edge
   repeat (2) @(posedge clk);
   while ((scoreboard.outstanding() > 0 || gg_model_pending_decisions() > 0) && waited < limit &&
-         !(gg_model_pending_decisions() == 0 && only_tolerant_left() && cycle - last_tx_cycle > 4000)) begin
+         !(gg_model_pending_decisions() == 0 && only_tolerant_left() && cycle - last_tx_cycle > drain_quiet)) begin
     @(posedge clk);
     waited++;
   end
@@ -218,10 +220,14 @@ task automatic check_counters();
     check(frames == refused && octets == gg_model_refused_octets(p),
           $sformatf("port %0d: REFUSED counter %0d frames, %0d octets, missing %0d, %0d", p, frames, octets, refused,
                     gg_model_refused_octets(p)));
-    regs.port_counter(p, CNT_TX_GATE_DROP, frames, octets);
-    check(frames == gg_model_gate_drops(p) && octets == gg_model_gate_drop_octets(p),
-          $sformatf("port %0d: TX_GATE_DROP counter %0d frames, %0d octets, missing %0d, %0d", p, frames, octets,
-                    gg_model_gate_drops(p), gg_model_gate_drop_octets(p)));
+
+    // only where the test lets the gate drop copies, which the model then counts
+    if (tolerant[p][TOLERATE_GATE]) begin
+      regs.port_counter(p, CNT_TX_GATE_DROP, frames, octets);
+      check(frames == gg_model_gate_drops(p) && octets == gg_model_gate_drop_octets(p),
+            $sformatf("port %0d: TX_GATE_DROP counter %0d frames, %0d octets, missing %0d, %0d", p, frames, octets,
+                      gg_model_gate_drops(p), gg_model_gate_drop_octets(p)));
+    end
   end
 endtask
 
@@ -238,8 +244,10 @@ task automatic finish_test();
     for (int p = 0; p < NUM_PORTS; p++) total += gg_model_drops(p, code);
     if (total > 0) $display("dropped with reason %0d: %0d frames", code, total);
   end
-  $display("selection: %0d frame starts checked, %0d with another head competing", gg_model_starts(0),
-           gg_model_starts(1));
+  $display("selection: %0d frame starts checked, %0d with another head competing, %0d of them in an ATS class",
+           gg_model_starts(START_ALL), gg_model_starts(START_CONTESTED), gg_model_starts(START_ATS_CONTESTED));
+  $display("selection: %0d frames held by a closed gate, %0d cycles of a class waiting for shaper credit",
+           gg_model_starts(START_GATE_HELD), gg_model_credit_wait_cycles());
   $display("shaper monitor: %0d frames, %0d shaped, %0d residence discards", u_dut.u_ats_mon.frames,
            u_dut.u_ats_mon.shaped, u_dut.u_ats_mon.residence_drops);
   for (int p = 0; p < NUM_PORTS; p++)
@@ -523,6 +531,9 @@ task automatic test_random_classes();
     rx_drv[p].bubbles = 10;
   end
   tolerate_nobuf = 1'b1;
+
+  // a copy may wait a whole list cycle of 16,000 cycles for its gate
+  drain_quiet = 20000;
   learn_stations(1);
 
   // shaped queue by ingress port, and one instance per destination and ATS class
@@ -537,7 +548,10 @@ task automatic test_random_classes();
   for (int k = 0; k < 2; k++) begin
     shape_class(cbs_ports[k], 2, 30);
     shape_class(cbs_ports[k], 4, 20);
-    run_gate_list(gate_ports[k]);
+
+    // at four ports both gate ports are port 2, and its admin list must not be
+    // written again while the first change is pending
+    if (k == 0 || gate_ports[1] != gate_ports[0]) run_gate_list(gate_ports[k]);
     set_tolerant(gate_ports[k], 1'b1, TOLERATE_GATE);
   end
 
@@ -575,9 +589,37 @@ task automatic test_random_classes();
       send(from, frame_to(from, mac_of(to), $urandom_range(400, 100), 1, prio));
     end
 
+  // back-to-back bursts from a 10 Gb/s port that the shaper must space out,
+  // and class 7 frames spread over several cycles of the gate list
+  for (int k = 0; k < 2; k++) begin
+    int from = NUM_PORTS - 1 - k;
+    for (int n = 0; n < 4 * frames; n++)
+      send(from, frame_to(from, mac_of(cbs_ports[k]), $urandom_range(500, 300), 1, (n % 2) ? 4 : 2));
+    for (int n = 0; n < 4 * frames; n++) begin
+      gg_frame frame;
+      from = $urandom_range(NUM_PORTS - 2);
+      if (from >= gate_ports[k]) from++;
+      frame = frame_to(from, mac_of(gate_ports[k]), $urandom_range(400, 100), 1, 7);
+      frame.gap = $urandom_range(4000);
+      send(from, frame);
+    end
+  end
+
   // a few broadcasts in every class
   for (int prio = 0; prio < 8; prio++) send(prio % NUM_PORTS, frame_to(prio % NUM_PORTS, 48'hff_ff_ff_ff_ff_ff, 100, 1, prio));
   shaped_pcp = 6;
+  drain();
+
+  // the stimulus must really make heads compete and hold frames back
+  check(gg_model_starts(START_ATS_CONTESTED) >= 10,
+        $sformatf("only %0d starts with another shaped queue of the class competing",
+                  gg_model_starts(START_ATS_CONTESTED)));
+  check(gg_model_starts(START_CONTESTED) >= 50,
+        $sformatf("only %0d starts with another head competing", gg_model_starts(START_CONTESTED)));
+  if (EN_TAS)
+    check(gg_model_starts(START_GATE_HELD) > 0, "no frame waited for a closed gate");
+  if (EN_CBS)
+    check(gg_model_credit_wait_cycles() > 0, "no class waited for shaper credit");
 endtask
 
 task automatic test_rx_errors();
