@@ -6,9 +6,12 @@ ports, 16 cells and 64 shaper instances (the smallest instance count the
 shaper takes). Each proof has a harness that instantiates one unit, drives
 every input with free values that only the interface rules constrain, keeps a
 shadow model of what the unit must do and states the properties as immediate
-assertions. The same shadow model and properties, written as concurrent
-assertions, also run in the simulator under random legal stimulus, so
-``make test`` exercises them on every change.
+assertions. Next to the assertions, each harness has cover statements for the
+scenarios that make its properties bite, such as two copies leaving one queue
+or a cell freed by the last of its copies. The same shadow model, properties
+and covers, written as concurrent assertions and cover properties, also run in
+the simulator under random legal stimulus, so ``make test`` exercises them on
+every change.
 
 ====================  ========  ===================================  ========================
 Proof                 Unit      Property                             Folder
@@ -16,7 +19,8 @@ Proof                 Unit      Property                             Folder
 cell conservation     gg_bm     every cell free or held by its       formal/cell_conservation
                                 copies, nothing freed twice
 queue order           gg_qm     copies leave each queue in order,    formal/queue_order
-                                once, with rising E
+                                once, with rising E, and a dequeue
+                                is served within its bound
 shaper conformance    gg_ats    E of one instance follows the        formal/ats_conformance
                                 eligibility rule
 ====================  ========  ===================================  ========================
@@ -25,11 +29,14 @@ Running
 -------
 
 ``make formal`` runs ``formal/run.py``, which builds each proof's file list
-from the unit's own list (bound checkers left out), runs every ``.sby`` task
-and fails unless every task reports PASS. An undecided proof, a timeout or an
-error counts as a failure. Logs and traces go to ``build/formal``. One proof
-runs alone with ``python3 formal/run.py queue_order``. The simulation runs are
-listed in ``formal/tests.list`` in group ``formal``.
+from the unit's own list (bound checkers left out), runs every ``.sby`` task,
+three at a time, and fails unless every task reports PASS. Each harness has
+one task in bmc mode for its assertions and one in cover mode, which reports
+FAIL when any cover statement is not reached within the task's depth. An undecided proof, an unreached cover, a timeout or an error counts as
+a failure. Logs and traces go to ``build/formal``. One proof runs alone with
+``python3 formal/run.py queue_order``. The simulation runs are listed in
+``formal/tests.list`` in group ``formal``. Each simulation run prints how often
+every cover was hit and fails when one that its stimulus aims at was never hit.
 
 Starting state
 --------------
@@ -47,7 +54,8 @@ the shaper, so their scripts simulate only until the RAM clearing is over (16
 and 80 cycles) and then set the initialization counter and done flag to the
 values they have at the end. While the inputs are idle, nothing else in either
 unit changes in the remaining cycles, so the resulting state is the one the
-unit reaches. Note that a tracked choice of the solver (an instance, a frame
+unit reaches. The queue block has no initialization of its own, so its script
+simulates only the reset cycle. Note that a tracked choice of the solver (an instance, a frame
 or a port) is a free input that the harness holds with an assumption, because
 ``sim -w`` turns an ``anyconst`` into an undefined constant.
 
@@ -77,6 +85,16 @@ p_list_bound           The free list never counts more than NUM_CELLS cells.
 p_walker_path          The discard walker visits the head cell and then its link.
 =====================  ====================================================================
 
+=====================  ====================================================================
+Cover                  Reached when
+=====================  ====================================================================
+c_alloc_beside_held    A cell is allocated while another cell is held.
+c_count_rise           A freed cell returns to the free count in a cycle with no allocation.
+c_last_of_copies       A cell with two or more copies is pushed onto the free list by
+                       the read of its last copy.
+c_walker_second        The discard walker follows a link to the second cell of a frame.
+=====================  ====================================================================
+
 The environment may allocate on any port in any cycle and write the
 admission table at any time. A write op names a cell its port holds that no
 reader has claimed, and a link write names two such cells. A read op names a
@@ -90,6 +108,22 @@ left out.
 
 Queue order
 -----------
+
+The queue order proof has two harnesses. The first drives the whole queue
+manager and checks admission, replication, descriptors, the minimum trees and
+the dequeue bound. It cannot reach a second copy out of one queue: a frame
+offered in the first cycle reaches its head five cycles later, the next head
+of that port is up to date four cycles after the dequeue, and its copy leaves
+two cycles after that, so the second copy of a queue leaves in cycle 11 at the
+earliest. At depths 10 and 12 neither bitwuzla nor yices had finished step 8
+after four to ten minutes on the loaded machine, so we stopped them. The second
+harness therefore drives the queue block ``gg_qm_queues`` alone, where a copy
+enqueued in the first cycle after reset is a head three cycles later and the
+second dequeue of the same queue is granted in cycle 7. That harness carries
+the order properties and the dequeue bound under contention.
+
+Whole queue manager (tasks ``prove`` and ``cover``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The harness numbers frames in arrival order and gives frame n head cell n, so
 at most 15 frames enter one run. The solver picks two frame numbers (first
@@ -111,15 +145,86 @@ p_elig_order           In a shaped queue, when the first frame's E is not later 
 p_desc                 A copy carries its frame's length and the admitted copy count.
 p_tree                 An ATS class head equals the minimum extended E over the valid
                        shaped queue heads two cycles earlier, ties to the lower index.
+p_deq_bound            A dequeue of the watched port gives its copy on
+                       ``qm_tx_copy_valid`` within NUM_PORTS + 1 cycles, the worst case
+                       that the queue specification states. Within depth 9 only the
+                       idle case (two cycles) is reached.
+p_deq_copy             A copy leaves only for a dequeue that has not had one yet.
+p_deq_one              A new dequeue of the port comes only once the previous copy left.
 =====================  ====================================================================
 
+=====================  ====================================================================
+Cover                  Reached when
+=====================  ====================================================================
+c_multicast_copy       A copy of a frame admitted on two or more ports leaves.
+c_two_heads            An ATS class of the watched port has two valid shaped queue heads,
+                       so the tree picks between them.
+=====================  ====================================================================
+
+The simulation runs also count c_second_shaped and c_second_fifo (the tracked
+pair leaves one queue in turn), c_refused (admission refuses a copy for the
+watched port) and c_deq_waited (a copy leaves late because another port held
+the link read). The proof does not reach these within its depth.
+
 Dequeues name a valid head of the port, the offered shaped queue for ATS
-classes, and come at least three cycles apart on one port. TBL_SQ_MAP is
-written only before the first frame, and no other table is written, so every
-priority maps to its own class. The free cell count is any value up to
+classes, and come at least three cycles apart on one port. Frames come at
+most one every two cycles, the rate at which the merge issues them. TBL_SQ_MAP
+is written only before the first frame, and no other table is written, so
+every priority maps to its own class. The free cell count is any value up to
 NUM_CELLS and the discard ready is free. Transmit releases are tied off, so
-admission runs against rising counts only. Frames have one to four cells and
-an E within 2^20 units of now, with epoch zero.
+admission runs against rising counts only. Frames have one to four cells, a
+length below 64 bytes and an E up to 255 units after now, with epoch zero.
+The fields that gg_qm only passes on (tail cell, header, stream, untag mask,
+VID and color) are zero in the proof and random in simulation.
+
+Queue block (tasks ``fifo`` and ``fifo_cover``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness enqueues at most one copy per cycle into any port and into eight
+queues of each port: the queues of classes 0 and 7, and shaped queues 0, 1 and
+15 of both ATS classes. The other queues are further instances of the same
+generate loops, and dequeues name the same eight queues, because any other
+queue never has a head. Copy n takes entry n, as the entry free list hands out
+its never-used entries in order after reset, and carries n as its cell index,
+a length below 64 bytes and an E of now plus 0 to 15, where now is an 8-bit
+time that advances by 0 to 3 per cycle. The solver picks two copy numbers
+(first below second). Because they may be any two copies, checking the two
+covers every grant. Dequeues follow the same rules as above. The script
+simulates the one reset cycle and starts the proof after it.
+
+=====================  ====================================================================
+Property               Holds that
+=====================  ====================================================================
+p_fifo_once            Each tracked copy is granted at most once.
+p_fifo_order           When both tracked copies sit in one queue, the second is never
+                       granted before the first.
+p_fifo_queue           A granted tracked copy was enqueued on the granted port, into the
+                       queue that the dequeue named, and carries the E it was enqueued
+                       with.
+p_fifo_elig_order      In a shaped queue, when the first copy's E is not later than the
+                       second's, the second is granted with an E no smaller.
+p_fifo_grant_bound     A dequeue is granted within NUM_PORTS - 1 cycles.
+=====================  ====================================================================
+
+=====================  ====================================================================
+Cover                  Reached when
+=====================  ====================================================================
+c_second_shaped        The second tracked copy is granted from the shaped queue it shares
+                       with the first, after the first, with E in order.
+c_second_fifo          The same for a FIFO queue.
+c_enq_to_leaving       A copy is enqueued into a queue in the cycle its last entry is
+                       dequeued, so the new copy becomes the head at once.
+c_deq_waited           A dequeue is granted after waiting for the link read.
+=====================  ====================================================================
+
+Together the two harnesses carry the requirement that eligibility times never
+decrease within a shaped queue as far as the queue manager can break it: the
+whole-unit harness shows that E reaches the queue and the copy unchanged
+(p_desc, p_tree and the first copy of p_elig_order), and the queue block
+harness shows that a shaped queue releases its copies in enqueue order with
+their own E (p_fifo_order, p_fifo_queue and p_fifo_elig_order). That E rises
+within a shaped queue in the first place is the shaper's job, because the
+frames of one queue come from one upstream source through one scheduler group.
 
 Shaper conformance
 ------------------
@@ -144,6 +249,22 @@ p_bucket_read          A READ of i returns the shadow's B and burst time (task
 p_group_read           A READ of g returns the shadow's G (task readback).
 =====================  ====================================================================
 
+======================  ===================================================================
+Cover                   Reached when a frame of i leaves, or a read of i or g is answered
+======================  ===================================================================
+c_bucket_wait           The frame passes with E set by B + L x tpb, later than both its
+                        arrival and G.
+c_excess                The frame passes with E beyond B + burst, so B takes the excess.
+c_discard               The frame is discarded for its residence time.
+c_pass_after_discard    A frame passes after an earlier frame of i was discarded.
+c_window_two            A second frame passes inside an open p_window window.
+c_inst_read             A READ of i is answered.
+c_group_read            A READ of g is answered.
+======================  ===================================================================
+
+One cover task, built without ``READBACK``, reaches the scenarios of both
+shaper tasks.
+
 Because a discard leaves the shadow unchanged and every later frame and read
 is compared with the shadow, a discard that changed state would show as a
 mismatch. p_window is the rate bound of the requirements in local time units:
@@ -165,49 +286,74 @@ sweeps in the specified order.
 Results
 -------
 
-All runs below were made on one machine with several proofs in parallel, so a
-run alone on two cores can take somewhat longer. Run time is wall time of the
-whole task, including the Yosys steps before the solver.
+The table gives one run of ``make formal`` (three tasks at a time) on the
+shared eight-core machine while other jobs kept its load average between 16
+and 44. Run time is the wall time of each task, including the Yosys steps
+before the solver. The whole run took 473 s, set by the queue block proof,
+which the runner starts first. A quiet machine takes less.
 
-=========================  ===============  =========  ============  ========
-Task                       Engine           Depth      Result        Run time
-=========================  ===============  =========  ============  ========
-cell_conservation          abc bmc3         12 cycles  pass          128 s
-ats_conformance_rule       smtbmc yices     9 cycles   pass          113 s
-ats_conformance_readback   smtbmc yices     9 cycles   pass          130 s
-queue_order                smtbmc bitwuzla  9 cycles   pass          466 s
-=========================  ===============  =========  ============  ========
+=============================  ===============  =========  ============  ========
+Task                           Engine           Depth      Result        Run time
+=============================  ===============  =========  ============  ========
+queue_order_prove              smtbmc bitwuzla  9 cycles   pass          387 s
+queue_order_fifo               smtbmc bitwuzla  8 cycles   pass          473 s
+queue_order_cover              smtbmc bitwuzla  9 cycles   all reached   176 s
+queue_order_fifo_cover         smtbmc bitwuzla  8 cycles   all reached   216 s
+ats_conformance_rule           smtbmc yices     9 cycles   pass          47 s
+ats_conformance_readback       smtbmc yices     9 cycles   pass          36 s
+ats_conformance_cover          smtbmc yices     9 cycles   all reached   13 s
+cell_conservation_prove        abc bmc3         12 cycles  pass          27 s
+cell_conservation_cover        smtbmc yices     12 cycles  all reached   13 s
+=============================  ===============  =========  ============  ========
 
-Every proof is bounded. Depth counts cycles from the end of initialization.
-With abc pdr the cell conservation proof stayed undecided after ten minutes.
-The depths above are the deepest we found to finish near the five-minute
-budget. A shaper item leaves five cycles after it enters, so depth 9 checks
+Depth counts cycles from the end of initialization (from the end of reset for
+the queue block). The depths are the deepest we found to finish near the time
+budget. With abc pdr the cell conservation proof stayed undecided after ten
+minutes. A shaper item leaves five cycles after it enters, so depth 9 checks
 the frames and reads of the first four cycles against every combination of
-commits and sweeps ahead of them.
+commits and sweeps ahead of them. Every cover of every task was reached, and
+the step at which each was reached is in the task's log. The last covers come
+at step 7 of the queue tasks and step 8 of the shaper task, so the depths leave
+little room.
 
-The simulation runs (``formal_*`` in ``formal/tests.list``) take one to two
-seconds each and pass on every listed seed. Each runs the unit's own bound
-checker too. The cell buffer run makes about 7,800 allocations and frees in
-30,000 cycles, the shaper run passes about 3,400 frames of the tracked
-instance in 40,000 cycles, and each queue manager run sends 15 frames and
-checks at the end that every admitted copy left exactly once.
+To check that the deeper queue proof can fail, we planted a fault in a copy of
+``gg_qm_queues`` outside the tree (a head loaded from the link word keeps its
+old record) and ran the ``fifo`` task on it. It failed p_fifo_once at step 7,
+where the first copy is granted a second time, and the simulation runs of both
+queue harnesses failed as well.
 
-Known issues
-------------
+The simulation runs (``formal_*`` in ``formal/tests.list``) take one to three
+seconds each and pass on every listed seed. The cell buffer run makes about
+7,800 allocations and frees in 30,000 cycles, the shaper run passes about
+3,400 frames of the tracked instance in 40,000 cycles, each queue manager run
+sends 15 frames and checks at the end that every admitted copy left exactly
+once, and each queue block run enqueues 15 copies and checks every grant.
+Queue runs with ``+hold`` hold back dequeues until every frame is in, so the
+watched class fills and admission refuses copies (queue manager) or the ports
+meet at the link read (queue block).
 
-The proofs are bounded, and the queue manager proof is shallow and slow. It
-takes about eight minutes, above the five-minute budget, of which Yosys needs
-two before the solver starts. A frame offered in the first cycle reaches its
-head five cycles later, and its copy leaves two cycles after the dequeue, so
-within nine cycles at most one copy leaves each port. The proof therefore
-shows that the first copy out of a queue is its oldest, that no copy leaves
-unadmitted or twice and that the class heads follow the minimum tree rule, but
-a second copy out of the same queue, and with it p_elig_order, lies beyond its
-depth. The simulation runs check both with many dequeues per queue.
+What the proofs do not show
+---------------------------
 
-The shaper proof uses narrow lengths, rates and bursts, and the cell
-conservation proof walks discards of at most two cells. Neither limit is
-needed by the simulation runs, which use wider values.
+A bounded proof says nothing about a state that needs more cycles to reach
+than its depth. In particular:
 
-No proof covers a reset in mid-traffic, the admission thresholds of either
-unit (they are driven freely, not checked) or progress within a bound.
+- No cell is allocated twice from the free list in the proof. The 16 cells
+  are handed out from the never-used counter first, so a freed cell is not
+  allocated again, and the free list is never read (p_list_no_underflow),
+  within 12 cycles. The simulation runs reuse every cell many times.
+- The whole queue manager proof sees one copy leave each queue, no refused
+  copy and no dequeue that waits. The queue block proof sees two copies leave
+  one queue and dequeues that wait, but not three copies, a queue that fills or
+  an entry that is used again. The simulation runs cover these.
+- The shaper proof uses narrow lengths, rates and bursts, and the cell
+  conservation proof walks discards of at most two cells. The simulation runs
+  use wider values.
+- The queue proofs use epoch zero only, so the epoch extension of E across a
+  wrap of local time is not proved.
+- No proof covers a reset in mid-traffic or the admission thresholds of either
+  unit (they are driven freely, not checked).
+- The dequeue bound is proved for what gg_qm offers (a dequeue answered within
+  NUM_PORTS + 1 cycles, and granted within NUM_PORTS - 1 cycles in the queue
+  block). The bound of 16 cycles from E to the first beat spans gg_txsel and
+  gg_tx, which no harness contains. The top-level tests measure it.

@@ -47,7 +47,17 @@ enum gg_table {
   GG_TBL_TAS = 19,
   GG_TBL_TAS_GCL = 20,
   GG_TBL_BM_ADMIT = 21,
-  GG_TBL_QM_ADMIT = 22
+  GG_TBL_QM_ADMIT = 22,
+  GG_TBL_TAS_MAXSDU = 23
+};
+
+// Kinds of frame starts counted by the selection check
+enum gg_start_kind {
+  GG_START_ALL = 0,
+  GG_START_CONTESTED = 1,
+  GG_START_ATS_CONTESTED = 2,
+  GG_START_GATE_HELD = 3,
+  GG_START_KINDS = 4
 };
 
 // One decision as it leaves the ATS stage, in merge order
@@ -80,6 +90,12 @@ typedef struct gg_expect {
   int len;
   uint64_t elig;
   uint8_t *data;
+  // cycles from which the copy may, and by which it must, be seen by the selector
+  int64_t seen_early;
+  int64_t seen_late;
+  int64_t passed_by;
+  int64_t passed_at;
+  int oversize;
   struct gg_expect *next;
 } gg_expect_t;
 

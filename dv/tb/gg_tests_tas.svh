@@ -12,8 +12,6 @@ localparam int TAS_OPEN_START_CYCLES = 5 + 16;
 // can wait 29 cycles, and the first beat follows within 16.
 localparam int TAS_GAP_CYCLES = 29 + 16;
 
-localparam int CNT_TX_GATE_DROP = 14;
-
 function automatic int tas_source(int tclass);
   return NUM_PORTS - 5 + tclass % 4;
 endfunction

@@ -169,6 +169,12 @@ module tb_top
     end
   end
 
+  // The model follows gPTP time only until software changes it
+  always @(posedge clk)
+    if (axil_if.awvalid && axil_if.awready === 1'b1 && axil_if.awaddr >= REG_PTP_INCR &&
+        axil_if.awaddr <= REG_PTP_STEP2)
+      gg_model_ptp_written();
+
   // Shaper monitor
   bind gg_top gg_ats_mon u_ats_mon (
       .clk        (clk),
@@ -178,6 +184,7 @@ module tb_top
 
   gg_tas_mon #(
       .NUM_PORTS      (NUM_PORTS),
+      .EN_TAS         (EN_TAS),
       .TIME_ZERO_DELAY(TIME_ZERO_DELAY)
   ) u_tas_mon (
       .clk         (clk),
@@ -264,6 +271,8 @@ module tb_top
   `include "gg_tests.svh"
   `include "gg_tests_review.svh"
   `include "gg_tests_mutants.svh"
+  `include "gg_tests_features.svh"
+  `include "gg_tests_regbus.svh"
   `include "gg_tests_tas.svh"
 
   initial begin
@@ -273,7 +282,7 @@ module tb_top
     // the interface handles are set by the port blocks at time zero
     #1;
     gg_model_init(NUM_PORTS, NUM_INST, NUM_CELLS);
-    gg_model_set_features(int'(EN_SGATE));
+    gg_model_set_features(int'(EN_SGATE), int'(EN_CBS), int'(EN_TAS));
     scoreboard = new(NUM_PORTS);
     axil = new(axil_if);
     regs = new(axil);
@@ -294,6 +303,8 @@ module tb_top
     $display("test %s: %0d ports, %0d instances, %0d cells, gates %0d, shaper %0d, time-aware gate %0d", name,
              NUM_PORTS, NUM_INST, NUM_CELLS, EN_SGATE, EN_CBS, EN_TAS);
     if (is_mutant_test(name)) run_mutant_test(name);
+    else if (is_feature_test(name)) run_feature_test(name);
+    else if (is_regbus_test(name)) run_regbus_test(name);
     else if (is_tas_test(name)) run_tas_test(name);
     else run_test(name);
     finish_test();

@@ -971,15 +971,19 @@ module tb_tx #(
 
   // Class 0 open in all four 8 us entries, class 7 in entries 1 and 3 only.
   // Full-size class 0 frames run across the entry boundaries and carry no
-  // latest start, and class 7 frames end within their entries.
+  // latest start, and class 7 frames end within their entries. A fifth entry
+  // that closes every gate lies past the cycle end and never runs, so the
+  // walk must skip it.
   task automatic test_tas_long_span();
     int gates[4] = '{8'h01, 8'h81, 8'h01, 8'h81};
     longint intervals[4] = '{8000, 8000, 8000, 8000};
+    int list_gates[5] = '{8'h01, 8'h81, 8'h01, 8'h81, 8'h00};
+    longint list_intervals[5] = '{8000, 8000, 8000, 8000, 5000};
     longint base_ns;
     int n0 = 0, n7 = 0, bounded0 = 0;
     set_port(1000);
     base_ns = ptp_ns_now() + 2000;
-    set_list(gates, intervals, 32000, base_ns);
+    set_list(list_gates, list_intervals, 32000, base_ns);
     while (ptp_ns_now() < base_ns + 100) @(negedge clk);
     for (int i = 0; i < 12; i++) begin
       enqueue(make_frame(0, 1518, 0, 1, 0));
@@ -1122,7 +1126,7 @@ module tb_tx #(
     enqueue(make_frame(5, 78, 0, 1, 0));
     enqueue(make_frame(5, 77, 0, 1, 0));
     expect_drops++;
-    wait_done(lens.size() + 2, 100000);
+    wait_done($size(lens) + 2, 100000);
     foreach (dropped_q[i]) begin
       if (dropped_q[i].cls == 2 ? dropped_q[i].len <= 1000 : dropped_q[i].len <= 77) begin
         $error("class %0d frame of %0d bytes dropped", dropped_q[i].cls, dropped_q[i].len);
@@ -1238,25 +1242,56 @@ module tb_tx #(
     end
   endtask
 
-  // A new list replaces the running one at its base time. Frames judged under
-  // either list fit that list's windows.
+  // A new list replaces the running one at its base time, and a change
+  // written while it is pending waits for that swap. It brings back the first
+  // list, which the swap left in the admin bank. Frames judged under each list
+  // fit that list's windows.
   task automatic test_tas_swap();
     int gates_a[2] = '{8'h08, 8'h01};
     longint intervals_a[2] = '{3000, 3000};
     int gates_b[3] = '{8'h09, 8'h20, 8'h01};
     longint intervals_b[3] = '{2000, 2000, 2000};
-    longint base_a, base_b;
-    int n = 60;
+    logic [CMD_DATA_W-1:0] entry, back;
+    longint base_a, base_b, base_c;
+    int n = 0;
     set_port(10000);
     base_a = ptp_ns_now() + 2000;
     set_list(gates_a, intervals_a, 6000, base_a);
-    for (int i = 0; i < n; i++) begin
-      int cls = (i % 3 == 0) ? 0 : (i % 3 == 1) ? 3 : 5;
-      enqueue(make_frame(cls, $urandom_range(64, 900), 0, 1, 0));
-    end
-    while (ptp_ns_now() < base_a + 20000) @(negedge clk);
-    base_b = base_a + 60000;
-    set_list(gates_b, intervals_b, 6000, base_b);
+    base_b = base_a + 40000;
+    base_c = base_b + 40000;
+    fork
+      while (ptp_ns_now() < base_c + 20000) begin
+        int cls = (n % 3 == 0) ? 0 : 3;
+        if (n % 7 == 0 && ptp_ns_now() > base_b && ptp_ns_now() < base_c - 10000) cls = 5;
+        enqueue(make_frame(cls, $urandom_range(64, 900), 0, 1, 0));
+        n++;
+        repeat (300) @(negedge clk);
+      end
+      begin
+        while (ptp_ns_now() < base_a + 20000) @(negedge clk);
+        set_list(gates_b, intervals_b, 6000, base_b);
+        read_cmd(TBL_TAS, PORT, back);
+        if (!back[112]) begin
+          $error("change of list B not pending");
+          errors++;
+        end
+        entry = '0;
+        entry[63:0] = 64'(base_c);
+        entry[95:64] = 32'd6000;
+        entry[102:96] = 7'd2;
+        entry[110:103] = 8'hff;
+        entry[111] = 1'b1;
+        entry[112] = 1'b1;
+        write_cmd(TBL_TAS, PORT, entry);
+        while (ptp_ns_now() < base_c + 1000) @(negedge clk);
+        read_cmd(TBL_TAS, PORT, back);
+        if (back[112] || back[63:0] != 64'(base_c)) begin
+          $error("list C not oper: change %0d base %0d", back[112], back[63:0]);
+          errors++;
+        end
+        checks++;
+      end
+    join
     wait_done(n, 400000);
     foreach (sent_q[i]) begin
       automatic frame_c f = sent_q[i];
@@ -1264,7 +1299,9 @@ module tb_tx #(
       if (f.start_ptp_ns < base_a) continue;
       if (f.start_ptp_ns < base_b)
         close = close_at(f.start_ptp_ns, f.cls, gates_a, base_a, intervals_a);
-      else close = close_at(f.start_ptp_ns, f.cls, gates_b, base_b, intervals_b);
+      else if (f.start_ptp_ns < base_c)
+        close = close_at(f.start_ptp_ns, f.cls, gates_b, base_b, intervals_b);
+      else close = close_at(f.start_ptp_ns, f.cls, gates_a, base_c, intervals_a);
       if (close < 0 || f.start_ptp_ns + wire_ns(f.len) > close) begin
         $error("class %0d frame %0d at %0d ns does not fit its list", f.cls, f.id,
                f.start_ptp_ns - base_a);
@@ -1278,6 +1315,106 @@ module tb_tx #(
     end
   endtask
 
+
+  // Window of a frame under list A until the swap and list B from it. A
+  // window open up to the swap goes on only if B opens the class at once.
+  function automatic longint close_at_swap(frame_c f, int gates_a[], longint base_a,
+                                           longint intervals_a[], int gates_b[], longint swap_ns,
+                                           longint intervals_b[]);
+    longint close;
+    if (f.start_ptp_ns >= swap_ns)
+      return close_at(f.start_ptp_ns, f.cls, gates_b, swap_ns, intervals_b);
+    close = close_at(f.start_ptp_ns, f.cls, gates_a, base_a, intervals_a);
+    if (close < swap_ns) return close;
+    if (!gates_b[0][f.cls]) return swap_ns;
+    return close_at(swap_ns, f.cls, gates_b, swap_ns, intervals_b);
+  endfunction
+
+  // Frames of every class wait 3 us before a list swap. No frame may run past
+  // the swap into a gate that the new list closes (class 3 would fit the old
+  // list), and a class open on both sides may send across it (a 1,000-byte
+  // class 7 frame, which fits no window of the old list alone).
+  task automatic test_tas_swap_waiting();
+    int gates_a[4] = '{8'h0f, 8'hf0, 8'h55, 8'haa};
+    longint intervals_a[4] = '{6000, 6000, 6000, 6000};
+    int gates_b[3] = '{8'hc3, 8'h3c, 8'hff};
+    longint intervals_b[3] = '{10000, 10000, 4000};
+    logic [CMD_DATA_W-1:0] back;
+    longint base_a, swap_ns, close, spanning_end;
+    frame_c spanning;
+    int n = 0;
+    int after_swap[8] = '{default: 0};
+    set_port(1000);
+    base_a  = ptp_ns_now() + 2000;
+    swap_ns = base_a + 6 * 24000;
+    set_list(gates_a, intervals_a, 24000, base_a);
+    while (ptp_ns_now() < base_a + 100) @(negedge clk);
+
+    // Old list traffic, then the new list pending
+    for (int i = 0; i < 16; i++) begin
+      enqueue(make_frame(i % 8, $urandom_range(64, 500), 0, 1, 0));
+      n++;
+    end
+    set_list(gates_b, intervals_b, 24000, swap_ns);
+    read_cmd(TBL_TAS, PORT, back);
+    if (!back[112]) begin
+      $error("change of the new list not pending");
+      errors++;
+    end
+    wait_done(n, 100000);
+    if (ptp_ns_now() > swap_ns - 3000) begin
+      $error("old list traffic ran until %0d ns before the swap", swap_ns - ptp_ns_now());
+      errors++;
+    end
+    while (ptp_ns_now() < swap_ns - 3000) @(negedge clk);
+
+    // Every class waits
+    spanning = make_frame(7, 1000, 0, 1, 0);
+    enqueue(spanning);
+    n++;
+    for (int c = 0; c < 7; c++) begin
+      enqueue(make_frame(c, 600, 0, 1, 0));
+      n++;
+    end
+    for (int c = 0; c < 8; c++) begin
+      enqueue(make_frame(c, $urandom_range(64, 1200), 0, 1, 0));
+      n++;
+    end
+    wait_done(n, 400000);
+
+    foreach (sent_q[i]) begin
+      automatic frame_c f = sent_q[i];
+      if (f.start_ptp_ns < base_a) continue;
+      close = close_at_swap(f, gates_a, base_a, intervals_a, gates_b, swap_ns, intervals_b);
+      if (close < 0 || f.start_ptp_ns + wire_ns(f.len) > close) begin
+        $error(
+            "class %0d frame %0d of %0d bytes from %0d ns to the swap overruns its gate by %0d ns",
+            f.cls, f.id, f.len, f.start_ptp_ns - swap_ns, f.start_ptp_ns + wire_ns(f.len) - close);
+        errors++;
+      end
+      if (f.start_ptp_ns >= swap_ns) after_swap[f.cls]++;
+      checks++;
+    end
+    spanning_end = spanning.start_ptp_ns + wire_ns(spanning.len);
+    if (!(spanning.start_ptp_ns < swap_ns && spanning_end > swap_ns)) begin
+      $error("class 7 frame from %0d ns to the swap did not cross it",
+             spanning.start_ptp_ns - swap_ns);
+      errors++;
+    end
+    foreach (after_swap[c]) begin
+      if (after_swap[c] == 0) begin
+        $error("no class %0d frame sent under the new list", c);
+        errors++;
+      end
+    end
+    if (drops_done != 0) begin
+      $error("%0d drops with the MAC always ready", drops_done);
+      errors++;
+    end
+    checks++;
+    $display("tas_swap_waiting: class 7 crosses the swap from %0d ns, frames after it by class %p",
+             spanning.start_ptp_ns - swap_ns, after_swap);
+  endtask
 
   // Reset in mid-frame: every frame held is dropped, and a read in the first
   // cycle after reset and later frames behave as after power-up
@@ -1342,6 +1479,7 @@ module tb_tx #(
       "tas_disable": test_tas_disable();
       "tas_ptp_rate": test_tas_ptp_rate();
       "tas_swap": test_tas_swap();
+      "tas_swap_waiting": test_tas_swap_waiting();
       "free_start": test_free_start();
       default: begin
         $error("unknown test %s", test_name);
