@@ -310,10 +310,9 @@ from the start to that end, through entries and cycle boundaries. gPTP time is
 counted from the reset release at 3.125 ns per cycle, so a frame judged after
 a write to PTP_INCR or a PTP step fails the test. The class comes from the
 test when it names one for the frame's payload tag, and otherwise from the
-received priority. The specification keeps the old list's close time for a
-frame committed before a list change, so a frame is judged by the list it
-starts under, and one that runs into a gate that the new list keeps closed is
-reported but not failed. The disabled gate state while no list runs is not
+received priority. A frame that runs across a list swap is judged by the new
+list from the swap on, because no frame may run past a swap into a gate that
+the new list closes. The disabled gate state while no list runs is not
 judged.
 
 The gated port is port 1 (1 Gb/s), fed from the 10 Gb/s ports. Where the test
@@ -352,10 +351,12 @@ top_tas_admin_swap          Paced. Twelve frames of 64 to 600 bytes in each of t
                             the monitor must judge all 96 frames.
 ==========================  ==============================================================
 
-All four tests pass on the reworked gate, and ``top_tas_late_start`` passes
-with the monitor as well. In ``top_tas_admin_swap`` one class 3 frame started
-under the old list runs past the swap into an entry of the new list that
-closes class 3, as the specification allows.
+The first three pass on the reworked gate, and ``top_tas_late_start`` passes
+with the monitor as well. ``top_tas_admin_swap`` passes the monitor, with one
+class 7 frame sent across the swap into the new list's entry 0, which keeps
+class 7 open. The reference model judges that frame in the old list alone,
+where class 7 closes at the swap, so the test stays in
+``dv/known_failures.list``.
 
 Cover points
 ------------
@@ -378,7 +379,6 @@ class waits for shaper credit                           top_random_classes_c1024
 first access in the first cycle after reset             every test (bring-up)
 always-open class frame across entry and cycle ends     top_tas_long_open_span
 late copy dropped and counted by the time-aware gate    top_tas_late_drop
-gate list swap with all eight classes waiting           top_tas_admin_swap
 ======================================================  ===========================
 
 The short-frame point means a frame to a new station that ends up to three

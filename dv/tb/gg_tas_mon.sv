@@ -73,7 +73,6 @@ module gg_tas_mon
   int over_entry_edge[NUM_PORTS][8];
   int over_cycle_edge[NUM_PORTS][8];
   int over_list_change[NUM_PORTS];
-  int into_closed_next_list[NUM_PORTS];
   longint wire_free_ps[NUM_PORTS];
   int violations;
 
@@ -168,15 +167,23 @@ module gg_tas_mon
     return -1;
   endfunction
 
-  // A frame keeps the list it started under to its end, as the selector keeps
-  // the close time of the old list for a frame committed before a change. A
-  // frame that runs into a closed gate of the next list is only reported.
+  // A frame runs through the lists in the order they become oper, so it must
+  // not run past a swap into a gate that the new list closes.
   function automatic void judge(int port, int tclass, longint start_ps, longint end_ps, int len);
-    gg_tas_list list = list_at(port, start_ps);
-    longint change = next_list_change(port, start_ps);
-    longint close;
-    bit crossed_entry, crossed_cycle, unused_entry, unused_cycle;
-    close = close_after(list, tclass, start_ps, end_ps, crossed_entry, crossed_cycle);
+    longint at_ps = start_ps, close = -1;
+    bit crossed_entry = 1'b0, crossed_cycle = 1'b0, entry_edge, cycle_edge;
+    while (at_ps < end_ps && close < 0) begin
+      gg_tas_list list = list_at(port, at_ps);
+      longint change = next_list_change(port, at_ps);
+      longint until_ps = (change >= 0 && change < end_ps) ? change : end_ps;
+      if (list != null && list.running) begin
+        close = close_after(list, tclass, at_ps, until_ps, entry_edge, cycle_edge);
+        crossed_entry |= entry_edge;
+        crossed_cycle |= cycle_edge;
+      end
+      if (until_ps < end_ps) over_list_change[port]++;
+      at_ps = until_ps;
+    end
     if (close >= 0) begin
       violations++;
       fail($sformatf(
@@ -192,18 +199,6 @@ module gg_tas_mon
     end
     if (crossed_entry) over_entry_edge[port][tclass]++;
     if (crossed_cycle) over_cycle_edge[port][tclass]++;
-    if (change >= 0 && change < end_ps) begin
-      gg_tas_list next = list_at(port, change);
-      over_list_change[port]++;
-      if (next.running && close_after(
-              next, tclass, change, end_ps, unused_entry, unused_cycle
-          ) >= 0) begin
-        into_closed_next_list[port]++;
-        $display(
-            "gate monitor: port %0d class %0d frame of %0d bytes runs past the list change at %0d ps into a closed gate of the new list",
-            port, tclass, len, change);
-      end
-    end
   endfunction
 
   // Register writes

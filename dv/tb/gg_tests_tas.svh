@@ -274,8 +274,7 @@ task automatic test_tas_admin_swap();
   check(u_tas_mon.frames_judged[TAS_PORT] == 96, $sformatf(
         "gate monitor judged %0d of 96 frames", u_tas_mon.frames_judged[TAS_PORT]));
   $display("frames sent under the new list, by class: %p", after_swap);
-  $display("frames that ran past the list change %0d, into a gate the new list keeps closed %0d",
-           u_tas_mon.over_list_change[TAS_PORT], u_tas_mon.into_closed_next_list[TAS_PORT]);
+  $display("frames that ran across the list change: %0d", u_tas_mon.over_list_change[TAS_PORT]);
 endtask
 
 function automatic bit is_tas_test(string name);
