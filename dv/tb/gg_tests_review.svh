@@ -631,6 +631,7 @@ task automatic test_tas_late_start();
   real base_ns, stall_end;
   seen_frame_t first;
   int gate_drops = 0;
+  longint drop_frames, drop_octets;
   bring_up();
   learn_stations(1);
   capture_on = 1'b1;
@@ -657,16 +658,13 @@ task automatic test_tas_late_start();
   stall_end = cycle + wire_cycles(to, 1000) + 150 - 124;
   while (cycle < stall_end) @(posedge clk);
   tx_mon[to].backpressure = 0;
-  fork
-    begin : count_drops
-      forever begin
-        @(posedge clk);
-        if (u_dut.tx_csr_drop_valid[to]) gate_drops++;
-      end
-    end
-    drain(40000);
-  join_any
-  disable count_drops;
+  drain(40000);
+
+  // gate drops from the port counters, so the test also runs on the netlist
+  regs.snapshot();
+  regs.port_counter(to, CNT_TX_GATE_DROP, drop_frames, drop_octets);
+  gate_drops = int'(drop_frames);
+  check(drop_octets == 1004, $sformatf("TX_GATE_DROP counts %0d octets, expected 1004", drop_octets));
 
   // the late frame dropped and counted, the others sent
   check(find_seen(1, to, tags[1]) < 0, "the frame that missed its latest start was sent");
