@@ -232,6 +232,10 @@ module gg_txsel_tas
   localparam logic [NS_W-1:0] SWAP_NEAR = NS_W'(1) << 30;
 
   logic [NS_W-1:0] ptp_ns;
+  logic [NS_W-1:0] ptp_ns_q;
+  logic [NS_W-1:0] swap_ahead_q;
+  logic [1:0] placed_age_q;
+  logic placed_ready;
   logic swap_near_q;
   logic cap_on;
   logic [SHORT_W-1:0] cap_time;
@@ -246,16 +250,26 @@ module gg_txsel_tas
 
   assign ptp_ns = tb_ptp_now[PTP_TIME_W-1-:NS_W];
 
+  // The distance to the swap takes two stages off the gPTP time tree. A swap
+  // counts as placed only once that distance is known, and until then the
+  // windows stay cut at pend_from, which never lies after the swap.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      swap_near_q <= 1'b0;
+      ptp_ns_q     <= '0;
+      swap_ahead_q <= '0;
+      placed_age_q <= '0;
+      swap_near_q  <= 1'b0;
     end else begin
-      swap_near_q <= pend_swap_time - ptp_ns < SWAP_NEAR;
+      ptp_ns_q     <= ptp_ns;
+      swap_ahead_q <= pend_swap_time - ptp_ns_q;
+      placed_age_q <= {placed_age_q[0] && pend_placed, pend_placed};
+      swap_near_q  <= swap_ahead_q < SWAP_NEAR;
     end
   end
 
-  assign cap_on   = config_pending && (!pend_placed || swap_near_q);
-  assign cap_time = pend_placed ? pend_swap_time[SHORT_W-1:0] : pend_from[SHORT_W-1:0];
+  assign placed_ready = pend_placed && placed_age_q[1];
+  assign cap_on = config_pending && (!placed_ready || swap_near_q);
+  assign cap_time = placed_ready ? pend_swap_time[SHORT_W-1:0] : pend_from[SHORT_W-1:0];
 
   // Every time compared here lies within 2^31 ns of now, so the low bits
   // compare modulo 2^32
@@ -266,7 +280,7 @@ module gg_txsel_tas
       capped[c] = cap_on && (old_never[c] || !close_over[c][SHORT_W-1]);
       if (!capped[c]) begin
         close_ns[c] = walk_close[c][SHORT_W-1:0];
-      end else if (pend_placed && pend_first_state[c]) begin
+      end else if (placed_ready && pend_first_state[c]) begin
         close_ns[c] = pend_first_end[SHORT_W-1:0];
       end else begin
         close_ns[c] = cap_time;

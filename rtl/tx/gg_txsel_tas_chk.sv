@@ -71,7 +71,7 @@ bind gg_txsel_tas gg_txsel_tas_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .cap_on          (cap_on),
-    .pend_placed     (pend_placed),
+    .pend_placed     (placed_ready),
     .pend_first_state(pend_first_state),
     .pend_first_end  (pend_first_end[SHORT_W-1:0]),
     .cap_time        (cap_time),
