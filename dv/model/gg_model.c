@@ -1165,12 +1165,31 @@ static int64_t entry_length(const gate_phase_t *phase, int entry) {
   return end - start;
 }
 
-static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now, int64_t judged, int64_t guard) {
+// Cut of the running list at a pending swap. Windows that reach the cut end
+// there, or at the end of the new entry 0 for a class that entry opens.
+typedef struct {
+  int64_t at;
+  int64_t entry0_end;
+  int entry0_gates;
+} gate_cut_t;
+
+static int64_t cut_close(const gate_cut_t *cut, int tclass, int64_t close) {
+  if (close < cut->at) return close;
+  return (cut->entry0_gates >> tclass) & 1 ? cut->entry0_end : cut->at;
+}
+
+static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now, int64_t judged, int64_t guard,
+                              const gate_cut_t *cut) {
   gate_view_t view = {1, 1};
-  int64_t offset, entry_start = 0, entry_end = 0, base, close, walked;
+  int64_t offset, entry_start = 0, entry_end = 0, base, close, walked, current_end;
   int entry = 0, next;
   if (!phase->running) {
     view.open = (phase->disabled_gates >> tclass) & 1;
+    if (cut && view.open) {
+      close = cut_close(cut, tclass, INT64_MAX / 2);
+      view.open = judged < cut->at && judged + guard <= close;
+      view.sure = llabs(judged - cut->at) >= GATE_TOL_PS && llabs(judged + guard - close) >= GATE_TOL_PS;
+    }
     return view;
   }
   offset = (now - phase->start) % phase->cycle_time;
@@ -1182,7 +1201,9 @@ static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now
     entry_start = entry_end;
   }
   if (entry == phase->len) entry = phase->len - 1;
-  view.open = (phase->gates[entry] >> tclass) & 1 && judged < base + entry_end;
+  current_end = base + entry_end;
+  if (cut && current_end > cut->at) current_end = cut->at;
+  view.open = (phase->gates[entry] >> tclass) & 1 && judged < current_end;
 
   // close time, walking on through the open entries of the class
   close = base + entry_end;
@@ -1198,11 +1219,61 @@ static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now
       break;
     }
   }
+  if (cut) close = cut_close(cut, tclass, close);
   view.open = view.open && judged + guard <= close;
   view.sure = offset - entry_start >= GATE_TOL_PS && entry_end - offset >= GATE_TOL_PS &&
-              llabs(judged - (base + entry_end)) >= GATE_TOL_PS && llabs(judged + guard - close) >= GATE_TOL_PS &&
+              llabs(judged - current_end) >= GATE_TOL_PS && llabs(judged + guard - close) >= GATE_TOL_PS &&
               now - phase->start >= (phase->len + 10) * 3125ll + GATE_TOL_PS;
   return view;
+}
+
+// Either view may hold
+static gate_view_t view_either(gate_view_t first, gate_view_t second) {
+  gate_view_t view;
+  view.open = first.open | second.open;
+  view.sure = first.sure && second.sure && first.open == second.open;
+  return view;
+}
+
+// Commits from D + 4 on cut the running list at the earliest possible swap
+// (t + 512 ns) until the engine has placed the swap, and at the swap after.
+// We allow CUT_TOL_CYCLES either side of each step, because D is seen here
+// as the cycle the testbench commits the write.
+#define CUT_FROM_CYCLES 4
+#define CUT_TOL_CYCLES 10
+#define SWAP_PLACED_LOW 50
+#define SWAP_PLACED_HIGH 110
+#define CUT_RANGE_PS ((1ll << 30) * 1000)
+
+static int cut_pending(const tas_port_t *tas, int64_t now) {
+  return tas->phase.running && now < tas->phase_from;
+}
+
+static gate_cut_t cut_at(const tas_port_t *tas, int64_t at) {
+  gate_cut_t cut;
+  cut.at = at;
+  cut.entry0_end = at + entry_length(&tas->phase, 0);
+  cut.entry0_gates = tas->phase.gates[0];
+  return cut;
+}
+
+static gate_cut_t earliest_cut(const tas_port_t *tas) {
+  return cut_at(tas, ptp_at(tas->change_cycle - 1) / 1000 * 1000 + 512000);
+}
+
+// View of the running list while a change with enable set is pending
+static gate_view_t pending_view(const tas_port_t *tas, int tclass, int64_t now_cycle, int64_t judged, int64_t guard) {
+  int64_t now = ptp_at(now_cycle), since = now_cycle - tas->change_cycle;
+  gate_cut_t earliest = earliest_cut(tas), placed = cut_at(tas, tas->phase_from);
+  gate_view_t uncut = phase_view(&tas->old_phase, tclass, now, judged, guard, NULL);
+  gate_view_t early = phase_view(&tas->old_phase, tclass, now, judged, guard, &earliest);
+  gate_view_t late = phase_view(&tas->old_phase, tclass, now, judged, guard, &placed);
+  if (tas->phase_from - now > CUT_RANGE_PS) late = uncut;
+  if (since < CUT_FROM_CYCLES - CUT_TOL_CYCLES) return uncut;
+  if (since <= CUT_FROM_CYCLES + CUT_TOL_CYCLES) return view_either(uncut, early);
+  if (since < SWAP_PLACED_LOW) return early;
+  if (since <= SWAP_PLACED_HIGH) return view_either(early, late);
+  return late;
 }
 
 static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t judged_cycle, int guard_len) {
@@ -1216,12 +1287,15 @@ static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t ju
     view.sure = 0;
     return view;
   }
-  view = phase_view(now >= tas->phase_from ? &tas->phase : &tas->old_phase, tclass, now, judged, guard);
+  if (cut_pending(tas, now))
+    view = pending_view(tas, tclass, now_cycle, judged, guard);
+  else
+    view = phase_view(now >= tas->phase_from ? &tas->phase : &tas->old_phase, tclass, now, judged, guard, NULL);
 
   // the change reaches the selector a few cycles off the commit seen here
   if (llabs(now - tas->phase_from) < GATE_TOL_PS || llabs(now_cycle - tas->change_cycle) < GATE_TOL_PS / 3125) {
     gate_view_t other = phase_view(now >= tas->phase_from ? &tas->old_phase : &tas->phase, tclass, now, judged,
-                                   guard);
+                                   guard, NULL);
     if (other.open != view.open) view.sure = 0;
     view.open |= other.open;
   }
@@ -1481,10 +1555,31 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   // no frame overruns the close of its gate
   if (model.message[0] == 0 && gate_running(port) && !model.ptp_unknown) {
     const tas_port_t *tas = &model.tas[port];
-    int64_t now = ptp_at(first_cycle);
-    const gate_phase_t *phase = now >= tas->phase_from ? &tas->phase : &tas->old_phase;
-    gate_view_t view = phase_view(phase, frame.tclass, now, now, frame_time_ps(port, model.tx_len[port]));
-    if (phase->running && view.sure && !view.open && llabs(now - tas->phase_from) >= GATE_TOL_PS)
+    int64_t now = ptp_at(first_cycle), guard = frame_time_ps(port, model.tx_len[port]);
+    int64_t commit_low = allowed ? dequeue_cycle : low, commit_high = allowed ? dequeue_cycle : high;
+    int judged = 0;
+    gate_view_t view = {0, 1};
+    if (now >= tas->phase_from) {
+      judged = tas->phase.running;
+      view = phase_view(&tas->phase, frame.tclass, now, now, guard, NULL);
+    } else if (!cut_pending(tas, now)) {
+      judged = tas->old_phase.running;
+      view = phase_view(&tas->old_phase, frame.tclass, now, now, guard, NULL);
+    } else {
+      // a pending swap: the frame fits the window of whichever cut its commit may have had
+      int64_t since_low = commit_low - tas->change_cycle, since_high = commit_high - tas->change_cycle;
+      gate_cut_t earliest = earliest_cut(tas), placed = cut_at(tas, tas->phase_from);
+      judged = 1;
+      if (since_low <= CUT_FROM_CYCLES + CUT_TOL_CYCLES) {
+        if (!tas->old_phase.running) judged = 0;
+        view = view_either(view, phase_view(&tas->old_phase, frame.tclass, now, now, guard, NULL));
+      }
+      if (since_high >= CUT_FROM_CYCLES - CUT_TOL_CYCLES && since_low <= SWAP_PLACED_HIGH)
+        view = view_either(view, phase_view(&tas->old_phase, frame.tclass, now, now, guard, &earliest));
+      if (since_high >= SWAP_PLACED_LOW)
+        view = view_either(view, phase_view(&tas->old_phase, frame.tclass, now, now, guard, &placed));
+    }
+    if (judged && view.sure && !view.open && llabs(now - tas->phase_from) >= GATE_TOL_PS)
       snprintf(model.message, sizeof(model.message),
                "port %d: %s starts in cycle %lld at gPTP %lld ps and does not fit its open gate", port, seen,
                first_cycle, (long long)now);
