@@ -137,6 +137,21 @@ visible since cycle 900. A class 2 frame seen starting in cycle 990 passes,
 since neither A nor B could qualify before J = C + 23 reached 1,000. B seen
 starting in cycle 1,060 fails, because A had the earlier E.
 
+While a list change with enable set is pending, the model cuts the windows of
+the running list as the transmit specification does under "Stopping and
+changing lists". A window that reaches the cut ends there, or where the new
+list's entry 0 ends for a class that entry opens, and J must lie before the
+cut. The model sees D as the cycle in which the testbench commits the write,
+so it takes the cut as unsure from 10 cycles before D + 4 to 10 cycles after.
+It then cuts at the earliest possible swap (t + 512 ns), and from 110 cycles
+after D at the swap itself, with either cut allowed from 50 to 110 cycles
+because the engine places the swap only in about 70. When the frame starts,
+the model checks it against every cut that its possible commit cycles allow,
+and against the uncut running list when the commit may have come before the
+cut. For example, with the old list 0x0f/0xf0/0x55/0xaa at 6 us and the new
+list 0xc3/0x3c/0xff at 10/10/4 us, a class 7 frame may start 3 us before the
+swap and run into the new entry 0, while a class 3 frame may not.
+
 Checks
 ------
 
