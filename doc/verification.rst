@@ -335,26 +335,24 @@ Results
 -------
 
 With the transmit order checked at every frame start, ``make test TESTS=top``
-ran 62 tests on the design as committed with the testbench. 59 passed, and
-the three listed in ``dv/known_failures.list`` failed. top_random_classes and
-top_random_classes_p4 show a shaper that stops charging a class when the next
-frame starts before the class's own estimated end, so a frame of the class
-starts with less credit than the specification allows. top_tas_admin_swap
-shows a frame that runs past its gate close after a list swap. The figures
-below were measured in that run.
+ran 62 tests on the design as committed with the testbench. 61 passed. The
+one listed in ``dv/known_failures.list``, top_tas_admin_swap, agrees with the
+model and the gate monitor at every frame, but with its seed every class 7
+frame leaves before the list swap, and the test expects at least one under the
+new list. The figures below were measured in that run.
 
-=============================================  ============  ==================
+=============================================  ============  ========================
 Figure                                         Limit         Measured
-=============================================  ============  ==================
+=============================================  ============  ========================
 idle store-and-forward latency                 48 cycles     38 cycles
 E to first beat, shaped multicast, idle ports  16 cycles     2 cycles
-64-byte frames on every port, 10 Gb/s ports    line rate     9.998 Gb/s
-64-byte frames on every port, 1 Gb/s ports     line rate     1.000 Gb/s
+64-byte frames on every port, 10 Gb/s ports    line rate     9.991 Gb/s (lowest port)
+64-byte frames on every port, 1 Gb/s ports     line rate     0.994 Gb/s (lowest port)
 loss at line rate                              none          none
-=============================================  ============  ==================
+=============================================  ============  ========================
 
 Run three at once on a machine shared with other simulations, the tests took
-7 to 65 s each.
+4 to 54 s each.
 
 Running
 -------
