@@ -263,6 +263,9 @@ task automatic test_tas_admin_swap();
         entry[102:96]
         ));
 
+  // Class 7 may use up its frames before the swap, so every class gets one
+  // more under the new list
+  for (int tclass = 0; tclass < 8; tclass++) tas_send(tclass, $urandom_range(600, 64), tag);
   drain(100_000);
   for (int i = 0; i < tx_seen[TAS_PORT].size(); i++) begin
     int tclass = tas_class_of(tx_seen[TAS_PORT][i].tag);
@@ -271,8 +274,8 @@ task automatic test_tas_admin_swap();
   for (int tclass = 0; tclass < 8; tclass++)
     check(after_swap[tclass] > 0, $sformatf("no class %0d frame was left for the new list", tclass
           ));
-  check(u_tas_mon.frames_judged[TAS_PORT] == 96, $sformatf(
-        "gate monitor judged %0d of 96 frames", u_tas_mon.frames_judged[TAS_PORT]));
+  check(u_tas_mon.frames_judged[TAS_PORT] == 104, $sformatf(
+        "gate monitor judged %0d of 104 frames", u_tas_mon.frames_judged[TAS_PORT]));
   $display("frames sent under the new list, by class: %p", after_swap);
   $display("frames that ran across the list change: %0d", u_tas_mon.over_list_change[TAS_PORT]);
 endtask
