@@ -155,6 +155,21 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
        after it frees. Its first beat may be offered up to 24 cycles before
        the estimated end, right after the last beat of the frame before it.
      - 16 cycles
+   * - Queue entry. A copy that gg_ats hands to gg_qm on ``ats_qm_item`` in
+       cycle t, and that is first in its queue, can be part of a commit from
+       t + 6. Replication takes one port per cycle, so the copy for a port
+       that k lower-numbered ports of the same frame precede waits k cycles
+       longer.
+     - part of every commit from t + 22 + k
+   * - First beat after the commit. The first beat of a frame committed in
+       cycle C is never offered before C + 8.
+     - 8 cycles
+   * - Credit while heads are hidden. gg_qm may hide a port's heads for up to
+       max(15, NUM_PORTS) + QM_HEAD_LAT cycles after a dequeue. In that time
+       the credit of every class on the port may hold instead of rising by the
+       idle slope or resting, but a class whose head was valid before the gap
+       keeps a positive credit.
+     - max(15, NUM_PORTS) + QM_HEAD_LAT cycles
 
 A model can therefore compute, for each frame start on a port, the first
 cycle at which a commit could be made, and accept as the next frame the
