@@ -261,6 +261,16 @@ buffering
 synthesis CPU time                           365 s                  354 s
 ===========================================  =====================  =====================
 
+A third run of ``make synth`` took the RTL with every change of this round
+merged: the registered register slave, the stream gate lists in RAM and the
+reworked time-aware gate, whose walker now reads the engine's own list. It
+gives 1,579,676 cells, 366,091 registers, 64 fakeram7_256x256 and 515
+fakeregfile_128x64 macros and 565,267 um2. The layout estimate meets the clock
+with 65 ps to spare. Before buffering, 4,727 endpoints miss, the worst by
+1,571 ps in gg_bm (``bank_op_q`` gg_bm.sv:503 to ``used_q`` gg_bm.sv:372),
+then gg_txsel by 369 ps (``close_left_q`` to ``txsel_tx_start_latest``). The
+paths and tables below are from the second run.
+
 The reduced top was last synthesized by ``make pnr`` (pnr-synth) before these
 changes, and its figures were not measured again:
 
@@ -401,10 +411,12 @@ Each row was measured by ``make pnr-unit UNIT=<unit>``, the layout step of
 area is that of all instances in square micrometers, slacks are from the
 extracted parasitics of the routed layout, DRC is the count of the router's
 final report, and the layout time is the flow's own sum over its steps. The
-rows of gg_txsel, gg_psfp and gg_qm are from runs with ``JOBS=4`` on the
-current RTL, gg_txsel with the shaper and the time-aware gate, gg_psfp with
-the stream gates and gg_qm with the packed register files and the timing fixes.
-The other rows are earlier runs and were not repeated. Of these, the units with
+row of gg_txsel is from a run with ``JOBS=4`` on the RTL with every change
+of this round, with the shaper and the time-aware gate built. The rows of
+gg_psfp and gg_qm are from runs with ``JOBS=4`` earlier in this round, gg_psfp
+with the stream gates and gg_qm with the packed register files and the timing
+fixes, before the reworks of the other units were merged. The other rows are
+earlier runs and were not repeated. Of these, the units with
 macros were run with ``JOBS=2`` and the others with four, and the four units
 without macros were run before ``syn/macro_place.tcl`` was added, which changes
 nothing in a layout without macros.
@@ -412,7 +424,7 @@ nothing in a layout without macros.
 ========  =======  ======  ======  ========  =======  =========  =======  ===  ======  ===========
 Unit      Cells    Macros  Area    WC setup  WC hold  BC setup   BC hold  DRC  Layout  Equivalence
 ========  =======  ======  ======  ========  =======  =========  =======  ===  ======  ===========
-gg_txsel  38,994   1       5,674   +78 ps    +15 ps   +966 ps    +10 ps   0    238 s   proved
+gg_txsel  47,090   1       7,059   +131 ps   +13 ps   +992 ps    +10 ps   0    190 s   proved
 gg_rx     18,981   0       2,592   +275 ps   +26 ps   +411 ps    +14 ps   0    301 s   proved
 gg_tx     25,806   0       3,510   +107 ps   +20 ps   +431 ps    +11 ps   0    466 s   proved
 gg_tb     23,653   0       3,248   +250 ps   +16 ps   +1,053 ps  +8 ps    0    372 s   proved
