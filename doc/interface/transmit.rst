@@ -128,7 +128,7 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
    * - Earliest commit after a frame. The next commit is no earlier than two
        cycles after the previous frame's first beat is accepted or its drop
        starts, QM_HEAD_LAT + 2 = 6 cycles after the previous commit, and the
-       cycle C in which its estimated end is at most now(C - 2) + 24 cycles.
+       cycle C in which its estimated end is at most now(C - 2) + 25 cycles.
      - first cycle that meets all three
    * - Gate entry change. A new gate entry is judged in commits from 5 cycles
        after the cycle in which gPTP time reaches its start. While J lies past

@@ -45,6 +45,7 @@ module gg_txsel
   // One cycle is taken as 3.125 ns for the lead
   localparam gg_etime_t LEAD_TIME = (ETIME_W'(LEAD_CYCLES) * ETIME_W'(3125) <<
                                      TIME_FRAC_W) / ETIME_W'(1000);
+  localparam gg_etime_t CYCLE_TIME = (ETIME_W'(3125) << TIME_FRAC_W) / ETIME_W'(1000);
   localparam int GAP_CYCLES = QM_HEAD_LAT + 2;
   localparam int GAP_W = $clog2(GAP_CYCLES + 1);
   localparam int MIN_WIRE_BYTES = 60;
@@ -301,9 +302,11 @@ module gg_txsel
   // Judged start. J is the later of now and the estimated end of the frame
   // on the wire, or now plus the lead on an idle port. We take now and now
   // plus the lead from registers, a cycle old, to keep the time base out of
-  // the compares. Each compare against J is made for all three candidates and
+  // the compares. The commit window carries one cycle more, because a commit
+  // made a cycle later than the full lead costs line rate on a loaded port. Each compare against J is made for all three candidates and
   // picked afterwards, so the registers below see one subtract and a select.
   gg_etime_t lead_now_q;
+  gg_etime_t window_edge_q;
   logic busy_ahead;
   logic pick_idle;
   logic pick_end;
@@ -311,11 +314,13 @@ module gg_txsel
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now_q      <= '0;
-      lead_now_q <= LEAD_TIME;
+      now_q         <= '0;
+      lead_now_q    <= LEAD_TIME;
+      window_edge_q <= LEAD_TIME + CYCLE_TIME;
     end else begin
-      now_q      <= now_ext;
-      lead_now_q <= now_ext + LEAD_TIME;
+      now_q         <= now_ext;
+      lead_now_q    <= now_ext + LEAD_TIME;
+      window_edge_q <= now_ext + LEAD_TIME + CYCLE_TIME;
     end
   end
 
@@ -336,7 +341,7 @@ module gg_txsel
     if (!rst_n) begin
       window_q <= 1'b0;
     end else begin
-      window_q <= !tx_txsel_busy || !gg_etime_after(tx_txsel_busy_end, lead_now_q);
+      window_q <= !tx_txsel_busy || !gg_etime_after(tx_txsel_busy_end, window_edge_q);
     end
   end
 
