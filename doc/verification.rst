@@ -416,8 +416,8 @@ Figure                                         Limit         Measured
 =============================================  ============  ========================
 idle store-and-forward latency                 48 cycles     38 cycles
 E to first beat, shaped multicast, idle ports  16 cycles     2 cycles
-64-byte frames on every port, 10 Gb/s ports    line rate     9.991 Gb/s (lowest port)
-64-byte frames on every port, 1 Gb/s ports     line rate     0.994 Gb/s (lowest port)
+64-byte frames on every port, 10 Gb/s ports    line rate     9.998 Gb/s (lowest port)
+64-byte frames on every port, 1 Gb/s ports     line rate     1.000 Gb/s (lowest port)
 loss at line rate                              none          none
 =============================================  ============  ========================
 
