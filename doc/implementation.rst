@@ -411,32 +411,33 @@ Each row was measured by ``make pnr-unit UNIT=<unit>``, the layout step of
 area is that of all instances in square micrometers, slacks are from the
 extracted parasitics of the routed layout, DRC is the count of the router's
 final report, and the layout time is the flow's own sum over its steps. The
-rows of gg_txsel, gg_csr, gg_tx, gg_qm and gg_psfp are from runs with
-``JOBS=3`` or ``JOBS=4`` on the RTL with every change of this round, gg_txsel
-with the shaper and the time-aware gate and gg_psfp with the stream gates. The other rows are
-earlier runs and were not repeated. Of these, the units with
-macros were run with ``JOBS=2`` and the others with four, and the four units
-without macros were run before ``syn/macro_place.tcl`` was added, which changes
-nothing in a layout without macros.
+rows are from runs with ``JOBS=3`` or ``JOBS=4`` on the RTL with every change
+of this round, gg_txsel with the shaper and the time-aware gate and gg_psfp
+with the stream gates.
 
-========  =======  ======  ======  ========  =======  =========  =======  ===  ======  ===========
-Unit      Cells    Macros  Area    WC setup  WC hold  BC setup   BC hold  DRC  Layout  Equivalence
-========  =======  ======  ======  ========  =======  =========  =======  ===  ======  ===========
-gg_txsel  46,359   1       6,983   +113 ps   +11 ps   +971 ps    +10 ps   0    159 s   proved
-gg_rx     18,981   0       2,592   +275 ps   +26 ps   +411 ps    +14 ps   0    301 s   proved
-gg_tx     26,245   0       3,574   +317 ps   +20 ps   +484 ps    +12 ps   0    46 s    proved
-gg_tb     23,653   0       3,248   +250 ps   +16 ps   +1,053 ps  +8 ps    0    372 s   proved
-gg_ats    49,376   2       7,282   +431 ps   +17 ps   +1,277 ps  +9 ps    0    156 s   proved
-gg_bm     39,551   40      54,622  +149 ps   +26 ps   +360 ps    +11 ps   0    218 s   proved
-gg_psfp   142,818  11      23,310  +356 ps   +18 ps   +1,237 ps  +8 ps    0    301 s   proved
-gg_csr    28,982   20      8,890   +390 ps   +15 ps   +500 ps    +10 ps   0    61 s    proved
-gg_lkp    106,467  208     68,159  +797 ps   +13 ps   +1,329 ps  +8 ps    0    598 s   proved
-gg_qm     138,903  45      31,769  +221 ps   +16 ps   +1,013 ps  +9 ps    0    599 s   proved
-========  =======  ======  ======  ========  =======  =========  =======  ===  ======  ===========
+========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
+Unit      Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  Layout  Equivalence
+========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
+gg_txsel  46,359   1       6,983   +113 ps    +11 ps   +971 ps    +10 ps   0    159 s   proved
+gg_rx     18,981   0       2,592   +275 ps    +26 ps   +411 ps    +14 ps   0    28 s    proved
+gg_tx     26,245   0       3,574   +317 ps    +20 ps   +484 ps    +12 ps   0    46 s    proved
+gg_tb     23,653   0       3,248   +250 ps    +16 ps   +1,053 ps  +9 ps    0    47 s    proved
+gg_ats    49,000   2       7,275   +391 ps    +17 ps   +1,315 ps  +10 ps   0    70 s    proved
+gg_bm     39,281   21      49,226  +171 ps    +20 ps   +367 ps    +10 ps   0    103 s   proved
+gg_psfp   142,818  11      23,310  +356 ps    +18 ps   +1,237 ps  +8 ps    0    301 s   proved
+gg_csr    28,982   20      8,890   +390 ps    +15 ps   +500 ps    +10 ps   0    61 s    proved
+gg_lkp    96,654   188     62,171  -1,635 ps  +16 ps   -1,066 ps  +9 ps    0    229 s   not run
+gg_qm     138,903  45      31,769  +221 ps    +16 ps   +1,013 ps  +9 ps    0    599 s   proved
+========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
 
-Every row passes every check: every net is routed, the router reports no DRC
-violation, setup and hold slack are positive at WC and BC, and the routed
-netlist is proved equal to the RTL. The proofs of gg_txsel, gg_psfp and gg_qm ran with
+Every row but gg_lkp passes every check: every net is routed, the router
+reports no DRC violation, setup and hold slack are positive at WC and BC, and
+the routed netlist is proved equal to the RTL. gg_lkp misses setup by
+1,635 ps at WC, so its equivalence step did not run. Its worst paths end at the
+write mask pins of the VLAN table's register files. Since the wrapper packs
+several words into a row, the mask is decoded from the write address and one
+net reaches the mask pins of all ten macros of that table. Before the packing
+the same unit met setup with +797 ps. The proofs of gg_txsel, gg_psfp and gg_qm ran with
 unknown values of the reference taken as free, never as don't-care. The
 earlier rows were proved while the job still took them as don't-care whenever
 the reference held any, as the references of most units do (the default arm
