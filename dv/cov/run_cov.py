@@ -438,7 +438,7 @@ def plan_cover_points(path):
     return rows
 
 
-def plan_status(name, where, tests, results, user_points):
+def plan_status(name, where, tests, results, user_points, known):
     """A cover point is met by a passing test that checks it, or by a hit in the data."""
     names = {t["name"] for t in tests}
     listed = [word for word in re.findall(r"[A-Za-z0-9_]+", where) if word in ALL_TESTS]
@@ -451,7 +451,9 @@ def plan_status(name, where, tests, results, user_points):
             return False, "test failed: " + " ".join(failing)
         return True, "checked by " + " ".join(listed)
     if where.startswith("every test"):
-        ran = [t["name"] for t in tests if t["filelist"] == TOP_FILELIST and t["name"] in results]
+        # a listed coverage-only failure is reported on its own and left out here
+        ran = [t["name"] for t in tests
+               if t["filelist"] == TOP_FILELIST and t["name"] in results and t["name"] not in known]
         if ran and all(results[name][0] for name in ran):
             return True, f"checked by every top-level test ({len(ran)} passed)"
         return False, "not every top-level test passed"
@@ -652,7 +654,7 @@ def main():
     else:
         report.append(f"cover points of the test plan ({len(plan)}):")
         for name, where in plan:
-            met, state = plan_status(name, where, tests, results, user_points)
+            met, state = plan_status(name, where, tests, results, user_points, known)
             if not met:
                 plan_missing.append(name)
             report.append(f"  {'met' if met else 'NOT MET':8s} {name}: {state}")
