@@ -373,6 +373,53 @@ class 7 open. The reference model judges that frame in the old list alone,
 where class 7 closes at the swap, so the test stays in
 ``dv/known_failures.list``.
 
+Buffer, reset and table tests
+-----------------------------
+
+These tests are listed in ``dv/tb/release/tests.list``. Three of them end with
+a check of the buffer's capacity, which shows a leaked cell at the ports. Two
+10 Gb/s ports send 128-byte frames (one cell each) to three 10 Gb/s ports whose
+gates are held closed by their disabled state, so no copy is read. The sources
+get a reserve of 16,383 cells in TBL_BM_ADMIT, so by the admission rule only an
+empty free list refuses them. Every other port keeps its two spare cells, and
+once the sources have used up their own spares every remaining cell holds one
+frame. The sources' RX_GOOD counters must then have grown by exactly
+NUM_CELLS - 2 × (NUM_PORTS - 2) frames (4,074 in the default build). The check
+needs the time-aware gate, so these tests run on builds that have it.
+
+===========================  ====================================================================
+Test                         What it does
+===========================  ====================================================================
+top_release_drop_leak        Every kind of drop between two capacity checks: errored broadcasts
+                             of up to 1,500 bytes ending after their cells were allocated,
+                             oversize broadcasts with and without tuser, runts, VLAN and
+                             no-destination drops, copies refused on two ports with tight
+                             TBL_QM_ADMIT limits, class 0 copies above a maximum SDU of 200
+                             bytes, a shaped broadcast that overruns its residence time, and a
+                             stream above its filter's maximum SDU. The stream counters of the
+                             filtered and the shaped stream are compared with counts from the
+                             stimulus and the model's residence discards. Also at 1,024 cells.
+top_release_flood_all        Every port sends broadcasts and unicasts of every priority at line
+                             rate with 20 % backpressure on every egress port, so frames lose
+                             their tail for want of a cell. At least one frame must find no
+                             cell, every counter must match, and the capacity check must pass
+                             afterwards. Also at 1,024 cells.
+top_release_reset            Five resets in mid-traffic: with most ports receiving, with
+                             stalled MACs holding frames half sent, one cycle after an ordered
+                             table command, during a counter snapshot, and with read data
+                             waiting for RREADY. From rst_n low until init_done, every
+                             ``rx_tready``, ``tx_tvalid``, AXI4-Lite ready and valid and ``irq``
+                             must stay low. A write offered in the first cycle after each reset
+                             must be handshaken in the cycle init_done rises, with BVALID in the
+                             next. Registers and the snapshot bank must read their reset values,
+                             nothing held before the reset may come out, and the capacity check
+                             runs after the last reset.
+top_release_table_churn      Forty random commits under tagged random traffic: static FDB
+                             entries that move a station, VLAN member and untagged masks, and
+                             filters that block a stream above its maximum SDU and unblock it.
+                             At least one commit must meet a frame end.
+===========================  ====================================================================
+
 Cover points
 ------------
 

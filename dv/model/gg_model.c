@@ -1118,6 +1118,13 @@ void gg_model_flush(void) {
 #define ATS_CLASS_LOW 5
 #define ATS_CLASS_HIGH 6
 
+// The input queue of gg_qm waits behind the discard walker, and the
+// specification gives no bound for that wait. Tests whose buffer runs full
+// widen the slack, so only the order inside each queue stays exact.
+static long long input_wait_slack = INPUT_WAIT_SLACK;
+
+void gg_model_set_input_wait_slack(int cycles) { input_wait_slack = cycles; }
+
 void gg_model_qm_item(long long serial, long long cycle) {
   for (int port = 0; port < model.num_ports; port++) {
     int copy = 0;
@@ -1133,7 +1140,7 @@ void gg_model_qm_item(long long serial, long long cycle) {
       for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
         if (entry->serial == (uint64_t)serial) {
           entry->seen_early = cycle + ITEM_TO_HEAD + HEAD_TO_DEQ;
-          entry->seen_late = cycle + ITEM_TO_HEAD + HEAD_TO_DEQ + (copy - 1) + INPUT_WAIT_SLACK;
+          entry->seen_late = cycle + ITEM_TO_HEAD + HEAD_TO_DEQ + (copy - 1) + input_wait_slack;
         }
   }
 }

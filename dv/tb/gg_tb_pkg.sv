@@ -52,6 +52,7 @@ package gg_tb_pkg;
   import "DPI-C" function longint gg_model_starts(int kind);
   import "DPI-C" function longint gg_model_credit_wait_cycles();
   import "DPI-C" function void gg_model_ptp_written();
+  import "DPI-C" function void gg_model_set_input_wait_slack(int cycles);
 
   // Register map
   localparam logic [15:0] REG_ID = 16'h0000;

@@ -1,0 +1,456 @@
+// Release tests: buffer conservation, reset in mid-operation and table churn
+
+function automatic bit [255:0] bm_admit_entry(int reserve, int share_shift);
+  bit [255:0] data = '0;
+  data[13:0] = reserve[13:0];
+  data[19:16] = share_shift[3:0];
+  return data;
+endfunction
+
+function automatic bit [255:0] tas_maxsdu_entry(int max_sdu);
+  bit [255:0] data = '0;
+  data[13:0] = max_sdu[13:0];
+  return data;
+endfunction
+
+// Interface outputs through reset and initialization. From rst_n low until
+// init_done, no ready or valid output and no irq may be high.
+bit reset_watch_on;
+bit reset_seen;
+longint reset_ready_cycle = 64'h7fff_ffff_ffff_ffff;
+longint reset_watch_cycles;
+
+always @(posedge clk) begin
+  if (reset_watch_on && !rst_n) reset_seen = 1'b1;
+  if (reset_watch_on && reset_seen && (!rst_n || cycle < reset_ready_cycle)) begin
+    reset_watch_cycles++;
+    if (rx_tready !== '0 || tx_tvalid !== '0 || axil_if.awready !== 1'b0 || axil_if.wready !== 1'b0 ||
+        axil_if.arready !== 1'b0 || axil_if.bvalid !== 1'b0 || axil_if.rvalid !== 1'b0 || irq !== 1'b0)
+      fail($sformatf({"output high during reset or initialization: rx_tready %h, tx_tvalid %h, ",
+                      "awready %b, wready %b, arready %b, bvalid %b, rvalid %b, irq %b"}, rx_tready,
+                     tx_tvalid, axil_if.awready, axil_if.wready, axil_if.arready, axil_if.bvalid,
+                     axil_if.rvalid, irq));
+  end
+end
+
+// Reset with the output watch armed. A register write is offered in the
+// first cycle after reset and must be handshaken in the cycle init_done
+// rises, with BVALID in the next cycle.
+task automatic checked_reset(int cycles = 8);
+  logic [31:0] value;
+  longint aw_cycle = -1, w_cycle = -1, b_cycle = -1;
+  reset_ready_cycle = 64'h7fff_ffff_ffff_ffff;
+  reset_seen = 1'b0;
+  reset_watch_on = 1'b1;
+  apply_reset(cycles);
+  reset_ready_cycle = init_cycle();
+
+  axil_if.awvalid <= 1'b1;
+  axil_if.awaddr <= REG_IRQ_ENABLE;
+  axil_if.wvalid <= 1'b1;
+  axil_if.wdata <= 32'h0000_0041;
+  axil_if.bready <= 1'b1;
+  while (b_cycle < 0 && cycle < init_cycle() + 100) begin
+    @(posedge clk);
+    if (axil_if.awvalid && axil_if.awready === 1'b1) begin
+      aw_cycle = cycle;
+      axil_if.awvalid <= 1'b0;
+    end
+    if (axil_if.wvalid && axil_if.wready === 1'b1) begin
+      w_cycle = cycle;
+      axil_if.wvalid <= 1'b0;
+    end
+    if (axil_if.bvalid === 1'b1 && axil_if.bready) begin
+      b_cycle = cycle;
+      check(axil_if.bresp == 2'b00, $sformatf("first write after reset got response %0d", axil_if.bresp));
+    end
+  end
+  axil.idle();
+  in_reset = 1'b0;
+  check(aw_cycle == init_cycle() && w_cycle == init_cycle() && b_cycle == init_cycle() + 1,
+        $sformatf("first write after reset: AW in cycle %0d, W in %0d, B in %0d, init_done due in %0d",
+                  aw_cycle, w_cycle, b_cycle, init_cycle()));
+  check(reset_watch_cycles > longint'(gg_init_cycles(NUM_CELLS)),
+        $sformatf("outputs watched for only %0d cycles of reset and initialization", reset_watch_cycles));
+  reset_watch_on = 1'b0;
+  reset_seen = 1'b0;
+  reset_watch_cycles = 0;
+
+  // the write took effect and everything else is at its reset value
+  expect_read(REG_IRQ_ENABLE, 32'h0000_0041);
+  expect_read(REG_STATUS, 32'h1);
+  expect_read(REG_IRQ_STATUS, 32'h0);
+  expect_read(REG_MAX_FRAME_LEN, 32'd1518);
+  expect_read(REG_TIME_INCR, TIME_INCR_RESET);
+  expect_read(REG_CNT_CTRL, 32'h0);
+  regs.write(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// Cell capacity. Two 10 Gb/s ports send 128-byte frames (one cell each) to
+// three 10 Gb/s ports whose gates are all closed, so no copy leaves and no
+// cell is read. The sources get a reserve above the buffer, so only an empty
+// free list refuses them. Every other port keeps its two spare cells, and
+// once the sources have used their own spares every other cell holds exactly
+// one frame. A leaked cell therefore shows as one frame fewer.
+int cap_sources[2];
+int cap_dests[3];
+
+task automatic hold_gates(bit closed);
+  foreach (cap_dests[i]) regs.table_write(TBL_TAS, cap_dests[i], tas_entry(0, 1000, 1, closed ? 0 : 8'hff, 1'b0));
+endtask
+
+task automatic check_cell_capacity(string where);
+  longint held_before = 0, held_after = 0, frames, octets;
+  int expected = NUM_CELLS - 2 * (NUM_PORTS - 2);
+  int per_source = expected / 2 + 16;
+  bit nobuf_saved = tolerate_nobuf;
+  cap_sources = '{NUM_PORTS - 5, NUM_PORTS - 4};
+  cap_dests = '{NUM_PORTS - 3, NUM_PORTS - 2, NUM_PORTS - 1};
+  if (!EN_TAS) begin
+    fail("the cell capacity check holds copies with the time-aware gate, which this build lacks");
+    return;
+  end
+  foreach (cap_sources[i]) regs.table_write(TBL_BM_ADMIT, cap_sources[i], bm_admit_entry(16383, 1));
+  foreach (cap_dests[i]) regs.table_write(TBL_QM_ADMIT, cap_dests[i], qm_admit_entry(16'hffff, 0, 16'hffff, 0));
+  hold_gates(1'b1);
+  tolerate_nobuf = 1'b1;
+  regs.snapshot();
+  foreach (cap_sources[i]) begin
+    regs.port_counter(cap_sources[i], CNT_RX_GOOD, frames, octets);
+    held_before += frames;
+  end
+
+  for (int n = 0; n < per_source; n++)
+    foreach (cap_sources[i]) send(cap_sources[i], frame_to(cap_sources[i], mac_of(cap_dests[(2 * n + i) % 3]), 128));
+  while (!drivers_idle()) @(posedge clk);
+  repeat (300) @(posedge clk);
+
+  regs.snapshot();
+  foreach (cap_sources[i]) begin
+    regs.port_counter(cap_sources[i], CNT_RX_GOOD, frames, octets);
+    held_after += frames;
+  end
+  $display("cell capacity %s: %0d one-cell frames held, %0d expected", where, held_after - held_before, expected);
+  check(held_after - held_before == expected,
+        $sformatf("cell capacity %s: %0d one-cell frames held, expected %0d", where, held_after - held_before, expected));
+
+  // open the gates and put the limits back to their reset values
+  hold_gates(1'b0);
+  foreach (cap_sources[i]) regs.table_write(TBL_BM_ADMIT, cap_sources[i], bm_admit_entry(16, 1));
+  foreach (cap_dests[i]) regs.table_write(TBL_QM_ADMIT, cap_dests[i], qm_admit_entry(16, 1, 32, 1));
+  drain();
+  tolerate_nobuf = nobuf_saved;
+endtask
+
+// Stream counters of one handle against counts worked out by the test
+task automatic check_stream_counters(int handle, longint expected[8]);
+  logic [31:0] low, high;
+  regs.snapshot();
+  regs.write(REG_CNT_SEL, 32'h8000_0000 | handle);
+  for (int counter = 0; counter < 8; counter++) begin
+    longint value;
+    regs.read(REG_CNT_DATA0 + 16'(8 * counter), low);
+    regs.read(REG_CNT_DATA0 + 16'(8 * counter + 4), high);
+    value = {high, low};
+    check(value == expected[counter], $sformatf("stream %0d: counter %0d reads %0d, expected %0d", handle, counter,
+                                                value, expected[counter]));
+  end
+endtask
+
+// Every kind of drop, each of which must hand its cells back: errored and
+// oversize broadcasts that end after their cells were allocated, runts,
+// copies refused at egress or dropped above the maximum SDU, residence
+// discards, filter and VLAN drops. The buffer must then hold exactly as many
+// cells as before.
+task automatic test_release_drop_leak();
+  int from_fast = NUM_PORTS - 5, from_slow = 0, host = NUM_PORTS - 1;
+  int refuse_ports[2] = '{1, 2};
+  int sdu_port = 3;
+  int sdu_handle = 40, shaped_handle = 9;
+  longint sdu_expected[8] = '{default: 0};
+  longint shaped_expected[8] = '{default: 0};
+  gg_frame frame;
+  longint residence_before;
+  bring_up();
+  learn_stations(1);
+  check_cell_capacity("after bring-up");
+
+  // VLAN 7 holds port 0 alone, so its floods have no destination
+  regs.table_write(TBL_VLAN, 7, vlan_entry(1 << from_slow, 1 << from_slow));
+
+  // stream 40: maximum SDU of 300 bytes
+  regs.table_write(TBL_FILTER, sdu_handle, filter_entry(-1, 300));
+  regs.table_write(TBL_STREAM_TCAM, 5, stream_entry(48'hff_ff_ff_ff_ff_ff, 1, 2, sdu_handle));
+
+  // stream 9: shaped broadcast at 100 Mb/s with 20 us residence
+  shaped_queue_map();
+  shaped_stream(shaped_handle, 48'hff_ff_ff_ff_ff_ff, 1, 60, 80 * NS, 1600, 30, 64'd20_000 * NS);
+
+  // egress refusals on two ports, and a 200-byte limit for class 0 on another
+  foreach (refuse_ports[i]) begin
+    regs.table_write(TBL_QM_ADMIT, refuse_ports[i], qm_admit_entry(2, 15, 1, 15));
+    set_tolerant(refuse_ports[i], 1'b1);
+  end
+  regs.table_write(TBL_TAS_MAXSDU, sdu_port * 8, tas_maxsdu_entry(200));
+  set_tolerant(sdu_port, 1'b1, TOLERATE_GATE);
+  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].backpressure = 20;
+  residence_before = u_dut.u_ats_mon.residence_drops;
+
+  for (int round = 0; round < 6; round++) begin
+    for (int k = 0; k < 3; k++) begin
+      int from = (k == 0) ? from_fast : (k == 1) ? from_slow : host;
+
+      // errored broadcast, tagged and untagged, between good ones
+      frame = frame_to(from, 48'hff_ff_ff_ff_ff_ff, 1500 - 100 * k, (round % 2) ? 1 : -1);
+      frame.tuser = 1'b1;
+      send(from, frame);
+      send(from, frame_to(from, 48'hff_ff_ff_ff_ff_ff, 700 + 50 * round, 1, 0));
+
+      // oversize, with and without tuser
+      frame = frame_to(from, 48'hff_ff_ff_ff_ff_ff, 1600 + 10 * round);
+      frame.tuser = round % 2;
+      send(from, frame);
+
+      // runt, VLAN and destination drops
+      send(from, frame_to(from, mac_of((from + 1) % NUM_PORTS), 10 + round));
+      send(from, frame_to(from, mac_of((from + 1) % NUM_PORTS), 100, 5, 0));
+      if (from == from_slow) send(from, frame_to(from, mac_of(500 + round), 90, 7, 0));
+
+      // unicast to the port that drops class 0 above 200 bytes
+      if (from != sdu_port) begin
+        send(from, frame_to(from, mac_of(sdu_port), 150 + 100 * (round % 2)));
+        send(from, frame_to(from, mac_of(sdu_port), 1200));
+      end
+    end
+
+    // stream 40 from the fast port, within its limit and above it. Errored
+    // frames stay off the counted streams, because their lookup fields carry
+    // no meaning.
+    send(from_fast, frame_to(from_fast, 48'hff_ff_ff_ff_ff_ff, 300, 1, 2));
+    send(from_fast, frame_to(from_fast, 48'hff_ff_ff_ff_ff_ff, 301 + 100 * round, 1, 2));
+    sdu_expected[0] += 2;
+    sdu_expected[1] += 1;
+    sdu_expected[2] += 1;
+
+    // a shaped burst that overruns the residence time
+    for (int n = 0; n < 6; n++) send(from_fast, shaped_frame(from_fast, 48'hff_ff_ff_ff_ff_ff, 1000 + 50 * n));
+    shaped_expected[0] += 6;
+    drain();
+    repeat (20000) @(posedge clk);
+  end
+
+  // the residence discards of stream 9 come from the model's decisions
+  begin
+    longint discards = u_dut.u_ats_mon.residence_drops - residence_before;
+    $display("stream 9: %0d residence discards", discards);
+    check(discards > 0, "no residence discard happened");
+    shaped_expected[6] = discards;
+    shaped_expected[1] = shaped_expected[0] - discards;
+  end
+  check_stream_counters(sdu_handle, sdu_expected);
+  check_stream_counters(shaped_handle, shaped_expected);
+
+  // the refusals and maximum SDU drops must really have happened
+  begin
+    longint refused = 0, frames, octets;
+    regs.snapshot();
+    foreach (refuse_ports[i]) refused += gg_model_refused(refuse_ports[i], 0) + gg_model_outstanding(refuse_ports[i]);
+    regs.port_counter(sdu_port, CNT_TX_GATE_DROP, frames, octets);
+    $display("copies refused or missing on the tight ports: %0d, dropped above the maximum SDU: %0d", refused, frames);
+    check(refused > 0, "no copy was refused at egress");
+    check(frames > 0, "no copy was dropped above its maximum SDU");
+  end
+
+  // counters now, while the model still holds them, then the buffer again
+  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].backpressure = 0;
+  check_counters();
+  foreach (refuse_ports[i]) regs.table_write(TBL_QM_ADMIT, refuse_ports[i], qm_admit_entry(16, 1, 32, 1));
+  check_cell_capacity("after every kind of drop");
+endtask
+
+// Every port floods broadcasts and unicasts at line rate with random
+// backpressure on every egress port, so the buffer fills and frames lose
+// their tail for want of a cell. Afterwards every cell must be free again.
+task automatic test_release_flood_all();
+  int frames_fast = 120, frames_slow = 24;
+  longint nobuf = 0;
+  void'($value$plusargs("frames=%d", frames_fast));
+  bring_up();
+  for (int p = 0; p < NUM_PORTS; p++) config_port_out(p, class_identity, class_identity, 10000);
+  learn_stations();
+  check_cell_capacity("after bring-up");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    set_tolerant(p, 1'b1);
+    tx_mon[p].backpressure = 20;
+  end
+  tolerate_nobuf = 1'b1;
+
+  // A frame may wait in the input queue of gg_qm for as long as the discard
+  // walker is busy, and the specification gives no bound. We allow 4,000
+  // cycles, five times the walker time of 32 frames of 12 cells each.
+  gg_model_set_input_wait_slack(4000);
+
+  for (int n = 0; n < frames_fast; n++)
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int len = $urandom_range(3) == 0 ? $urandom_range(400, 60) : $urandom_range(1518, 1000);
+      if (port_gbps(p) == 1 && n >= frames_slow) continue;
+      if ($urandom_range(4) == 0) send(p, frame_to(p, mac_of((p + 1 + $urandom_range(NUM_PORTS - 2)) % NUM_PORTS), len,
+                                                   $urandom_range(1) ? 1 : -1, $urandom_range(7)));
+      else send(p, frame_to(p, 48'hff_ff_ff_ff_ff_ff, len, $urandom_range(1) ? 1 : -1, $urandom_range(7)));
+    end
+  drain();
+  gg_model_set_input_wait_slack(16);
+
+  for (int p = 0; p < NUM_PORTS; p++) nobuf += gg_model_drops(p, int'(DROP_RX_NOBUF));
+  $display("frames that found no cell: %0d", nobuf);
+  check(nobuf > 0, "the buffer never ran out of cells");
+  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].backpressure = 0;
+  check_counters();
+  for (int p = 0; p < NUM_PORTS; p++) set_tolerant(p, 1'b0);
+  tolerate_nobuf = 1'b0;
+  check_cell_capacity("after the flood");
+endtask
+
+// Reset in mid-operation, at a different point each round: frames half
+// received on every port, frames half sent with the MAC stalled, an ordered
+// table command in flight, a counter snapshot running and a register read
+// waiting for RREADY. After each reset the first access comes in the first
+// cycle, the registers and counters must be at their reset values, nothing
+// held before the reset may come out, and traffic must run again.
+task automatic reset_round_traffic();
+  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].backpressure = 10;
+  default_config();
+  learn_stations();
+  random_traffic(6 * NUM_PORTS, 1518, -2, 0);
+endtask
+
+task automatic test_release_reset();
+  longint frames, octets;
+  bring_up();
+  learn_stations();
+
+  for (int round = 0; round < 5; round++) begin
+    random_traffic(8 * NUM_PORTS, 1518, -2, 0);
+    case (round)
+      0: begin
+        int busy, waited = 0;
+        do begin
+          @(posedge clk);
+          waited++;
+          busy = 0;
+          for (int p = 0; p < NUM_PORTS; p++) busy += rx_in_frame[p];
+        end while (busy < NUM_PORTS / 2 && waited < 20000);
+        $display("round 0: reset with %0d ports in mid-frame", busy);
+        check(busy >= NUM_PORTS / 2, "fewer than half the ports were receiving a frame");
+      end
+      1: begin
+        int stalled = 0, waited = 0;
+        repeat (1000) @(posedge clk);
+
+        // stall every MAC once at least two ports are in mid-frame
+        do begin
+          @(posedge clk);
+          waited++;
+          stalled = 0;
+          for (int p = 0; p < NUM_PORTS; p++) stalled += tx_mon[p].in_frame;
+        end while (stalled < 2 && waited < 20000);
+        stalled = 0;
+        for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].backpressure = 100;
+        repeat (200) @(posedge clk);
+        for (int p = 0; p < NUM_PORTS; p++) stalled += tx_mon[p].in_frame;
+        $display("round 1: reset with %0d ports stalled in mid-frame", stalled);
+        check(stalled > 0, "no transmit port was stalled in mid-frame");
+      end
+      2: begin
+        repeat (2000) @(posedge clk);
+        regs.table_write(TBL_FDB, 8, fdb_entry(mac_of(900), 1, 1, 1'b1), 0);
+        @(posedge clk);
+        $display("round 2: reset one cycle after a table command");
+      end
+      3: begin
+        repeat (2000) @(posedge clk);
+        regs.write(REG_CNT_CTRL, 1);
+        repeat (20) @(posedge clk);
+        $display("round 3: reset during a counter snapshot");
+      end
+      4: begin
+        repeat (2000) @(posedge clk);
+        axil_if.arvalid <= 1'b1;
+        axil_if.araddr <= REG_NOW0;
+        do @(posedge clk); while (axil_if.arready !== 1'b1);
+        axil_if.arvalid <= 1'b0;
+        repeat (10) @(posedge clk);
+        check(axil_if.rvalid === 1'b1, "read data not waiting before the reset");
+        $display("round 4: reset with read data waiting for RREADY");
+      end
+    endcase
+
+    checked_reset(round + 2);
+
+    // the snapshot bank is zero after reset
+    regs.write(REG_CNT_SEL, 0 * 16 + CNT_RX_GOOD);
+    for (int word = 0; word < 4; word++) expect_read(REG_CNT_DATA0 + 16'(4 * word), 32'h0);
+    if (round == 4) begin
+      for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].backpressure = 0;
+      default_config();
+      learn_stations();
+      check_cell_capacity("after a reset in mid-traffic");
+    end
+    reset_round_traffic();
+  end
+endtask
+
+// Ordered table writes under random traffic: FDB entries move stations and
+// add static ones, VLAN membership shrinks and grows, filters block and
+// unblock streams. The model takes each commit in its merge-order cycle, so
+// every frame around a commit is checked against the tables it must see.
+task automatic test_release_table_churn();
+  int rounds = 40;
+  void'($value$plusargs("frames=%d", rounds));
+  bring_up();
+  learn_stations(1);
+  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].backpressure = 10;
+  regs.table_write(TBL_STREAM_TCAM, 6, stream_entry(mac_of(1), 1, 3, 50));
+  regs.table_write(TBL_STREAM_TCAM, 7, stream_entry(mac_of(2), 1, 4, 51));
+
+  for (int round = 0; round < rounds; round++) begin
+    random_traffic(NUM_PORTS, 900, 1, 30);
+    for (int n = 0; n < 4; n++) begin
+      int from = $urandom_range(NUM_PORTS - 1);
+      send(from, frame_to(from, mac_of(1), $urandom_range(600, 60), 1, 3));
+      send(from, frame_to(from, mac_of(2), $urandom_range(600, 60), 1, 4));
+    end
+    repeat ($urandom_range(400, 50)) @(posedge clk);
+    case ($urandom_range(4))
+      0: begin
+        int station = $urandom_range(NUM_PORTS - 1);
+        int set = gg_model_fdb_set(mac_of(station), 1);
+        int port = $urandom_range(NUM_PORTS - 1);
+        regs.table_write(TBL_FDB, set * 4 + 3, fdb_entry(mac_of(station), 1, 1 << port, 1'b1), 0);
+      end
+      1: regs.table_write(TBL_VLAN, 1, vlan_entry(all_ports_mask & ~(1 << $urandom_range(NUM_PORTS - 1)),
+                                                  all_ports_mask), 0);
+      2: regs.table_write(TBL_VLAN, 1, vlan_entry(all_ports_mask, all_ports_mask & ~(1 << $urandom_range(NUM_PORTS - 1))), 0);
+      3: regs.table_write(TBL_FILTER, 50, filter_entry(-1, $urandom_range(1) ? 0 : 300, $urandom_range(1)), 0);
+      4: regs.table_write(TBL_FILTER, 51, filter_entry(-1, 0, 1'b0), 0);
+    endcase
+    regs.wait_cmd();
+  end
+  drain();
+  $display("commits in the cycle of a frame end or the next: %0d", commits_next_to_frames);
+  check(commits_next_to_frames > 0, "no commit met a frame end");
+endtask
+
+function automatic bit is_release_test(string name);
+  return name inside {"release_drop_leak", "release_flood_all", "release_reset", "release_table_churn"};
+endfunction
+
+task automatic run_release_test(string name);
+  case (name)
+    "release_drop_leak": test_release_drop_leak();
+    "release_flood_all": test_release_flood_all();
+    "release_reset": test_release_reset();
+    "release_table_churn": test_release_table_churn();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
