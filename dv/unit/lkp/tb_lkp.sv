@@ -594,6 +594,14 @@ module tb_lkp;
         if (stim.size() != 0 && stim[$].kind == ITEM_FRAME) push(nop());
         push(frame(port, da, sa, is_tagged, vid, 3'($urandom), drop, direct,
                    $urandom_range(0, 15)));
+
+        // Now and then a tagged frame is followed at once by one to its SA, so
+        // that a forward depends on a learn two cycles ahead whatever the
+        // random numbers of the simulator.
+        if (is_tagged && drop == DROP_NONE && !direct && $urandom_range(0, 1) == 0) begin
+          push(nop());
+          push(frame((port + 1) % NUM_PORTS, sa, macs[$urandom_range(0, 15)], 1'b1, vid, 3'($urandom)));
+        end
       end else if (r < 63) begin
         int port = $urandom_range(0, NUM_PORTS);
         push(cmd(CMD_WRITE, TBL_PORT_IN, port, port_data($urandom_range(0, 1) ? 12'd1 : 12'd7,
