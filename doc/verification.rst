@@ -418,6 +418,10 @@ top_release_table_churn      Forty random commits under tagged random traffic: s
                              entries that move a station, VLAN member and untagged masks, and
                              filters that block a stream above its maximum SDU and unblock it.
                              At least one commit must meet a frame end.
+top_release_learn_fail       Four stations fill the ways of one FDB set and a fifth must fail to
+                             learn. LEARN_FAIL must stay clear for the four, be set for the
+                             fifth and drive ``irq`` while enabled, and stay clear for a station
+                             seen again after the clear. Frames to the fifth station flood.
 ===========================  ====================================================================
 
 Cover points

@@ -106,8 +106,8 @@ task automatic check_cell_capacity(string where);
   bit nobuf_saved = tolerate_nobuf;
   cap_sources = '{NUM_PORTS - 5, NUM_PORTS - 4};
   cap_dests = '{NUM_PORTS - 3, NUM_PORTS - 2, NUM_PORTS - 1};
-  if (!EN_TAS) begin
-    fail("the cell capacity check holds copies with the time-aware gate, which this build lacks");
+  if (!EN_TAS || NUM_PORTS < 6) begin
+    fail("the cell capacity check needs the time-aware gate and five 10 Gb/s ports");
     return;
   end
   foreach (cap_sources[i]) regs.table_write(TBL_BM_ADMIT, cap_sources[i], bm_admit_entry(16383, 1));
@@ -441,8 +441,68 @@ task automatic test_release_table_churn();
   check(commits_next_to_frames > 0, "no commit met a frame end");
 endtask
 
+// Learning into a full FDB set. Four stations fill the ways of one set, and
+// the fifth must fail to learn, set LEARN_FAIL and raise irq while it is
+// enabled. Frames to the fifth station flood, frames to the others do not.
+localparam int IRQ_LEARN_FAIL = 6;
+
+task automatic test_release_learn_fail();
+  longint stations[$];
+  int target_set = -1;
+  int from = 1, other = NUM_PORTS - 5;
+  logic [31:0] status;
+  int count[int];
+  bring_up();
+  learn_stations(1);
+
+  // five addresses that share one set, and no station of learn_stations
+  for (int n = 0; n < 20000 && target_set < 0; n++) begin
+    int set = gg_model_fdb_set(48'h02_00_00_40_00_00 + n, 1);
+    bit taken = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) if (gg_model_fdb_set(mac_of(p), 1) == set) taken = 1'b1;
+    if (taken) continue;
+    if (!count.exists(set)) count[set] = 0;
+    count[set]++;
+    if (count[set] == 5) target_set = set;
+  end
+  check(target_set >= 0, "no five addresses share an FDB set");
+  for (int n = 0; n < 20000 && stations.size() < 5; n++)
+    if (gg_model_fdb_set(48'h02_00_00_40_00_00 + n, 1) == target_set) stations.push_back(48'h02_00_00_40_00_00 + n);
+
+  regs.write(REG_IRQ_STATUS, 32'h7f);
+  regs.write(REG_IRQ_ENABLE, 32'h1 << IRQ_LEARN_FAIL);
+  for (int k = 0; k < 4; k++) send(from, make_frame(48'hff_ff_ff_ff_ff_ff, stations[k], 1, 0, 64, next_tag++));
+  drain();
+  regs.read(REG_IRQ_STATUS, status);
+  check(!status[IRQ_LEARN_FAIL], $sformatf("LEARN_FAIL set after four learns into an empty set, IRQ_STATUS %08h", status));
+  check(irq === 1'b0, "irq high before any learn failed");
+
+  send(from, make_frame(48'hff_ff_ff_ff_ff_ff, stations[4], 1, 0, 64, next_tag++));
+  drain();
+  regs.read(REG_IRQ_STATUS, status);
+  check(status[IRQ_LEARN_FAIL], $sformatf("LEARN_FAIL clear after a learn into a full set, IRQ_STATUS %08h", status));
+  check(irq === 1'b1, "irq low with LEARN_FAIL set and enabled");
+
+  // the model floods to the fifth station and sends the others to their port
+  for (int k = 0; k < 5; k++) send(other, frame_to(other, stations[k], 100, 1));
+  drain();
+
+  // a known station seen again is no learn and sets nothing
+  regs.write(REG_IRQ_STATUS, 32'h1 << IRQ_LEARN_FAIL);
+  regs.read(REG_IRQ_STATUS, status);
+  check(!status[IRQ_LEARN_FAIL], $sformatf("LEARN_FAIL still set after its clear, IRQ_STATUS %08h", status));
+  send(from, make_frame(48'hff_ff_ff_ff_ff_ff, stations[2], 1, 0, 64, next_tag++));
+  drain();
+  regs.read(REG_IRQ_STATUS, status);
+  check(!status[IRQ_LEARN_FAIL], $sformatf("LEARN_FAIL set by a station already learned, IRQ_STATUS %08h", status));
+  repeat (2) @(posedge clk);
+  check(irq === 1'b0, "irq still high after LEARN_FAIL was cleared");
+  regs.write(REG_IRQ_ENABLE, 32'h0);
+endtask
+
 function automatic bit is_release_test(string name);
-  return name inside {"release_drop_leak", "release_flood_all", "release_reset", "release_table_churn"};
+  return name inside {"release_drop_leak", "release_flood_all", "release_reset", "release_table_churn",
+                       "release_learn_fail"};
 endfunction
 
 task automatic run_release_test(string name);
@@ -451,6 +511,7 @@ task automatic run_release_test(string name);
     "release_flood_all": test_release_flood_all();
     "release_reset": test_release_reset();
     "release_table_churn": test_release_table_churn();
+    "release_learn_fail": test_release_learn_fail();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
