@@ -418,6 +418,14 @@ top_release_table_churn      Forty random commits under tagged random traffic: s
                              entries that move a station, VLAN member and untagged masks, and
                              filters that block a stream above its maximum SDU and unblock it.
                              At least one commit must meet a frame end.
+top_release_ingress_share    One 10 Gb/s port floods 128-byte frames into held queues until
+                             admission stops it, then a second one does the same while the first
+                             keeps its cells. Each must hold the cells that the admission rule
+                             of the cell buffer gives it, or one more because the limit trails by
+                             a cycle (1,312 and 880 in the default build, as in the buffer
+                             example). Every other port must then get a 1,500-byte frame
+                             through, and every frame must leave once the gates open. Also at
+                             1,024 cells.
 top_release_learn_fail       Four stations fill the ways of one FDB set and a fifth must fail to
                              learn. LEARN_FAIL must stay clear for the four, be set for the
                              fifth and drive ``irq`` while enabled, and stay clear for a station

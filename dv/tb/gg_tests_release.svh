@@ -500,9 +500,90 @@ task automatic test_release_learn_fail();
   regs.write(REG_IRQ_ENABLE, 32'h0);
 endtask
 
+// Cells a port gets when it floods alone against the admission rule of the
+// buffer, given the cells and unused reserve of every other port. It keeps
+// its two spares from the start and asks for one cell at a time.
+function automatic int admitted_cells(int others_held, int others_unused, int reserve, int shift);
+  int held = 2;
+  forever begin
+    int free_cells = NUM_CELLS - others_held - held;
+    int unused = others_unused + (reserve > held ? reserve - held : 0);
+    int shared = free_cells > unused ? free_cells - unused : 0;
+    if (free_cells > 0 && held < reserve + (shared >> shift)) held++;
+    else return held;
+  end
+endfunction
+
+task automatic rx_good_total(int ports[$], output longint total);
+  longint frames, octets;
+  total = 0;
+  regs.snapshot();
+  foreach (ports[i]) begin
+    regs.port_counter(ports[i], CNT_RX_GOOD, frames, octets);
+    total += frames;
+  end
+endtask
+
+// One port floods 128-byte frames into held queues until admission stops it,
+// then a second one does the same while the first keeps its cells. Each must
+// end with the cells the dynamic threshold gives it (one more is allowed,
+// because the limit trails by a cycle), and every frame must leave once the
+// gates open.
+task automatic test_release_ingress_share();
+  int first = NUM_PORTS - 5, second = NUM_PORTS - 4;
+  int reserve = 16, shift = 1;
+  int expected_first, expected_second;
+  int ports[$];
+  longint held_before, held_after;
+  cap_dests = '{NUM_PORTS - 3, NUM_PORTS - 2, NUM_PORTS - 1};
+  if (!EN_TAS || NUM_PORTS < 6) begin
+    fail("the test holds copies with the time-aware gate and needs five 10 Gb/s ports");
+    return;
+  end
+  bring_up();
+  learn_stations();
+  foreach (cap_dests[i]) regs.table_write(TBL_QM_ADMIT, cap_dests[i], qm_admit_entry(16'hffff, 0, 16'hffff, 0));
+  hold_gates(1'b1);
+  tolerate_nobuf = 1'b1;
+
+  expected_first = admitted_cells(2 * (NUM_PORTS - 1), (NUM_PORTS - 1) * (reserve - 2), reserve, shift);
+  ports = '{first};
+  rx_good_total(ports, held_before);
+  for (int n = 0; n < expected_first + 20; n++) send(first, frame_to(first, mac_of(cap_dests[n % 3]), 128));
+  while (!drivers_idle()) @(posedge clk);
+  repeat (300) @(posedge clk);
+  rx_good_total(ports, held_after);
+  $display("first port alone: %0d one-cell frames held, %0d expected", held_after - held_before, expected_first);
+  check(held_after - held_before inside {expected_first, expected_first + 1},
+        $sformatf("first port alone holds %0d frames, expected %0d", held_after - held_before, expected_first));
+
+  expected_second = admitted_cells(2 * (NUM_PORTS - 2) + int'(held_after - held_before),
+                                   (NUM_PORTS - 2) * (reserve - 2), reserve, shift);
+  ports = '{second};
+  rx_good_total(ports, held_before);
+  for (int n = 0; n < expected_second + 20; n++) send(second, frame_to(second, mac_of(cap_dests[n % 3]), 128));
+  while (!drivers_idle()) @(posedge clk);
+  repeat (300) @(posedge clk);
+  rx_good_total(ports, held_after);
+  $display("second port: %0d one-cell frames held, %0d expected", held_after - held_before, expected_second);
+  check(held_after - held_before inside {expected_second, expected_second + 1},
+        $sformatf("second port holds %0d frames, expected %0d", held_after - held_before, expected_second));
+
+  // every other port still gets a 1,500-byte frame through, within its reserve
+  for (int p = 0; p < NUM_PORTS - 5; p++) send(p, frame_to(p, mac_of((p + 1) % (NUM_PORTS - 5)), 1500));
+  drain();
+  hold_gates(1'b0);
+  drain();
+  begin
+    longint nobuf = 0;
+    for (int p = 0; p < NUM_PORTS - 5; p++) nobuf += gg_model_drops(p, int'(DROP_RX_NOBUF));
+    check(nobuf == 0, $sformatf("%0d frames of the idle ports found no cell", nobuf));
+  end
+endtask
+
 function automatic bit is_release_test(string name);
   return name inside {"release_drop_leak", "release_flood_all", "release_reset", "release_table_churn",
-                       "release_learn_fail"};
+                       "release_learn_fail", "release_ingress_share"};
 endfunction
 
 task automatic run_release_test(string name);
@@ -512,6 +593,7 @@ task automatic run_release_test(string name);
     "release_reset": test_release_reset();
     "release_table_churn": test_release_table_churn();
     "release_learn_fail": test_release_learn_fail();
+    "release_ingress_share": test_release_ingress_share();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
