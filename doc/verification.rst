@@ -403,7 +403,10 @@ top_release_flood_all        Every port sends broadcasts and unicasts of every p
                              rate with 20 % backpressure on every egress port, so frames lose
                              their tail for want of a cell. At least one frame must find no
                              cell, every counter must match, and the capacity check must pass
-                             afterwards. Also at 1,024 cells.
+                             afterwards. The model lets a frame wait up to 4,000 cycles in the
+                             input queue of gg_qm, because a wait behind the discard walker has
+                             no bound, so only the order within each queue stays exact. Also at
+                             1,024 cells.
 top_release_reset            Five resets in mid-traffic: with most ports receiving, with
                              stalled MACs holding frames half sent, one cycle after an ordered
                              table command, during a counter snapshot, and with read data
@@ -431,6 +434,9 @@ top_release_learn_fail       Four stations fill the ways of one FDB set and a fi
                              fifth and drive ``irq`` while enabled, and stay clear for a station
                              seen again after the clear. Frames to the fifth station flood.
 ===========================  ====================================================================
+
+Each of these tests passed with its listed seed and with one other seed. They
+were run alone and with ``top_smoke``, not as part of a full ``make test``.
 
 Cover points
 ------------

@@ -420,7 +420,11 @@ task automatic test_release_table_churn();
       send(from, frame_to(from, mac_of(1), $urandom_range(600, 60), 1, 3));
       send(from, frame_to(from, mac_of(2), $urandom_range(600, 60), 1, 4));
     end
-    repeat ($urandom_range(400, 50)) @(posedge clk);
+
+    // short frames on the fast ports keep frame ends dense around the commit
+    for (int p = NUM_PORTS - 5; p < NUM_PORTS; p++)
+      for (int n = 0; n < 16; n++) send(p, frame_to(p, mac_of((p + 1 + n) % NUM_PORTS), 64, 1, n % 8));
+    repeat ($urandom_range(300, 50)) @(posedge clk);
     case ($urandom_range(4))
       0: begin
         int station = $urandom_range(NUM_PORTS - 1);
