@@ -18,7 +18,7 @@ params_full :=
 params_min := $(MIN_PARAMS)
 
 .PHONY: all check lint elab test mutants synth synth-units synth-run pnr pnr-synth pnr-unit pnr-unit-synth \
-  pnr-layout pnr-signoff pnr-equivalence pnr-gate-list pnr-gate-test pnr-gate-reset pnr-summary clean
+  pnr-part-top pnr-layout pnr-signoff pnr-equivalence pnr-gate-list pnr-gate-test pnr-gate-reset pnr-summary clean
 
 all: check
 
@@ -86,7 +86,7 @@ PNR_NETLIST = $(CURDIR)/$(PNR_DIR)/synth/$(TOP).v
 PNR_KEEP_NETS := rst_n_sync ats_qm_item*
 GATE_SIM_OPTS = $(foreach p,$(PNR_PARAMS),$(SIM_PARAM_OPT)$(p)) $(GATE_SIM_FLAGS)
 
-PNR_UNITS := gg_txsel gg_bm gg_rx gg_tx gg_tb gg_csr gg_ats gg_lkp gg_psfp gg_qm
+PNR_UNITS := gg_qm gg_psfp gg_lkp gg_txsel gg_bm gg_ats gg_csr gg_tb gg_tx gg_rx
 unit_params_gg_rx := PORT_ID=0
 unit_params_gg_tx := PORT_ID=0
 unit_params_gg_txsel := PORT_ID=0 EN_CBS=1 EN_TAS=1
@@ -101,23 +101,44 @@ unit_params_gg_qm := NUM_PORTS=4 NUM_CELLS=1024
 UNIT ?= gg_bm
 UNIT_DIR = $(PNR_DIR)/units/$(UNIT)
 UNIT_NETLIST = $(CURDIR)/$(UNIT_DIR)/synth/$(UNIT).v
-ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The stock flow runs its stages one at a time, also under make -j, because it
+# would otherwise start the GDS merge and the final report on one layout at once.
+ORFS = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) \
   WORK_HOME=$(CURDIR)/$(UNIT_DIR)/orfs NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(UNIT_NETLIST) $(LAYOUT_VARS)
 ORFS_RESULTS = $(UNIT_DIR)/orfs/results/asap7/$(UNIT)/base
 ORFS_REPORTS = $(UNIT_DIR)/orfs/reports/asap7/$(UNIT)/base
 
-pnr: pnr-synth pnr-gate-test pnr-gate-reset
-	failed=""; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
-	done; \
-	python3 syn/pnr_summary.py $(PNR_DIR)/units $(PNR_UNITS); \
-	if [ -n "$$failed" ]; then echo "pnr: failed units:$$failed"; exit 1; fi
+# The release check. Every part writes its own log and exit status, so a
+# failing unit never stops the others, and the summary fails the target when
+# any status is missing or not zero. Units run side by side under make -j,
+# longest first (make -j3 pnr JOBS=2).
+PNR_UNIT_PARTS := $(addprefix pnr-part-,$(PNR_UNITS))
+.PHONY: $(PNR_UNIT_PARTS)
+run_part = $(MAKE) --no-print-directory $(1) > $(2).log 2>&1; echo $$? > $(2).status
+
+pnr: pnr-part-top $(PNR_UNIT_PARTS)
+	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS)
+
+pnr-part-top:
+	rm -rf $(PNR_DIR)/synth $(PNR_DIR)/gate $(PNR_DIR)/pnr-synth.* $(PNR_DIR)/pnr-gate-*
+	mkdir -p $(PNR_DIR)
+	$(call run_part,pnr-synth,$(PNR_DIR)/pnr-synth)
+	if [ "$$(cat $(PNR_DIR)/pnr-synth.status)" = 0 ]; then \
+	  $(call run_part,pnr-gate-test,$(PNR_DIR)/pnr-gate-test); \
+	  $(call run_part,pnr-gate-reset,$(PNR_DIR)/pnr-gate-reset); \
+	fi
+	@echo "pnr: reduced top done"
+
+$(PNR_UNIT_PARTS): pnr-part-%:
+	rm -rf $(PNR_DIR)/units/$*
+	mkdir -p $(PNR_DIR)/units/$*
+	$(call run_part,pnr-unit UNIT=$*,$(PNR_DIR)/units/$*/pnr-unit)
+	@echo "pnr: $* done, exit $$(cat $(PNR_DIR)/units/$*/pnr-unit.status)"
 
 pnr-summary:
-	python3 syn/pnr_summary.py $(PNR_DIR)/units $(PNR_UNITS)
+	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS)
 
 pnr-synth:
 	mkdir -p $(PNR_DIR)/synth
@@ -127,7 +148,12 @@ pnr-synth:
 	  SYNTH_PARAMS='$(PNR_PARAMS)' SYNTH_KEEP_NETS='$(PNR_KEEP_NETS)'
 	python3 syn/timing_summary.py $(PNR_DIR)/synth
 
-pnr-unit: pnr-unit-synth pnr-layout pnr-signoff pnr-equivalence
+# The steps of one unit run in order, also under make -j
+pnr-unit:
+	$(MAKE) --no-print-directory pnr-unit-synth
+	$(MAKE) --no-print-directory pnr-layout
+	$(MAKE) --no-print-directory pnr-signoff
+	$(MAKE) --no-print-directory pnr-equivalence
 
 pnr-unit-synth:
 	mkdir -p $(UNIT_DIR)/synth
