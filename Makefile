@@ -119,7 +119,7 @@ PNR_UNIT_PARTS := $(addprefix pnr-part-,$(PNR_UNITS))
 run_part = $(MAKE) --no-print-directory $(1) > $(2).log 2>&1; echo $$? > $(2).status
 
 pnr: pnr-part-top $(PNR_UNIT_PARTS)
-	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS)
+	$(MAKE) --no-print-directory pnr-summary
 
 pnr-part-top:
 	rm -rf $(PNR_DIR)/synth $(PNR_DIR)/gate $(PNR_DIR)/pnr-synth.* $(PNR_DIR)/pnr-gate-*
@@ -138,7 +138,8 @@ $(PNR_UNIT_PARTS): pnr-part-%:
 	@echo "pnr: $* done, exit $$(cat $(PNR_DIR)/units/$*/pnr-unit.status)"
 
 pnr-summary:
-	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS)
+	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/summary.txt; \
+	  status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
 
 pnr-synth:
 	mkdir -p $(PNR_DIR)/synth
