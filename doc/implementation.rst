@@ -144,14 +144,14 @@ EN_CBS         0
 EN_TAS         0
 =============  ======
 
-This build still has 428,368 cells and 340 macros, ten times what one layout
+This build still has 432,781 cells and 282 macros, ten times what one layout
 run should take. The lookup tables keep their full size in every build. A
 quarter of the cells are flops, and many of the rest are the hold multiplexers
-in front of them, because ASAP7 has no flip-flop with an enable. We therefore synthesize the whole reduced top for
-the gate-level runs and lay out each unit alone, from the same ``syn/config.mk``
-and ``syn/constraints.sdc``. A unit's ports then carry the same 40% budgets as
-the top, which is stricter than the top itself for a grant that answers a request
-in the same cycle.
+in front of them, because ASAP7 has no flip-flop with an enable. We therefore
+synthesize the whole reduced top for the gate-level runs and lay out each unit
+alone, from the same ``syn/config.mk`` and ``syn/constraints.sdc``. A unit's
+ports then carry the same 40% budgets as the top, which is stricter than the
+top itself for a grant that answers a request in the same cycle.
 
 Each unit is laid out with its optional features on, at the reduced sizes. The
 reduced top leaves the credit-based shaper, the time-aware gate and the stream
@@ -200,6 +200,24 @@ models and our macro models, from unknown register values:
   unknown payloads, then runs 6,000 cycles. Every control output (``rx_tready``,
   ``tx_tvalid``, the AXI4-Lite valids and readies, ``irq``) must be known from
   the first edge in reset to the end.
+
+``make pnr`` runs all of this in parts: the reduced top (synthesis, then the
+two gate-level runs) and one part for each unit. Each part starts from an
+empty folder and writes its own log and exit status (``build/pnr/pnr-*.log``
+and ``build/pnr/units/<name>/pnr-unit.log``), so a failing unit never stops
+the others. When every part has ended, ``syn/pnr_summary.py`` prints one
+summary of the top and every unit into ``build/pnr/summary.txt`` and fails the
+target if any part failed, never ended or left a figure of its checks out. The
+parts are independent, so make can run them side by side:
+
+.. code-block:: sh
+
+   make -j3 pnr JOBS=2
+
+This runs three parts at a time with two threads each. The units start
+longest first, so the large layouts of gg_qm, gg_psfp and gg_lkp do not end up
+last. Inside a part the steps stay in order, and the stock flow always runs
+with ``-j1``. A run without ``-j`` takes the parts one after the other.
 
 Macro pins and the routing grid
 -------------------------------
@@ -271,19 +289,28 @@ with 65 ps to spare. Before buffering, 4,727 endpoints miss, the worst by
 then gg_txsel by 369 ps (``close_left_q`` to ``txsel_tx_start_latest``). The
 paths and tables below are from the second run.
 
-The reduced top was last synthesized by ``make pnr`` (pnr-synth) before these
-changes, and its figures were not measured again:
+The reduced top was synthesized again by ``make pnr`` (its part pnr-synth) on
+the RTL with every change of this round:
 
 =========================================  ==========================
-Figure, reduced top                        Value (not rerun)
+Figure, reduced top                        Value
 =========================================  ==========================
-cells                                      428,368
-registers                                  111,976
+cells                                      432,781
+registers                                  112,849
 macros                                     16 fakeram7_256x256,
-                                           324 fakeregfile_128x64
-area                                       199,336
-setup slack by the layout estimate (WC)    +47 ps
+                                           266 fakeregfile_128x64
+area                                       184,010
+setup slack by the layout estimate (WC)    +5 ps
+setup slack before buffering (WC)          -1,663 ps
+endpoints with negative slack before       15,154
+buffering
 =========================================  ==========================
+
+The worst of these paths in the reduced top runs in gg_qm, from ``wait_q``
+(gg_qm_queues.sv:116) to ``head_q`` (gg_qm_queues.sv:253), and gg_qm holds
+12,511 of the endpoints. The layout of gg_qm alone met setup (see Layout of
+the units), so buffering is expected to close it, but the path is for the
+designer of gg_qm to check.
 
 No run needed a longer period for the clock. The layout estimate still misses
 the clock by 13 ps, on a path of gg_txsel that neither change touched. It runs
@@ -481,15 +508,20 @@ edge. The via-in-pin limits changed no count.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-=============================================  ==========================  ============================
+Both runs were part of ``make -j3 pnr JOBS=2`` on the RTL with every change of
+this round, on the netlist of the reduced top above.
+
+=============================================  ==========================  ==============================
 Run                                            Target                      Result
-=============================================  ==========================  ============================
-``top_smoke``, 4 ports, 20 frames, 28 copies   ``make pnr-gate-test``      passed, 1,901 checks, 0 errors
+=============================================  ==========================  ==============================
+``top_smoke``, 4 ports, 20 frames, 28 copies   ``make pnr-gate-test``      passed, 1,929 checks, 0 errors
 reset from unknown state, 6,008 cycles         ``make pnr-gate-reset``     passed, every control output
                                                                            known
-=============================================  ==========================  ============================
+=============================================  ==========================  ==============================
 
-Each run took under two minutes, compilation included.
+Each run took about half a minute, compilation included, when run alone.
+Note that ``top_smoke`` sends no shaped frame, so the eligibility arithmetic of
+gg_ats is not exercised at gate level.
 
 Known issues
 ------------
