@@ -464,16 +464,19 @@ the routed netlist is proved equal to the RTL. gg_lkp misses setup by
 write mask pins of the VLAN table's register files. Since the wrapper packs
 several words into a row, the mask is decoded from the write address and one
 net reaches the mask pins of all ten macros of that table. Before the packing
-the same unit met setup with +797 ps. The proofs of gg_txsel, gg_psfp and gg_qm ran with
-unknown values of the reference taken as free, never as don't-care. The
-earlier rows were proved while the job still took them as don't-care whenever
-the reference held any, as the references of most units do (the default arm
-of a unique case, for example). gg_qm had 72 macros, 149,600 cells and 39,663
-square micrometers in its earlier layout. Without their optional features,
-gg_txsel had 5,229 cells and gg_psfp 68,906. Note that the layouts of gg_txsel
-and gg_psfp are trials of the flow on the feature builds, because the
-time-aware gate and the stream gates are being reworked. ``make pnr`` as a whole, with its synthesis
-of the reduced top and the gate-level runs, was not run again.
+the same unit met setup with +797 ps. gg_qm had 72 macros, 149,600 cells and
+39,663 square micrometers in its earlier layout. Without their optional
+features, gg_txsel had 5,229 cells and gg_psfp 68,906. Note that the layouts of
+gg_txsel and gg_psfp are trials of the flow on the feature builds, because the
+time-aware gate and the stream gates are being reworked.
+
+``make -j3 pnr JOBS=2`` then laid out every unit again on the same RTL and
+gave the same cells, macros, areas, slacks and DRC counts in every row, and
+gg_lkp failed the post-route check on the same setup miss. Every other unit was
+proved equal to its RTL with unknown values of the reference taken as free,
+never as don't-care. The layout times were two to five times those of the
+table, because each unit had two threads and the machine was loaded by other
+jobs (load average 17 to 63). The whole run took 2,369 s.
 
 Before ``syn/macro_place.tcl``, every unit with macros failed in detailed
 routing, and the violations sat on M4 along macro pin edges, as described under
@@ -526,10 +529,10 @@ gg_ats is not exercised at gate level.
 Known issues
 ------------
 
-* The reduced build has 428,368 cells, far above the 40,000 that one layout run
+* The reduced build has 432,781 cells, far above the 40,000 that one layout run
   should take, so no layout of the whole top exists. Even alone, gg_qm, gg_psfp,
-  gg_lkp and gg_ats are above 40,000 cells at the smallest parameters. With its
-  stream gates, gg_psfp alone has 403,237 cells in layout.
+  gg_lkp, gg_ats and gg_txsel (with its shaper and gate) are above 40,000 cells
+  at the smallest parameters.
 * The register files are packed, but they still take 24% of the full-size
   area (140,346 of 580,662 square micrometers). Most of the remaining macros
   hold wide words that fill their rows already (counters, FDB rows, link words
@@ -546,5 +549,6 @@ Known issues
 * In the gate-level runs, bits of ``ats_qm_item`` that synthesis folded to a
   constant read as zero for the shaper monitor. A bit that is really constant
   one would make the monitor fail, not pass.
-* Each unit now passes ``make pnr-unit``, but ``make pnr`` as a whole has not
-  been run since ``syn/macro_place.tcl`` was added.
+* ``make pnr`` fails on gg_lkp alone, whose layout misses setup by 1,635 ps
+  at WC (see Layout of the units). The reduced top, its two gate-level runs and
+  the nine other units pass.
