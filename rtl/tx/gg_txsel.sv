@@ -300,13 +300,17 @@ module gg_txsel
       };
 
   // Judged start. J is the later of now and the estimated end of the frame
-  // on the wire, or now plus the lead on an idle port. We take now and now
-  // plus the lead from registers, a cycle old, to keep the time base out of
-  // the compares. The commit window carries one cycle more, because a commit
-  // made a cycle later than the full lead costs line rate on a loaded port. Each compare against J is made for all three candidates and
-  // picked afterwards, so the registers below see one subtract and a select.
+  // on the wire, or now plus the lead on an idle port. We take now, now plus
+  // the lead and the port state from registers, a cycle old, to keep the time
+  // base and gg_tx out of the compares. The commit window carries one cycle
+  // more, because a commit made a cycle later than the full lead costs line
+  // rate on a loaded port. Each compare against J is made for all three
+  // candidates and picked afterwards, so the registers below see one subtract
+  // and a select.
   gg_etime_t lead_now_q;
   gg_etime_t window_edge_q;
+  logic port_busy_q;
+  gg_etime_t port_end_q;
   logic busy_ahead;
   logic pick_idle;
   logic pick_end;
@@ -317,16 +321,46 @@ module gg_txsel
       now_q         <= '0;
       lead_now_q    <= LEAD_TIME;
       window_edge_q <= LEAD_TIME + CYCLE_TIME;
+      port_busy_q   <= 1'b0;
+      port_end_q    <= '0;
     end else begin
       now_q         <= now_ext;
       lead_now_q    <= now_ext + LEAD_TIME;
       window_edge_q <= now_ext + LEAD_TIME + CYCLE_TIME;
+      port_busy_q   <= tx_txsel_busy;
+      port_end_q    <= tx_txsel_busy_end;
     end
   end
 
-  assign busy_ahead = gg_etime_after(tx_txsel_busy_end, now_q);
-  assign pick_idle  = !tx_txsel_busy;
-  assign pick_end   = tx_txsel_busy && busy_ahead;
+  assign busy_ahead = gg_etime_after(port_end_q, now_q);
+  assign pick_idle  = !port_busy_q;
+  assign pick_end   = port_busy_q && busy_ahead;
+
+  // Wire end. A MAC with a FIFO takes a frame's beats before the frame ahead
+  // of it has left, so the frame goes on the wire at the end of that one, up
+  // to the lead after its first beat. We chain the estimated ends as the wire
+  // sends the frames, and the gate is judged from the later of J and that
+  // end. A drain leaves the wire alone. In the cycle after a start, now_q is
+  // the time of the first beat.
+  gg_etime_t wire_end_q;
+  gg_etime_t wire_sum;
+  logic wire_on_q;
+  logic wire_late;
+
+  assign wire_late = wire_on_q && gg_etime_after(wire_end_q, now_q);
+  assign wire_sum  = tx_txsel_busy_end + wire_end_q - now_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_on_q  <= 1'b0;
+      wire_end_q <= '0;
+    end else if (start_seen_q) begin
+      wire_on_q  <= 1'b1;
+      wire_end_q <= wire_late ? wire_sum : tx_txsel_busy_end;
+    end else if (!wire_late) begin
+      wire_on_q <= 1'b0;
+    end
+  end
 
   function automatic gg_etime_t pick_time(gg_etime_t idle_value, gg_etime_t end_value,
                                           gg_etime_t now_value);
@@ -341,7 +375,7 @@ module gg_txsel
     if (!rst_n) begin
       window_q <= 1'b0;
     end else begin
-      window_q <= !tx_txsel_busy || !gg_etime_after(tx_txsel_busy_end, window_edge_q);
+      window_q <= !port_busy_q || !gg_etime_after(port_end_q, window_edge_q);
     end
   end
 
@@ -350,11 +384,13 @@ module gg_txsel
   logic [NUM_CLASSES-1:0] elig_ok_q;
   logic [NUM_CLASSES-1:0] oversize_q;
   gg_etime_t close_left_q[NUM_CLASSES];
+  gg_etime_t close_wire_q[NUM_CLASSES];
   gg_etime_t close_q[NUM_CLASSES];
   gg_time_t duration_q[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] gates_q;
   logic [NUM_CLASSES-1:0] never_q;
   logic in_entry_q;
+  logic wire_judged_q;
   logic entry_bounded_q;
   logic walk_ok_q;
 
@@ -379,7 +415,7 @@ module gg_txsel
                 elig_in, lead_now_q
             ),
             !gg_etime_after(
-                elig_in, tx_txsel_busy_end
+                elig_in, port_end_q
             ),
             !gg_etime_after(
                 elig_in, now_q)
@@ -393,18 +429,21 @@ module gg_txsel
         if (!rst_n) begin
           duration_q[c]   <= '0;
           close_left_q[c] <= '0;
+          close_wire_q[c] <= '0;
           close_q[c]      <= '0;
         end else begin
           duration_q[c] <= TIME_W'(wire_bytes * tpb_q);
           close_left_q[c] <= pick_time(
-              tas_close[c] - lead_now_q, tas_close[c] - tx_txsel_busy_end, tas_close[c] - now_q
+              tas_close[c] - lead_now_q, tas_close[c] - port_end_q, tas_close[c] - now_q
           );
+          close_wire_q[c] <= tas_close[c] - wire_end_q;
           close_q[c] <= tas_close[c];
         end
       end
     end else begin : g_no_gate
       assign duration_q[c]   = '0;
       assign close_left_q[c] = '0;
+      assign close_wire_q[c] = '0;
       assign close_q[c]      = '0;
 
       logic unused_wire;
@@ -417,6 +456,7 @@ module gg_txsel
       gates_q         <= '0;
       never_q         <= '0;
       in_entry_q      <= 1'b0;
+      wire_judged_q   <= 1'b0;
       entry_bounded_q <= 1'b0;
       walk_ok_q       <= 1'b0;
     end else begin
@@ -427,11 +467,14 @@ module gg_txsel
               tas_entry_end, lead_now_q
           ),
           gg_etime_after(
-              tas_entry_end, tx_txsel_busy_end
+              tas_entry_end, port_end_q
           ),
           gg_etime_after(
               tas_entry_end, now_q)
-      );
+      ) && (!wire_late || gg_etime_after(
+          tas_entry_end, wire_end_q
+      ));
+      wire_judged_q <= wire_late;
       entry_bounded_q <= tas_entry_bounded;
       walk_ok_q <= tas_valid;
     end
@@ -449,7 +492,8 @@ module gg_txsel
 
     // The gate is judged only while J lies in the current entry
     assign fits = never_q[c] || (!close_left_q[c][ETIME_W-1] &&
-        close_left_q[c] >= ETIME_W'(duration_q[c]));
+        close_left_q[c] >= ETIME_W'(duration_q[c]) && (!wire_judged_q ||
+        (!close_wire_q[c][ETIME_W-1] && close_wire_q[c] >= ETIME_W'(duration_q[c]))));
     assign gate_ok[c] = gates_q[c] && (!entry_bounded_q || in_entry_q) && fits;
     assign class_ok[c] = head_q[c].valid && (oversize_q[c] ||
         (elig_ok_q[c] && credit_ok[c] && gate_ok[c]));
@@ -469,20 +513,20 @@ module gg_txsel
 
   // Commit
   logic [GAP_W-1:0] gap_q;
-  logic started_q;
+  logic [1:0] started_q;
   logic commit;
 
-  // J and the credit see a frame's start or drop one cycle after the pending
-  // flag clears, so no commit is made in that cycle
+  // J, the wire end and the credit see a frame's start or drop two cycles
+  // after the pending flag clears, so no commit is made in those cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started_q <= 1'b0;
+      started_q <= '0;
     end else begin
-      started_q <= tx_txsel_started || tx_txsel_dropped;
+      started_q <= {started_q[0], tx_txsel_started || tx_txsel_dropped};
     end
   end
 
-  assign commit = !pending_q && !started_q && tx_txsel_ready && gap_q == GAP_W'(GAP_CYCLES) &&
+  assign commit = !pending_q && started_q == '0 && tx_txsel_ready && gap_q == GAP_W'(GAP_CYCLES) &&
       window_q && walk_ok_q && any_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin

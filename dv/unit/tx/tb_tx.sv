@@ -1011,6 +1011,55 @@ module tb_tx #(
     $display("tas_long_span: %0d class 0 frames of 1518 bytes and %0d class 7 frames sent", n0, n7);
   endtask
 
+  // Frame time in ns on the wire, from the sent length
+  function automatic longint sent_ns(frame_c f);
+    int sent = f.len + (f.untag ? (f.vtag ? -4 : 0) : (f.vtag ? 0 : 4));
+    return longint'(((sent < 60) ? 60 : sent) + 24) * 8000 / rate_mbps;
+  endfunction
+
+  // A 1 Gb/s port whose MAC takes every beat at once. Class 1 frames queue
+  // back to back, so each goes on the wire only when the one before it has
+  // left, up to 24 cycles after its first beat. The frames before each close
+  // must still end in their window on the wire.
+  task automatic test_tas_wire();
+    int gates[2] = '{8'h03, 8'h01};
+    longint intervals[2] = '{20000, 5000};
+    longint base_ns, wire_free = 0, wire_start, wire_end, close;
+    int n = 70, late = 0;
+    set_port(1000);
+    base_ns = ptp_ns_now() + 2000;
+    set_list(gates, intervals, 25000, base_ns);
+    while (ptp_ns_now() < base_ns + 100) @(negedge clk);
+    for (int i = 0; i < n; i++) enqueue(make_frame(1, 95, 0, 1, 0));
+    wait_done(n, 400000);
+
+    // wire model of the port, as a MAC with a deep FIFO sends
+    foreach (sent_q[i]) begin
+      automatic frame_c f = sent_q[i];
+      wire_start = (f.start_ptp_ns > wire_free) ? f.start_ptp_ns : wire_free;
+      if (wire_free > f.start_ptp_ns) late++;
+      wire_end = wire_start + sent_ns(f);
+      wire_free = wire_end;
+      close = close_at(wire_start, f.cls, gates, base_ns, intervals);
+      if (close < 0) begin
+        $error("frame %0d goes on the wire at %0d ns with its gate closed", f.id,
+               wire_start - base_ns);
+        errors++;
+      end else if (wire_end > close) begin
+        $error("frame %0d of %0d bytes ends %0d ns after its gate closes on the wire", f.id, f.len,
+               wire_end - close);
+        errors++;
+      end
+      checks++;
+    end
+    $display("tas_wire: %0d frames sent, %0d dropped, %0d waited on the wire", frames_done,
+             drops_done, late);
+    if (late < n / 2) begin
+      $error("only %0d frames waited on the wire, the case was not reached", late);
+      errors++;
+    end
+  endtask
+
   // The MAC holds the last beat of a class 0 frame past the latest start of
   // the class 0 frame behind it. That frame is dropped and counted, and the
   // port goes on with every class.
@@ -1480,6 +1529,7 @@ module tb_tx #(
       "tas_ptp_rate": test_tas_ptp_rate();
       "tas_swap": test_tas_swap();
       "tas_swap_waiting": test_tas_swap_waiting();
+      "tas_wire": test_tas_wire();
       "free_start": test_free_start();
       default: begin
         $error("unknown test %s", test_name);
