@@ -1,7 +1,7 @@
 // Gate control list engine of the time-aware gate. We run the oper list on
 // gPTP time and show the current entry's state and end time. A config change
 // latches the admin parameters, finds the first cycle boundary of the new
-// schedule after the change (a serial remainder, 64 cycles), fetches its first
+// schedule after the change (a serial remainder, 65 cycles), fetches its first
 // entry and swaps the list banks at that boundary. The list walker shares our
 // read port and gets the cycles that software and our own fetches leave.
 module gg_gcl
@@ -74,6 +74,7 @@ module gg_gcl
 
   typedef enum logic [2:0] {
     CFG_IDLE,
+    CFG_START,
     CFG_DIVIDE,
     CFG_FINISH,
     CFG_FETCH,
@@ -136,6 +137,7 @@ module gg_gcl
   logic admin_valid;
   logic [NS_W-1:0] change_from;
   logic [NS_W-1:0] base_lead;
+  logic base_ahead;
   logic [INTERVAL_W:0] remainder_shift;
   logic [INTERVAL_W:0] remainder_next;
   logic advance;
@@ -195,7 +197,8 @@ module gg_gcl
   assign admin_valid = admin_enable && admin_cycle_time != '0 && admin_length != '0 &&
       admin_length <= LENGTH_W'(DEPTH);
   assign change_from = now_q + CHANGE_LEAD;
-  assign base_lead = admin_base_time - change_from;
+  assign base_lead = change_time_q - pend_from_q;
+  assign base_ahead = base_lead != '0 && !base_lead[NS_W-1];
   assign remainder_shift = {remainder_q[INTERVAL_W-1:0], dividend_q[NS_W-1]};
   assign remainder_next = (remainder_shift >= {1'b0, pend_cycle_time_q}) ?
       remainder_shift - {1'b0, pend_cycle_time_q} : remainder_shift;
@@ -219,19 +222,18 @@ module gg_gcl
       pend_cycle_time_q <= admin_cycle_time;
       pend_length_q <= admin_length;
       pend_from_q <= change_from;
-      dividend_q <= change_from - admin_base_time;
       remainder_q <= '0;
       step_q <= '0;
       change_time_q <= admin_base_time;
-      if (!admin_valid) begin
-        cfg_state_q <= CFG_IDLE;
-      end else if (base_lead != '0 && !base_lead[NS_W-1]) begin
-        cfg_state_q <= CFG_FETCH;
-      end else begin
-        cfg_state_q <= CFG_DIVIDE;
-      end
+      cfg_state_q <= admin_valid ? CFG_START : CFG_IDLE;
     end else begin
       case (cfg_state_q)
+        // The base is compared a cycle after the change, because the admin
+        // parameters come straight from the command bus
+        CFG_START: begin
+          dividend_q  <= pend_from_q - change_time_q;
+          cfg_state_q <= base_ahead ? CFG_FETCH : CFG_DIVIDE;
+        end
         CFG_DIVIDE: begin
           remainder_q <= remainder_next;
           dividend_q <= dividend_q << 1;
