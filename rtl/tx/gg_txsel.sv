@@ -55,6 +55,10 @@ module gg_txsel
   localparam logic [31:0] BYTE_NS = 32'(8000) << TIME_FRAC_W;
   localparam int DIV_CNT_W = $clog2(DIV_W + 1);
   localparam logic [TPB_W-1:0] TPB_RESET = TPB_W'(52429);
+  localparam int TPB_DROP_W = 8;
+  localparam int TPB_COARSE_W = TPB_W - TPB_DROP_W;
+  localparam logic [TPB_COARSE_W-1:0] TPB_COARSE_RESET =
+      TPB_COARSE_W'((32'(TPB_RESET) + 32'((1 << TPB_DROP_W) - 1)) >> TPB_DROP_W);
 
   gg_etime_t now_ext;
   gg_etime_t now_q;
@@ -68,6 +72,9 @@ module gg_txsel
   logic [DIV_W-2:0] div_quot_q;
   logic [16:0] div_diff;
   logic [TPB_W-1:0] tpb_q;
+  logic [TPB_W-1:0] tpb_next_q;
+  logic tpb_load_q;
+  logic [TPB_COARSE_W-1:0] tpb_coarse_q;
   logic [16:0] div_shift;
   logic div_ge;
   logic rate_write;
@@ -87,7 +94,7 @@ module gg_txsel
       div_rate_q <= '0;
       div_rem_q  <= '0;
       div_quot_q <= '0;
-      tpb_q      <= TPB_RESET;
+      tpb_next_q <= TPB_RESET;
     end else if (rate_write) begin
       div_busy_q <= 1'b1;
       div_bit_q  <= DIV_CNT_W'(DIV_W - 1);
@@ -101,11 +108,34 @@ module gg_txsel
       if (div_bit_q == '0) begin
         div_busy_q <= 1'b0;
         if (|div_quot_q[DIV_W-2:TPB_W-1]) begin
-          tpb_q <= '1;
+          tpb_next_q <= '1;
         end else begin
-          tpb_q <= TPB_W'({div_quot_q[DIV_W-2:0], div_ge}) +
+          tpb_next_q <= TPB_W'({div_quot_q[DIV_W-2:0], div_ge}) +
               TPB_W'((div_ge ? div_diff : div_shift) != '0);
         end
+      end
+    end
+  end
+
+  // The guard band multiplies by the time per byte rounded up to 8 fraction
+  // bits, which shortens the multiplier on the head path. It overstates a
+  // 1,522-byte frame by at most 6 ns. Both values are loaded a cycle after
+  // the division, so they change together.
+  logic [TPB_COARSE_W:0] tpb_coarse_next;
+
+  assign tpb_coarse_next = (TPB_COARSE_W + 1)'(tpb_next_q[TPB_W-1:TPB_DROP_W]) +
+      (TPB_COARSE_W + 1)'(tpb_next_q[TPB_DROP_W-1:0] != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tpb_load_q   <= 1'b0;
+      tpb_q        <= TPB_RESET;
+      tpb_coarse_q <= TPB_COARSE_RESET;
+    end else begin
+      tpb_load_q <= div_busy_q && div_bit_q == '0 && !rate_write;
+      if (tpb_load_q) begin
+        tpb_q        <= tpb_next_q;
+        tpb_coarse_q <= tpb_coarse_next[TPB_COARSE_W] ? '1 : tpb_coarse_next[TPB_COARSE_W-1:0];
       end
     end
   end
@@ -397,6 +427,8 @@ module gg_txsel
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_judge
     gg_len_t len_in;
     logic [LEN_W:0] wire_bytes;
+    logic [LEN_W+TPB_COARSE_W:0] duration_product;
+    gg_time_t duration_in;
     gg_etime_t elig_in;
 
     assign len_in = qm_txsel_head[c].len;
@@ -404,6 +436,8 @@ module gg_txsel
     assign wire_bytes = ((len_in < LEN_W'(MIN_WIRE_BYTES - TAG_BYTES)) ?
         (LEN_W + 1)'(MIN_WIRE_BYTES) : (LEN_W + 1)'(len_in) + (LEN_W + 1)'(TAG_BYTES)) +
         (LEN_W + 1)'(OVERHEAD_BYTES);
+    assign duration_product = wire_bytes * tpb_coarse_q;
+    assign duration_in = TIME_W'({duration_product, TPB_DROP_W'(0)});
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -432,7 +466,7 @@ module gg_txsel
           close_wire_q[c] <= '0;
           close_q[c]      <= '0;
         end else begin
-          duration_q[c] <= TIME_W'(wire_bytes * tpb_q);
+          duration_q[c] <= duration_in;
           close_left_q[c] <= pick_time(
               tas_close[c] - lead_now_q, tas_close[c] - port_end_q, tas_close[c] - now_q
           );
@@ -446,8 +480,8 @@ module gg_txsel
       assign close_wire_q[c] = '0;
       assign close_q[c]      = '0;
 
-      logic unused_wire;
-      assign unused_wire = ^wire_bytes;
+      logic unused_duration;
+      assign unused_duration = ^duration_in;
     end
   end
 
