@@ -217,3 +217,17 @@ class 7 open in entries 1 and 3.
        Before the swap is placed the cut lies at the earliest possible swap.
        Software writes a change at least one frame time before its swap.
      - top_tas_admin_swap; tx_tas_swap_waiting.
+   * - DR-19
+     - The MAC takes every beat at once, and class 1 frames of 95 bytes queue
+       back to back on the 1 Gb/s port. Each first beat is accepted before
+       the frame ahead has left the wire, and the estimated end is counted
+       from that beat, so the wire falls behind the estimates by some cycles
+       per frame. The last frame before the class 1 close fits its gate by
+       the estimate but ends 527 ns after the close on the wire.
+     - wrong result
+     - The selector keeps the wire end of the frames it has started, each
+       one starting at the later of its first beat and the wire end of the
+       one ahead, and judges the gate from the later of J and that wire end.
+       The next commit waits three cycles after a start, so the wire end is
+       known when it is judged.
+     - tx_tas_wire; top_random_classes_i2048 under ``make coverage``.

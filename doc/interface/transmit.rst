@@ -23,8 +23,9 @@ A class qualifies when all of these hold at J:
 * its shaper credit, projected to J, is not negative (when the shaper is
   built and enabled for the class);
 * its gate is open and the frame ends no later than the time at which the
-  gate next closes (when the time-aware gate is built and running, see
-  below);
+  gate next closes, counted from J or from the wire end of the frames ahead
+  of it if that is later (when the time-aware gate is built and running, see
+  Guard band);
 * its length is within the maximum SDU of its class.
 
 The highest qualifying class wins and its head is dequeued at once. A head
@@ -40,7 +41,7 @@ A dequeue is committed only in a cycle in which:
 * the port is idle, or the estimated end of the frame on the wire is at most
   the lead ahead of now;
 * at least QM_HEAD_LAT + 2 cycles have passed since the previous dequeue of
-  the port, and no frame started or was dropped in the previous cycle;
+  the port, and no frame started or was dropped in the previous two cycles;
 * the gate list walk of the current entry is complete (while a list runs).
 
 A head therefore stays in gg_qm until at most 24 cycles before its start, and
@@ -123,9 +124,9 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
      - 1 cycle
    * - Lead of the dequeue. In a commit in cycle C, J is now of cycle C - 2
        plus 24 cycles on an idle port, or the estimated end of the frame on
-       the wire as seen in C - 1 (or now of C - 2 when that end has passed).
+       the wire as seen in C - 2 (or now of C - 2 when that end has passed).
      - J at most 22 cycles after now of the commit cycle on an idle port
-   * - Earliest commit after a frame. The next commit is no earlier than two
+   * - Earliest commit after a frame. The next commit is no earlier than three
        cycles after the previous frame's first beat is accepted or its drop
        starts, QM_HEAD_LAT + 2 = 6 cycles after the previous commit, and the
        cycle C in which its estimated end is at most now(C - 2) + 25 cycles.
@@ -184,11 +185,13 @@ The frame time is (max(L, 60) + 24) bytes at the port rate, which covers the
 FCS, preamble and inter-frame gap. The selector takes the time per byte from
 the rate_mbps field of the port's TBL_PORT_OUT entry. A write to that entry
 starts a serial division of 8,000 × 2^16 by the rate, rounded up, which takes
-30 cycles. After reset the selector assumes 10,000 Mb/s (0.8 ns per byte), so
+31 cycles. After reset the selector assumes 10,000 Mb/s (0.8 ns per byte), so
 software must write TBL_PORT_OUT for every port before traffic. Rates below
 2 Mb/s saturate the time per byte. For the guard band the selector uses the
-received length plus 4 bytes, because a tag may be added. gg_tx uses the exact
-sent length for the estimated end.
+received length plus 4 bytes, because a tag may be added, and the time per
+byte rounded up to 8 fraction bits, which keeps the multiplier short and adds
+at most 6 ns to a 1,522-byte frame. gg_tx uses the exact sent length and time
+per byte for the estimated end.
 
 Credit-based shaper
 -------------------
@@ -281,6 +284,26 @@ four and class 7 in entries 1 and 3 only. Class 0 never closes, so a
 boundaries. A class 7 frame committed 3 us into entry 1 must end by the end
 of entry 1, 5 us later, so class 7 takes frames up to 600 bytes at that
 point.
+
+A MAC with a deep FIFO takes the beats of a frame as fast as we offer them,
+so the next frame's first beat can be accepted up to the lead before the frame
+ahead of it has left the wire. That frame then goes on the wire only at the
+wire end of the one ahead, and a chain of such frames drifts later on the wire
+than their first beats. The selector therefore keeps the wire end of the
+frames it has started, as the wire sends them. On each first beat accepted at
+local time t, the wire end becomes the later of t and the previous wire end,
+plus the frame time that gg_tx reports in tx_txsel_busy_end. A drop leaves the
+wire end alone. The gate is judged from the later of J and the wire end, and
+the entry test (J before the end of the current entry) applies to both.
+
+For example, a 1 Gb/s port sends 95-byte class 1 frames back to back to a MAC
+that takes every beat at once. Each first beat is accepted some cycles before
+the estimated end of the frame ahead, and the wire falls further behind the
+beats with every frame. Once it runs 600 ns behind, a class 1 frame whose
+first beat would be accepted 900 ns before its gate closes does not fit,
+because it would go on the wire 300 ns before the close and needs 952 ns.
+The latest start that gg_tx checks stays as it is, because a frame that starts
+after the wire end goes on the wire with its first beat.
 
 To find the close times without searching the list, a walker (gg_txsel_walk)
 runs one entry ahead. It keeps no list of its own. It reads the oper bank of
@@ -630,9 +653,6 @@ Selector to transmit path signals
      - to gg_txsel
      - a frame is on the wire by estimate or still being taken, or a dropped
        copy drains
-   * - tx_txsel_busy_drain
-     - to gg_txsel
-     - the port is busy with a drain, which charges no credit
    * - tx_txsel_busy_class
      - to gg_txsel
      - class of that frame
