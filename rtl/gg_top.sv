@@ -139,7 +139,6 @@ module gg_top
   logic [NUM_PORTS-1:0] tx_txsel_started;
   logic [NUM_PORTS-1:0] tx_txsel_dropped;
   logic [NUM_PORTS-1:0] tx_txsel_busy;
-  logic [NUM_PORTS-1:0] tx_txsel_busy_drain;
   gg_class_t [NUM_PORTS-1:0] tx_txsel_busy_class;
   gg_etime_t [NUM_PORTS-1:0] tx_txsel_busy_end;
   logic [NUM_PORTS-1:0] tx_bm_rd_req;
@@ -446,7 +445,6 @@ module gg_top
         .tx_txsel_started    (tx_txsel_started[p]),
         .tx_txsel_dropped    (tx_txsel_dropped[p]),
         .tx_txsel_busy       (tx_txsel_busy[p]),
-        .tx_txsel_busy_drain (tx_txsel_busy_drain[p]),
         .tx_txsel_busy_class (tx_txsel_busy_class[p]),
         .tx_txsel_busy_end   (tx_txsel_busy_end[p]),
         .txsel_tx_start_valid(txsel_tx_start_valid[p]),
@@ -482,7 +480,6 @@ module gg_top
         .tx_txsel_started    (tx_txsel_started[p]),
         .tx_txsel_dropped    (tx_txsel_dropped[p]),
         .tx_txsel_busy       (tx_txsel_busy[p]),
-        .tx_txsel_busy_drain (tx_txsel_busy_drain[p]),
         .tx_txsel_busy_class (tx_txsel_busy_class[p]),
         .tx_txsel_busy_end   (tx_txsel_busy_end[p]),
         .tx_qm_release_valid (tx_qm_release_valid[p]),

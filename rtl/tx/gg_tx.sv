@@ -39,7 +39,6 @@ module gg_tx
     output logic                  tx_txsel_started,
     output logic                  tx_txsel_dropped,
     output logic                  tx_txsel_busy,
-    output logic                  tx_txsel_busy_drain,
     output gg_class_t             tx_txsel_busy_class,
     output gg_etime_t             tx_txsel_busy_end,
 
@@ -463,7 +462,6 @@ module gg_tx
   logic drain_first;
   logic in_frame_q;
   logic busy_q;
-  logic busy_drain_q;
   gg_class_t busy_class_q;
   gg_etime_t busy_end_q;
   gg_time_t drain_time;
@@ -492,14 +490,12 @@ module gg_tx
     if (!rst_n) begin
       in_frame_q   <= 1'b0;
       busy_q       <= 1'b0;
-      busy_drain_q <= 1'b0;
       busy_class_q <= '0;
       busy_end_q   <= '0;
     end else begin
       if (first_accept || drain_first) begin
         in_frame_q   <= !last_accept;
         busy_q       <= 1'b1;
-        busy_drain_q <= drain_first;
         busy_class_q <= frame_head.tclass;
         busy_end_q   <= now_ext + ETIME_W'(drain_first ? drain_time : frame_head.duration);
       end else begin
@@ -508,14 +504,12 @@ module gg_tx
         end
         if (busy_q && !in_frame_q && !gg_etime_after(busy_end_q, now_ext)) begin
           busy_q <= 1'b0;
-          busy_drain_q <= 1'b0;
         end
       end
     end
   end
 
   assign tx_txsel_busy = busy_q;
-  assign tx_txsel_busy_drain = busy_drain_q;
   assign tx_txsel_busy_class = busy_class_q;
   assign tx_txsel_busy_end = busy_end_q;
 

@@ -31,7 +31,6 @@ module gg_txsel
     input  logic                  tx_txsel_started,
     input  logic                  tx_txsel_dropped,
     input  logic                  tx_txsel_busy,
-    input  logic                  tx_txsel_busy_drain,
     input  gg_class_t             tx_txsel_busy_class,
     input  gg_etime_t             tx_txsel_busy_end,
     output logic                  txsel_tx_start_valid,
@@ -170,7 +169,6 @@ module gg_txsel
   logic start_seen_q;
   logic [NUM_CLASSES-1:0] charge_on_q;
   logic [NUM_CLASSES-1:0] charge_left;
-  logic unused_drain;
   gg_etime_t charge_end_q[NUM_CLASSES];
   gg_rsp_t cbs_csr_rsp;
 
@@ -207,7 +205,7 @@ module gg_txsel
 
   // A class is charged from the cycle after its first beat to its estimated
   // end, also when the next frame starts before that end. Drains never start
-  // a charge, so the port's drain flag is not needed here.
+  // a charge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_seen_q <= 1'b0;
@@ -215,8 +213,6 @@ module gg_txsel
       start_seen_q <= tx_txsel_started;
     end
   end
-
-  assign unused_drain = tx_txsel_busy_drain;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_charge
     always_ff @(posedge clk or negedge rst_n) begin

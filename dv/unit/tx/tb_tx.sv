@@ -60,7 +60,7 @@ module tb_tx #(
   logic start_valid, start_drop, start_bounded;
   gg_etime_t start_time, start_latest;
   logic [TPB_W-1:0] tpb;
-  logic tx_ready, tx_started, tx_dropped, tx_busy, tx_busy_drain;
+  logic tx_ready, tx_started, tx_dropped, tx_busy;
   gg_class_t tx_busy_class;
   gg_etime_t tx_busy_end;
   logic release_valid;
@@ -98,7 +98,6 @@ module tb_tx #(
       .tx_txsel_started      (tx_started),
       .tx_txsel_dropped      (tx_dropped),
       .tx_txsel_busy         (tx_busy),
-      .tx_txsel_busy_drain   (tx_busy_drain),
       .tx_txsel_busy_class   (tx_busy_class),
       .tx_txsel_busy_end     (tx_busy_end),
       .txsel_tx_start_valid  (start_valid),
@@ -133,7 +132,6 @@ module tb_tx #(
       .tx_txsel_started      (tx_started),
       .tx_txsel_dropped      (tx_dropped),
       .tx_txsel_busy         (tx_busy),
-      .tx_txsel_busy_drain   (tx_busy_drain),
       .tx_txsel_busy_class   (tx_busy_class),
       .tx_txsel_busy_end     (tx_busy_end),
       .tx_qm_release_valid   (release_valid),
