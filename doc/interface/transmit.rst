@@ -60,7 +60,8 @@ same way. A class 7 head that appears after X was committed waits for X.
 Start window
 ~~~~~~~~~~~~
 
-With each dequeue the selector sends gg_tx a start window:
+With each dequeue the selector sends gg_tx a start window, in the cycle after
+txsel_qm_deq_valid:
 
 * not before: the head's E;
 * latest start: the time at which the class's gate next closes, minus the
@@ -624,7 +625,7 @@ Selector to transmit path signals
      - Meaning
    * - txsel_tx_start_valid
      - to gg_tx
-     - one cycle per dequeue
+     - one cycle per dequeue, the cycle after txsel_qm_deq_valid
    * - txsel_tx_start_drop
      - to gg_tx
      - the copy is above its maximum SDU and is dropped

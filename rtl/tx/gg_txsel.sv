@@ -513,7 +513,6 @@ module gg_txsel
   // Qualify and pick by strict priority
   logic [NUM_CLASSES-1:0] class_ok;
   logic [NUM_CLASSES-1:0] gate_ok;
-  gg_etime_t latest[NUM_CLASSES];
   gg_class_t winner;
   logic any_ok;
 
@@ -527,7 +526,6 @@ module gg_txsel
     assign gate_ok[c] = gates_q[c] && (!entry_bounded_q || in_entry_q) && fits;
     assign class_ok[c] = head_q[c].valid && (oversize_q[c] ||
         (elig_ok_q[c] && credit_ok[c] && gate_ok[c]));
-    assign latest[c] = close_q[c] - ETIME_W'(duration_q[c]);
   end
 
   always_comb begin
@@ -583,22 +581,60 @@ module gg_txsel
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      txsel_qm_deq_valid     <= 1'b0;
-      txsel_qm_deq           <= '0;
+      txsel_qm_deq_valid <= 1'b0;
+      txsel_qm_deq       <= '0;
+    end else begin
+      txsel_qm_deq_valid <= commit;
+      if (commit) begin
+        txsel_qm_deq <= '{tclass: winner, shaped_queue: head_q[winner].shaped_queue};
+      end
+    end
+  end
+
+  // Start window. The latest start is formed in the cycle after the commit,
+  // to keep the subtract off the priority pick, so the window reaches gg_tx
+  // one cycle after the dequeue. The copy comes from gg_qm later still.
+  logic start_pending_q;
+  logic start_drop_q;
+  gg_etime_t start_time_q;
+  logic start_bounded_q;
+  gg_etime_t start_close_q;
+  gg_time_t start_duration_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_pending_q  <= 1'b0;
+      start_drop_q     <= 1'b0;
+      start_time_q     <= '0;
+      start_bounded_q  <= 1'b0;
+      start_close_q    <= '0;
+      start_duration_q <= '0;
+    end else begin
+      start_pending_q <= commit;
+      if (commit) begin
+        start_drop_q     <= oversize_q[winner];
+        start_time_q     <= head_q[winner].elig;
+        start_bounded_q  <= !never_q[winner];
+        start_close_q    <= close_q[winner];
+        start_duration_q <= duration_q[winner];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       txsel_tx_start_valid   <= 1'b0;
       txsel_tx_start_drop    <= 1'b0;
       txsel_tx_start_time    <= '0;
       txsel_tx_start_bounded <= 1'b0;
       txsel_tx_start_latest  <= '0;
     end else begin
-      txsel_qm_deq_valid   <= commit;
-      txsel_tx_start_valid <= commit;
-      if (commit) begin
-        txsel_qm_deq           <= '{tclass: winner, shaped_queue: head_q[winner].shaped_queue};
-        txsel_tx_start_drop    <= oversize_q[winner];
-        txsel_tx_start_time    <= head_q[winner].elig;
-        txsel_tx_start_bounded <= !never_q[winner];
-        txsel_tx_start_latest  <= latest[winner];
+      txsel_tx_start_valid <= start_pending_q;
+      if (start_pending_q) begin
+        txsel_tx_start_drop    <= start_drop_q;
+        txsel_tx_start_time    <= start_time_q;
+        txsel_tx_start_bounded <= start_bounded_q;
+        txsel_tx_start_latest  <= start_close_q - ETIME_W'(start_duration_q);
       end
     end
   end

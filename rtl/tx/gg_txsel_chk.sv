@@ -37,10 +37,14 @@ module gg_txsel_chk
   // Heads as the commit saw them
   gg_head_t [NUM_CLASSES-1:0] head_d1_q;
   gg_head_t [NUM_CLASSES-1:0] head_d2_q;
+  gg_head_t [NUM_CLASSES-1:0] head_d3_q;
+  gg_class_t deq_class_q;
 
   always_ff @(posedge clk) begin
-    head_d1_q <= qm_txsel_head;
-    head_d2_q <= head_d1_q;
+    head_d1_q   <= qm_txsel_head;
+    head_d2_q   <= head_d1_q;
+    head_d3_q   <= head_d2_q;
+    deq_class_q <= deq_class;
   end
 
   // Dequeues
@@ -55,14 +59,18 @@ module gg_txsel_chk
   assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> head_d2_q[deq_class].valid);
   a_deq_start :
   assert property (@(posedge clk) disable iff (!active_q)
-      txsel_qm_deq_valid == txsel_tx_start_valid);
+      txsel_qm_deq_valid |=> txsel_tx_start_valid);
+  a_start_deq :
+  assert property (@(posedge clk) disable iff (!active_q) txsel_tx_start_valid |-> $past(
+      txsel_qm_deq_valid
+  ));
   a_deq_idle :
   assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> !$past(pending_q));
 
   // Start windows
   a_start_after_elig :
-  assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> !gg_etime_after(
-      head_d2_q[deq_class].elig, txsel_tx_start_time
+  assert property (@(posedge clk) disable iff (!active_q) txsel_tx_start_valid |-> !gg_etime_after(
+      head_d3_q[deq_class_q].elig, txsel_tx_start_time
   ));
   a_window_order :
   assert property (@(posedge clk) disable iff (!active_q)
