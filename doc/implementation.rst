@@ -418,7 +418,7 @@ with the stream gates.
 ========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
 Unit      Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  Layout  Equivalence
 ========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
-gg_txsel  46,359   1       6,983   +113 ps    +11 ps   +971 ps    +10 ps   0    159 s   proved
+gg_txsel  46,847   1       7,172   +115 ps    +20 ps   +976 ps    +10 ps   0    191 s   proved
 gg_rx     18,981   0       2,592   +275 ps    +26 ps   +411 ps    +14 ps   0    28 s    proved
 gg_tx     26,245   0       3,574   +317 ps    +20 ps   +484 ps    +12 ps   0    46 s    proved
 gg_tb     23,653   0       3,248   +250 ps    +16 ps   +1,053 ps  +9 ps    0    47 s    proved
