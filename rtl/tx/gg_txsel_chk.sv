@@ -15,6 +15,8 @@ module gg_txsel_chk
     input logic                        txsel_tx_start_bounded,
     input gg_etime_t                   txsel_tx_start_latest,
     input logic                        pending_q,
+    input logic                        wire_on_q,
+    input gg_etime_t                   wire_end_q,
     input logic                        tx_txsel_started,
     input logic                        tx_txsel_dropped,
     input logic                        tas_walk_late
@@ -77,6 +79,13 @@ module gg_txsel_chk
       txsel_tx_start_valid && txsel_tx_start_bounded && !txsel_tx_start_drop |-> !gg_etime_after(
       txsel_tx_start_time, txsel_tx_start_latest
   ));
+  // A bounded frame must fit its gate from the wire end of the frames ahead
+  a_wire_latest :
+  assert property (@(posedge clk) disable iff (!active_q)
+      txsel_tx_start_valid && txsel_tx_start_bounded && !txsel_tx_start_drop && wire_on_q |->
+      !gg_etime_after(
+      wire_end_q, txsel_tx_start_latest
+  ));
   a_start_or_drop :
   assert property (@(posedge clk) disable iff (!active_q) !(tx_txsel_started && tx_txsel_dropped));
   a_end_pending :
@@ -103,6 +112,8 @@ bind gg_txsel gg_txsel_chk u_gg_txsel_chk (
     .txsel_tx_start_bounded(txsel_tx_start_bounded),
     .txsel_tx_start_latest (txsel_tx_start_latest),
     .pending_q             (pending_q),
+    .wire_on_q             (wire_on_q),
+    .wire_end_q            (wire_end_q),
     .tx_txsel_started      (tx_txsel_started),
     .tx_txsel_dropped      (tx_txsel_dropped),
     .tas_walk_late         (tas_walk_late)
