@@ -31,7 +31,6 @@ module gg_txsel
     input  logic                  tx_txsel_started,
     input  logic                  tx_txsel_dropped,
     input  logic                  tx_txsel_busy,
-    input  logic                  tx_txsel_busy_drain,
     input  gg_class_t             tx_txsel_busy_class,
     input  gg_etime_t             tx_txsel_busy_end,
     output logic                  txsel_tx_start_valid,
@@ -55,6 +54,10 @@ module gg_txsel
   localparam logic [31:0] BYTE_NS = 32'(8000) << TIME_FRAC_W;
   localparam int DIV_CNT_W = $clog2(DIV_W + 1);
   localparam logic [TPB_W-1:0] TPB_RESET = TPB_W'(52429);
+  localparam int TPB_DROP_W = 8;
+  localparam int TPB_COARSE_W = TPB_W - TPB_DROP_W;
+  localparam logic [TPB_COARSE_W-1:0] TPB_COARSE_RESET =
+      TPB_COARSE_W'((32'(TPB_RESET) + 32'((1 << TPB_DROP_W) - 1)) >> TPB_DROP_W);
 
   gg_etime_t now_ext;
   gg_etime_t now_q;
@@ -68,6 +71,9 @@ module gg_txsel
   logic [DIV_W-2:0] div_quot_q;
   logic [16:0] div_diff;
   logic [TPB_W-1:0] tpb_q;
+  logic [TPB_W-1:0] tpb_next_q;
+  logic tpb_load_q;
+  logic [TPB_COARSE_W-1:0] tpb_coarse_q;
   logic [16:0] div_shift;
   logic div_ge;
   logic rate_write;
@@ -87,7 +93,7 @@ module gg_txsel
       div_rate_q <= '0;
       div_rem_q  <= '0;
       div_quot_q <= '0;
-      tpb_q      <= TPB_RESET;
+      tpb_next_q <= TPB_RESET;
     end else if (rate_write) begin
       div_busy_q <= 1'b1;
       div_bit_q  <= DIV_CNT_W'(DIV_W - 1);
@@ -101,11 +107,34 @@ module gg_txsel
       if (div_bit_q == '0) begin
         div_busy_q <= 1'b0;
         if (|div_quot_q[DIV_W-2:TPB_W-1]) begin
-          tpb_q <= '1;
+          tpb_next_q <= '1;
         end else begin
-          tpb_q <= TPB_W'({div_quot_q[DIV_W-2:0], div_ge}) +
+          tpb_next_q <= TPB_W'({div_quot_q[DIV_W-2:0], div_ge}) +
               TPB_W'((div_ge ? div_diff : div_shift) != '0);
         end
+      end
+    end
+  end
+
+  // The guard band multiplies by the time per byte rounded up to 8 fraction
+  // bits, which shortens the multiplier on the head path. It overstates a
+  // 1,522-byte frame by at most 6 ns. Both values are loaded a cycle after
+  // the division, so they change together.
+  logic [TPB_COARSE_W:0] tpb_coarse_next;
+
+  assign tpb_coarse_next = (TPB_COARSE_W + 1)'(tpb_next_q[TPB_W-1:TPB_DROP_W]) +
+      (TPB_COARSE_W + 1)'(tpb_next_q[TPB_DROP_W-1:0] != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tpb_load_q   <= 1'b0;
+      tpb_q        <= TPB_RESET;
+      tpb_coarse_q <= TPB_COARSE_RESET;
+    end else begin
+      tpb_load_q <= div_busy_q && div_bit_q == '0 && !rate_write;
+      if (tpb_load_q) begin
+        tpb_q        <= tpb_next_q;
+        tpb_coarse_q <= tpb_coarse_next[TPB_COARSE_W] ? '1 : tpb_coarse_next[TPB_COARSE_W-1:0];
       end
     end
   end
@@ -140,7 +169,6 @@ module gg_txsel
   logic start_seen_q;
   logic [NUM_CLASSES-1:0] charge_on_q;
   logic [NUM_CLASSES-1:0] charge_left;
-  logic unused_drain;
   gg_etime_t charge_end_q[NUM_CLASSES];
   gg_rsp_t cbs_csr_rsp;
 
@@ -177,7 +205,7 @@ module gg_txsel
 
   // A class is charged from the cycle after its first beat to its estimated
   // end, also when the next frame starts before that end. Drains never start
-  // a charge, so the port's drain flag is not needed here.
+  // a charge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_seen_q <= 1'b0;
@@ -185,8 +213,6 @@ module gg_txsel
       start_seen_q <= tx_txsel_started;
     end
   end
-
-  assign unused_drain = tx_txsel_busy_drain;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_charge
     always_ff @(posedge clk or negedge rst_n) begin
@@ -300,13 +326,17 @@ module gg_txsel
       };
 
   // Judged start. J is the later of now and the estimated end of the frame
-  // on the wire, or now plus the lead on an idle port. We take now and now
-  // plus the lead from registers, a cycle old, to keep the time base out of
-  // the compares. The commit window carries one cycle more, because a commit
-  // made a cycle later than the full lead costs line rate on a loaded port. Each compare against J is made for all three candidates and
-  // picked afterwards, so the registers below see one subtract and a select.
+  // on the wire, or now plus the lead on an idle port. We take now, now plus
+  // the lead and the port state from registers, a cycle old, to keep the time
+  // base and gg_tx out of the compares. The commit window carries one cycle
+  // more, because a commit made a cycle later than the full lead costs line
+  // rate on a loaded port. Each compare against J is made for all three
+  // candidates and picked afterwards, so the registers below see one subtract
+  // and a select.
   gg_etime_t lead_now_q;
   gg_etime_t window_edge_q;
+  logic port_busy_q;
+  gg_etime_t port_end_q;
   logic busy_ahead;
   logic pick_idle;
   logic pick_end;
@@ -317,16 +347,46 @@ module gg_txsel
       now_q         <= '0;
       lead_now_q    <= LEAD_TIME;
       window_edge_q <= LEAD_TIME + CYCLE_TIME;
+      port_busy_q   <= 1'b0;
+      port_end_q    <= '0;
     end else begin
       now_q         <= now_ext;
       lead_now_q    <= now_ext + LEAD_TIME;
       window_edge_q <= now_ext + LEAD_TIME + CYCLE_TIME;
+      port_busy_q   <= tx_txsel_busy;
+      port_end_q    <= tx_txsel_busy_end;
     end
   end
 
-  assign busy_ahead = gg_etime_after(tx_txsel_busy_end, now_q);
-  assign pick_idle  = !tx_txsel_busy;
-  assign pick_end   = tx_txsel_busy && busy_ahead;
+  assign busy_ahead = gg_etime_after(port_end_q, now_q);
+  assign pick_idle  = !port_busy_q;
+  assign pick_end   = port_busy_q && busy_ahead;
+
+  // Wire end. A MAC with a FIFO takes a frame's beats before the frame ahead
+  // of it has left, so the frame goes on the wire at the end of that one, up
+  // to the lead after its first beat. We chain the estimated ends as the wire
+  // sends the frames, and the gate is judged from the later of J and that
+  // end. A drain leaves the wire alone. In the cycle after a start, now_q is
+  // the time of the first beat.
+  gg_etime_t wire_end_q;
+  gg_etime_t wire_sum;
+  logic wire_on_q;
+  logic wire_late;
+
+  assign wire_late = wire_on_q && gg_etime_after(wire_end_q, now_q);
+  assign wire_sum  = tx_txsel_busy_end + wire_end_q - now_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_on_q  <= 1'b0;
+      wire_end_q <= '0;
+    end else if (start_seen_q) begin
+      wire_on_q  <= 1'b1;
+      wire_end_q <= wire_late ? wire_sum : tx_txsel_busy_end;
+    end else if (!wire_late) begin
+      wire_on_q <= 1'b0;
+    end
+  end
 
   function automatic gg_etime_t pick_time(gg_etime_t idle_value, gg_etime_t end_value,
                                           gg_etime_t now_value);
@@ -341,7 +401,7 @@ module gg_txsel
     if (!rst_n) begin
       window_q <= 1'b0;
     end else begin
-      window_q <= !tx_txsel_busy || !gg_etime_after(tx_txsel_busy_end, window_edge_q);
+      window_q <= !port_busy_q || !gg_etime_after(port_end_q, window_edge_q);
     end
   end
 
@@ -350,17 +410,21 @@ module gg_txsel
   logic [NUM_CLASSES-1:0] elig_ok_q;
   logic [NUM_CLASSES-1:0] oversize_q;
   gg_etime_t close_left_q[NUM_CLASSES];
+  gg_etime_t close_wire_q[NUM_CLASSES];
   gg_etime_t close_q[NUM_CLASSES];
   gg_time_t duration_q[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] gates_q;
   logic [NUM_CLASSES-1:0] never_q;
   logic in_entry_q;
+  logic wire_judged_q;
   logic entry_bounded_q;
   logic walk_ok_q;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_judge
     gg_len_t len_in;
     logic [LEN_W:0] wire_bytes;
+    logic [LEN_W+TPB_COARSE_W:0] duration_product;
+    gg_time_t duration_in;
     gg_etime_t elig_in;
 
     assign len_in = qm_txsel_head[c].len;
@@ -368,6 +432,8 @@ module gg_txsel
     assign wire_bytes = ((len_in < LEN_W'(MIN_WIRE_BYTES - TAG_BYTES)) ?
         (LEN_W + 1)'(MIN_WIRE_BYTES) : (LEN_W + 1)'(len_in) + (LEN_W + 1)'(TAG_BYTES)) +
         (LEN_W + 1)'(OVERHEAD_BYTES);
+    assign duration_product = wire_bytes * tpb_coarse_q;
+    assign duration_in = TIME_W'({duration_product, TPB_DROP_W'(0)});
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -379,7 +445,7 @@ module gg_txsel
                 elig_in, lead_now_q
             ),
             !gg_etime_after(
-                elig_in, tx_txsel_busy_end
+                elig_in, port_end_q
             ),
             !gg_etime_after(
                 elig_in, now_q)
@@ -393,22 +459,25 @@ module gg_txsel
         if (!rst_n) begin
           duration_q[c]   <= '0;
           close_left_q[c] <= '0;
+          close_wire_q[c] <= '0;
           close_q[c]      <= '0;
         end else begin
-          duration_q[c] <= TIME_W'(wire_bytes * tpb_q);
+          duration_q[c] <= duration_in;
           close_left_q[c] <= pick_time(
-              tas_close[c] - lead_now_q, tas_close[c] - tx_txsel_busy_end, tas_close[c] - now_q
+              tas_close[c] - lead_now_q, tas_close[c] - port_end_q, tas_close[c] - now_q
           );
+          close_wire_q[c] <= tas_close[c] - wire_end_q;
           close_q[c] <= tas_close[c];
         end
       end
     end else begin : g_no_gate
       assign duration_q[c]   = '0;
       assign close_left_q[c] = '0;
+      assign close_wire_q[c] = '0;
       assign close_q[c]      = '0;
 
-      logic unused_wire;
-      assign unused_wire = ^wire_bytes;
+      logic unused_duration;
+      assign unused_duration = ^duration_in;
     end
   end
 
@@ -417,6 +486,7 @@ module gg_txsel
       gates_q         <= '0;
       never_q         <= '0;
       in_entry_q      <= 1'b0;
+      wire_judged_q   <= 1'b0;
       entry_bounded_q <= 1'b0;
       walk_ok_q       <= 1'b0;
     end else begin
@@ -427,11 +497,14 @@ module gg_txsel
               tas_entry_end, lead_now_q
           ),
           gg_etime_after(
-              tas_entry_end, tx_txsel_busy_end
+              tas_entry_end, port_end_q
           ),
           gg_etime_after(
               tas_entry_end, now_q)
-      );
+      ) && (!wire_late || gg_etime_after(
+          tas_entry_end, wire_end_q
+      ));
+      wire_judged_q <= wire_late;
       entry_bounded_q <= tas_entry_bounded;
       walk_ok_q <= tas_valid;
     end
@@ -440,7 +513,6 @@ module gg_txsel
   // Qualify and pick by strict priority
   logic [NUM_CLASSES-1:0] class_ok;
   logic [NUM_CLASSES-1:0] gate_ok;
-  gg_etime_t latest[NUM_CLASSES];
   gg_class_t winner;
   logic any_ok;
 
@@ -449,11 +521,11 @@ module gg_txsel
 
     // The gate is judged only while J lies in the current entry
     assign fits = never_q[c] || (!close_left_q[c][ETIME_W-1] &&
-        close_left_q[c] >= ETIME_W'(duration_q[c]));
+        close_left_q[c] >= ETIME_W'(duration_q[c]) && (!wire_judged_q ||
+        (!close_wire_q[c][ETIME_W-1] && close_wire_q[c] >= ETIME_W'(duration_q[c]))));
     assign gate_ok[c] = gates_q[c] && (!entry_bounded_q || in_entry_q) && fits;
     assign class_ok[c] = head_q[c].valid && (oversize_q[c] ||
         (elig_ok_q[c] && credit_ok[c] && gate_ok[c]));
-    assign latest[c] = close_q[c] - ETIME_W'(duration_q[c]);
   end
 
   always_comb begin
@@ -469,20 +541,20 @@ module gg_txsel
 
   // Commit
   logic [GAP_W-1:0] gap_q;
-  logic started_q;
+  logic [1:0] started_q;
   logic commit;
 
-  // J and the credit see a frame's start or drop one cycle after the pending
-  // flag clears, so no commit is made in that cycle
+  // J, the wire end and the credit see a frame's start or drop two cycles
+  // after the pending flag clears, so no commit is made in those cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started_q <= 1'b0;
+      started_q <= '0;
     end else begin
-      started_q <= tx_txsel_started || tx_txsel_dropped;
+      started_q <= {started_q[0], tx_txsel_started || tx_txsel_dropped};
     end
   end
 
-  assign commit = !pending_q && !started_q && tx_txsel_ready && gap_q == GAP_W'(GAP_CYCLES) &&
+  assign commit = !pending_q && started_q == '0 && tx_txsel_ready && gap_q == GAP_W'(GAP_CYCLES) &&
       window_q && walk_ok_q && any_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -509,22 +581,60 @@ module gg_txsel
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      txsel_qm_deq_valid     <= 1'b0;
-      txsel_qm_deq           <= '0;
+      txsel_qm_deq_valid <= 1'b0;
+      txsel_qm_deq       <= '0;
+    end else begin
+      txsel_qm_deq_valid <= commit;
+      if (commit) begin
+        txsel_qm_deq <= '{tclass: winner, shaped_queue: head_q[winner].shaped_queue};
+      end
+    end
+  end
+
+  // Start window. The latest start is formed in the cycle after the commit,
+  // to keep the subtract off the priority pick, so the window reaches gg_tx
+  // one cycle after the dequeue. The copy comes from gg_qm later still.
+  logic start_pending_q;
+  logic start_drop_q;
+  gg_etime_t start_time_q;
+  logic start_bounded_q;
+  gg_etime_t start_close_q;
+  gg_time_t start_duration_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_pending_q  <= 1'b0;
+      start_drop_q     <= 1'b0;
+      start_time_q     <= '0;
+      start_bounded_q  <= 1'b0;
+      start_close_q    <= '0;
+      start_duration_q <= '0;
+    end else begin
+      start_pending_q <= commit;
+      if (commit) begin
+        start_drop_q     <= oversize_q[winner];
+        start_time_q     <= head_q[winner].elig;
+        start_bounded_q  <= !never_q[winner];
+        start_close_q    <= close_q[winner];
+        start_duration_q <= duration_q[winner];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       txsel_tx_start_valid   <= 1'b0;
       txsel_tx_start_drop    <= 1'b0;
       txsel_tx_start_time    <= '0;
       txsel_tx_start_bounded <= 1'b0;
       txsel_tx_start_latest  <= '0;
     end else begin
-      txsel_qm_deq_valid   <= commit;
-      txsel_tx_start_valid <= commit;
-      if (commit) begin
-        txsel_qm_deq           <= '{tclass: winner, shaped_queue: head_q[winner].shaped_queue};
-        txsel_tx_start_drop    <= oversize_q[winner];
-        txsel_tx_start_time    <= head_q[winner].elig;
-        txsel_tx_start_bounded <= !never_q[winner];
-        txsel_tx_start_latest  <= latest[winner];
+      txsel_tx_start_valid <= start_pending_q;
+      if (start_pending_q) begin
+        txsel_tx_start_drop    <= start_drop_q;
+        txsel_tx_start_time    <= start_time_q;
+        txsel_tx_start_bounded <= start_bounded_q;
+        txsel_tx_start_latest  <= start_close_q - ETIME_W'(start_duration_q);
       end
     end
   end

@@ -15,6 +15,8 @@ module gg_txsel_chk
     input logic                        txsel_tx_start_bounded,
     input gg_etime_t                   txsel_tx_start_latest,
     input logic                        pending_q,
+    input logic                        wire_on_q,
+    input gg_etime_t                   wire_end_q,
     input logic                        tx_txsel_started,
     input logic                        tx_txsel_dropped,
     input logic                        tas_walk_late
@@ -37,10 +39,14 @@ module gg_txsel_chk
   // Heads as the commit saw them
   gg_head_t [NUM_CLASSES-1:0] head_d1_q;
   gg_head_t [NUM_CLASSES-1:0] head_d2_q;
+  gg_head_t [NUM_CLASSES-1:0] head_d3_q;
+  gg_class_t deq_class_q;
 
   always_ff @(posedge clk) begin
-    head_d1_q <= qm_txsel_head;
-    head_d2_q <= head_d1_q;
+    head_d1_q   <= qm_txsel_head;
+    head_d2_q   <= head_d1_q;
+    head_d3_q   <= head_d2_q;
+    deq_class_q <= deq_class;
   end
 
   // Dequeues
@@ -55,19 +61,30 @@ module gg_txsel_chk
   assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> head_d2_q[deq_class].valid);
   a_deq_start :
   assert property (@(posedge clk) disable iff (!active_q)
-      txsel_qm_deq_valid == txsel_tx_start_valid);
+      txsel_qm_deq_valid |=> txsel_tx_start_valid);
+  a_start_deq :
+  assert property (@(posedge clk) disable iff (!active_q) txsel_tx_start_valid |-> $past(
+      txsel_qm_deq_valid
+  ));
   a_deq_idle :
   assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> !$past(pending_q));
 
   // Start windows
   a_start_after_elig :
-  assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> !gg_etime_after(
-      head_d2_q[deq_class].elig, txsel_tx_start_time
+  assert property (@(posedge clk) disable iff (!active_q) txsel_tx_start_valid |-> !gg_etime_after(
+      head_d3_q[deq_class_q].elig, txsel_tx_start_time
   ));
   a_window_order :
   assert property (@(posedge clk) disable iff (!active_q)
       txsel_tx_start_valid && txsel_tx_start_bounded && !txsel_tx_start_drop |-> !gg_etime_after(
       txsel_tx_start_time, txsel_tx_start_latest
+  ));
+  // A bounded frame must fit its gate from the wire end of the frames ahead
+  a_wire_latest :
+  assert property (@(posedge clk) disable iff (!active_q)
+      txsel_tx_start_valid && txsel_tx_start_bounded && !txsel_tx_start_drop && wire_on_q |->
+      !gg_etime_after(
+      wire_end_q, txsel_tx_start_latest
   ));
   a_start_or_drop :
   assert property (@(posedge clk) disable iff (!active_q) !(tx_txsel_started && tx_txsel_dropped));
@@ -95,6 +112,8 @@ bind gg_txsel gg_txsel_chk u_gg_txsel_chk (
     .txsel_tx_start_bounded(txsel_tx_start_bounded),
     .txsel_tx_start_latest (txsel_tx_start_latest),
     .pending_q             (pending_q),
+    .wire_on_q             (wire_on_q),
+    .wire_end_q            (wire_end_q),
     .tx_txsel_started      (tx_txsel_started),
     .tx_txsel_dropped      (tx_txsel_dropped),
     .tas_walk_late         (tas_walk_late)
