@@ -71,7 +71,7 @@ module gg_ram_1r1w #(
     logic [2**ROW_W-1:0][BANK_W-1:0] row_rdata;
     logic [BANK_W-1:0] line_rdata;
     logic [BANK_W-1:0] wr_line_data;
-    logic [BANK_W-1:0] wr_line_mask;
+    logic [ROWS-1:0][BANK_W-1:0] wr_row_mask;
     logic [LINE_W-1:0] rd_line;
     logic [LINE_W-1:0] wr_line;
     logic [SLOT_W-1:0] rd_slot;
@@ -101,14 +101,26 @@ module gg_ram_1r1w #(
       assign wr_row = '0;
     end
 
-    // Write data in every slot, mask on the addressed one
+    // Write data in every slot
     always_comb begin
       wr_line_data = '0;
-      wr_line_mask = '0;
       for (int slot = 0; slot < PACK; slot++) begin
         wr_line_data[slot*WIDTH+:WIDTH] = wr_data;
-        if (wr_slot == SLOT_W'(slot)) begin
-          wr_line_mask[slot*WIDTH+:WIDTH] = '1;
+      end
+    end
+
+    // A packed array decodes the mask of each tile row from the row and the
+    // slot together, so each mask net stays within one tile row. Decoded from
+    // the slot alone, one net reached the mask pins of every row, and layout
+    // left that net unbuffered once it reached a few hundred pins. An
+    // unpacked array keeps its mask tied high.
+    always_comb begin
+      wr_row_mask = '0;
+      for (int row = 0; row < ROWS; row++) begin
+        for (int slot = 0; slot < PACK; slot++) begin
+          if ((PACK == 1 || wr_row == ROW_W'(row)) && wr_slot == SLOT_W'(slot)) begin
+            wr_row_mask[row][slot*WIDTH+:WIDTH] = '1;
+          end
         end
       end
     end
@@ -136,7 +148,7 @@ module gg_ram_1r1w #(
             .wen_in   (wr_en && (wr_row == ROW_W'(row))),
             .waddr_in (TILE_ADDR_W'(wr_line)),
             .wdata_in (wr_line_data[col*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in (wr_line_mask[col*TILE_WIDTH+:TILE_WIDTH])
+            .wmask_in (wr_row_mask[row][col*TILE_WIDTH+:TILE_WIDTH])
         );
       end
     end
