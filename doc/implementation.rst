@@ -61,6 +61,17 @@ data and a read of a neighbouring word is not disturbed. Note that the macro's
 Liberty file does not state what a read of a row written in the same cycle
 returns. The unpacked wrapper relied on the same behaviour.
 
+The mask is decoded for each tile row (the macros that hold the same 128 lines)
+from the tile select and the slot together. When it was decoded from the slot
+alone, the mask of one slot was a single net to that slot's mask pins in every
+tile row. In the VLAN table of gg_lkp that is 512 pins over 16 macros. The
+layout's repair could not meet the slew limit on such a net and left it behind
+one buffer, so the write missed setup by 1,635 ps. With the tile select in the
+decode, each mask net of the VLAN table reaches the 32 pins of its own macro.
+The write itself is unchanged, because a tile row that is not written has its
+write enable low and ignores its mask. Unpacked arrays keep the mask tied high,
+and a packed array of one tile row gets the same logic as before.
+
 As an example, the buffer's 4,096 cell links of 12 bits go four to a row, so
 they fill 1,024 rows in 8 macros where they took 32. The queue descriptors of
 130 bits go eight to a row of 17 macros side by side. These are the packings
@@ -426,19 +437,21 @@ gg_ats    49,000   2       7,275   +391 ps    +17 ps   +1,315 ps  +10 ps   0    
 gg_bm     39,281   21      49,226  +171 ps    +20 ps   +367 ps    +10 ps   0    103 s   proved
 gg_psfp   142,818  11      23,310  +356 ps    +18 ps   +1,237 ps  +8 ps    0    301 s   proved
 gg_csr    28,982   20      8,890   +390 ps    +15 ps   +500 ps    +10 ps   0    61 s    proved
-gg_lkp    96,654   188     62,171  -1,635 ps  +16 ps   -1,066 ps  +9 ps    0    229 s   not run
+gg_lkp    101,131  188     62,384  +688 ps    +26 ps   +1,279 ps  +9 ps    0    346 s   proved
 gg_qm     138,903  45      31,769  +221 ps    +16 ps   +1,013 ps  +9 ps    0    599 s   proved
 ========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
 
-Every row but gg_lkp passes every check: every net is routed, the router
-reports no DRC violation, setup and hold slack are positive at WC and BC, and
-the routed netlist is proved equal to the RTL. gg_lkp misses setup by
-1,635 ps at WC, so its equivalence step did not run. Its worst paths end at the
-write mask pins of the VLAN table's register files. Since the wrapper packs
-several words into a row, the mask is decoded from the write address and one
-net reaches the mask pins of all ten macros of that table. Before the packing
-the same unit met setup with +797 ps. The proofs of gg_txsel, gg_psfp and gg_qm ran with
-unknown values of the reference taken as free, never as don't-care. The
+Every row passes every check: every net is routed, the router reports no DRC
+violation, setup and hold slack are positive at WC and BC, and the routed
+netlist is proved equal to the RTL. The first layout of gg_lkp with packed
+register files missed setup by 1,635 ps at WC (96,654 cells), on the write mask
+of the VLAN table. Its row above is from the run after the mask was decoded by
+tile row (see "RAM macros"). The worst path of that run goes from the input
+``csr_lkp_cfg`` to the aging timer. Before the packing the unit met setup with
++797 ps. The rows of gg_bm and gg_qm were laid out before that change, which
+also touches their free lists and link words, because these are packed over
+more than one tile row. The proofs of gg_txsel, gg_psfp, gg_qm and gg_lkp ran
+with unknown values of the reference taken as free, never as don't-care. The
 earlier rows were proved while the job still took them as don't-care whenever
 the reference held any, as the references of most units do (the default arm
 of a unique case, for example). gg_qm had 72 macros, 149,600 cells and 39,663
