@@ -450,7 +450,16 @@ tile row (see "RAM macros"). The worst path of that run goes from the input
 ``csr_lkp_cfg`` to the aging timer. Before the packing the unit met setup with
 +797 ps. The rows of gg_bm and gg_qm were laid out before that change, which
 also touches their free lists and link words, because these are packed over
-more than one tile row. The proofs of gg_txsel, gg_psfp, gg_qm and gg_lkp ran
+more than one tile row. Laid out again with it, both still pass every check.
+gg_bm has 34,458 cells and meets setup with +132 ps at WC and +360 ps at BC,
+and gg_qm has 138,100 cells and meets it with +119 ps and +1,006 ps. Both
+reruns on the RTL before the change gave the rows above again, so the change
+cost gg_bm 38 ps and gg_qm 101 ps at WC. Neither worst path goes through logic
+that the change altered. The worst path of gg_bm runs from the input
+``rx_bm_alloc_req`` to ``unused_q``. That of gg_qm runs from ``r_rec_q`` to the
+write mask of the seventeenth descriptor macro, whose array is packed in one
+tile row and keeps its old mask logic. That path spends 2.4 ns in a chain of
+buffers to the macro. The proofs of gg_txsel, gg_psfp, gg_qm and gg_lkp ran
 with unknown values of the reference taken as free, never as don't-care. The
 earlier rows were proved while the job still took them as don't-care whenever
 the reference held any, as the references of most units do (the default arm
