@@ -151,7 +151,18 @@ typedef struct {
   int64_t phase_from;
   int64_t change_cycle;
   int max_sdu[GG_NUM_CLASSES];
+  // gates unsure while the engine holds an entry or catches up after a step
+  int64_t settle_from;
+  int64_t settle_to;
 } tas_port_t;
+
+// gPTP time from a cycle on, in 2^-24 ns
+#define PTP_SEGMENTS 256
+typedef struct {
+  int64_t start;
+  int64_t incr;
+  int64_t base;
+} ptp_segment_t;
 
 // Credit-based shaper of one class, in bits with 16 fraction bits. The
 // credit is known only within bounds, because the dequeue cycle and the
@@ -217,7 +228,10 @@ typedef struct {
   char message[512];
   uint64_t starts[GG_START_KINDS];
   uint64_t credit_wait_cycles;
-  int ptp_unknown;
+  ptp_segment_t ptp_seg[PTP_SEGMENTS];
+  int ptp_segs;
+  int64_t last_step;
+  int64_t rate_dev_ppb;
 
   // receive assembly
   uint8_t rx_buf[GG_MAX_PORTS][GG_MAX_FRAME + 8];
@@ -282,12 +296,15 @@ long long gg_model_cycle_of_time(long long time) {
   return low;
 }
 
+static void update_rate_dev(void);
+
 void gg_model_set_incr(long long cycle, int incr, int incr_frac) {
   uint64_t acc = acc_at(cycle);
   model.base_cycle = cycle;
   model.base_acc = acc;
   model.incr = (uint32_t)incr;
   model.incr_frac = incr_frac;
+  update_rate_dev();
 }
 
 // Hashes
@@ -340,6 +357,8 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
     model.tas[port].phase.disabled_gates = 0xff;
     model.tas[port].old_phase.disabled_gates = 0xff;
     model.tas[port].change_cycle = -(1ll << 40);
+    model.tas[port].settle_from = -(1ll << 40);
+    model.tas[port].settle_to = -(1ll << 40);
     model.select[port].last_start = -(1ll << 40);
     model.select[port].last_end = -(1ll << 40);
     model.select[port].last_est_end = -(1ll << 60);
@@ -373,6 +392,7 @@ void gg_model_reset(long long zero_cycle, int incr) {
   model.base_cycle = zero_cycle;
   model.base_acc = 0;
   model.incr = (uint32_t)incr;
+  model.last_step = -(1ll << 40);
 }
 
 void gg_model_set_max_frame_len(int len) { model.max_frame_len = len; }
@@ -383,8 +403,75 @@ void gg_model_set_features(int en_sgate, int en_cbs, int en_tas) {
   model.en_tas = en_tas;
 }
 
-// gPTP time in picoseconds while PTP_INCR keeps its reset value of 3.125 ns
-static int64_t ptp_at(int64_t cycle) { return (cycle - model.zero_cycle) * 3125; }
+// gPTP time in picoseconds, through every PTP_INCR write and step
+#define PTP_INCR_RESET 0x03200000ll
+
+static int64_t ptp_acc(int64_t cycle) {
+  int64_t start = model.zero_cycle, incr = PTP_INCR_RESET, base = 0;
+  if (cycle < model.zero_cycle) return 0;
+  for (int index = 0; index < model.ptp_segs; index++)
+    if (model.ptp_seg[index].start <= cycle) {
+      start = model.ptp_seg[index].start;
+      incr = model.ptp_seg[index].incr;
+      base = model.ptp_seg[index].base;
+    }
+  return base + (cycle - start) * incr;
+}
+
+static int64_t ptp_incr_at(int64_t cycle) {
+  int64_t incr = PTP_INCR_RESET;
+  for (int index = 0; index < model.ptp_segs; index++)
+    if (model.ptp_seg[index].start <= cycle) incr = model.ptp_seg[index].incr;
+  return incr;
+}
+
+static int64_t ptp_at(int64_t cycle) { return ptp_acc(cycle) * 1000 >> 24; }
+
+// The selector places a time ahead in the gate list by the offset between
+// local and gPTP time (whole ns) in the cycle of the judgement
+static int64_t ptp_judged(int64_t now_cycle, int64_t at_cycle) {
+  int64_t whole = (ptp_acc(now_cycle) >> 24) * 1000;
+  return whole + (((int64_t)time_at(at_cycle) - (int64_t)time_at(now_cycle)) * 1000 >> TIME_FRAC);
+}
+
+// Largest relative rate between the two times so far, in parts per 10^9
+static void update_rate_dev(void) {
+  int64_t local = (int64_t)model.incr << (24 - model.incr_frac), worst = 0;
+  for (int index = -1; index < model.ptp_segs; index++) {
+    int64_t incr = index < 0 ? PTP_INCR_RESET : model.ptp_seg[index].incr;
+    int64_t dev = llabs(incr - local) * 1000000000ll / (local ? local : 1);
+    if (dev > worst) worst = dev;
+  }
+  if (worst > model.rate_dev_ppb) model.rate_dev_ppb = worst;
+}
+
+static void ptp_push(int64_t start, int64_t incr, int64_t base) {
+  if (model.ptp_segs == PTP_SEGMENTS) {
+    memmove(&model.ptp_seg[0], &model.ptp_seg[1], sizeof(ptp_segment_t) * (PTP_SEGMENTS - 1));
+    model.ptp_segs--;
+  }
+  model.ptp_seg[model.ptp_segs].start = start;
+  model.ptp_seg[model.ptp_segs].incr = incr;
+  model.ptp_seg[model.ptp_segs].base = base;
+  model.ptp_segs++;
+}
+
+static void tas_step_settle(int port, int64_t start, int64_t step_ps);
+
+// A PTP_INCR write in cycle H counts from the sum that ends cycle H + 1
+void gg_model_ptp_incr(long long write_cycle, int incr) {
+  ptp_push(write_cycle + 1, (int64_t)(uint32_t)incr, ptp_acc(write_cycle + 1));
+  update_rate_dev();
+}
+
+// A step written in cycle H is first seen in cycle H + 2, in 2^-16 ns
+void gg_model_ptp_step(long long write_cycle, long long step) {
+  int64_t start = write_cycle + 2;
+  int64_t step_ps = (int64_t)step * 1000 / 65536;
+  ptp_push(start, ptp_incr_at(start), ptp_acc(start) + (int64_t)step * 256);
+  model.last_step = start;
+  for (int port = 0; port < model.num_ports; port++) tas_step_settle(port, start, step_ps);
+}
 
 // A change makes the admin list oper at the base time, or at the first cycle
 // boundary at least 512 ns ahead when the base time is not
@@ -1178,6 +1265,9 @@ static int64_t cut_close(const gate_cut_t *cut, int tclass, int64_t close) {
   return (cut->entry0_gates >> tclass) & 1 ? cut->entry0_end : cut->at;
 }
 
+// Tolerance of a time span ahead of now, which the two rates may stretch
+static int64_t gate_tol(int64_t span) { return GATE_TOL_PS + llabs(span) / 1000 * model.rate_dev_ppb / 1000000 + 1000; }
+
 static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now, int64_t judged, int64_t guard,
                               const gate_cut_t *cut) {
   gate_view_t view = {1, 1};
@@ -1188,7 +1278,8 @@ static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now
     if (cut && view.open) {
       close = cut_close(cut, tclass, INT64_MAX / 2);
       view.open = judged < cut->at && judged + guard <= close;
-      view.sure = llabs(judged - cut->at) >= GATE_TOL_PS && llabs(judged + guard - close) >= GATE_TOL_PS;
+      view.sure = llabs(judged - cut->at) >= gate_tol(cut->at - now) &&
+                  llabs(judged + guard - close) >= gate_tol(close - now);
     }
     return view;
   }
@@ -1222,7 +1313,8 @@ static gate_view_t phase_view(const gate_phase_t *phase, int tclass, int64_t now
   if (cut) close = cut_close(cut, tclass, close);
   view.open = view.open && judged + guard <= close;
   view.sure = offset - entry_start >= GATE_TOL_PS && entry_end - offset >= GATE_TOL_PS &&
-              llabs(judged - current_end) >= GATE_TOL_PS && llabs(judged + guard - close) >= GATE_TOL_PS &&
+              llabs(judged - current_end) >= gate_tol(current_end - now) &&
+              llabs(judged + guard - close) >= gate_tol(close - now) &&
               now - phase->start >= (phase->len + 10) * 3125ll + GATE_TOL_PS;
   return view;
 }
@@ -1279,11 +1371,11 @@ static gate_view_t pending_view(const tas_port_t *tas, int tclass, int64_t now_c
 static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t judged_cycle, int guard_len) {
   const tas_port_t *tas = &model.tas[port];
   gate_view_t view = {1, 1};
-  int64_t now = ptp_at(now_cycle), judged = ptp_at(judged_cycle), guard = frame_time_ps(port, guard_len);
+  int64_t now = ptp_at(now_cycle), judged = ptp_judged(now_cycle, judged_cycle), guard = frame_time_ps(port, guard_len);
   if (!model.en_tas) return view;
 
-  // gPTP time is followed only while PTP_INCR keeps its reset value and no step is applied
-  if (model.ptp_unknown && (tas->phase.running || tas->old_phase.running)) {
+  // the engine holds an entry or catches up after a step
+  if (now_cycle >= tas->settle_from && now_cycle <= tas->settle_to && (tas->phase.running || tas->old_phase.running)) {
     view.sure = 0;
     return view;
   }
@@ -1553,7 +1645,11 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   }
 
   // no frame overruns the close of its gate
-  if (model.message[0] == 0 && gate_running(port) && !model.ptp_unknown) {
+  // a step between the commit and the frame end moves the frame against the list
+  if (model.message[0] == 0 && gate_running(port) &&
+      !(model.last_step > (allowed ? dequeue_cycle : low) - 5 &&
+        model.last_step <= first_cycle + frame_time_ps(port, model.tx_len[port]) / 3125 + 1) &&
+      !(first_cycle >= model.tas[port].settle_from - 5 && first_cycle <= model.tas[port].settle_to)) {
     const tas_port_t *tas = &model.tas[port];
     int64_t now = ptp_at(first_cycle), guard = frame_time_ps(port, model.tx_len[port]);
     int64_t commit_low = allowed ? dequeue_cycle : low, commit_high = allowed ? dequeue_cycle : high;
@@ -1605,7 +1701,42 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
 
 const char *gg_model_message(void) { return model.message; }
 
-void gg_model_ptp_written(void) { model.ptp_unknown = 1; }
+// After a step the engine does not follow the list's grid at once. After a
+// backward step it holds the entry current at the step until its end comes
+// again, and after a forward step it catches up one entry every five cycles.
+// We take the gates as unsure until it is back on the grid.
+#define CATCH_UP_CYCLES 5
+
+static void tas_step_settle(int port, int64_t start, int64_t step_ps) {
+  tas_port_t *tas = &model.tas[port];
+  const gate_phase_t *phase;
+  int64_t before = ptp_at(start - 1), after = ptp_at(start), offset, entry_end = 0, entry_start = 0, end;
+  int64_t ps_per_cycle = ptp_incr_at(start) * 1000 >> 24, settle;
+  int entry, entries = 0;
+  if (!model.en_tas) return;
+  phase = before >= tas->phase_from ? &tas->phase : &tas->old_phase;
+  if (!phase->running || before < phase->start) return;
+  offset = (before - phase->start) % phase->cycle_time;
+  for (entry = 0; entry < phase->len; entry++) {
+    entry_end = entry_start + phase->interval[entry];
+    if (entry == phase->len - 1 || entry_end > phase->cycle_time) entry_end = phase->cycle_time;
+    if (offset < entry_end) break;
+    entry_start = entry_end;
+  }
+  end = before - offset + entry_end;
+  if (step_ps < 0) {
+    settle = start + (end - after) / (ps_per_cycle ? ps_per_cycle : 1) + 2;
+  } else {
+    // entries to catch up, bounded so that a huge step stays cheap
+    for (int64_t at = end; at <= after && entries < 100000; entries++) {
+      entry = entry + 1 < phase->len && entry_length(phase, entry + 1) > 0 ? entry + 1 : 0;
+      at += entry_length(phase, entry);
+    }
+    settle = start + (int64_t)(entries + 1) * CATCH_UP_CYCLES;
+  }
+  tas->settle_from = start - 2;
+  if (settle + GATE_TOL_PS / 3125 > tas->settle_to) tas->settle_to = settle + GATE_TOL_PS / 3125;
+}
 
 // Frame starts checked, of one kind
 long long gg_model_starts(int kind) { return (long long)model.starts[kind % GG_START_KINDS]; }

@@ -30,27 +30,160 @@ module gg_tas_mon
 );
 
   localparam int ENTRIES = 64;
-  localparam longint PS_PER_CYCLE = 3125;
-  localparam longint SWAP_AHEAD_PS = 512_000;
-  localparam int WALK_LIMIT = 100_000;
+  localparam longint NEVER = 64'h3fff_ffff_ffff_ffff;
+  localparam longint INCR_RESET = 64'h0320_0000;
+  localparam real UNITS_PER_NS = 16777216.0;
+  localparam real CYCLE_NS = 3.125;
+  localparam longint SWAP_AHEAD_NS = 512;
+  localparam longint CUT_RANGE_NS = 64'd1 << 30;
+
+  // Selector and transmit path bounds of the transmit specification
+  localparam int ENTRY_SHOW_CYCLES = 5;
+  localparam int CATCH_UP_CYCLES = 5;
+  localparam int CUT_FROM_CYCLES = 4;
+  localparam int COMMIT_TO_BEAT = 8;
+  localparam int COMMIT_AFTER_START = 2;
+  localparam int COMMIT_LEAD_CYCLES = 25;
+
+  // On an idle port J is at most 24 cycles ahead of the commit, and the first
+  // beat follows within 16 cycles of the commit or E while the buffer grants
+  // promptly. We allow twice that before an offer that did not wait for the
+  // frame before.
+  localparam int IDLE_COMMIT_CYCLES = 80;
+
+  // The design converts close times with gPTP time in whole ns, so we allow
+  // one ns on the frame end.
+  localparam real END_TOL_NS = 1.0;
 
   localparam logic [15:0] ADDR_STAGE0 = 16'h0060;
   localparam logic [15:0] ADDR_CMD = 16'h0080;
+  localparam logic [15:0] ADDR_TIME_INCR = 16'h0028;
   localparam logic [15:0] ADDR_PTP_INCR = 16'h002C;
+  localparam logic [15:0] ADDR_PTP_STEP0 = 16'h0030;
+  localparam logic [15:0] ADDR_PTP_STEP1 = 16'h0034;
   localparam logic [15:0] ADDR_PTP_STEP2 = 16'h0038;
 
-  // One oper list of one port, in force from its start until the next one
-  class gg_tas_list;
-    longint from_ps;
-    bit running;
-    longint base_ps;
-    longint cycle_ps;
-    int length;
-    bit [7:0] gates[ENTRIES];
-    longint interval_ps[ENTRIES];
+  // Accumulator of local or gPTP time in 2^-24 ns, one segment per increment
+  // write or step
+  class gg_time_line;
+    longint zero_cycle;
+    longint seg_start[$];
+    longint seg_incr[$];
+    longint seg_base[$];
+
+    function void clear(longint zero);
+      zero_cycle = zero;
+      seg_start.delete();
+      seg_incr.delete();
+      seg_base.delete();
+    endfunction
+
+    function longint acc(longint at_cycle);
+      longint start = zero_cycle, incr = INCR_RESET, base = 0;
+      if (at_cycle < zero_cycle) return 0;
+      for (int i = 0; i < seg_start.size(); i++)
+      if (seg_start[i] <= at_cycle) begin
+        start = seg_start[i];
+        incr  = seg_incr[i];
+        base  = seg_base[i];
+      end
+      return base + (at_cycle - start) * incr;
+    endfunction
+
+    function longint incr_at(longint at_cycle);
+      longint incr = INCR_RESET;
+      for (int i = 0; i < seg_start.size(); i++) if (seg_start[i] <= at_cycle) incr = seg_incr[i];
+      return incr;
+    endfunction
+
+    function longint whole_ns(longint at_cycle);
+      return acc(at_cycle) >>> 24;
+    endfunction
+
+    function real ns(longint at_cycle);
+      return real'(acc(at_cycle)) / UNITS_PER_NS;
+    endfunction
+
+    // A new increment first counts in the sum that ends cycle H + 1
+    function void set_incr(longint write_cycle, longint incr);
+      longint start = write_cycle + 1;
+      longint base = acc(start);
+      seg_start.push_back(start);
+      seg_incr.push_back(incr);
+      seg_base.push_back(base);
+    endfunction
+
+    // A step is added once, in the sum that ends cycle H + 1
+    function void step(longint write_cycle, longint step_units);
+      longint start = write_cycle + 2;
+      longint base = acc(start) + step_units;
+      seg_incr.push_back(incr_at(start));
+      seg_start.push_back(start);
+      seg_base.push_back(base);
+    endfunction
+
+    function bit changes_in(longint from_cycle, longint to_cycle);
+      foreach (seg_start[i]) if (seg_start[i] > from_cycle && seg_start[i] <= to_cycle) return 1'b1;
+      return 1'b0;
+    endfunction
   endclass
 
-  gg_tas_list lists[NUM_PORTS][$];
+  gg_time_line ptp_line = new();
+  gg_time_line local_line = new();
+  longint zero_cycle;
+  bit rst_seen;
+  longint step_cycle = -1;
+  longint rate_cycle = -1;
+
+  // A gate list as handed to the engine, or the disabled state of a stop
+  class gg_tas_list;
+    int port;
+    bit running;
+    bit [7:0] disabled;
+    longint base_ns;
+    longint cycle_ns;
+    int length;
+    bit [7:0] gates[ENTRIES];
+    longint interval_ns[ENTRIES];
+    longint handed_cycle;
+    bit placed;
+    longint swap_ns;
+    longint done_cycle;
+
+    function longint entry_start(int entry);
+      longint start = 0;
+      for (int i = 0; i < entry; i++) start += interval_ns[i];
+      return start;
+    endfunction
+
+    // An entry that runs past the cycle end is cut there, and the last one is
+    // stretched to it
+    function longint entry_length(int entry);
+      longint start = entry_start(entry), stop;
+      if (start >= cycle_ns) return 0;
+      stop = start + interval_ns[entry];
+      if (entry == length - 1 || stop > cycle_ns) stop = cycle_ns;
+      return stop - start;
+    endfunction
+
+    function int next_entry(int entry);
+      if (entry + 1 >= length || entry_start(entry + 1) >= cycle_ns) return 0;
+      return entry + 1;
+    endfunction
+  endclass
+
+  // Entry of a list that the engine shows, from the cycle gPTP time reaches it
+  class gg_tas_shown;
+    longint from_cycle;
+    gg_tas_list list;
+    int entry;
+    longint end_ns;
+  endclass
+
+  gg_tas_shown shown[NUM_PORTS][$];
+  gg_tas_list waiting[NUM_PORTS][$];
+  gg_tas_list changes[NUM_PORTS][$];
+  longint last_advance[NUM_PORTS];
 
   // Admin state, as written
   bit [7:0] admin_gates[NUM_PORTS][ENTRIES];
@@ -67,19 +200,56 @@ module gg_tas_mon
   // Received frames, by payload tag: in_port * 16 + vlan_tagged * 8 + pcp
   int rx_info[int];
 
-  longint zero_cycle;
-  bit ptp_changed;
+  // Results the tests read
   int frames_judged[NUM_PORTS];
+  int frames_disabled[NUM_PORTS];
+  int frames_after_step[NUM_PORTS];
+  int frames_after_rate[NUM_PORTS];
   int over_entry_edge[NUM_PORTS][8];
   int over_cycle_edge[NUM_PORTS][8];
   int over_list_change[NUM_PORTS];
-  longint wire_free_ps[NUM_PORTS];
+  int early_starts[NUM_PORTS];
+  int line_rate_past_close[NUM_PORTS];
+  real least_slack_ns[NUM_PORTS];
   int violations;
+  bit trace;
 
-  function automatic void clear();
+  // The frame before, by the first accepted beat and its estimated end
+  longint prev_first[NUM_PORTS];
+  longint prev_last[NUM_PORTS];
+  real prev_est_end[NUM_PORTS];
+  real wire_free[NUM_PORTS];
+
+  initial trace = $test$plusargs("tas_trace");
+
+  function automatic gg_tas_list disabled_list(bit [7:0] gates);
+    gg_tas_list list = new();
+    list.running  = 1'b0;
+    list.disabled = gates;
+    return list;
+  endfunction
+
+  function automatic void show(int port, longint from_cycle, gg_tas_list list, int entry,
+                               longint end_ns);
+    gg_tas_shown record = new();
+    record.from_cycle = from_cycle;
+    record.list = list;
+    record.entry = entry;
+    record.end_ns = end_ns;
+    shown[port].push_back(record);
+  endfunction
+
+  function automatic void clear(longint zero);
+    ptp_line.clear(zero);
+    local_line.clear(zero);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      lists[p].delete();
-      wire_free_ps[p] = 0;
+      shown[p].delete();
+      waiting[p].delete();
+      changes[p].delete();
+      show(p, 0, disabled_list(8'hff), 0, NEVER);
+      last_advance[p] = 0;
+      prev_first[p] = -1;
+      prev_last[p] = -1;
       rate_mbps[p] = 10_000;
       default_prio[p] = 0;
       for (int prio = 0; prio < 8; prio++) prio_to_class[p][prio] = prio;
@@ -89,129 +259,149 @@ module gg_tas_mon
       end
     end
     rx_info.delete();
-    ptp_changed = 1'b0;
   endfunction
 
   function automatic void name_class(int tag, int tclass);
     test_class[tag] = tclass;
   endfunction
 
-  function automatic longint ptp_ps(longint at_cycle);
-    return (at_cycle - zero_cycle) * PS_PER_CYCLE;
+  // gPTP time in ns of a cycle, for the tests
+  function automatic real ptp_ns_at(longint at_cycle);
+    return ptp_line.ns(at_cycle);
   endfunction
 
-  function automatic bit list_running(int port, longint at_ps);
-    gg_tas_list list = list_at(port, at_ps);
-    return list != null && list.running;
+  function automatic longint ptp_whole_ns_at(longint at_cycle);
+    return ptp_line.whole_ns(at_cycle);
   endfunction
 
-  // Latest list that has started by the given time
-  function automatic gg_tas_list list_at(int port, longint at_ps);
-    gg_tas_list found = null;
-    for (int i = 0; i < lists[port].size(); i++)
-    if (lists[port][i].from_ps <= at_ps) found = lists[port][i];
-    return found;
+  // Frame time in local ns, from the time per byte the selector derives
+  function automatic real frame_ns(int port, int len);
+    longint tpb = rate_mbps[port] < 2 ? 64'hffff_ffff :
+        ((64'd8000 << 16) + rate_mbps[port] - 1) / rate_mbps[port];
+    return real'(longint'((len < 60 ? 60 : len) + 24) * tpb) / 65536.0;
   endfunction
 
-  function automatic longint next_list_change(int port, longint at_ps);
-    for (int i = 0; i < lists[port].size(); i++)
-    if (lists[port][i].from_ps > at_ps) return lists[port][i].from_ps;
-    return -1;
+  // Gate engine
+
+  // A change takes effect at the first cycle boundary of its schedule later
+  // than t + 512 ns, t being gPTP time one cycle before it is handed over
+  function automatic void place(gg_tas_list list, longint at_cycle);
+    longint t = ptp_line.whole_ns(at_cycle - 1) + SWAP_AHEAD_NS;
+    list.handed_cycle = at_cycle;
+    list.placed = 1'b1;
+    list.swap_ns = list.base_ns;
+    if (list.base_ns <= t)
+      list.swap_ns = list.base_ns + ((t - list.base_ns) / list.cycle_ns + 1) * list.cycle_ns;
+    changes[list.port].push_back(list);
+    if (trace)
+      $display(
+          "gate monitor: cycle %0d: list handed over, swap at gPTP %0d ns", at_cycle, list.swap_ns
+      );
   endfunction
 
-  // Entry that holds a time, with the bounds of that entry
-  function automatic void entry_at(gg_tas_list list, longint at_ps, output int entry,
-                                   output longint entry_start, output longint entry_end,
-                                   output longint cycle_start);
-    longint offset;
-    entry = 0;
-    if (at_ps < list.base_ps) begin
-      // a list whose base is past its start runs from the previous cycle boundary
-      cycle_start = list.base_ps - ((list.base_ps - at_ps + list.cycle_ps - 1) / list.cycle_ps) * list.cycle_ps;
-    end else begin
-      cycle_start = list.base_ps + ((at_ps - list.base_ps) / list.cycle_ps) * list.cycle_ps;
-    end
-    offset = at_ps - cycle_start;
-    entry_start = 0;
-    while (entry < list.length - 1 && offset >= entry_start + list.interval_ps[entry]) begin
-      entry_start += list.interval_ps[entry];
-      entry++;
-    end
-    if (entry == list.length - 1 || entry_start + list.interval_ps[entry] > list.cycle_ps)
-      entry_end = list.cycle_ps;
-    else entry_end = entry_start + list.interval_ps[entry];
-    entry_start += cycle_start;
-    entry_end += cycle_start;
-  endfunction
+  // The engine moves to the next entry once gPTP time reaches the end of the
+  // current one. It does not notice a step, so after a forward step it
+  // catches up one entry every five cycles, and after a backward step it holds
+  // the current entry until its end comes again.
+  function automatic void engine_cycle(int port, longint at_cycle);
+    longint now_ns = ptp_line.whole_ns(at_cycle);
+    gg_tas_shown current = shown[port][$];
 
-  // First time before an end at which a list closes the gate of a class
-  function automatic longint close_after(gg_tas_list list, int tclass, longint at_ps,
-                                         longint until_ps, output bit crossed_entry,
-                                         output bit crossed_cycle);
-    int steps = 0;
-    crossed_entry = 1'b0;
-    crossed_cycle = 1'b0;
-    while (at_ps < until_ps && steps < WALK_LIMIT) begin
-      int entry;
-      longint entry_start, entry_end, cycle_start;
-      entry_at(list, at_ps, entry, entry_start, entry_end, cycle_start);
-      if (!list.gates[entry][tclass]) return at_ps;
-      if (entry_end < until_ps) begin
-        if (entry_end == cycle_start + list.cycle_ps) crossed_cycle = 1'b1;
-        else crossed_entry = 1'b1;
-      end
-      at_ps = entry_end;
-      steps++;
-    end
-    if (steps >= WALK_LIMIT) fail("gate monitor: walk of a list did not end");
-    return -1;
-  endfunction
-
-  // A frame runs through the lists in the order they become oper, so it must
-  // not run past a swap into a gate that the new list closes.
-  function automatic void judge(int port, int tclass, longint start_ps, longint end_ps, int len);
-    longint at_ps = start_ps, close = -1;
-    bit crossed_entry = 1'b0, crossed_cycle = 1'b0, entry_edge, cycle_edge;
-    while (at_ps < end_ps && close < 0) begin
-      gg_tas_list list = list_at(port, at_ps);
-      longint change = next_list_change(port, at_ps);
-      longint until_ps = (change >= 0 && change < end_ps) ? change : end_ps;
-      if (list != null && list.running) begin
-        close = close_after(list, tclass, at_ps, until_ps, entry_edge, cycle_edge);
-        crossed_entry |= entry_edge;
-        crossed_cycle |= cycle_edge;
-      end
-      if (until_ps < end_ps) over_list_change[port]++;
-      at_ps = until_ps;
-    end
-    if (close >= 0) begin
-      violations++;
-      fail($sformatf(
-           "port %0d: class %0d frame of %0d bytes on the wire from gPTP %0d ps to %0d ps, its gate closes at %0d ps",
-           port,
-           tclass,
-           len,
-           start_ps,
-           end_ps,
-           close
-           ));
+    if (waiting[port].size() > 0 && !waiting[port][0].placed) place(waiting[port][0], at_cycle);
+    if (waiting[port].size() > 0 && now_ns >= waiting[port][0].swap_ns) begin
+      gg_tas_list list = waiting[port].pop_front();
+      list.done_cycle = at_cycle;
+      show(port, at_cycle, list, 0, list.swap_ns + list.entry_length(0));
+      last_advance[port] = at_cycle;
+      if (trace)
+        $display(
+            "gate monitor: cycle %0d: port %0d list swapped in at %0d ns", at_cycle, port, now_ns
+        );
       return;
     end
-    if (crossed_entry) over_entry_edge[port][tclass]++;
-    if (crossed_cycle) over_cycle_edge[port][tclass]++;
+
+    if (current.list.running && now_ns >= current.end_ns && at_cycle - last_advance[port] >= CATCH_UP_CYCLES)
+    begin
+      int entry = current.list.next_entry(current.entry);
+      show(port, at_cycle, current.list, entry, current.end_ns + current.list.entry_length(entry));
+      last_advance[port] = at_cycle;
+    end
   endfunction
 
-  // Register writes
-  logic [15:0] write_addr;
-  logic [31:0] write_data;
-  longint write_cycle;
-  bit aw_seen, w_seen;
+  function automatic gg_tas_shown shown_at(int port, longint at_cycle);
+    for (int i = shown[port].size() - 1; i > 0; i--)
+    if (shown[port][i].from_cycle <= at_cycle) return shown[port][i];
+    return shown[port][0];
+  endfunction
+
+  // Change whose cut applies to a commit in a cycle
+  function automatic gg_tas_list cut_at(int port, longint at_cycle);
+    foreach (changes[port][i]) begin
+      gg_tas_list list = changes[port][i];
+      if (list.handed_cycle + CUT_FROM_CYCLES <= at_cycle && at_cycle < list.done_cycle)
+        return list;
+    end
+    return null;
+  endfunction
+
+  // Close time in gPTP ns of a class under a shown entry, NEVER for a gate
+  // that never closes, -1 for a closed gate
+  function automatic longint close_of(int port, gg_tas_shown record, int tclass, longint at_cycle);
+    gg_tas_list list = record.list;
+    gg_tas_list change = cut_at(port, at_cycle);
+    longint close = NEVER;
+    if (!list.running) begin
+      if (!list.disabled[tclass]) return -1;
+    end else begin
+      longint walked = 0;
+      int entry = record.entry;
+      if (!list.gates[entry][tclass]) return -1;
+      close = record.end_ns;
+      forever begin
+        entry = list.next_entry(entry);
+        if (!list.gates[entry][tclass]) break;
+        close += list.entry_length(entry);
+        walked += list.entry_length(entry);
+        if (walked >= list.cycle_ns) begin
+          close = NEVER;
+          break;
+        end
+      end
+    end
+    if (change != null && change.swap_ns - ptp_line.whole_ns(
+            at_cycle
+        ) <= CUT_RANGE_NS && close >= change.swap_ns)
+      close = change.gates[0][tclass] ? change.swap_ns + change.entry_length(0) : change.swap_ns;
+    return close;
+  endfunction
+
+  // Register writes. A write is performed in the cycle before its response,
+  // and the reference model learns gPTP trims and steps from here.
+  logic [15:0] aw_queue[$];
+  logic [31:0] w_queue[$];
+  bit b_held;
   bit [255:0] staged;
+  logic [31:0] step_low, step_high;
 
   function automatic void take_write(logic [15:0] addr, logic [31:0] data, longint at_cycle);
     if (addr >= ADDR_STAGE0 && addr < ADDR_STAGE0 + 32)
       staged[32*((addr-ADDR_STAGE0)>>2)+:32] = data;
-    if (addr >= ADDR_PTP_INCR && addr <= ADDR_PTP_STEP2) ptp_changed = 1'b1;
+    case (addr)
+      ADDR_TIME_INCR: local_line.set_incr(at_cycle, longint'(data));
+      ADDR_PTP_INCR: begin
+        ptp_line.set_incr(at_cycle, longint'(data));
+        gg_model_ptp_incr(at_cycle, int'(data));
+        rate_cycle = at_cycle;
+      end
+      ADDR_PTP_STEP0: step_low = data;
+      ADDR_PTP_STEP1: step_high = data;
+      ADDR_PTP_STEP2: begin
+        ptp_line.step(at_cycle, longint'({step_high, step_low}) <<< 8);
+        gg_model_ptp_step(at_cycle, longint'({step_high, step_low}));
+        step_cycle = at_cycle;
+      end
+      default: ;
+    endcase
     if (addr == ADDR_CMD && !data[24]) take_commit(int'(data[20:16]), int'(data[15:0]), at_cycle);
   endfunction
 
@@ -229,58 +419,51 @@ module gg_tas_mon
         admin_gates[index/ENTRIES][index%ENTRIES] = staged[7:0];
         admin_interval_ns[index/ENTRIES][index%ENTRIES] = longint'(staged[39:8]);
       end
-      int'(TBL_TAS): if (index < NUM_PORTS && staged[112]) take_change(index, at_cycle);
+      int'(TBL_TAS): if (index < NUM_PORTS && staged[112] && EN_TAS) take_change(index, at_cycle);
       default: ;
     endcase
   endfunction
 
-  // A change makes the admin list oper at its base time, or at the first cycle
-  // boundary at least 512 ns ahead. One written while another is pending is
-  // taken over a cycle after that one becomes oper. A stop acts at once and
-  // cancels a pending change.
+  // A stop acts at once and cancels a waiting change. A change with enable
+  // set is handed over at once, or a cycle after the one before it swaps in.
   function automatic void take_change(int port, longint at_cycle);
     gg_tas_list list = new();
-    longint now_ps = ptp_ps(at_cycle);
-    // a build without the gate keeps every gate open
-    list.running  = EN_TAS && staged[111];
-    list.base_ps  = longint'(staged[63:0]) * 1000;
-    list.cycle_ps = longint'(staged[95:64]) * 1000;
-    list.length   = int'(staged[102:96]);
+    list.running = staged[111];
+    list.disabled = staged[110:103];
+    list.base_ns = longint'(staged[63:0]);
+    list.cycle_ns = longint'(staged[95:64]);
+    list.length = int'(staged[102:96]);
+    list.done_cycle = NEVER;
+    list.port = port;
+    if (list.running && (list.cycle_ns == 0 || list.length < 1 || list.length > ENTRIES))
+      list.running = 1'b0;
     if (!list.running) begin
-      list.from_ps = now_ps;
-      while (lists[port].size() > 0 && lists[port][$].from_ps > now_ps)
-      void'(lists[port].pop_back());
-    end else begin
-      if (lists[port].size() > 0 && lists[port][$].from_ps > now_ps)
-        now_ps = lists[port][$].from_ps + PS_PER_CYCLE;
-      if (list.cycle_ps == 0 || list.length < 1 || list.length > ENTRIES) begin
-        fail($sformatf(
-             "port %0d: gate list written with cycle %0d ps and %0d entries",
-             port,
-             list.cycle_ps,
-             list.length
-             ));
-        return;
-      end
-      list.from_ps = list.base_ps;
-      if (list.base_ps < now_ps + SWAP_AHEAD_PS)
-        list.from_ps = list.base_ps + ((now_ps + SWAP_AHEAD_PS - list.base_ps + list.cycle_ps - 1) / list.cycle_ps) *
-            list.cycle_ps;
-      for (int e = 0; e < ENTRIES; e++) begin
-        list.gates[e] = admin_gates[port][e];
-        list.interval_ps[e] = admin_interval_ns[port][e] * 1000;
-      end
+      foreach (waiting[port][i]) waiting[port][i].done_cycle = at_cycle + CUT_FROM_CYCLES;
+      waiting[port].delete();
+      show(port, at_cycle + CUT_FROM_CYCLES, list, 0, NEVER);
+      $display("gate monitor: port %0d list stops in cycle %0d, disabled gates %02h", port,
+               at_cycle, list.disabled);
+      return;
     end
-    lists[port].push_back(list);
-    $display("gate monitor: port %0d list %0s from gPTP %0d ns, written at %0d ns", port,
-             list.running ? "runs" : "stops", list.from_ps / 1000, now_ps / 1000);
+    for (int e = 0; e < ENTRIES; e++) begin
+      list.gates[e] = admin_gates[port][e];
+      list.interval_ns[e] = admin_interval_ns[port][e];
+    end
+    waiting[port].push_back(list);
+    if (waiting[port].size() == 1) place(list, at_cycle);
+    $display("gate monitor: port %0d list written at gPTP %0d ns, swap at %0d ns", port,
+             ptp_line.whole_ns(at_cycle), list.placed ? list.swap_ns : -1);
   endfunction
+
+  // Frame judgement
 
   // Beats of the frames in progress
   byte unsigned rx_head[NUM_PORTS][24];
   int rx_len[NUM_PORTS];
   byte unsigned tx_head[NUM_PORTS][24];
   int tx_len[NUM_PORTS];
+  bit tx_offered[NUM_PORTS];
+  longint tx_offer_cycle[NUM_PORTS];
   longint tx_first_cycle[NUM_PORTS];
 
   function automatic int beat_bytes(logic [KEEP_W-1:0] keep, logic last);
@@ -300,81 +483,284 @@ module gg_tas_mon
     return tag;
   endfunction
 
-  // The frame goes on the wire at its first accepted beat, or once the frame
-  // before it has left at line rate if that is later, and lasts its frame time
-  // at the port rate, however fast the MAC model takes the beats. The test may
-  // name the class by payload tag, else it follows from the received priority.
-  function automatic void frame_sent(int port, longint first_cycle, int len,
-                                     byte unsigned head[24]);
+  function automatic int class_of(int port, byte unsigned head[24]);
     bit vlan_tagged;
-    int pcp, tag, tclass = -1;
-    longint start_ps, end_ps;
-    tag = payload_tag(head, vlan_tagged, pcp);
-    start_ps = ptp_ps(first_cycle);
-    if (start_ps < wire_free_ps[port]) start_ps = wire_free_ps[port];
-    end_ps = start_ps + longint'((len < 60 ? 60 : len) + 24) * 8_000_000 / rate_mbps[port];
-    wire_free_ps[port] = end_ps;
-    if (!list_running(port, start_ps)) return;
-    if (test_class.exists(tag)) begin
-      tclass = test_class[tag];
-    end else if (rx_info.exists(tag)) begin
+    int pcp, tag = payload_tag(head, vlan_tagged, pcp);
+    if (test_class.exists(tag)) return test_class[tag];
+    if (rx_info.exists(tag)) begin
       int info = rx_info[tag];
       int prio = (info & 8) != 0 ? info & 7 : default_prio[info>>4];
-      tclass = prio_to_class[port][prio];
+      return prio_to_class[port][prio];
     end
-    if (tclass < 0) begin
-      fail($sformatf(
-           "port %0d: frame with payload tag %08h under a gate list, but its class is unknown",
-           port,
-           tag
-           ));
-      return;
-    end
-    if (ptp_changed) begin
-      fail($sformatf(
-           "port %0d: gPTP time was stepped or retrimmed, so the gate monitor cannot judge frames",
-           port
-           ));
-      return;
-    end
-    frames_judged[port]++;
-    judge(port, tclass, start_ps, end_ps, len);
+    return -1;
   endfunction
 
-  bit rst_seen;
+  // Cycles at which a commit may have judged a record, for the record's range
+  // within [low, high]: its ends and every step, rate change or cut change
+  // in between, where the offset between the two times or the cut moves
+  function automatic void candidates(int port, longint low, longint high, ref longint at[$]);
+    at.push_back(low);
+    at.push_back(high);
+    foreach (ptp_line.seg_start[i]) begin
+      if (ptp_line.seg_start[i] > low && ptp_line.seg_start[i] <= high)
+        at.push_back(ptp_line.seg_start[i]);
+      if (ptp_line.seg_start[i] - 1 > low && ptp_line.seg_start[i] - 1 <= high)
+        at.push_back(ptp_line.seg_start[i] - 1);
+    end
+    foreach (local_line.seg_start[i])
+    if (local_line.seg_start[i] > low && local_line.seg_start[i] <= high)
+      at.push_back(local_line.seg_start[i]);
+    foreach (changes[port][i]) begin
+      longint
+          from = changes[port][i].handed_cycle + CUT_FROM_CYCLES, to = changes[port][i].done_cycle;
+      if (from > low && from <= high) at.push_back(from);
+      if (from - 1 > low && from - 1 <= high) at.push_back(from - 1);
+      if (to > low && to <= high) at.push_back(to);
+      if (to - 1 > low && to - 1 <= high) at.push_back(to - 1);
+    end
+  endfunction
+
+  // Every frame that a commit judged against its gate must end, by its
+  // estimate, by the close time that the commit saw. The estimate starts at
+  // the later of the first offer of the first beat and the estimated end of
+  // the frame before, because the selector judges J there and gg_tx releases
+  // the first beat only before the latest start. A MAC that holds tready low
+  // on the first beat delays the frame beyond that, which the gate cannot
+  // prevent. The ports do not show the commit, so we accept the frame when
+  // some cycle from the earliest commit after the frame before to eight
+  // cycles before the offer allows it.
+  function automatic void frame_sent(int port, longint offer_cycle, longint first_cycle, int len,
+                                     byte unsigned head[24]);
+    int  tclass = class_of(port, head);
+    real frame_time = frame_ns(port, len);
+    real offer_local = local_line.ns(offer_cycle), first_local = local_line.ns(first_cycle);
+    real start_local, end_local;
+    real best_end = 0, best_start = 0, best_slack = 0, wire_start, wire_end;
+    longint best_close = -1, best_cycle = -1, low, high;
+    gg_tas_shown best_record = null;
+    bit gated = 1'b0, found = 1'b0;
+
+    start_local = offer_local;
+    if (prev_first[port] >= 0 && prev_est_end[port] > start_local) start_local = prev_est_end[port];
+    end_local = start_local + frame_time;
+
+    // commit window
+    high = offer_cycle - COMMIT_TO_BEAT;
+    low = zero_cycle;
+    if (prev_first[port] >= 0) begin
+      longint lead_cycle = prev_first[port] + longint'($floor(
+          (prev_est_end[port] - local_line.ns(
+              prev_first[port]
+          )) / (real'(local_line.incr_at(
+              prev_first[port]
+          )) / UNITS_PER_NS)
+      )) - COMMIT_LEAD_CYCLES;
+      low = prev_first[port] + COMMIT_AFTER_START;
+      if (lead_cycle > low) low = lead_cycle;
+    end
+    if (start_local == offer_local && offer_cycle > prev_last[port] + 1 && offer_cycle - IDLE_COMMIT_CYCLES > low)
+      low = offer_cycle - IDLE_COMMIT_CYCLES;
+    if (low > high) low = high;
+
+    // every shown record that a commit in the window judged
+    for (int i = shown[port].size() - 1; i >= 0; i--) begin
+      gg_tas_shown record = shown[port][i];
+      longint from = record.from_cycle + ENTRY_SHOW_CYCLES, to = high;
+      longint at[$];
+      if (i + 1 < shown[port].size()) to = shown[port][i+1].from_cycle + ENTRY_SHOW_CYCLES - 1;
+      if (to > high) to = high;
+      if (from < low) from = low;
+      if (from > to) begin
+        if (to < low) break;
+        continue;
+      end
+      if (record.list.running || record.list.disabled != 8'hff || cut_at(
+              port, from
+          ) != null || cut_at(
+              port, to
+          ) != null)
+        gated = 1'b1;
+      if (tclass < 0) continue;
+      candidates(port, from, to, at);
+      foreach (at[k]) begin
+        longint close = close_of(port, record, tclass, at[k]);
+        real offset = real'(ptp_line.whole_ns(at[k])) - local_line.ns(at[k]);
+        real slack;
+        bit fits;
+        if (close < 0) continue;
+        slack = close == NEVER ? 1.0e15 : real'(close) - (end_local + offset);
+        fits  = slack >= -END_TOL_NS;
+        if ((fits && (!found || slack > best_slack)) || (!found && !fits && (best_close < 0 || slack > best_slack)))
+        begin
+          best_close = close;
+          best_slack = slack;
+          best_end = end_local + offset;
+          best_start = start_local + offset;
+          best_record = record;
+          best_cycle = at[k];
+        end
+        if (fits) found = 1'b1;
+      end
+    end
+
+    // estimate of this frame for the next, and the line-rate wire of a MAC
+    // that spaces the frames it took early
+    if (local_line.ns(first_cycle) < prev_est_end[port] && prev_first[port] >= 0)
+      early_starts[port]++;
+    prev_first[port] = first_cycle;
+    prev_est_end[port] = first_local + frame_time;
+    wire_start = first_local > wire_free[port] ? first_local : wire_free[port];
+    wire_end = wire_start + frame_time;
+    wire_free[port] = wire_end;
+
+    if (!gated) return;
+    if (tclass < 0) begin
+      fail($sformatf("port %0d: frame under a gate list, but its class is unknown", port));
+      return;
+    end
+    if (step_cycle >= 0 && step_cycle < offer_cycle) frames_after_step[port]++;
+    if (rate_cycle >= 0 && rate_cycle < offer_cycle) frames_after_rate[port]++;
+    frames_judged[port]++;
+    if (trace)
+      $display(
+          "gate monitor: port %0d class %0d len %0d offered %0d first %0d commit %0d..%0d judged %0d: gPTP %0.1f to %0.1f ns, close %0d, wire end %0.1f",
+          port,
+          tclass,
+          len,
+          offer_cycle,
+          first_cycle,
+          low,
+          high,
+          best_cycle,
+          best_start,
+          best_end,
+          best_close,
+          wire_end + best_end - end_local
+      );
+    if (!found) begin
+      violations++;
+      if (best_close < 0)
+        fail($sformatf(
+             "port %0d: class %0d frame of %0d bytes offered in cycle %0d, but its gate was closed in every cycle from %0d to %0d in which it could have been committed",
+             port,
+             tclass,
+             len,
+             offer_cycle,
+             low,
+             high
+             ));
+      else
+        fail($sformatf(
+             "port %0d: class %0d frame of %0d bytes offered in cycle %0d ends at gPTP %0.1f ns by its estimate, its gate closes at %0d ns",
+             port,
+             tclass,
+             len,
+             offer_cycle,
+             best_end,
+             best_close
+             ));
+      return;
+    end
+    if (best_close != NEVER) check_rate_bound(port, tclass, len, best_cycle, end_local, best_close);
+    if (!best_record.list.running) frames_disabled[port]++;
+    if (best_close != NEVER) begin
+      if (best_slack < least_slack_ns[port]) least_slack_ns[port] = best_slack;
+      if (wire_end + best_end - end_local > real'(best_close)) line_rate_past_close[port]++;
+    end
+    count_edges(port, tclass, best_record, best_start, best_end);
+  endfunction
+
+  // The selector places the frame by the offset between the two times at the
+  // judgement, as if both ran at the same rate from then on. When they do
+  // not, the frame ends in gPTP time up to (J + frame time - now) x r past
+  // where the judgement put it, r being the relative rate.
+  function automatic void check_rate_bound(int port, int tclass, int len, longint judged_cycle,
+                                           real end_local, longint close);
+    real local_incr = real'(local_line.incr_at(judged_cycle)) / UNITS_PER_NS;
+    real ptp_incr = real'(ptp_line.incr_at(judged_cycle)) / UNITS_PER_NS;
+    real cycles = (end_local - local_line.ns(judged_cycle)) / local_incr;
+    longint whole = judged_cycle + longint'($floor(cycles));
+    real end_ptp = ptp_line.ns(whole) + (cycles - $floor(cycles)) * ptp_incr;
+    real rate = (ptp_incr > local_incr ? ptp_incr - local_incr : local_incr - ptp_incr) / local_incr;
+    real bound = real'(close) + (end_ptp - real'(ptp_line.whole_ns(
+        judged_cycle
+    ))) * rate + 1.0 + END_TOL_NS;
+    if (ptp_line.changes_in(
+            judged_cycle, whole + 1
+        ) || local_line.changes_in(
+            judged_cycle, whole + 1
+        ))
+      return;
+    if (end_ptp > bound) begin
+      violations++;
+      fail($sformatf(
+           "port %0d: class %0d frame of %0d bytes ends at gPTP %0.1f ns, past its close at %0d ns by more than the rate allows (%0.1f ns)",
+           port,
+           tclass,
+           len,
+           end_ptp,
+           close,
+           bound - real'(close)
+           ));
+    end
+  endfunction
+
+  // Entry, cycle and list boundaries that a frame ran across
+  function automatic void count_edges(int port, int tclass, gg_tas_shown record, real start_ns,
+                                      real end_ns);
+    gg_tas_list list = record.list;
+    longint boundary = record.end_ns;
+    int entry = record.entry;
+    bit crossed_entry = 1'b0, crossed_cycle = 1'b0;
+    if (list.running)
+      for (int n = 0; n < 4 * ENTRIES && real'(boundary) < end_ns; n++) begin
+        int following = list.next_entry(entry);
+        if (real'(boundary) > start_ns) begin
+          if (following == 0) crossed_cycle = 1'b1;
+          else crossed_entry = 1'b1;
+        end
+        entry = following;
+        boundary += list.entry_length(entry);
+      end
+    if (crossed_entry) over_entry_edge[port][tclass]++;
+    if (crossed_cycle) over_cycle_edge[port][tclass]++;
+    foreach (changes[port][i])
+    if (changes[port][i].placed && real'(changes[port][i].swap_ns) > start_ns &&
+        real'(changes[port][i].swap_ns) < end_ns)
+      over_list_change[port]++;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rst_seen = 1'b1;
-      aw_seen  = 1'b0;
-      w_seen   = 1'b0;
-      clear();
+      b_held   = 1'b0;
+      aw_queue.delete();
+      w_queue.delete();
+      step_cycle = -1;
+      rate_cycle = -1;
       for (int p = 0; p < NUM_PORTS; p++) begin
         rx_len[p] = 0;
         tx_len[p] = 0;
+        tx_offered[p] = 1'b0;
       end
     end else if (rst_seen) begin
       // the first edge with reset released is the one the testbench counts from
       rst_seen   = 1'b0;
       zero_cycle = cycle + TIME_ZERO_DELAY;
+      clear(zero_cycle);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        least_slack_ns[p] = 1.0e12;
+        wire_free[p] = 0;
+      end
     end
     if (rst_n && !in_reset) begin
-      // A write is performed in the cycle of its later handshake
-      if (axil_awvalid && axil_awready === 1'b1) begin
-        write_addr = axil_awaddr;
-        write_cycle = cycle;
-        aw_seen = 1'b1;
-      end
-      if (axil_wvalid && axil_wready === 1'b1) begin
-        write_data = axil_wdata;
-        write_cycle = cycle;
-        w_seen = 1'b1;
-      end
-      if (axil_bvalid === 1'b1 && axil_bready && aw_seen && w_seen) begin
-        take_write(write_addr, write_data, write_cycle);
-        aw_seen = 1'b0;
-        w_seen  = 1'b0;
-      end
+      if (axil_awvalid && axil_awready === 1'b1) aw_queue.push_back(axil_awaddr);
+      if (axil_wvalid && axil_wready === 1'b1) w_queue.push_back(axil_wdata);
+      if (axil_bvalid === 1'b1 && !b_held && aw_queue.size() > 0 && w_queue.size() > 0)
+        take_write(aw_queue.pop_front(), w_queue.pop_front(), cycle - 1);
+      b_held = axil_bvalid === 1'b1 && axil_bready !== 1'b1;
+
+      if (EN_TAS) for (int p = 0; p < NUM_PORTS; p++) engine_cycle(p, cycle);
 
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (rx_tvalid[p] && rx_tready[p] === 1'b1) begin
@@ -390,6 +776,10 @@ module gg_tas_mon
             rx_len[p] = 0;
           end
         end
+        if (tx_tvalid[p] === 1'b1 && tx_len[p] == 0 && !tx_offered[p]) begin
+          tx_offered[p] = 1'b1;
+          tx_offer_cycle[p] = cycle;
+        end
         if (tx_tvalid[p] === 1'b1 && tx_tready[p]) begin
           automatic int count = beat_bytes(tx_tkeep[p], tx_tlast[p]);
           if (tx_len[p] == 0) tx_first_cycle[p] = cycle;
@@ -397,8 +787,10 @@ module gg_tas_mon
           if (tx_len[p] + i < 24) tx_head[p][tx_len[p]+i] = tx_tdata[p][8*i+:8];
           tx_len[p] += count;
           if (tx_tlast[p]) begin
-            frame_sent(p, tx_first_cycle[p], tx_len[p], tx_head[p]);
+            if (EN_TAS) frame_sent(p, tx_offer_cycle[p], tx_first_cycle[p], tx_len[p], tx_head[p]);
+            prev_last[p] = cycle;
             tx_len[p] = 0;
+            tx_offered[p] = 1'b0;
           end
         end
       end
@@ -406,8 +798,22 @@ module gg_tas_mon
       for (int p = 0; p < NUM_PORTS; p++) begin
         rx_len[p] = 0;
         tx_len[p] = 0;
+        tx_offered[p] = 1'b0;
       end
     end
   end
+
+  final
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (frames_judged[p] > 0)
+        $display(
+            "gate monitor: port %0d judged %0d frames (%0d in the disabled state), least slack %0.1f ns, %0d started before the previous estimated end, %0d would pass their close at line rate",
+            p,
+            frames_judged[p],
+            frames_disabled[p],
+            least_slack_ns[p],
+            early_starts[p],
+            line_rate_past_close[p]
+        );
 
 endmodule

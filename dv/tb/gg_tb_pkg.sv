@@ -51,7 +51,8 @@ package gg_tb_pkg;
   import "DPI-C" function string gg_model_message();
   import "DPI-C" function longint gg_model_starts(int kind);
   import "DPI-C" function longint gg_model_credit_wait_cycles();
-  import "DPI-C" function void gg_model_ptp_written();
+  import "DPI-C" function void gg_model_ptp_incr(longint write_cycle, int incr);
+  import "DPI-C" function void gg_model_ptp_step(longint write_cycle, longint step);
 
   // Register map
   localparam logic [15:0] REG_ID = 16'h0000;

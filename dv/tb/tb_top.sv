@@ -169,12 +169,6 @@ module tb_top
     end
   end
 
-  // The model follows gPTP time only until software changes it
-  always @(posedge clk)
-    if (axil_if.awvalid && axil_if.awready === 1'b1 && axil_if.awaddr >= REG_PTP_INCR &&
-        axil_if.awaddr <= REG_PTP_STEP2)
-      gg_model_ptp_written();
-
   // Shaper monitor
   bind gg_top gg_ats_mon u_ats_mon (
       .clk        (clk),
