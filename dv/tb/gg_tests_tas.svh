@@ -280,8 +280,180 @@ task automatic test_tas_admin_swap();
   $display("frames that ran across the list change: %0d", u_tas_mon.over_list_change[TAS_PORT]);
 endtask
 
+// gPTP time as the gate monitor follows it, through trims and steps
+task automatic tas_wait_ptp(real target_ns);
+  while (u_tas_mon.ptp_ns_at(cycle) < target_ns) @(posedge clk);
+endtask
+
+function automatic longint tas_cycle_reaching(longint target_ns);
+  longint at = cycle;
+  while (u_tas_mon.ptp_whole_ns_at(at) < target_ns) at++;
+  return at;
+endfunction
+
+// First frame of a class sent from a cycle on, among those that have ended
+function automatic int tas_first_after(int tclass, longint from_cycle);
+  foreach (tx_seen[TAS_PORT][i])
+  if (tx_seen[TAS_PORT][i].first_cycle >= from_cycle && tas_class_of(
+          tx_seen[TAS_PORT][i].tag
+      ) == tclass)
+    return i;
+  return -1;
+endfunction
+
+// A class that waited starts within the bound of the cycle its entry shows.
+// Behind a busy port its first beat may come up to the 24-cycle lead early.
+task automatic tas_check_start_near(string what, int tclass, longint open_cycle, int bound);
+  int index = tas_first_after(tclass, open_cycle - 24);
+  longint delay;
+  check(index >= 0, $sformatf("%s: no class %0d frame sent", what, tclass));
+  if (index < 0) return;
+  delay = tx_seen[TAS_PORT][index].first_cycle - open_cycle;
+  check(delay <= bound, $sformatf(
+        "%s: class %0d starts %0d cycles after its entry, bound %0d", what, tclass, delay, bound));
+  $display("%s: class %0d starts %0d cycles after its entry (bound %0d)", what, tclass, delay,
+           bound);
+endtask
+
+// A MAC that takes a beat every cycle, twenty times the line rate of the
+// gated port. Short class 1 frames fill a 40 us window back to back, each
+// offered before the estimated end of the one before, so a wire that spaced
+// them at line rate would fall further behind the estimates with every
+// frame. The gate holds the estimated transmissions, and those must all end
+// by the close.
+task automatic test_tas_fast_mac();
+  int gates[2] = '{8'h02, 8'h80};
+  longint intervals[2] = '{40_000, 10_000};
+  longint base_ns, cycle_ns = 50_000;
+  int tag, first_tag, frames = 56;
+  real frame_ns = (95 + 24) * 8.0;
+  tas_bring_up(1'b0);
+  base_ns = tas_base_after(10_000);
+  tas_program(TAS_PORT, base_ns, cycle_ns, gates, intervals);
+
+  // queue 95-byte frames while class 1 is closed
+  wait_ptp(base_ns + 41_000.0);
+  for (int n = 0; n < frames; n++) begin
+    tas_send(1, 99, tag);
+    if (n == 0) first_tag = tag;
+  end
+  drain();
+
+  check(tx_seen[TAS_PORT].size() == frames, $sformatf(
+        "%0d of %0d frames sent", tx_seen[TAS_PORT].size(), frames));
+  check(u_tas_mon.frames_judged[TAS_PORT] == frames, $sformatf(
+        "gate monitor judged %0d of %0d frames", u_tas_mon.frames_judged[TAS_PORT], frames));
+  tas_check_open_start(first_tag, base_ns + cycle_ns);
+  check(u_tas_mon.early_starts[TAS_PORT] >= frames / 2, $sformatf(
+        "only %0d frames started before the estimated end of the frame before",
+        u_tas_mon.early_starts[TAS_PORT]
+        ));
+  check(u_tas_mon.line_rate_past_close[TAS_PORT] > 0,
+        "no frame would have passed its close at line rate, so the drift was not reached");
+  check(u_tas_mon.least_slack_ns[TAS_PORT] < frame_ns + 32.0, $sformatf(
+        "the last frame of the window ends %0.1f ns before the close, so the guard band held nothing back",
+        u_tas_mon.least_slack_ns[TAS_PORT]
+        ));
+  $display("%0d frames started early, %0d would pass the close at line rate, least slack %0.1f ns",
+           u_tas_mon.early_starts[TAS_PORT], u_tas_mon.line_rate_past_close[TAS_PORT],
+           u_tas_mon.least_slack_ns[TAS_PORT]);
+endtask
+
+// Class 1 has 20 us and class 7 10 us of a 30 us cycle. Frames of both
+// classes wait while gPTP time runs 0.1 % fast from the middle of a class 1
+// window and then 0.1 % slow from the middle of a class 7 window. The entries
+// follow gPTP time exactly, so each waiting class starts within the bound of
+// the cycle gPTP time reaches its entry.
+task automatic test_tas_ptp_rate();
+  int gates[2] = '{8'h02, 8'h80};
+  longint intervals[2] = '{20_000, 10_000};
+  longint base_ns, cycle_ns = 30_000, open_cycle;
+  int tag;
+  tas_bring_up(1'b0);
+  base_ns = tas_base_after(10_000);
+  tas_program(TAS_PORT, base_ns, cycle_ns, gates, intervals);
+
+  tas_wait_ptp(base_ns + 21_000.0);
+  for (int n = 0; n < 30; n++) tas_send(1, $urandom_range(600, 200), tag);
+  for (int n = 0; n < 24; n++) tas_send(7, $urandom_range(400, 100), tag);
+
+  // fast from the middle of the class 1 window
+  tas_wait_ptp(base_ns + cycle_ns + 8_000.0);
+  set_ptp_incr(32'h0320_cccd);
+  open_cycle = tas_cycle_reaching(base_ns + cycle_ns + 20_000);
+  tas_wait_ptp(base_ns + cycle_ns + 25_000.0);
+  tas_check_start_near("fast gPTP time", 7, open_cycle, TAS_OPEN_START_CYCLES);
+
+  // slow from the middle of the class 7 window
+  set_ptp_incr(32'h031f_3333);
+  open_cycle = tas_cycle_reaching(base_ns + 2 * cycle_ns);
+  tas_wait_ptp(base_ns + 2 * cycle_ns + 1_000.0);
+  tas_check_start_near("slow gPTP time", 1, open_cycle, TAS_OPEN_START_CYCLES);
+  open_cycle = tas_cycle_reaching(base_ns + 2 * cycle_ns + 20_000);
+  tas_wait_ptp(base_ns + 2 * cycle_ns + 21_000.0);
+  tas_check_start_near("slow gPTP time", 7, open_cycle, TAS_OPEN_START_CYCLES);
+  drain(200_000);
+
+  check(tx_seen[TAS_PORT].size() == 54, $sformatf("%0d of 54 frames sent", tx_seen[TAS_PORT].size()
+        ));
+  check(u_tas_mon.frames_after_rate[TAS_PORT] >= 20, $sformatf(
+        "gate monitor judged only %0d frames after the trim", u_tas_mon.frames_after_rate[TAS_PORT]
+        ));
+endtask
+
+// The same list, with frames of both classes waiting. A backward step of
+// 3 us in the middle of a class 1 window makes the engine hold that entry
+// until its end comes again, so class 7 opens when gPTP time reaches the old
+// end. A forward step of 40 us in the class 7 window lands in a class 1
+// entry two cycles on, which the engine reaches after three entries of five
+// cycles each.
+task automatic test_tas_ptp_step();
+  int gates[2] = '{8'h02, 8'h80};
+  longint intervals[2] = '{20_000, 10_000};
+  longint base_ns, cycle_ns = 30_000, open_cycle, step_cycle;
+  int tag;
+  tas_bring_up(1'b0);
+  base_ns = tas_base_after(10_000);
+  tas_program(TAS_PORT, base_ns, cycle_ns, gates, intervals);
+
+  tas_wait_ptp(base_ns + 21_000.0);
+  for (int n = 0; n < 30; n++) tas_send(1, $urandom_range(600, 200), tag);
+  for (int n = 0; n < 24; n++) tas_send(7, $urandom_range(400, 100), tag);
+
+  // back 3 us, 5 us into the class 1 window
+  tas_wait_ptp(base_ns + cycle_ns + 5_000.0);
+  ptp_step(-64'sd3000 * NS);
+  open_cycle = tas_cycle_reaching(base_ns + cycle_ns + 20_000);
+  check(open_cycle - cycle > 5400, "gPTP time did not move back");
+  tas_wait_ptp(base_ns + cycle_ns + 22_000.0);
+  tas_check_start_near("after the backward step", 7, open_cycle, TAS_OPEN_START_CYCLES);
+
+  // forward 40 us, 2 us into the class 7 window, where class 1 waits for
+  // the class 7 frame on the wire as well
+  ptp_step(64'sd40_000 * NS);
+  step_cycle = axil.last_write_cycle + 2;
+  tas_wait_ptp(base_ns + 3 * cycle_ns + 8_000.0);
+  open_cycle = step_cycle + 3 * 5;
+  foreach (tx_seen[TAS_PORT][i])
+    if (tx_seen[TAS_PORT][i].first_cycle < step_cycle + 8) begin
+      longint free_cycle = tx_seen[TAS_PORT][i].first_cycle + longint'($ceil(
+          wire_cycles(TAS_PORT, tx_seen[TAS_PORT][i].len)
+      ));
+      if (free_cycle > open_cycle) open_cycle = free_cycle;
+    end
+  tas_check_start_near("after the forward step", 1, open_cycle, TAS_OPEN_START_CYCLES);
+  drain(200_000);
+
+  check(tx_seen[TAS_PORT].size() == 54, $sformatf("%0d of 54 frames sent", tx_seen[TAS_PORT].size()
+        ));
+  check(u_tas_mon.frames_after_step[TAS_PORT] >= 20, $sformatf(
+        "gate monitor judged only %0d frames after the steps", u_tas_mon.frames_after_step[TAS_PORT]
+        ));
+endtask
+
 function automatic bit is_tas_test(string name);
-  return name inside {"tas_long_open_span", "tas_late_drop", "tas_protected_window", "tas_admin_swap"};
+  return name inside {"tas_long_open_span", "tas_late_drop", "tas_protected_window", "tas_admin_swap",
+                      "tas_fast_mac", "tas_ptp_rate", "tas_ptp_step"};
 endfunction
 
 task automatic run_tas_test(string name);
@@ -290,6 +462,9 @@ task automatic run_tas_test(string name);
     "tas_late_drop": test_tas_late_drop();
     "tas_protected_window": test_tas_protected_window();
     "tas_admin_swap": test_tas_admin_swap();
+    "tas_fast_mac": test_tas_fast_mac();
+    "tas_ptp_rate": test_tas_ptp_rate();
+    "tas_ptp_step": test_tas_ptp_step();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
