@@ -33,7 +33,6 @@ module gg_tas_mon
   localparam longint NEVER = 64'h3fff_ffff_ffff_ffff;
   localparam longint INCR_RESET = 64'h0320_0000;
   localparam real UNITS_PER_NS = 16777216.0;
-  localparam real CYCLE_NS = 3.125;
   localparam longint SWAP_AHEAD_NS = 512;
   localparam longint CUT_RANGE_NS = 64'd1 << 30;
 
@@ -328,12 +327,6 @@ module gg_tas_mon
     end
   endfunction
 
-  function automatic gg_tas_shown shown_at(int port, longint at_cycle);
-    for (int i = shown[port].size() - 1; i > 0; i--)
-    if (shown[port][i].from_cycle <= at_cycle) return shown[port][i];
-    return shown[port][0];
-  endfunction
-
   // Change whose cut applies to a commit in a cycle
   function automatic gg_tas_list cut_at(int port, longint at_cycle);
     foreach (changes[port][i]) begin
@@ -449,6 +442,10 @@ module gg_tas_mon
       list.gates[e] = admin_gates[port][e];
       list.interval_ns[e] = admin_interval_ns[port][e];
     end
+
+    // until the swap, a port with no list running shows the disabled gates just written
+    if (!shown[port][$].list.running)
+      show(port, at_cycle + CUT_FROM_CYCLES, disabled_list(list.disabled), 0, NEVER);
     waiting[port].push_back(list);
     if (waiting[port].size() == 1) place(list, at_cycle);
     $display("gate monitor: port %0d list written at gPTP %0d ns, swap at %0d ns", port,
