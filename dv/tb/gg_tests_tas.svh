@@ -451,9 +451,52 @@ task automatic test_tas_ptp_step();
         ));
 endtask
 
+// A stopped list shows its disabled gates, here classes 0 to 3 open. Class 1
+// frames leave while class 7 frames wait, until a list that opens class 7
+// swaps in. A change written while no list runs shows its own disabled gates
+// at once, so the new list is written with the same ones.
+task automatic test_tas_disabled_gates();
+  int gates[2] = '{8'h80, 8'h0f};
+  longint intervals[2] = '{10_000, 10_000};
+  longint base_ns, swap_cycle;
+  int tags[8];
+  tas_bring_up(1'b0);
+  regs.table_write(TBL_TAS, TAS_PORT, tas_entry(0, 20_000, 2, 8'h0f, 1'b0));
+  for (int n = 0; n < 4; n++) tas_send(1, 300, tags[n]);
+  for (int n = 4; n < 8; n++) tas_send(7, 300, tags[n]);
+  repeat (8000) @(posedge clk);
+  for (int n = 0; n < 8; n++)
+    check((find_seen(1, TAS_PORT, tags[n]) >= 0) == (n < 4), $sformatf(
+          "class %0d frame %0d %0s while the disabled gates hold",
+          n < 4 ? 1 : 7,
+          n % 4,
+          n < 4 ? "not sent" : "sent"
+          ));
+
+  // the new list keeps the same disabled gates until it swaps in
+  base_ns = tas_base_after(10_000);
+  for (int n = 0; n < 2; n++)
+    regs.table_write(TBL_TAS_GCL, TAS_PORT * TAS_ENTRIES + n, tas_gcl_entry(gates[n], intervals[n]
+                     ));
+  regs.table_write(TBL_TAS, TAS_PORT, tas_entry(base_ns, 20_000, 2, 8'h0f, 1'b1));
+  swap_cycle = tas_cycle_reaching(base_ns);
+  drain();
+  check(tx_seen[TAS_PORT].size() == 8, $sformatf("%0d of 8 frames sent", tx_seen[TAS_PORT].size()));
+  tas_check_start_near("swap", 7, swap_cycle, list_walk_cycles(2) + TAS_OPEN_START_CYCLES);
+  check(u_tas_mon.frames_disabled[TAS_PORT] == 4, $sformatf(
+        "gate monitor judged %0d frames in the disabled state, expected 4",
+        u_tas_mon.frames_disabled[TAS_PORT]
+        ));
+endtask
+
+// The walk of a new list's first entry holds commits after the swap
+function automatic int list_walk_cycles(int length);
+  return length + 10;
+endfunction
+
 function automatic bit is_tas_test(string name);
   return name inside {"tas_long_open_span", "tas_late_drop", "tas_protected_window", "tas_admin_swap",
-                      "tas_fast_mac", "tas_ptp_rate", "tas_ptp_step"};
+                      "tas_fast_mac", "tas_ptp_rate", "tas_ptp_step", "tas_disabled_gates"};
 endfunction
 
 task automatic run_tas_test(string name);
@@ -465,6 +508,7 @@ task automatic run_tas_test(string name);
     "tas_fast_mac": test_tas_fast_mac();
     "tas_ptp_rate": test_tas_ptp_rate();
     "tas_ptp_step": test_tas_ptp_step();
+    "tas_disabled_gates": test_tas_disabled_gates();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
