@@ -69,10 +69,19 @@ Some behaviour is left out of the model, and the tests keep clear of it.
 FDB aging is not modeled, because a visit waits for the next idle pipeline
 slot, so tests leave AGE_PERIOD at zero. A stream gate is modeled only while
 its list is not running (it shows its init_state). The PTP timestamp FIFOs are
-not modeled. The gate lists follow gPTP time only while PTP_INCR keeps its
-reset value and no step is applied. After a write to PTP_INCR or a step
-register, the model takes the gate of every class on a port with a running
-list as possibly open and never certain.
+not modeled. The gate lists run on gPTP time, which the model follows
+through every PTP_INCR write and step, as the testbench reports them with
+their write cycles. A judged start J is placed in the list by the offset
+between the two times in the cycle of the judgement, as the selector does.
+Where the two increments differ, every tolerance on a close time or an entry
+end grows by the distance to it times the largest relative rate seen so far.
+After a step the list engine leaves the list's grid for a while (it holds the
+current entry after a backward step and catches up after a forward one), and
+the model takes the gates as unsure until it is back on the grid: after a
+backward step until gPTP time reaches the end of the held entry, after a
+forward step for five cycles per entry it has to catch up. A frame whose
+possible commits and end lie on both sides of a step is not checked against
+its gate by the model. The gate monitor follows the engine through both cases.
 
 Admission in the buffer and the queues is not modeled. Tests that avoid
 congestion expect every copy. Tests that may congest mark egress ports as
@@ -164,7 +173,8 @@ queue of a port                         queue
 order across classes and shaped         model, at every frame start
 queues, shaper credit, gates
 first beat not before E                 scoreboard, local time of the first beat
-no frame runs past its gate's close     model, gPTP time of the first beat
+no frame runs past its gate's close     model, gPTP time of the first beat, and
+                                        the gate monitor at every frame
 host TID is the ingress port            transmit monitor and scoreboard
 E, drop reason, destinations, instance  shaper monitor, every frame, bit for bit
 and arrival time
@@ -311,29 +321,58 @@ Time-aware gate
 The gate tests work out their expected times in the test from the
 specification, and a gate monitor
 (``dv/tb/gg_tas_mon.sv``, instantiated in ``tb_top``) judges every frame on a
-port while a gate list runs there. It needs nothing from the test: it follows
-the lists from the register writes on the AXI4-Lite bus (TBL_TAS_GCL into the
-admin entries, and TBL_TAS with change set, which makes the list oper at its
-base time or at the first cycle boundary at least 512 ns after the write).
-It also follows TBL_PORT_OUT for the rate and prio_to_class, and TBL_PORT_IN
-for the default priority.
+port while a gate list runs there or the disabled gates close a class. It
+needs nothing from the test. It follows the register writes on the AXI4-Lite
+bus in their write cycles (the cycle before each response): TBL_TAS_GCL into
+the admin entries, TBL_TAS with change set, TBL_PORT_OUT for the rate and
+prio_to_class, TBL_PORT_IN for the default priority, and TIME_INCR, PTP_INCR
+and the step registers, from which it keeps local and gPTP time exactly as
+the time base section defines them. It passes the gPTP trims and steps on to
+the reference model.
 
-A frame goes on the wire at its first accepted beat, or when the frame before
-it has left at line rate if that is later, and lasts (max(L, 60) + 24) bytes
-at the port rate, L being the sent length. Its class must find its gate open
-from the start to that end, through entries and cycle boundaries. gPTP time is
-counted from the reset release at 3.125 ns per cycle, so a frame judged after
-a write to PTP_INCR or a PTP step fails the test. The class comes from the
-test when it names one for the frame's payload tag, and otherwise from the
-received priority. A frame that runs across a list swap is judged by the new
-list from the swap on, because no frame may run past a swap into a gate that
-the new list closes. The disabled gate state while no list runs is not
-judged.
+From gPTP time the monitor runs its own copy of the list engine. A change
+swaps in at its cycle boundary after t + 512 ns, and one written while
+another is pending is handed over a cycle after that one swaps in. An entry
+ends once gPTP time in whole ns reaches its end, at most one entry every five
+cycles, so after a forward step the engine catches up and after a backward
+step it holds the current entry until its end comes again. A stop shows the
+disabled gates from D + 4. A change with enable set that is written while no
+list runs also shows its own disabled gates from D + 4 until its swap, because
+TBL_TAS holds the one disabled state that applies while no list runs. The
+model reads the specification the same way.
+
+A frame is judged on its estimated transmission, which is what the selector
+and the guard band work with. It starts at the later of the first cycle in
+which its first beat is offered and the estimated end of the frame before
+(first accepted beat plus frame time), and lasts its frame time in local
+time, L being the sent length. A MAC that holds tready low on the first beat
+delays the frame past that, which no gate can prevent, and a MAC that takes
+beats faster than the line spaces the frames on its own wire. The ports do
+not show the commit C, so the monitor tries every C from the earliest commit
+after the frame before (two cycles after its first beat, and no earlier than
+25 cycles before its estimated end, or 80 cycles before an offer on an idle
+port) to eight cycles before the offer. A C passes when the entry shown five
+cycles or less before it opens the class, and the frame's estimated end,
+moved into gPTP time by the offset between gPTP time in whole ns and local
+time in cycle C, lies no more than 1 ns past the close time that C saw. That
+close time is the end of the class's run of open entries from the shown
+entry on, cut at a pending swap as under "Stopping and changing lists". When
+the two times run at different rates, the monitor also checks the frame end
+in real gPTP time against the close plus (end - gPTP time at C) times the
+relative rate. A frame that no C allows fails the test.
+
+For example, on the 1 Gb/s port of top_tas_fast_mac the MAC takes a beat
+every cycle. Each 95-byte class 1 frame is committed 24 cycles before the
+estimated end of the one before and offered about 14 cycles before it, so a
+wire spaced at line rate falls about 44 ns further behind with every frame.
+After a 40 µs window of such frames, the last one ends 243 ns before the close
+by its estimate and would end past the close on such a wire. The monitor
+counts those frames (line_rate_past_close) and accepts them.
 
 The gated port is port 1 (1 Gb/s), fed from the 10 Gb/s ports. Where the test
 says paced, its MAC takes beats at line rate with two cycles of buffer, as a
 MAC without a deep FIFO does. The other tests stall the MAC by holding
-``tx_tready`` low.
+``tx_tready`` low, or let it take a beat every cycle.
 
 ==========================  ==============================================================
 Test                        What it does
@@ -363,15 +402,41 @@ top_tas_admin_swap          Paced. Twelve frames of 64 to 600 bytes in each of t
                             boundary of the old list 20 to 44 µs later. TBL_TAS must show
                             the change pending before that boundary and not after it,
                             every class must still have frames left for the new list, and
-                            the monitor must judge all 96 frames.
+                            the monitor must judge all 104 frames.
+top_tas_fast_mac            MAC taking a beat every cycle. Class 1 open for 40 µs of
+                            50 µs, 56 frames of 95 bytes queued while it is closed. All
+                            must leave, the first within 21 cycles of the opening, at
+                            least half must start before the estimated end of the frame
+                            before, the last frame of a window must end less than its own
+                            frame time before the close, and at least one must pass the
+                            close on a line-rate wire.
+top_tas_ptp_rate            Class 1 open for 20 µs and class 7 for 10 µs of 30 µs, both
+                            with frames waiting. gPTP time runs 0.1 % fast from the middle
+                            of a class 1 window and 0.1 % slow from the middle of the next
+                            class 7 window. Each waiting class starts within 21 cycles of
+                            the cycle in which gPTP time reaches its entry, and the monitor
+                            judges at least 20 frames after the first trim.
+top_tas_ptp_step            The same list and load. A step of -3 µs 5 µs into a class 1
+                            window makes the engine hold that entry, and class 7 must start
+                            within 21 cycles of gPTP time reaching the old end again. A
+                            step of +40 µs 2 µs into the class 7 window lands in a class 1
+                            entry two list cycles on, and class 1 must start within 21
+                            cycles of the later of the catch-up (three entries of five
+                            cycles) and the end of the frame on the wire.
+top_tas_disabled_gates      A stop with disabled gates 0x0f, then four class 1 and four
+                            class 7 frames. Only class 1 may leave. A list that opens
+                            class 7 in its first entry is written with the same disabled
+                            gates, and class 7 must start within 33 cycles of its swap
+                            (12 for the walk of the first entry, 21 to the first beat).
+                            The monitor must judge the four class 1 frames in the
+                            disabled state.
 ==========================  ==============================================================
 
-The first three pass on the reworked gate, and ``top_tas_late_start`` passes
-with the monitor as well. ``top_tas_admin_swap`` passes the monitor, with one
-class 7 frame sent across the swap into the new list's entry 0, which keeps
-class 7 open. The reference model judges that frame in the old list alone,
-where class 7 closes at the swap, so the test stays in
-``dv/known_failures.list``.
+All eight pass in the simulator with the monitor and the model, and so do
+top_random_classes, top_random_classes_p4, top_random_classes_i2048 and
+top_ptp_gates, whose time-aware gate the monitor now judges across its steps.
+With the monitor's end tolerance set to -300 ns in a copy, top_tas_fast_mac
+fails on the 95-byte frame at its close, so the check is live.
 
 Cover points
 ------------
@@ -394,6 +459,8 @@ class waits for shaper credit                           top_random_classes_c1024
 first access in the first cycle after reset             every test (bring-up)
 always-open class frame across entry and cycle ends     top_tas_long_open_span
 late copy dropped and counted by the time-aware gate    top_tas_late_drop
+frame past its close only on a line-rate wire           top_tas_fast_mac
+gate entry held and caught up across gPTP steps         top_tas_ptp_step
 ======================================================  ===========================
 
 The short-frame point means a frame to a new station that ends up to three
