@@ -414,15 +414,17 @@ top_tas_ptp_rate            Class 1 open for 20 µs and class 7 for 10 µs of 30
                             with frames waiting. gPTP time runs 0.1 % fast from the middle
                             of a class 1 window and 0.1 % slow from the middle of the next
                             class 7 window. Each waiting class starts within 21 cycles of
-                            the cycle in which gPTP time reaches its entry, and the monitor
-                            judges at least 20 frames after the first trim.
+                            the cycle in which gPTP time reaches its entry, the monitor
+                            judges at least 20 frames after the first trim, and the model
+                            must take a gate as surely closed after it.
 top_tas_ptp_step            The same list and load. A step of -3 µs 5 µs into a class 1
                             window makes the engine hold that entry, and class 7 must start
                             within 21 cycles of gPTP time reaching the old end again. A
                             step of +40 µs 2 µs into the class 7 window lands in a class 1
                             entry two list cycles on, and class 1 must start within 21
                             cycles of the later of the catch-up (three entries of five
-                            cycles) and the end of the frame on the wire.
+                            cycles) and the end of the frame on the wire. The model must
+                            take a gate as surely closed after that.
 top_tas_disabled_gates      A stop with disabled gates 0x0f, then four class 1 and four
                             class 7 frames. Only class 1 may leave. A list that opens
                             class 7 in its first entry is written with the same disabled

@@ -367,7 +367,7 @@ endtask
 task automatic test_tas_ptp_rate();
   int gates[2] = '{8'h02, 8'h80};
   longint intervals[2] = '{20_000, 10_000};
-  longint base_ns, cycle_ns = 30_000, open_cycle;
+  longint base_ns, cycle_ns = 30_000, open_cycle, held;
   int tag;
   tas_bring_up(1'b0);
   base_ns = tas_base_after(10_000);
@@ -380,6 +380,7 @@ task automatic test_tas_ptp_rate();
   // fast from the middle of the class 1 window
   tas_wait_ptp(base_ns + cycle_ns + 8_000.0);
   set_ptp_incr(32'h0320_cccd);
+  held = gg_model_starts(START_GATE_HELD);
   open_cycle = tas_cycle_reaching(base_ns + cycle_ns + 20_000);
   tas_wait_ptp(base_ns + cycle_ns + 25_000.0);
   tas_check_start_near("fast gPTP time", 7, open_cycle, TAS_OPEN_START_CYCLES);
@@ -396,6 +397,8 @@ task automatic test_tas_ptp_rate();
 
   check(tx_seen[TAS_PORT].size() == 54, $sformatf("%0d of 54 frames sent", tx_seen[TAS_PORT].size()
         ));
+  check(gg_model_starts(START_GATE_HELD) > held,
+        "the model took no gate as surely closed after the trim");
   check(u_tas_mon.frames_after_rate[TAS_PORT] >= 20, $sformatf(
         "gate monitor judged only %0d frames after the trim", u_tas_mon.frames_after_rate[TAS_PORT]
         ));
@@ -410,7 +413,7 @@ endtask
 task automatic test_tas_ptp_step();
   int gates[2] = '{8'h02, 8'h80};
   longint intervals[2] = '{20_000, 10_000};
-  longint base_ns, cycle_ns = 30_000, open_cycle, step_cycle;
+  longint base_ns, cycle_ns = 30_000, open_cycle, step_cycle, held;
   int tag;
   tas_bring_up(1'b0);
   base_ns = tas_base_after(10_000);
@@ -442,7 +445,10 @@ task automatic test_tas_ptp_step();
       if (free_cycle > open_cycle) open_cycle = free_cycle;
     end
   tas_check_start_near("after the forward step", 1, open_cycle, TAS_OPEN_START_CYCLES);
+  held = gg_model_starts(START_GATE_HELD);
   drain(200_000);
+  check(gg_model_starts(START_GATE_HELD) > held,
+        "the model took no gate as surely closed once the engine was back on the list");
 
   check(tx_seen[TAS_PORT].size() == 54, $sformatf("%0d of 54 frames sent", tx_seen[TAS_PORT].size()
         ));
