@@ -328,7 +328,8 @@ the admin entries, TBL_TAS with change set, TBL_PORT_OUT for the rate and
 prio_to_class, TBL_PORT_IN for the default priority, and TIME_INCR, PTP_INCR
 and the step registers, from which it keeps local and gPTP time exactly as
 the time base section defines them. It passes the gPTP trims and steps on to
-the reference model.
+the reference model. The class of a frame comes from the test when it names
+one for the frame's payload tag, and otherwise from the received priority.
 
 From gPTP time the monitor runs its own copy of the list engine. A change
 swaps in at its cycle boundary after t + 512 ns, and one written while
