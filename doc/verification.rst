@@ -433,13 +433,24 @@ top_tas_disabled_gates      A stop with disabled gates 0x0f, then four class 1 a
                             (12 for the walk of the first entry, 21 to the first beat).
                             The monitor must judge the four class 1 frames in the
                             disabled state.
+top_tas_ptp_step_long       Eight 4 µs entries, class 1 open in the first four and class 7
+                            in the last four, with frames of both waiting. A step of
+                            +112 µs 2 µs into a class 1 window leaves the engine 29 entries
+                            to catch up (145 cycles), more often than a walk of this list
+                            (12 cycles) allows. Class 7 must start within 21 cycles of
+                            the later of the catch-up and the end of the frame on the wire.
 ==========================  ==============================================================
 
-All eight pass in the simulator with the monitor and the model, and so do
+The first eight pass in the simulator with the monitor and the model, and so do
 top_random_classes, top_random_classes_p4, top_random_classes_i2048 and
 top_ptp_gates, whose time-aware gate the monitor now judges across its steps.
 With the monitor's end tolerance set to -300 ns in a copy, top_tas_fast_mac
 fails on the 95-byte frame at its close, so the check is live.
+top_tas_ptp_step_long fails and is listed in ``dv/known_failures.list``. The
+selector's a_walk_ahead assertion fires from the step for about 3,000 cycles,
+and no class 7 frame is committed in the 13 µs left of the entry that the
+engine lands in. The gate monitor finds no overrun, and the model reports the
+class 7 frames as passed over.
 
 Cover points
 ------------

@@ -500,9 +500,47 @@ function automatic int list_walk_cycles(int length);
   return length + 10;
 endfunction
 
+// Eight 4 us entries, class 1 open in the first four and class 7 in the
+// last four, with frames of both waiting. A forward step of 112 us leaves
+// the engine 29 entries to catch up at one entry every five cycles, which is
+// less than the walk of one entry of this list takes.
+task automatic test_tas_ptp_step_long();
+  int gates[8] = '{8'h02, 8'h02, 8'h02, 8'h02, 8'h80, 8'h80, 8'h80, 8'h80};
+  longint intervals[8] = '{4000, 4000, 4000, 4000, 4000, 4000, 4000, 4000};
+  longint base_ns, cycle_ns = 32_000, open_cycle, step_cycle;
+  int tag;
+  tas_bring_up(1'b0);
+  base_ns = tas_base_after(10_000);
+  tas_program(TAS_PORT, base_ns, cycle_ns, gates, intervals);
+
+  tas_wait_ptp(base_ns + 17_000.0);
+  for (int n = 0; n < 16; n++) tas_send(1, $urandom_range(300, 100), tag);
+  for (int n = 0; n < 16; n++) tas_send(7, $urandom_range(300, 100), tag);
+
+  // forward 112 us from 2 us into a class 1 window lands 2 us into a
+  // class 7 window, three list cycles on
+  tas_wait_ptp(base_ns + cycle_ns + 2_000.0);
+  ptp_step(64'sd112_000 * NS);
+  step_cycle = axil.last_write_cycle + 2;
+  tas_wait_ptp(base_ns + 4 * cycle_ns + 27_000.0);
+  open_cycle = step_cycle + 29 * 5;
+  foreach (tx_seen[TAS_PORT][i])
+    if (tx_seen[TAS_PORT][i].first_cycle < step_cycle + 8) begin
+      longint free_cycle = tx_seen[TAS_PORT][i].first_cycle + longint'($ceil(
+          wire_cycles(TAS_PORT, tx_seen[TAS_PORT][i].len)
+      ));
+      if (free_cycle > open_cycle) open_cycle = free_cycle;
+    end
+  tas_check_start_near("after the catch-up", 7, open_cycle, TAS_OPEN_START_CYCLES);
+  drain(200_000);
+  check(tx_seen[TAS_PORT].size() == 32, $sformatf("%0d of 32 frames sent", tx_seen[TAS_PORT].size()
+        ));
+endtask
+
 function automatic bit is_tas_test(string name);
   return name inside {"tas_long_open_span", "tas_late_drop", "tas_protected_window", "tas_admin_swap",
-                      "tas_fast_mac", "tas_ptp_rate", "tas_ptp_step", "tas_disabled_gates"};
+                      "tas_fast_mac", "tas_ptp_rate", "tas_ptp_step", "tas_disabled_gates",
+                      "tas_ptp_step_long"};
 endfunction
 
 task automatic run_tas_test(string name);
@@ -515,6 +553,7 @@ task automatic run_tas_test(string name);
     "tas_ptp_rate": test_tas_ptp_rate();
     "tas_ptp_step": test_tas_ptp_step();
     "tas_disabled_gates": test_tas_disabled_gates();
+    "tas_ptp_step_long": test_tas_ptp_step_long();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
