@@ -436,9 +436,10 @@ top_tas_disabled_gates      A stop with disabled gates 0x0f, then four class 1 a
 top_tas_ptp_step_long       Eight 4 µs entries, class 1 open in the first four and class 7
                             in the last four, with frames of both waiting. A step of
                             +112 µs 2 µs into a class 1 window leaves the engine 29 entries
-                            to catch up (145 cycles), more often than a walk of this list
-                            (12 cycles) allows. Class 7 must start within 21 cycles of
-                            the later of the catch-up and the end of the frame on the wire.
+                            to catch up, one every five cycles, which is faster than a
+                            walk of this list (12 cycles). Class 7 must start within
+                            21 cycles of the later of the catch-up and the end of the
+                            frame on the wire.
 ==========================  ==============================================================
 
 The first eight pass in the simulator with the monitor and the model, and so do
