@@ -445,6 +445,9 @@ top_tas_ptp_step_long       Eight 4 µs entries, class 1 open in the first four 
 The first eight pass in the simulator with the monitor and the model, and so do
 top_random_classes, top_random_classes_p4, top_random_classes_i2048 and
 top_ptp_gates, whose time-aware gate the monitor judges across its steps.
+Under Verilator (``make coverage COV_TESTS=...``) top_tas_fast_mac,
+top_tas_ptp_rate, top_tas_ptp_step, top_tas_disabled_gates and
+top_random_classes_i2048 pass as well. The others were not run there.
 With the monitor's end tolerance set to -300 ns in a copy, top_tas_fast_mac
 fails on the 95-byte frame at its close, so the check is live.
 top_tas_ptp_step_long fails and is listed in ``dv/known_failures.list``. The
