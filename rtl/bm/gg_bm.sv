@@ -91,7 +91,6 @@ module gg_bm
   assign bm_init_done = init_done_q;
 
   // Admission table
-  logic tbl_write;
   logic tbl_read;
   logic [PIDX_W-1:0] tbl_port;
   logic tbl_in_range;
@@ -103,21 +102,23 @@ module gg_bm
   logic [NUM_PORTS-1:0][CNT_W-1:0] used_q;
   logic [CELL_W-1:0] tbl_reserve_old;
   logic [SHIFT_W-1:0] tbl_shift_old;
-  logic [CNT_W-1:0] tbl_used;
+  logic [NUM_PORTS-1:0] tbl_write_port;
 
   // Commands are registered first, because a write feeds the unused reserve sum in the same
   // cycle as it is applied and that path does not fit behind the command bus.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_write <= 1'b0;
+      tbl_write_port <= '0;
       tbl_read <= 1'b0;
       tbl_port <= '0;
       tbl_in_range <= 1'b0;
       tbl_reserve <= '0;
       tbl_shift <= '0;
     end else begin
-      tbl_write <= csr_dcmd_valid && csr_dcmd.table_id == TBL_BM_ADMIT &&
-          csr_dcmd.op == CMD_WRITE && csr_dcmd.index < CMD_INDEX_W'(NUM_PORTS);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        tbl_write_port[p] <= csr_dcmd_valid && csr_dcmd.table_id == TBL_BM_ADMIT &&
+            csr_dcmd.op == CMD_WRITE && csr_dcmd.index == CMD_INDEX_W'(p);
+      end
       tbl_read <= csr_dcmd_valid && csr_dcmd.table_id == TBL_BM_ADMIT && csr_dcmd.op == CMD_READ;
       if (csr_dcmd_valid) begin
         tbl_port <= PIDX_W'(csr_dcmd.index);
@@ -136,7 +137,7 @@ module gg_bm
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (tbl_write && tbl_port == PIDX_W'(p)) begin
+        if (tbl_write_port[p]) begin
           reserve_q[p] <= tbl_reserve;
           shift_q[p]   <= tbl_shift;
         end
@@ -146,13 +147,11 @@ module gg_bm
 
   always_comb begin
     tbl_reserve_old = '0;
-    tbl_shift_old = '0;
-    tbl_used = '0;
+    tbl_shift_old   = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (tbl_port == PIDX_W'(p)) begin
         tbl_reserve_old = reserve_q[p];
-        tbl_shift_old = shift_q[p];
-        tbl_used = used_q[p];
+        tbl_shift_old   = shift_q[p];
       end
     end
   end
@@ -298,52 +297,57 @@ module gg_bm
 
   // Admission counters
   logic [PIDX_W-1:0] free_port_s3;
-  logic [NUM_PORTS-1:0][CELL_W-1:0] reserve_next;
+  logic [NUM_PORTS-1:0] free_onehot_s3;
   logic same_port;
-  logic signed [UNUSED_W:0] unused_delta;
+  logic [NUM_PORTS-1:0][UNUSED_W:0] tbl_delta_port;
+  logic [UNUSED_W:0] tbl_delta;
+  logic [UNUSED_W-1:0] unused_base;
+  logic unused_down;
+  logic unused_up;
   logic [UNUSED_W-1:0] unused_next;
   logic [CNT_W-1:0] free_count_next;
-  logic [CNT_W-1:0] alloc_used;
-  logic [CELL_W-1:0] alloc_reserve;
-  logic [CNT_W-1:0] free_used;
-  logic [CELL_W-1:0] free_reserve;
+  logic [NUM_PORTS-1:0] below_reserve;
+  logic [NUM_PORTS-1:0] within_reserve;
+  logic alloc_below;
+  logic free_within;
 
-  function automatic logic [CNT_W-1:0] unused_of(logic [CNT_W-1:0] used, logic [CELL_W-1:0] rsv);
-    return (CNT_W'(rsv) > used) ? CNT_W'(rsv) - used : '0;
+  // A reserve change from r to n moves the port's unused reserve by max(n, U) - max(r, U)
+  function automatic logic [CNT_W-1:0] max_of(logic [CNT_W-1:0] used, logic [CELL_W-1:0] rsv);
+    return (CNT_W'(rsv) > used) ? CNT_W'(rsv) : used;
   endfunction
 
+  // Every port compares its own count with its reserve and works out the change of its unused
+  // reserve for a table write, so the granted, freeing or written port only selects a result. A
+  // mux of the counts in front of this logic did not fit the cycle.
   always_comb begin
-    alloc_used = '0;
-    alloc_reserve = '0;
-    free_used = '0;
-    free_reserve = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      reserve_next[p] = (tbl_write && tbl_port == PIDX_W'(p)) ? tbl_reserve : reserve_q[p];
-      if (alloc_gnt[p]) begin
-        alloc_used = used_q[p];
-        alloc_reserve = reserve_next[p];
-      end
-      if (free_port_s3 == PIDX_W'(p)) begin
-        free_used = used_q[p];
-        free_reserve = reserve_next[p];
-      end
+      below_reserve[p] = tbl_write_port[p] ? used_q[p] < CNT_W'(tbl_reserve) :
+          used_q[p] < CNT_W'(reserve_q[p]);
+      within_reserve[p] = tbl_write_port[p] ? used_q[p] <= CNT_W'(tbl_reserve) :
+          used_q[p] <= CNT_W'(reserve_q[p]);
+      tbl_delta_port[p] = (UNUSED_W + 1)'(max_of(used_q[p], tbl_reserve)) -
+          (UNUSED_W + 1)'(max_of(used_q[p], reserve_q[p]));
     end
-    same_port = alloc_ok && free_s3 && alloc_port == free_port_s3;
+    alloc_below = (alloc_gnt & below_reserve) != '0;
+    free_within = (free_onehot_s3 & within_reserve) != '0;
+    same_port   = alloc_ok && free_s3 && (alloc_gnt & free_onehot_s3) != '0;
 
     // The table delta uses the old use count and the event deltas the new reserve, which sums
     // to the exact change when a write meets an allocation or a free of the same port.
-    unused_delta = '0;
-    if (tbl_write) begin
-      unused_delta = (UNUSED_W + 1)'(unused_of(tbl_used, tbl_reserve)) -
-          (UNUSED_W + 1)'(unused_of(tbl_used, tbl_reserve_old));
+    tbl_delta   = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      tbl_delta = tbl_delta | (tbl_delta_port[p] & {(UNUSED_W + 1) {tbl_write_port[p]}});
     end
-    if (alloc_ok && !same_port && alloc_used < CNT_W'(alloc_reserve)) begin
-      unused_delta = unused_delta - 1'b1;
+    unused_base = UNUSED_W'({1'b0, unused_q} + tbl_delta);
+    unused_down = alloc_ok && !same_port && alloc_below;
+    unused_up   = free_s3 && !same_port && free_within;
+    if (unused_up && !unused_down) begin
+      unused_next = unused_base + 1'b1;
+    end else if (unused_down && !unused_up) begin
+      unused_next = unused_base - 1'b1;
+    end else begin
+      unused_next = unused_base;
     end
-    if (free_s3 && !same_port && free_used <= CNT_W'(free_reserve)) begin
-      unused_delta = unused_delta + 1'b1;
-    end
-    unused_next = UNUSED_W'($signed({1'b0, unused_q}) + unused_delta);
 
     free_count_next = free_count_q - CNT_W'(alloc_ok) + CNT_W'(free_s3);
   end
@@ -368,8 +372,8 @@ module gg_bm
         limit_q[p] <= (CNT_W + 1)'(reserve_q[p]) + (CNT_W + 1)'(free_shared >> shift_q[p]);
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if ((alloc_ok && alloc_port == PIDX_W'(p)) != (free_s3 && free_port_s3 == PIDX_W'(p))) begin
-          used_q[p] <= (alloc_ok && alloc_port == PIDX_W'(p)) ? used_q[p] + 1'b1 : used_q[p] - 1'b1;
+        if ((alloc_ok && alloc_gnt[p]) != (free_s3 && free_onehot_s3[p])) begin
+          used_q[p] <= (alloc_ok && alloc_gnt[p]) ? used_q[p] + 1'b1 : used_q[p] - 1'b1;
         end
       end
     end
@@ -621,13 +625,16 @@ module gg_bm
   logic count_rd_en;
   logic [COPY_W-1:0] count_rd_data;
   logic [COPY_W-1:0] count_rd_q;
+  logic count_op_s2_q;
+  logic [CIDX_W-1:0] count_cell_s2_q;
+  logic [CIDX_W-1:0] count_cell_s3_q;
   logic count_op_s3;
   logic count_op_s4_q;
   logic [CIDX_W-1:0] count_cell_s4_q;
   logic [COPY_W-1:0] count_new_s4_q;
-  logic count_op_s5_q;
-  logic [CIDX_W-1:0] count_cell_s5_q;
   logic [COPY_W-1:0] count_new_s5_q;
+  logic match_s4_q;
+  logic match_s5_q;
   logic [COPY_W-1:0] count_old_s3;
   logic [COPY_W-1:0] count_inc_s3;
   logic [COPY_W-1:0] copies_s3;
@@ -638,12 +645,42 @@ module gg_bm
   assign count_rd_en = bank_op_q[0].valid && bank_op_q[0].kind != OP_WRITE;
   assign count_op_s3 = bank_op_q[2].valid && bank_op_q[2].kind != OP_WRITE;
 
+  // The count path keeps its own copies of the cell index, because the index in the op register
+  // also drives the address pins of a data bank and cost 1.7 ns before buffering. They load only
+  // for count ops, so synthesis cannot merge them back into the op register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_op_s2_q   <= 1'b0;
+      count_cell_s2_q <= '0;
+      count_cell_s3_q <= '0;
+    end else begin
+      count_op_s2_q <= count_rd_en;
+      if (count_rd_en) begin
+        count_cell_s2_q <= bank_op_q[0].cell_index;
+      end
+      if (count_op_s2_q) begin
+        count_cell_s3_q <= count_cell_s2_q;
+      end
+    end
+  end
+
   // The RAM read is registered before use, so the two ops ahead have not written their counts
-  // yet when this one read. Their results are forwarded, the nearer one first.
+  // yet when this one read. Their results are forwarded, the nearer one first. The cell compares
+  // are made a cycle early, against the ops that will then be one and two stages ahead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_s4_q <= 1'b0;
+      match_s5_q <= 1'b0;
+    end else begin
+      match_s4_q <= count_op_s3 && count_cell_s3_q == count_cell_s2_q;
+      match_s5_q <= count_op_s4_q && count_cell_s4_q == count_cell_s2_q;
+    end
+  end
+
   always_comb begin
-    if (count_op_s4_q && count_cell_s4_q == bank_op_q[2].cell_index) begin
+    if (match_s4_q) begin
       count_old_s3 = count_new_s4_q;
-    end else if (count_op_s5_q && count_cell_s5_q == bank_op_q[2].cell_index) begin
+    end else if (match_s5_q) begin
       count_old_s3 = count_new_s5_q;
     end else begin
       count_old_s3 = count_rd_q;
@@ -657,7 +694,7 @@ module gg_bm
   assign free_cell_s3 = bank_op_q[2].cell_index;
   assign free_port_s3 = PIDX_W'(bank_op_q[2].in_port);
   assign count_wr_en = count_op_s3 || init_clear;
-  assign count_wr_addr = init_clear ? CIDX_W'(init_count_q) : bank_op_q[2].cell_index;
+  assign count_wr_addr = init_clear ? CIDX_W'(init_count_q) : count_cell_s3_q;
 
   gg_ram_1r1w #(
       .DEPTH(NUM_CELLS),
@@ -672,24 +709,31 @@ module gg_bm
       .wr_data(init_clear ? '0 : count_new_s3)
   );
 
+  // Ingress port of the op at stage 3, decoded a cycle early
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_onehot_s3 <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        free_onehot_s3[p] <= PIDX_W'(bank_op_q[1].in_port) == PIDX_W'(p);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_rd_q <= '0;
       count_op_s4_q <= 1'b0;
       count_cell_s4_q <= '0;
       count_new_s4_q <= '0;
-      count_op_s5_q <= 1'b0;
-      count_cell_s5_q <= '0;
       count_new_s5_q <= '0;
     end else begin
-      if (bank_op_q[1].valid && bank_op_q[1].kind != OP_WRITE) begin
+      if (count_op_s2_q) begin
         count_rd_q <= count_rd_data;
       end
       count_op_s4_q   <= count_op_s3;
-      count_cell_s4_q <= bank_op_q[2].cell_index;
+      count_cell_s4_q <= count_cell_s3_q;
       count_new_s4_q  <= count_new_s3;
-      count_op_s5_q   <= count_op_s4_q;
-      count_cell_s5_q <= count_cell_s4_q;
       count_new_s5_q  <= count_new_s4_q;
     end
   end

@@ -24,6 +24,8 @@ module gg_bm_chk
     input logic sel_disc,
 
     input logic alloc_ok,
+    input logic [PIDX_W-1:0] alloc_port,
+    input logic [NUM_PORTS-1:0] free_onehot_s3,
     input logic [CIDX_W-1:0] ready_cell,
     input logic free_s3,
     input logic [CIDX_W-1:0] free_cell_s3,
@@ -157,6 +159,14 @@ module gg_bm_chk
         (CNT_W + PORT_W)'(reserve_q[p]) + (shared >> shift_q[p])
     )));
   end
+
+  // Decoded selects agree with the port indices
+  a_alloc_port :
+  assert property (@(posedge clk) disable iff (!active_q)
+      alloc_ok |-> bm_rx_alloc_gnt == NUM_PORTS'(1) << alloc_port);
+  a_free_onehot :
+  assert property (@(posedge clk) disable iff (!active_q)
+      free_s3 |-> free_onehot_s3 == NUM_PORTS'(1) << free_port_s3);
   a_free_port_used :
   assert property (@(posedge clk) disable iff (!active_q) free_s3 |-> used_q[free_port_s3] != '0);
 
@@ -189,6 +199,8 @@ bind gg_bm gg_bm_chk #(
     .bm_qm_disc_ready(bm_qm_disc_ready),
     .sel_disc        (sel_disc),
     .alloc_ok        (alloc_ok),
+    .alloc_port      (alloc_port),
+    .free_onehot_s3  (free_onehot_s3),
     .ready_cell      (ready_cell),
     .free_s3         (free_s3),
     .free_cell_s3    (free_cell_s3),
