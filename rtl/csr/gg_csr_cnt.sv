@@ -388,9 +388,11 @@ module gg_csr_cnt
   logic [2**PORT_ADDR_W-1:0] port_copied_q;
   logic port_copy;
   port_entry_t port_copy_data;
-  logic [ACC_IDX_W-1:0] port_s2_acc;
+  logic [ACC_IDX_W-1:0] port_s1_acc;
+  logic port_s1_pending;
+  logic [ACC_IDX_W-1:0] port_s2_acc_q;
+  logic port_s2_pending_q;
   gg_drop_evt_t pend_value;
-  logic port_s2_pending;
 
   gg_ram_1r1w #(
       .DEPTH(PORT_DEPTH),
@@ -439,28 +441,42 @@ module gg_csr_cnt
   end
 
   // The copy of a TX, REFUSED or TX_GATE_DROP entry adds what its accumulator
-  // held at the snapshot, because those copies reach the RAM only later.
+  // held at the snapshot, because those copies reach the RAM only later. The
+  // accumulator index is decoded a stage early to keep the add short.
   always_comb begin
     logic [3:0] kind;
     logic [PORT_ADDR_W-5:0] port;
-    kind = port_s2_q.addr[3:0];
-    port = port_s2_q.addr[PORT_ADDR_W-1:4];
-    port_s2_pending = kind == 4'(KIND_TX) || kind == 4'(KIND_REFUSED) || kind == 4'(KIND_GATE_DROP);
+    kind = port_s1_q.addr[3:0];
+    port = port_s1_q.addr[PORT_ADDR_W-1:4];
+    port_s1_pending = kind == 4'(KIND_TX) || kind == 4'(KIND_REFUSED) || kind == 4'(KIND_GATE_DROP);
     case (kind)
-      4'(KIND_REFUSED): port_s2_acc = ACC_IDX_W'(port) + ACC_IDX_W'(NUM_PORTS);
-      4'(KIND_GATE_DROP): port_s2_acc = ACC_IDX_W'(port) + ACC_IDX_W'(2 * NUM_PORTS);
-      default: port_s2_acc = ACC_IDX_W'(port);
+      4'(KIND_REFUSED): port_s1_acc = ACC_IDX_W'(port) + ACC_IDX_W'(NUM_PORTS);
+      4'(KIND_GATE_DROP): port_s1_acc = ACC_IDX_W'(port) + ACC_IDX_W'(2 * NUM_PORTS);
+      default: port_s1_acc = ACC_IDX_W'(port);
     endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_s2_acc_q <= '0;
+      port_s2_pending_q <= 1'b0;
+    end else begin
+      port_s2_acc_q <= port_s1_acc;
+      port_s2_pending_q <= port_s1_pending;
+    end
+  end
+
+  always_comb begin
     pend_value = '0;
     for (int i = 0; i < NUM_ACC; i++) begin
-      if (port_s2_acc == ACC_IDX_W'(i)) begin
+      if (port_s2_acc_q == ACC_IDX_W'(i)) begin
         pend_value = pend_q[i];
       end
     end
     port_copy = port_s2_q.valid && port_s2_q.phase == phase_q &&
         port_copied_q[port_s2_q.addr] != phase_q;
     port_copy_data = port_value_q;
-    if (port_s2_pending) begin
+    if (port_s2_pending_q) begin
       port_copy_data.frames = port_value_q.frames + CNT_W'(pend_value.frames);
       port_copy_data.octets = port_value_q.octets + CNT_W'(pend_value.octets);
     end

@@ -24,16 +24,31 @@ module gg_qm_mintree
   logic hide_q;
   gg_head_t best;
 
-  // Of two heads, a is the one with the lower queue index
-  function automatic gg_head_t pick(gg_head_t a, gg_head_t b);
-    if (a.valid && (!b.valid || a.elig <= b.elig)) begin
-      return a;
-    end
-    return b;
-  endfunction
-
+  // All six pairs are compared side by side and the head that wins every one of its compares is
+  // selected. Two compares in a row did not fit the cycle. Both forms pick the same head, also
+  // when none is valid, because "wins" is a strict total order.
   function automatic gg_head_t pick4(gg_head_t [3:0] h);
-    return pick(pick(h[0], h[1]), pick(h[2], h[3]));
+    logic [3:0][3:0] wins;
+    logic [3:0] winner;
+    gg_head_t result;
+    wins = '0;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = i + 1; j < 4; j++) begin
+        wins[i][j] = h[i].valid && (!h[j].valid || h[i].elig <= h[j].elig);
+        wins[j][i] = !wins[i][j];
+      end
+    end
+    result = '0;
+    for (int i = 0; i < 4; i++) begin
+      winner[i] = 1'b1;
+      for (int j = 0; j < 4; j++) begin
+        if (j != i) begin
+          winner[i] = winner[i] && wins[i][j];
+        end
+      end
+      result = result | (h[i] & {$bits(gg_head_t) {winner[i]}});
+    end
+    return result;
   endfunction
 
   always_comb begin

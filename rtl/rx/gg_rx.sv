@@ -86,6 +86,16 @@ module gg_rx
   logic [3:0] keep_bytes;
   logic [LEN_W:0] byte_total;
   gg_len_t frame_len;
+  gg_len_t len_base;
+  logic [LEN_W-3:0] len_high;
+  logic [LEN_W-3:0] len_high_next;
+  logic [3:0] len_low;
+  logic [LEN_W:0] max_len;
+  logic over_high;
+  logic over_high_next;
+  logic at_high;
+  logic at_high_next;
+  logic over_low;
 
   assign beat_idx = in_frame_q ? beat_idx_q : '0;
   assign lane = beat_idx[LANE_W-1:0];
@@ -102,8 +112,20 @@ module gg_rx
     end
   end
 
-  assign byte_total = (in_frame_q ? {1'b0, byte_count_q} : '0) + (LEN_W + 1)'(keep_bytes);
-  assign frame_len  = byte_total[LEN_W] ? '1 : byte_total[LEN_W-1:0];
+  // The length is a carry-select add. The high part, its increment and their compares with the
+  // maximum come from registers, so only three low bits and a select wait for tkeep, which
+  // arrives late in the cycle.
+  assign len_base = in_frame_q ? byte_count_q : '0;
+  assign len_high = {1'b0, len_base[LEN_W-1:3]};
+  assign len_high_next = len_high + 1'b1;
+  assign len_low = {1'b0, len_base[2:0]} + keep_bytes;
+  assign byte_total = {len_low[3] ? len_high_next : len_high, len_low[2:0]};
+  assign frame_len = byte_total[LEN_W] ? '1 : byte_total[LEN_W-1:0];
+  assign max_len = (LEN_W + 1)'(csr_rx_cfg.max_frame_len);
+  assign over_high = len_high > max_len[LEN_W:3];
+  assign over_high_next = len_high_next > max_len[LEN_W:3];
+  assign at_high = len_high == max_len[LEN_W:3];
+  assign at_high_next = len_high_next == max_len[LEN_W:3];
 
   // Storage decisions
   logic storing_q;
@@ -125,7 +147,9 @@ module gg_rx
   logic spare_full;
 
   assign storing_now = in_frame_q ? storing_q : 1'b1;
-  assign over_now = (byte_total > (LEN_W + 1)'(csr_rx_cfg.max_frame_len));
+  assign over_low = len_low[2:0] > max_len[2:0];
+  assign over_now = len_low[3] ? over_high_next || (at_high_next && over_low) :
+      over_high || (at_high && over_low);
   assign nobuf_now = storing_now && !over_now && cell_start && spare_empty;
   assign store = beat_take && storing_now && !over_now && !nobuf_now;
   assign take_spare = store && cell_start;
