@@ -182,6 +182,15 @@ module gg_ats
   logic discard_s4;
   inst_state_t inst_state_next_s4;
   gg_time_t group_time_next_s4;
+  inst_state_t inst_state_older_s4;
+  gg_time_t elig_ahead_s4;
+  gg_time_t elig_older_s4;
+  logic discard_ahead_s4;
+  logic discard_older_s4;
+  inst_state_t inst_state_next_ahead_s4;
+  inst_state_t inst_state_next_older_s4;
+  gg_time_t group_time_next_ahead_s4;
+  gg_time_t group_time_next_older_s4;
   gg_eof_t eof_next_s4;
   gg_fwd_t fwd_next_s4;
   gg_rsp_t rsp_next_s4;
@@ -553,13 +562,8 @@ module gg_ats
 
   // Current state, newest first
   always_comb begin
-    if (hit_inst_new_s4) begin
-      inst_state_s4 = inst_state_s5;
-    end else if (hit_inst_old_s4) begin
-      inst_state_s4 = inst_state_s6;
-    end else begin
-      inst_state_s4 = inst_state_ram_s4;
-    end
+    inst_state_older_s4 = hit_inst_old_s4 ? inst_state_s6 : inst_state_ram_s4;
+    inst_state_s4 = hit_inst_new_s4 ? inst_state_s5 : inst_state_older_s4;
     if (hit_group_new_s4) begin
       group_time_s4 = group_time_s5;
     end else if (hit_group_old_s4) begin
@@ -569,7 +573,10 @@ module gg_ats
     end
   end
 
-  gg_ats_update u_update (
+  // The update runs twice, on the state forwarded from the frame just ahead and on the older
+  // state, and the forward hit picks a result. Its select then drives a few muxes at the end of
+  // the stage instead of the inputs of every adder.
+  gg_ats_update u_update_ahead (
       .frame_shaped    (op_s4.shaped),
       .frame_grouped   (op_s4.grouped),
       .inst_write      (op_s4.inst_write),
@@ -578,8 +585,8 @@ module gg_ats
       .group_reset     (op_s4.group_reset),
       .sweep_inst      (op_s4.sweep_inst),
       .sweep_group     (op_s4.sweep_group),
-      .bucket          (inst_state_s4.bucket),
-      .burst           (inst_state_s4.burst),
+      .bucket          (inst_state_s5.bucket),
+      .burst           (inst_state_s5.burst),
       .group_time      (group_time_s4),
       .arrival         (terms_s4.arrival),
       .neg_arrival     (terms_s4.neg_arrival),
@@ -590,12 +597,54 @@ module gg_ats
       .arrival_plus_lc (terms_s4.arrival_plus_lc),
       .horizon         (terms_s4.horizon),
       .neg_horizon     (terms_s4.neg_horizon),
-      .elig            (elig_s4),
-      .discard         (discard_s4),
-      .bucket_next     (inst_state_next_s4.bucket),
-      .burst_next      (inst_state_next_s4.burst),
-      .group_next      (group_time_next_s4)
+      .elig            (elig_ahead_s4),
+      .discard         (discard_ahead_s4),
+      .bucket_next     (inst_state_next_ahead_s4.bucket),
+      .burst_next      (inst_state_next_ahead_s4.burst),
+      .group_next      (group_time_next_ahead_s4)
   );
+
+  gg_ats_update u_update_older (
+      .frame_shaped    (op_s4.shaped),
+      .frame_grouped   (op_s4.grouped),
+      .inst_write      (op_s4.inst_write),
+      .inst_reset      (op_s4.inst_reset),
+      .group_write     (op_s4.group_write),
+      .group_reset     (op_s4.group_reset),
+      .sweep_inst      (op_s4.sweep_inst),
+      .sweep_group     (op_s4.sweep_group),
+      .bucket          (inst_state_older_s4.bucket),
+      .burst           (inst_state_older_s4.burst),
+      .group_time      (group_time_s4),
+      .arrival         (terms_s4.arrival),
+      .neg_arrival     (terms_s4.neg_arrival),
+      .lc              (terms_s4.lc),
+      .lc_minus_arrival(terms_s4.lc_minus_arrival),
+      .lc_past_deadline(terms_s4.lc_past_deadline),
+      .not_deadline    (terms_s4.not_deadline),
+      .arrival_plus_lc (terms_s4.arrival_plus_lc),
+      .horizon         (terms_s4.horizon),
+      .neg_horizon     (terms_s4.neg_horizon),
+      .elig            (elig_older_s4),
+      .discard         (discard_older_s4),
+      .bucket_next     (inst_state_next_older_s4.bucket),
+      .burst_next      (inst_state_next_older_s4.burst),
+      .group_next      (group_time_next_older_s4)
+  );
+
+  always_comb begin
+    if (hit_inst_new_s4) begin
+      elig_s4 = elig_ahead_s4;
+      discard_s4 = discard_ahead_s4;
+      inst_state_next_s4 = inst_state_next_ahead_s4;
+      group_time_next_s4 = group_time_next_ahead_s4;
+    end else begin
+      elig_s4 = elig_older_s4;
+      discard_s4 = discard_older_s4;
+      inst_state_next_s4 = inst_state_next_older_s4;
+      group_time_next_s4 = group_time_next_older_s4;
+    end
+  end
 
   // Outgoing item
   always_comb begin
