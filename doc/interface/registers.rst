@@ -13,11 +13,15 @@ RDATA, RRESP and ``irq``) comes from flops, and no input reaches an output in
 the same cycle.
 
 The slave holds up to two write addresses and up to two write data words that
-are not yet paired. AWREADY is high in a cycle when ``init_done`` is high and
+are not yet performed. AWREADY is high in a cycle when ``init_done`` is high and
 fewer than two write addresses are waiting, and WREADY likewise for the data.
 Neither looks at AWVALID or WVALID. The k-th address handshake pairs with the
 k-th data handshake, so AW and W can come in either order, together, or with
-any gap between them.
+any gap between them. A write that is paired but not yet performed still holds
+its address and data entries. For example, while BREADY stays low after a
+write, two more complete writes fill both buffers, and AWREADY and WREADY are
+low until the first of them is performed. A write performed in its handshake
+cycle takes no entry.
 
 Writes are performed in order, one per cycle at most. We call the cycle in
 which a write is performed its write cycle H. It is the first cycle in which

@@ -91,7 +91,9 @@ reports of one cycle enter the FIFO in ascending port order, and up to
 16 − n of them are taken, where n is the fill level at the start of cycle
 k + 1. A pop in cycle k + 1 does not make room for them. The reports that do
 not fit are dropped, and the FIFO's overflow cause is set in IRQ_STATUS
-(TS_IN_OVF or TS_OUT_OVF). An entry already in the FIFO is never overwritten.
+(TS_IN_OVF or TS_OUT_OVF). The cause is present in cycle k + 2, so the bit
+reads as 1 from cycle k + 3, and an enabled cause raises ``irq`` in cycle
+k + 4. An entry already in the FIFO is never overwritten.
 
 Software reads an entry by reading TS_IN_INFO (or TS_OUT_INFO), which pops the
 head, and then the three TIME words, as described in the register section.

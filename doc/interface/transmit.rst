@@ -586,7 +586,13 @@ class and cell count, and tx_csr_evt_valid with the sent length. In the same
 cycle it pulses tx_tb_ts_valid for a PTP event frame: the sent EtherType
 (bytes 12 and 13, or 16 and 17 when tagged) is 0x88F7, the messageType in the
 low nibble of the next byte is below 8, and the frame has at least six beats.
-The sequenceId is taken from bytes 30 and 31 of the PTP header.
+The sequenceId is taken from bytes 30 and 31 of the PTP header, which are
+frame bytes 44 and 45, or 48 and 49 when tagged. It is defined only when both
+bytes are sent, so from 46 bytes untagged and 50 bytes tagged. A shorter event
+frame (41 to 45 bytes untagged, 41 to 49 tagged) is still reported with its
+timestamp and messageType, but its sequenceId is undefined. As an example, a
+tagged event frame of 44 bytes has no seventh beat, and the event repeats the
+sequenceId parsed from an earlier frame of the port.
 
 Until init_done, m_tvalid and tx_txsel_ready stay low.
 
