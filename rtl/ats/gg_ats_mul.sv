@@ -10,12 +10,15 @@ module gg_ats_mul
     output gg_time_t             product
 );
 
-  localparam int HALF_W = CBS_W / 2;
-  localparam int HIGH_W = TIME_W - HALF_W;
+  localparam int PARTS = 4;
+  localparam int PART_W = CBS_W / PARTS;
 
-  logic                  valid_s1;
-  gg_time_t              partial_low_s1;
-  logic     [HIGH_W-1:0] partial_high_s1;
+  // The tpb input comes late from the instance RAM, so the multiplicand is cut into four slices
+  // and each slice's product is one short tree. The slices are summed in the second stage, which
+  // has time to spare.
+  logic valid_s1;
+  gg_time_t [PARTS-1:0] partial_s1;
+  gg_time_t sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -28,15 +31,23 @@ module gg_ats_mul
   // Partial products
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      partial_low_s1  <= TIME_W'(multiplicand[HALF_W-1:0] * tpb);
-      partial_high_s1 <= HIGH_W'(multiplicand[CBS_W-1:HALF_W] * tpb);
+      for (int k = 0; k < PARTS; k++) begin
+        partial_s1[k] <= TIME_W'(multiplicand[k*PART_W+:PART_W] * tpb) << (k * PART_W);
+      end
     end
   end
 
   // Final sum
+  always_comb begin
+    sum = '0;
+    for (int k = 0; k < PARTS; k++) begin
+      sum = sum + partial_s1[k];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      product <= partial_low_s1 + {partial_high_s1, {HALF_W{1'b0}}};
+      product <= sum;
     end
   end
 
