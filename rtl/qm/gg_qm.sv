@@ -110,6 +110,7 @@ module gg_qm
 
   // Replication
   logic [NUM_PORTS-1:0] r_remaining_q;
+  logic [NUM_PORTS-1:0] r_pick_q;
   gg_class_t [NUM_PORTS-1:0] r_class_q;
   logic [SQ_W-1:0] r_sq_q;
   qm_rec_t r_rec_q;
@@ -372,9 +373,15 @@ module gg_qm
     end
   end
 
-  // Replication, lowest port first
+  // Replication, lowest port first. The lowest remaining port is kept in a register of its own,
+  // loaded with the lowest bit of the next remaining set, because finding it in the cycle of the
+  // enqueue left too little time for the head write decode.
+  function automatic logic [NUM_PORTS-1:0] lowest(logic [NUM_PORTS-1:0] ports);
+    return ports & (~ports + 1'b1);
+  endfunction
+
   always_comb begin
-    r_pick = r_remaining_q & (~r_remaining_q + 1'b1);
+    r_pick = r_pick_q;
     r_pick_index = '0;
     r_pick_class = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -391,10 +398,13 @@ module gg_qm
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_remaining_q <= '0;
+      r_pick_q <= '0;
     end else if (s1_fire && s1_to_queues) begin
       r_remaining_q <= s1_admitted;
+      r_pick_q <= lowest(s1_admitted);
     end else if (r_enq) begin
       r_remaining_q <= r_remaining_q & ~r_pick;
+      r_pick_q <= lowest(r_remaining_q & ~r_pick);
     end
   end
 

@@ -21,6 +21,7 @@ module gg_qm_chk
     input logic [NUM_PORTS-1:0] s1_admitted,
     input logic [   COPY_W-1:0] s1_copies,
     input logic [NUM_PORTS-1:0] r_remaining_q,
+    input logic [NUM_PORTS-1:0] r_pick_q,
     input logic                 r_enq,
     input logic                 alloc_avail,
 
@@ -109,6 +110,11 @@ module gg_qm_chk
   a_entry_port_sum :
   assert property (@(posedge clk) disable iff (!checking) port_entry_sum == used_entries);
 
+  // Registered pick is the lowest remaining port
+  a_pick_lowest :
+  assert property (@(posedge clk) disable iff (!checking)
+      r_pick_q == (r_remaining_q & (~r_remaining_q + 1'b1)));
+
   // Admitted copies always find a free entry
   a_entry_no_underflow :
   assert property (@(posedge clk) disable iff (!checking) free_entries >= (ENTRY_W + 1)'($countones(
@@ -170,6 +176,7 @@ bind gg_qm gg_qm_chk #(
     .s1_admitted                   (s1_admitted),
     .s1_copies                     (s1_copies),
     .r_remaining_q                 (r_remaining_q),
+    .r_pick_q                      (r_pick_q),
     .r_enq                         (r_enq),
     .alloc_avail                   (alloc_avail),
     .port_cells                    (port_cells),

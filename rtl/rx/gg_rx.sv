@@ -437,7 +437,7 @@ module gg_rx
     eof_new = '0;
     eof_new.port = PORT_W'(PORT_ID);
     eof_new.cell_cnt = cell_cnt_next;
-    if (cell_cnt_next != '0) begin
+    if (frame_cells != '0 || take_spare) begin
       eof_new.head_cell = (frame_cells == '0) ? spare_cell : head_cell_q;
       eof_new.tail_cell = take_spare ? spare_cell : cur_cell_q;
     end
