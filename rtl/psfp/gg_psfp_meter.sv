@@ -135,6 +135,8 @@ module gg_psfp_meter
   gg_item_t s4_item;
 
   hist_t [HIST-1:0] hist_q;
+  logic [HIST-1:0] s3_hist_hit_q;
+  logic s3_cmd_hit_q;
   gg_item_t out_item_q;
 
   function automatic sum_t bytes_to_bucket(logic [BURST_W-1:0] value);
@@ -273,16 +275,31 @@ module gg_psfp_meter
     end
   end
 
+  // Bypass hits, compared one stage early against the entries that will then sit in the history
+  // and in stage 4, so the meter compare stays off the bucket sums
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_hist_hit_q <= '0;
+      s3_cmd_hit_q  <= 1'b0;
+    end else begin
+      s3_hist_hit_q[0] <= s4_q.wr && s4_q.meter == s2_meter;
+      for (int h = 1; h < HIST; h++) begin
+        s3_hist_hit_q[h] <= hist_q[h-1].wr && hist_q[h-1].meter == s2_meter;
+      end
+      s3_cmd_hit_q <= s3_q.wr && !s3_cancel && s3_q.cmd && s3_q.meter == s2_meter;
+    end
+  end
+
   // Bucket through the bypass. One stage ahead only a command can matter,
   // because a sweep there on the same meter was cancelled by this frame.
   always_comb begin
     s3_state = s3_q.ram_state;
     for (int h = HIST - 1; h >= 0; h--) begin
-      if (hist_q[h].wr && hist_q[h].meter == s3_q.meter) begin
+      if (s3_hist_hit_q[h]) begin
         s3_state = hist_q[h].state;
       end
     end
-    if (s4_q.wr && s4_q.cmd && s4_q.meter == s3_q.meter) begin
+    if (s3_cmd_hit_q) begin
       s3_state = '{
           mark_red: 1'b0,
           last_time: s4_q.last_time,
