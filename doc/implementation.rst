@@ -241,162 +241,163 @@ order of magnitude.
 Synthesis
 ~~~~~~~~~
 
-Both columns were measured with ``make synth``. "Before" is the RTL before the
-gg_qm timing fixes and the packing of the register files, and "after" includes
-both.
+``make synth`` gives these figures for the full-size default build:
 
-===========================================  =====================  =====================
-Figure (full size unless named)              Before                 After
-===========================================  =====================  =====================
-cells                                        1,717,786              1,704,512
-registers                                    394,313                394,358
-fakeram7_256x256 macros                      64                     64
-fakeregfile_128x64 macros                    689                    510
-area of the fakeregfile_128x64 macros        189,605                140,346
-area                                         631,041                580,662
-setup slack by the layout estimate (WC)      -100 ps                -13 ps
-setup slack before buffering (WC)            -5,582 ps              -1,332 ps
-endpoints with negative slack before         2,313                  5,131
+===========================================  ==========
+Figure                                       Value
+===========================================  ==========
+cells                                        1,587,737
+registers                                    366,311
+fakeram7_256x256 macros                      64
+fakeregfile_128x64 macros                    515
+area                                         567,244
+setup slack by the layout estimate (WC)      +100 ps
+setup slack before buffering (WC)            -422 ps
+endpoints with negative slack before         903
 buffering
-synthesis CPU time                           365 s                  354 s
-===========================================  =====================  =====================
+synthesis CPU time                           332 s
+===========================================  ==========
 
-A third run of ``make synth`` took the RTL with every change of this round
-merged: the registered register slave, the stream gate lists in RAM and the
-reworked time-aware gate, whose walker now reads the engine's own list. It
-gives 1,579,676 cells, 366,091 registers, 64 fakeram7_256x256 and 515
-fakeregfile_128x64 macros and 565,267 um2. The layout estimate meets the clock
-with 65 ps to spare. Before buffering, 4,727 endpoints miss, the worst by
-1,571 ps in gg_bm (``bank_op_q`` gg_bm.sv:503 to ``used_q`` gg_bm.sv:372),
-then gg_txsel by 369 ps (``close_left_q`` to ``txsel_tx_start_latest``). The
-paths and tables below are from the second run.
+No path missed by so much that synthesis aimed at a longer period. The layout
+estimate meets the clock, and these are its closest paths:
 
-The reduced top was last synthesized by ``make pnr`` (pnr-synth) before these
-changes, and its figures were not measured again:
+========  ===============================================  =========================================  ======
+Slack     Start                                            End                                        Kind
+========  ===============================================  =========================================  ======
++100 ps   ``now_acc_q`` of gg_tb                           ``busy_end_q`` of gg_tx                    flops
++101 ps   a register merged into ``psfp_lkp_item`` of      ``close_left_q`` of gg_txsel               flops
+          gg_psfp_merge
++241 ps   input ``tx_tready``                              ``queue_q`` of gg_tx_vlan                  input
++290 ps   ``init_done_q`` of gg_bm                         output ``s_axil_wready``                   output
+========  ===============================================  =========================================  ======
 
-=========================================  ==========================
-Figure, reduced top                        Value (not rerun)
-=========================================  ==========================
-cells                                      428,368
-registers                                  111,976
-macros                                     16 fakeram7_256x256,
-                                           324 fakeregfile_128x64
-area                                       199,336
-setup slack by the layout estimate (WC)    +47 ps
-=========================================  ==========================
+Before buffering, these units have endpoints with negative slack. The worst
+path of each unit is named by the lines that assign its first and last
+register. gg_bm, gg_tx, gg_csr, gg_tb, gg_lkp and gg_ats have none.
 
-No run needed a longer period for the clock. The layout estimate still misses
-the clock by 13 ps, on a path of gg_txsel that neither change touched. It runs
-from a register that synthesis merged out of ``tas_cur_end[0]`` of every
-gg_txsel_tas (the netlist names it after a gg_psfp bit) through a 40-bit
-ripple adder to ``txsel_tx_start_latest`` (gg_txsel.sv:403). The same path
-missed by 100 ps before the changes and by 3 ps after the gg_qm fixes alone,
-so its slack moves with the rest of the netlist and must be mended in gg_txsel.
-The closest paths under the estimate are these:
+========  =====  =========  ================================================================
+Unit      Ends   Worst      Worst path
+========  =====  =========  ================================================================
+gg_qm     138    -422 ps    ``wait_q`` gg_qm_queues.sv:116 to the write data of the entry
+                            free list (a register file)
+gg_txsel  710    -363 ps    ``close_left_q`` gg_txsel.sv:399 to ``txsel_tx_start_latest``
+                            gg_txsel.sv:527
+gg_rx     54     -35 ps     input ``rx_tkeep`` to ``mem_q`` gg_fifo.sv:40 (end-of-frame
+                            queue)
+gg_psfp   1      -10 ps     ``s3_hist_hit_q`` gg_psfp_meter.sv:285 to ``s4_commit_over_q``
+                            gg_psfp_meter.sv:329
+========  =====  =========  ================================================================
 
-=========  ===============================================  ==========================================  =======
-Slack      Start                                            End                                         Kind
-=========  ===============================================  ==========================================  =======
--13 ps     merged ``tas_cur_end[0]``, gg_txsel_tas          ``txsel_tx_start_latest``, gg_txsel.sv:403  flops
-+173 ps    input ``s_axil_awaddr``                          output ``s_axil_wready``                    ports
-+191 ps    input ``rx_tkeep``                               ``ready_q`` of gg_rx                        input
-+240 ps    input ``tx_tready``                              ``queue_q``, gg_tx_vlan.sv:159              input
-+410 ps    ``clear_q`` of gg_csr_cnt                        output ``s_axil_arready``                   output
-=========  ===============================================  ==========================================  =======
+The gg_qm path runs from the dequeue requests through the head lookup and the
+grant to the entry that goes back to the free list, whose write data reach every
+slot of a packed register file row. The gg_txsel path is the projection of the
+latest start against the gate close. Both will close only with a change in the
+RTL. Note that the figures before buffering move by up to about 300 ps between
+runs when unrelated parts of the netlist change, so a path that is that close
+to the limit can appear in one run and be gone in the next.
 
-Before buffering, these units have endpoints with negative slack in the run
-after the changes. The worst path of each unit is named by the lines that
-assign its first and last register. They are for the unit designers to check,
-because a path that only misses for want of buffers will close in layout.
+Paths mended in the RTL
+~~~~~~~~~~~~~~~~~~~~~~~
 
-========  =========  ===========  ====================================================================
-Unit      Ends       Worst        Worst path
-========  =========  ===========  ====================================================================
-gg_bm     547        -1,332 ps    ``bank_op_q`` gg_bm.sv:503 to ``unused_q`` gg_bm.sv:359
-gg_qm     460        -468 ps      ``wait_q`` gg_qm_queues.sv:116 to a link word macro (read address)
-gg_tx     544        -285 ps      input ``tx_tready`` to ``queue_q`` gg_tx_vlan.sv:159
-gg_txsel  1,214      -283 ps      ``held_q`` gg_txsel.sv:369 to ``duration_q`` gg_txsel.sv:150
-gg_rx     2,178      -216 ps      input ``rx_tkeep`` to ``mem_q`` gg_fifo.sv:40
-gg_psfp   184        -151 ps      ``s3_q`` gg_psfp_meter.sv:256 to ``s4_commit_over_q``
-                                  gg_psfp_meter.sv:312
-gg_ats    4          -127 ps      ``rd_row_q`` gg_ram_1r1w.sv:118 to ``partial_low_s1``
-                                  gg_ats_mul.sv:31
-========  =========  ===========  ====================================================================
+Every change below keeps the decisions of its unit and the cycles in which they
+are made. The unit tests of gg_bm, gg_ats and gg_csr and the top-level tests
+that use the changed units pass on the current RTL, and ``top_latency`` still
+measures 38 cycles. Note that no test makes the meter bypass of gg_psfp matter,
+so that change is checked by review only.
 
-Before the changes, gg_qm had 746 such endpoints and the worst path of the
-design, -5,582 ps from ``s1_frame_q`` to ``used_q`` in the admission logic.
-That path went through the sum of the admitted copies, whose every bit also
-drove the write data of the 32 tile rows of the descriptor RAM. With 33 readers
-and no buffer, that one net cost 5.3 ns in the report. We fixed it in the RTL
-in two steps. The descriptor is now written one cycle after admission from a
-register of its own, so the copy sum only feeds ``used_q``. The earliest
-dequeue of a copy comes three cycles after that write, so no read can miss it.
-The cell threshold is also kept less the cell count of the frame that the next
-cycle checks, so the admission check compares a class count with a register
-and needs no adder. Both leave every decision and its cycle as they were.
+In gg_bm the read count path started at the cell index of the op register. That
+index also drives the address pins of a data bank and about fifty other
+readers, and the net alone cost 1.7 ns before buffering. The count pipeline now
+keeps its own copies of the index, loaded only for count ops, so synthesis
+cannot merge them back. The two ops ahead are compared with the op one cycle
+early, so the free decision in stage 3 starts from single flops. The admission
+counters no longer select the count of the granted, freeing or written port
+before they compare it. Every port compares its own count with its reserve and
+works out how a table write would move its unused reserve, as
+max(n, U) − max(r, U) for a reserve changed from r to n, and one-hot selects
+pick the results. V + 1 and V − 1 are formed beside V and chosen last.
 
-The fix for reads past the end of the gg_qm arrays first selected the head,
-tail and request of the granted port by compare on the port index, which put
-the compare after the arbiter and left 26,306 endpoints of gg_qm at -383 ps
-(``wait_q`` to ``head_q``). gg_qm_queues now looks up the requested queue of
-every port while the arbiter decides, and the one-hot grant picks one of them.
+In gg_rx the byte count of the frame is a carry-select add. Its high part, the
+increment of that part and their compares with the maximum length come from
+registers, so ``rx_tkeep``, which arrives at 40% of the period, only meets a
+three-bit add and two selects. The end-of-frame record also tests whether the
+frame has a cell from the cells before this beat and the new cell, not from
+their sum.
+
+In gg_qm the minimum tree of the shaped queues compared two pairs of heads and
+then the two winners. Each stage now compares all six pairs of its four heads
+at once and takes the head that wins all three of its compares. The order of
+the heads (valid first, then E, then queue index) is total, so the same head
+wins, also when none is valid. Multicast replication keeps the lowest port
+still to be served in a register of its own, loaded with the lowest bit of the
+next set of remaining ports, so the head write no longer waits for a priority
+pick. The admission logic of gg_qm writes the descriptor one cycle after
+admission from a register of its own, and keeps the cell threshold less the
+cell count of the frame that the next cycle checks, so that neither the copy
+sum nor an adder sits in front of ``used_q``.
+
+In gg_psfp the meter compares the meter of a frame with the history and with
+the command one stage ahead a cycle early, against the entries that will sit
+there when the frame reaches the bucket update. The bucket sums then start from
+single flops.
+
+In gg_csr the counter copy decodes the accumulator index of its entry one
+stage early, so only the selected accumulator is added in the last stage.
+
+In gg_ats the update stage runs twice, once on the state forwarded from the
+frame just ahead and once on the older state (from the RAM or the frame two
+ahead), and the forward hit selects the result. Frames of one instance in
+adjacent cycles still go through at one per cycle. The multiplier of L and tpb
+cuts L into four slices of six bits, and the slices are summed in its second
+stage.
 
 Paths from inputs to outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``port_paths.rpt`` of ``make synth`` lists every output port that an input
-port reaches with no register between them. In the run after the changes there
-are two, ``s_axil_awready`` (+253 ps) and ``s_axil_wready`` (+215 ps). Both are
-the write enable of the register slave (gg_csr_axil), which ANDs
-``s_axil_awvalid``, ``s_axil_wvalid`` and a hold decoded from
-``s_axil_awaddr``. No other output of gg_top depends on an input in the same
-cycle.
+``port_paths.rpt`` of ``make synth`` finds no path from an input port to an
+output port without a register between them. Every output of gg_top comes from
+a flop.
 
 Registers and area by unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth-units``, the second run of ``make synth``, keeps every unit whole,
-so it can count cells, area, macros and registers by unit. Each cell of this
-table gives the figure before and after the changes above, with the RTL of the
-same two columns as under Synthesis. A unit with one instance per port
-(gg_rx, gg_tx, gg_txsel) counts all 13 of them, and the top level includes the
-reset synchronizer. Keeping the units whole costs about 2% more cells than the
-flat run and stops the merging of equal registers across units, so the totals
-differ a little from the flat figures. This run meets the clock by the layout
-estimate with 33 ps to spare, while the flat run misses it by 13 ps.
+so it can count cells, area, macros and registers by unit. A unit with one
+instance per port (gg_rx, gg_tx, gg_txsel) counts all 13 of them, and the top
+level includes the reset synchronizer. Keeping the units whole stops the
+merging of equal registers across units, so the totals differ a little from the
+flat figures.
 
-=========  =========  =================  =================  =====================
-Unit       Macros     Area               Registers          Cells
-=========  =========  =================  =================  =====================
-gg_bm      160 / 84   206,991 / 186,069  2,231 / 2,232      30,897 / 30,769
-gg_qm      256 / 180  120,270 / 99,106   79,598 / 79,745    323,369 / 320,023
-gg_txsel   13 / 13    67,475 / 67,581    67,522 / 67,535    412,313 / 413,679
-gg_psfp    28 / 24    64,384 / 63,284    91,736 / 91,743    368,322 / 368,316
-gg_lkp     208 / 188  63,386 / 57,878    10,333 / 10,339    40,530 / 40,147
-gg_tx      0 / 0      42,711 / 42,589    73,063 / 73,063    288,626 / 288,416
-gg_rx      0 / 0      30,167 / 30,154    55,743 / 55,743    197,852 / 196,876
-gg_csr     72 / 72    24,192 / 24,182    5,930 / 5,934      28,398 / 28,494
-gg_tb      0 / 0      6,098 / 5,984      6,126 / 6,126      42,018 / 41,350
-gg_ats     16 / 13    6,639 / 5,822      3,377 / 3,391      14,812 / 14,909
-top level  0 / 0      211 / 214          2 / 2              1,456 / 1,431
-total      753 / 574  632,524 / 582,863  395,661 / 395,853  1,748,593 / 1,744,410
-=========  =========  =================  =================  =====================
+=========  ======  =======  =========  =========
+Unit       Macros  Area     Registers  Cells
+=========  ======  =======  =========  =========
+gg_bm          84  186,160      2,279     31,320
+gg_qm         180  100,583     79,834    323,996
+gg_txsel       13   84,736     95,628    500,601
+gg_lkp        188   57,869     10,339     40,314
+gg_tx           0   43,101     73,882    292,891
+gg_rx           0   30,056     55,743    197,603
+gg_psfp        29   29,657     35,050    140,445
+gg_csr         72   25,213      7,441     34,729
+gg_tb           0    5,904      6,126     40,412
+gg_ats         13    5,877      3,441     15,460
+top level       0      220          2      1,518
+total         579  569,378    369,765  1,619,289
+=========  ======  =======  =========  =========
 
-The register files shrank in gg_qm, gg_bm, gg_lkp, gg_psfp and gg_ats, and
-their macro area fell by a quarter. The largest flop arrays are these
-(``units.txt`` lists 15, with the arrays of per-port units summed over the 13
-ports):
+The largest flop arrays are these (``units.txt`` lists 15, with the arrays of
+per-port units summed over the 13 ports):
 
 ==================================================  ========
 Array                                               Bits
 ==================================================  ========
-gg_tx word FIFO (``u_word_fifo.mem_q``)             53,248
-gg_qm queue heads (``u_queues.head_q``)             43,966
-gg_rx input ring (``ring_q``)                       26,624
-gg_txsel shaper entries (``u_cbs.entry_q``)         13,416
-gg_rx end-of-frame queue (``u_eofq.mem_q``)         12,864
-gg_qm queue tails (``u_queues.tail_q``)             6,916
-gg_txsel heads (``head_q``)                         6,656
+gg_tx word FIFO (``u_word_fifo.mem_q``)               53,248
+gg_qm queue heads (``u_queues.head_q``)               43,966
+gg_rx input ring (``ring_q``)                         26,624
+gg_txsel shaper entries (``u_cbs.entry_q``)           13,416
+gg_rx end-of-frame queue (``u_eofq.mem_q``)           12,864
+gg_qm queue tails (``u_queues.tail_q``)                6,916
+gg_txsel heads (``head_q``)                            5,200
 ==================================================  ========
 
 The word FIFO of gg_tx is a flop FIFO of 16 words of 256 bits in each port,
@@ -498,16 +499,14 @@ Known issues
   should take, so no layout of the whole top exists. Even alone, gg_qm, gg_psfp,
   gg_lkp and gg_ats are above 40,000 cells at the smallest parameters. With its
   stream gates, gg_psfp alone has 403,237 cells in layout.
-* The register files are packed, but they still take 24% of the full-size
-  area (140,346 of 580,662 square micrometers). Most of the remaining macros
+* The register files are packed, but they still take 25% of the full-size
+  area (141,722 of 567,244 square micrometers). Most of the remaining macros
   hold wide words that fill their rows already (counters, FDB rows, link words
   and descriptors).
-* The layout estimate of ``make synth`` misses the clock by 13 ps on a gg_txsel
-  path (see Synthesis), and 5,131 endpoints miss before buffering. We expect
-  buffering to close most of the latter. Only a layout of the full-size design
-  can settle this, and none has been run.
-* Packing added a word select behind the read of packed arrays. It shows in
-  gg_ats, whose instance state read now misses by 127 ps before buffering.
+* Before buffering, 903 endpoints of ``make synth`` miss, the worst by 422 ps
+  in gg_qm and by 363 ps in gg_txsel (see Synthesis). The layout estimate
+  meets the clock, but only a layout of the full-size design can settle this,
+  and none has been run.
 * Units are laid out against the same 40% port budgets as the top. A grant that
   answers a request in the same cycle gets 20% of the period at unit level,
   where the top gives it most of a cycle.
