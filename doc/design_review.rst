@@ -231,3 +231,16 @@ class 7 open in entries 1 and 3.
        The next commit waits three cycles after a start, so the wire end is
        known when it is judged.
      - tx_tas_wire; top_random_classes_i2048 under ``make coverage``.
+   * - DR-20
+     - A 1 Gb/s port runs eight 4 us entries, class 1 open in entries 0 to 3
+       and class 7 in 4 to 7. gPTP time steps by +112 us, 2 us into entry 0.
+       The engine catches up 28 entries faster than the walker can walk
+       them, the walker waits for an entry index that has passed, and no
+       frame is committed for the 13 us of class 7 left in the entry it lands
+       in.
+     - hang
+     - The walker drops its walk at an entry change that it has not reached
+       and holds every commit. Once the engine shows an entry that has not
+       ended, the walker walks that entry itself, within list_len + 4 cycles.
+       Every entry is shown for at least five cycles.
+     - top_tas_ptp_step_long, top_tas_ptp_step; tx_tas_ptp_step.

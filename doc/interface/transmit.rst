@@ -141,6 +141,12 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
        walk of its first entry is complete.
      - list_len + 10 cycles after gPTP time reaches the swap, plus two for
        each TBL_TAS_GCL read of the port in that time
+   * - gPTP step. From the first entry change that the walk has not reached
+       (Gate list walk after a gPTP step), no commit is made until the walk
+       of the entry that the engine settles on is complete.
+     - list_len + 4 cycles after the engine settles, plus two for each
+       TBL_TAS_GCL read of the port in that time and one for the first-entry
+       fetch of a list change
    * - List change. Windows are cut at the swap (Stopping and changing
        lists) in commits from D + 4 on, D being the cycle in which the change
        is handed to the engine.
@@ -344,8 +350,43 @@ the pending list becomes oper, so a pending change always names the list that
 runs next. A change with enable clear is handed over at once and cancels a
 waiting one.
 
-An assertion in the selector's checker (a_walk_ahead) fails when an entry
-becomes current before its walk is done.
+Gate list walk after a gPTP step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A step of gPTP time can move an entry change ahead of the walk. After a
+forward step the engine runs through the entries that have already ended at
+one every five cycles, which is faster than we can walk. When the engine
+shows an entry whose walk is not done, the walker drops its walk and the
+published entry, and no commit is made from then on. The engine has settled
+in the first cycle in which it shows an entry that has not ended yet. In that
+cycle the walker starts a walk of that entry itself, taking the time left in
+the list cycle after it from the engine. The walk is complete at most
+list_len + 3 cycles later, and commits resume in the cycle after, so a gated
+class is never judged against a stale entry.
+
+For example, a 1 Gb/s port runs eight 4 us entries, class 1 open in entries 0
+to 3 and class 7 in entries 4 to 7. A step of +112 us, 2 us into entry 0,
+lands 2 us into entry 4 three list cycles on. The engine shows the 28 entries
+in between for five cycles each (140 cycles). The walk of entry 4 stops at
+entry 0, where class 7 closes, so commits resume 9 cycles after the engine
+settles, and a waiting class 7 frame starts within about 21 cycles after
+that.
+
+After a backward step the engine holds its entry until the end comes again,
+and the walk stays current. A step of less than one entry moves at most one
+change, and the walker recovers from it the same way.
+
+The checker of the time-aware gate holds three assertions on the walk:
+
+* a_walk_ahead fails when an entry becomes current before its walk is done,
+  except from a step of gPTP time until the walk of the settled entry is
+  complete. A step is any change of gPTP time other than 0 to 8 ns in one
+  cycle. A smaller step moves an entry change by less than the margin that the
+  list bounds leave the walk.
+* a_walk_stale_held fails when an entry is published while the walk is stale.
+* a_walk_recover fails when the walk of the settled entry takes longer than
+  list_len + 3 cycles plus one for every cycle in which a walker read is
+  refused.
 
 gPTP and local time
 ~~~~~~~~~~~~~~~~~~~
@@ -417,6 +458,9 @@ oper_index        out        log2(DEPTH)     Current entry.
 gate_state        out        STATE_W         Current state.
 gate_end_time     out        64              gPTP ns at which the current entry ends,
                                              all ones when not running.
+gate_cycle_end    out        64              gPTP ns at which the current list cycle
+                                             ends.
+gate_behind       out        1               gPTP time has reached gate_end_time.
 gate_change       out        1               High in the first cycle a new entry is shown.
 ================  =========  ==============  ================================================
 
@@ -430,10 +474,13 @@ new list starts at 10,750 ns. Within a cycle the entries follow each other by
 their intervals. An entry that would run past the cycle end is cut there, and
 the last entry is stretched to it.
 
-The engine does not notice a step of gPTP time. After a forward step it
-catches up one entry every five cycles, and after a backward step it holds the
-current entry until its end time comes again, so software commits the
-schedule again after every step.
+Every entry is shown for at least five cycles. The engine does not notice a
+step of gPTP time, so after a forward step it catches up one entry every five
+cycles, and after a backward step it holds the current entry until its end
+time comes again. The walker recovers from either by itself (Gate list walk
+after a gPTP step). A long backward step holds the gate in one entry for the
+length of the step, and software can commit the schedule again to end that
+sooner.
 
 Maximum SDU
 ~~~~~~~~~~~

@@ -55,6 +55,8 @@ module gg_gcl
     output logic [   INDEX_W-1:0] oper_index,
     output logic [   STATE_W-1:0] gate_state,
     output logic [      NS_W-1:0] gate_end_time,
+    output logic [      NS_W-1:0] gate_cycle_end,
+    output logic                  gate_behind,
     output logic                  gate_change
 );
 
@@ -66,6 +68,12 @@ module gg_gcl
   // A change is placed on a boundary at least this far ahead, which covers the
   // serial remainder and the first fetch, so it is never taken late.
   localparam logic [NS_W-1:0] CHANGE_LEAD = NS_W'(512);
+
+  // Every entry is shown for at least this many cycles. The prefetch alone
+  // would allow four, and the catch-up after a gPTP step is specified at one
+  // entry every five cycles.
+  localparam int ENTRY_HOLD = 5;
+  localparam int HOLD_W = $clog2(ENTRY_HOLD + 1);
 
   typedef struct packed {
     logic [STATE_W-1:0]    state;
@@ -109,6 +117,7 @@ module gg_gcl
   logic [NS_W-1:0] entry_end_q;
   logic [NS_W-1:0] cycle_end_q;
   logic change_q;
+  logic [HOLD_W-1:0] held_q;
 
   // Next entry
   next_state_e next_state_q;
@@ -141,6 +150,7 @@ module gg_gcl
   logic [INTERVAL_W:0] remainder_shift;
   logic [INTERVAL_W:0] remainder_next;
   logic advance;
+  logic behind;
   logic switch_now;
   logic wrap;
 
@@ -278,7 +288,8 @@ module gg_gcl
   end
 
   // Entry advance
-  assign advance = oper_enable_q && next_valid_q && now_q >= entry_end_q && !switch_now;
+  assign behind = oper_enable_q && now_q >= entry_end_q;
+  assign advance = behind && next_valid_q && held_q == HOLD_W'(ENTRY_HOLD) && !switch_now;
   assign wrap = entry_end_q == cycle_end_q;
   assign next_last = next_index_q == INDEX_W'(oper_length_q - 1'b1);
 
@@ -293,8 +304,14 @@ module gg_gcl
       entry_end_q <= '1;
       cycle_end_q <= '1;
       change_q <= 1'b0;
+      held_q <= HOLD_W'(ENTRY_HOLD);
     end else begin
       change_q <= 1'b0;
+      if (switch_now || advance) begin
+        held_q <= HOLD_W'(1);
+      end else if (held_q != HOLD_W'(ENTRY_HOLD)) begin
+        held_q <= held_q + 1'b1;
+      end
       if (config_change && !admin_valid) begin
         oper_enable_q <= 1'b0;
         cur_state_q <= admin_init_state;
@@ -385,6 +402,8 @@ module gg_gcl
   assign oper_index = cur_index_q;
   assign gate_state = cur_state_q;
   assign gate_end_time = entry_end_q;
+  assign gate_cycle_end = cycle_end_q;
+  assign gate_behind = behind;
   assign gate_change = change_q;
 
 endmodule

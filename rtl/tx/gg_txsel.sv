@@ -267,7 +267,6 @@ module gg_txsel
   gg_etime_t [NUM_CLASSES-1:0] tas_close;
   logic [NUM_CLASSES-1:0] tas_never;
   gg_len_t [NUM_CLASSES-1:0] tas_max_sdu;
-  logic tas_walk_late;
   gg_rsp_t tas_csr_rsp;
 
   if (EN_TAS) begin : g_tas
@@ -288,8 +287,7 @@ module gg_txsel
         .tas_entry_end    (tas_entry_end),
         .tas_close        (tas_close),
         .tas_never        (tas_never),
-        .tas_max_sdu      (tas_max_sdu),
-        .tas_walk_late    (tas_walk_late)
+        .tas_max_sdu      (tas_max_sdu)
     );
   end else begin : g_no_tas
     localparam int GCL_ENTRY_W = $clog2(TAS_LIST);
@@ -301,7 +299,6 @@ module gg_txsel
     assign tas_close         = '0;
     assign tas_never         = '1;
     assign tas_max_sdu       = '0;
-    assign tas_walk_late     = 1'b0;
 
     logic unused_ptp;
     assign unused_ptp = ^{tb_ptp_now, tas_close};

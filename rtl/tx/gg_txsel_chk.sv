@@ -1,4 +1,4 @@
-// Transmission selection checker: dequeue spacing, heads, start windows and the list walk
+// Transmission selection checker: dequeue spacing, heads and start windows
 module gg_txsel_chk
   import gg_pkg::*;
   import gg_tx_pkg::*;
@@ -18,8 +18,7 @@ module gg_txsel_chk
     input logic                        wire_on_q,
     input gg_etime_t                   wire_end_q,
     input logic                        tx_txsel_started,
-    input logic                        tx_txsel_dropped,
-    input logic                        tas_walk_late
+    input logic                        tx_txsel_dropped
 );
 
   // Nothing is defined before the first reset, so we start this flag low
@@ -92,11 +91,6 @@ module gg_txsel_chk
   assert property (@(posedge clk) disable iff (!active_q)
       tx_txsel_started || tx_txsel_dropped |-> pending_q);
 
-  // Every entry of a running list starts after its walk is done, which the
-  // list bounds guarantee
-  a_walk_ahead :
-  assert property (@(posedge clk) disable iff (!active_q) !tas_walk_late);
-
 endmodule
 
 bind gg_txsel gg_txsel_chk u_gg_txsel_chk (
@@ -115,6 +109,5 @@ bind gg_txsel gg_txsel_chk u_gg_txsel_chk (
     .wire_on_q             (wire_on_q),
     .wire_end_q            (wire_end_q),
     .tx_txsel_started      (tx_txsel_started),
-    .tx_txsel_dropped      (tx_txsel_dropped),
-    .tas_walk_late         (tas_walk_late)
+    .tx_txsel_dropped      (tx_txsel_dropped)
 );

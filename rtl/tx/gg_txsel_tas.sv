@@ -25,8 +25,7 @@ module gg_txsel_tas
     output gg_etime_t                   tas_entry_end,
     output gg_etime_t [NUM_CLASSES-1:0] tas_close,
     output logic      [NUM_CLASSES-1:0] tas_never,
-    output gg_len_t   [NUM_CLASSES-1:0] tas_max_sdu,
-    output logic                        tas_walk_late
+    output gg_len_t   [NUM_CLASSES-1:0] tas_max_sdu
 );
 
   localparam int ENTRY_W = $clog2(TAS_LIST);
@@ -110,6 +109,8 @@ module gg_txsel_tas
   logic [ENTRY_W-1:0] oper_index;
   logic [NUM_CLASSES-1:0] gate_state;
   logic [NS_W-1:0] gate_end_time;
+  logic [NS_W-1:0] gate_cycle_end;
+  logic gate_behind;
   logic gate_change;
   logic [NUM_CLASSES-1:0] list_rd_state;
   logic [INTERVAL_W-1:0] list_rd_interval;
@@ -185,6 +186,8 @@ module gg_txsel_tas
       .oper_index      (oper_index),
       .gate_state      (gate_state),
       .gate_end_time   (gate_end_time),
+      .gate_cycle_end  (gate_cycle_end),
+      .gate_behind     (gate_behind),
       .gate_change     (gate_change)
   );
 
@@ -195,6 +198,8 @@ module gg_txsel_tas
   logic [NS_W-1:0] walk_entry_end;
   logic [NUM_CLASSES-1:0][NS_W-1:0] walk_close;
   logic [NUM_CLASSES-1:0] walk_never;
+  logic walk_late;
+  logic walk_stale;
 
   gg_txsel_walk #(
       .DEPTH  (TAS_LIST),
@@ -213,6 +218,8 @@ module gg_txsel_tas
       .oper_length     (oper_length),
       .oper_index      (oper_index),
       .gate_end_time   (gate_end_time),
+      .gate_cycle_end  (gate_cycle_end),
+      .gate_behind     (gate_behind),
       .gate_change     (gate_change),
       .walk_running    (walk_running),
       .walk_valid      (walk_valid),
@@ -220,7 +227,8 @@ module gg_txsel_tas
       .walk_entry_end  (walk_entry_end),
       .walk_close      (walk_close),
       .walk_never      (walk_never),
-      .walk_late       (tas_walk_late)
+      .walk_late       (walk_late),
+      .walk_stale      (walk_stale)
   );
 
   // Windows at a pending swap. While a change with enable set is pending, no

@@ -1,8 +1,9 @@
-// Time-aware gate checker: windows cut at a pending list swap, list read order
+// Time-aware gate checker: windows cut at a pending list swap, list reads, the walk
 module gg_txsel_tas_chk
   import gg_pkg::*;
 #(
-    parameter int WINDOW_W = 32
+    parameter int WINDOW_W = 32,
+    parameter int LENGTH_W = 7
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -16,7 +17,15 @@ module gg_txsel_tas_chk
     input logic                                 entry_bounded,
     input logic [   WINDOW_W-1:0]               entry_end_ns,
     input logic                                 gcl_read,
-    input logic                                 walk_rd_grant
+    input logic                                 walk_rd_en,
+    input logic                                 walk_rd_grant,
+    input logic [           31:0]               ptp_ns,
+    input logic                                 oper_enable,
+    input logic [   LENGTH_W-1:0]               oper_length,
+    input logic                                 gate_behind,
+    input logic                                 walk_late,
+    input logic                                 walk_stale,
+    input logic                                 walk_valid
 );
 
   // Nothing is defined before the first reset, so we start this flag low
@@ -63,10 +72,84 @@ module gg_txsel_tas_chk
   a_walk_after_software :
   assert property (@(posedge clk) disable iff (!active_q) walk_rd_grant |-> !gcl_read);
 
+  // gPTP steps. A change other than 0 to 8 ns in one cycle counts as a step,
+  // well above the fastest rate trim. A smaller step cannot move an entry
+  // change by the margin that the list bounds leave the walk.
+  localparam logic [31:0] STEP_NS = 32'd8;
+
+  logic ptp_known_q;
+  logic [31:0] ptp_ns_q;
+  logic ptp_step;
+  logic step_recent_q;
+  logic step_window_q;
+  logic walk_current;
+
+  assign ptp_step = ptp_known_q && (ptp_ns - ptp_ns_q) > STEP_NS;
+  assign walk_current = walk_valid && !walk_stale && !walk_late && !gate_behind;
+
+  // The window opens at a step and closes once the walk shows the entry that
+  // the engine has settled on. The engine sees gPTP time a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptp_known_q   <= 1'b0;
+      ptp_ns_q      <= '0;
+      step_recent_q <= 1'b0;
+      step_window_q <= 1'b0;
+    end else begin
+      ptp_known_q   <= 1'b1;
+      ptp_ns_q      <= ptp_ns;
+      step_recent_q <= ptp_step;
+      if (ptp_step) begin
+        step_window_q <= 1'b1;
+      end else if (!step_recent_q && walk_current) begin
+        step_window_q <= 1'b0;
+      end
+    end
+  end
+
+  // Every entry of a running list starts after its walk is done, which the
+  // list bounds guarantee except after a step
+  a_walk_ahead :
+  assert property (@(posedge clk) disable iff (!active_q) walk_late |-> step_window_q);
+
+  // No entry is shown while the walk is stale
+  a_walk_stale_held :
+  assert property (@(posedge clk) disable iff (!active_q) walk_stale |-> !walk_valid);
+
+  // Recovery. The walk of the settled entry is shown within list_len + 3
+  // cycles of the cycle in which it starts, plus one for every cycle in which
+  // a walker read is refused.
+  logic recover_q;
+  logic [LENGTH_W+7:0] budget_q;
+  logic walk_restart;
+
+  assign walk_restart = oper_enable && (walk_late || walk_stale) && !gate_behind;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recover_q <= 1'b0;
+      budget_q  <= '0;
+    end else if (walk_restart && (!recover_q || walk_late)) begin
+      recover_q <= 1'b1;
+      budget_q  <= (LENGTH_W + 8)'(oper_length) + (LENGTH_W + 8)'(2);
+    end else if (recover_q) begin
+      if (walk_valid || !oper_enable) begin
+        recover_q <= 1'b0;
+      end else if (!(walk_rd_en && !walk_rd_grant)) begin
+        budget_q <= budget_q - 1'b1;
+      end
+    end
+  end
+
+  a_walk_recover :
+  assert property (@(posedge clk) disable iff (!active_q)
+      recover_q && !walk_valid |-> budget_q != '0);
+
 endmodule
 
 bind gg_txsel_tas gg_txsel_tas_chk #(
-    .WINDOW_W(SHORT_W)
+    .WINDOW_W(SHORT_W),
+    .LENGTH_W(LENGTH_W)
 ) u_gg_txsel_tas_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -80,5 +163,13 @@ bind gg_txsel_tas gg_txsel_tas_chk #(
     .entry_bounded   (entry_bounded),
     .entry_end_ns    (entry_end_ns),
     .gcl_read        (gcl_read),
-    .walk_rd_grant   (walk_rd_grant)
+    .walk_rd_en      (walk_rd_en),
+    .walk_rd_grant   (walk_rd_grant),
+    .ptp_ns          (ptp_ns[31:0]),
+    .oper_enable     (oper_enable),
+    .oper_length     (oper_length),
+    .gate_behind     (gate_behind),
+    .walk_late       (walk_late),
+    .walk_stale      (walk_stale),
+    .walk_valid      (walk_valid)
 );

@@ -4,6 +4,9 @@
 // entry has met an entry that closes it or we have gone once around the
 // cycle. When that entry becomes current we publish its gates, its end and the
 // close time of each open class, so the selector never searches the list.
+// An entry change that we did not walk in time, as after a gPTP step, drops
+// the published entry, and once the engine shows an entry that has not ended
+// we walk that entry itself.
 module gg_txsel_walk
   import gg_pkg::*;
 #(
@@ -29,6 +32,8 @@ module gg_txsel_walk
     input logic [  LENGTH_W-1:0] oper_length,
     input logic [   INDEX_W-1:0] oper_index,
     input logic [      NS_W-1:0] gate_end_time,
+    input logic [      NS_W-1:0] gate_cycle_end,
+    input logic                  gate_behind,
     input logic                  gate_change,
 
     output logic                         walk_running,
@@ -37,7 +42,8 @@ module gg_txsel_walk
     output logic [   NS_W-1:0]           walk_entry_end,
     output logic [STATE_W-1:0][NS_W-1:0] walk_close,
     output logic [STATE_W-1:0]           walk_never,
-    output logic                         walk_late
+    output logic                         walk_late,
+    output logic                         walk_stale
 );
 
   typedef struct packed {
@@ -73,6 +79,8 @@ module gg_txsel_walk
   logic walking_q;
   logic done_q;
   logic first_q;
+  logic resume_q;
+  logic stale_q;
   logic [INDEX_W-1:0] target_q;
   logic [INDEX_W-1:0] succ_q;
   logic [INTERVAL_W-1:0] succ_left_q;
@@ -87,6 +95,7 @@ module gg_txsel_walk
 
   logic [INDEX_W-1:0] last_index;
   logic step;
+  logic [INTERVAL_W-1:0] step_interval;
   logic cut;
   logic last;
   logic [INTERVAL_W-1:0] step_time;
@@ -94,15 +103,21 @@ module gg_txsel_walk
   logic [STATE_W-1:0] active_next;
   logic walk_end;
   logic apply;
+  logic missed;
+  logic resume;
   logic start_walk;
   logic [INDEX_W-1:0] start_index;
   logic [INTERVAL_W-1:0] start_left;
 
   assign last_index = INDEX_W'(oper_length - 1'b1);
   assign step = walking_q && rd_valid_q;
-  assign cut = rd_data.interval >= left_q;
+
+  // A walk of the current entry starts with left_q holding the time after
+  // that entry, so its own interval counts as zero
+  assign step_interval = (first_q && resume_q) ? '0 : rd_data.interval;
+  assign cut = step_interval >= left_q;
   assign last = rd_index_q == last_index || cut;
-  assign step_time = last ? left_q : rd_data.interval;
+  assign step_time = last ? left_q : step_interval;
   assign follow = last ? '0 : rd_index_q + 1'b1;
   assign active_next = first_q ? rd_data.state : (active_q & rd_data.state);
   assign walk_end = step && (active_next == '0 || follow == target_q);
@@ -117,15 +132,34 @@ module gg_txsel_walk
 
   // The result of a walk applies once its entry is current
   assign apply = oper_enable && done_q && !list_start && oper_index == target_q;
-  assign start_walk = list_start || apply;
-  assign start_index = list_start ? '0 : succ_q;
-  assign start_left = list_start ? oper_cycle_time : succ_left_q;
+
+  // After a missed entry change the walk is void. The engine runs through
+  // entries that have already ended at one every five cycles, faster than we
+  // walk, so we wait until it is behind no more and then walk its entry.
+  assign missed = oper_enable && gate_change && !list_start && !apply;
+  assign resume = oper_enable && !list_start && (missed || stale_q) && !gate_behind;
+
+  assign start_walk = list_start || apply || resume;
+  always_comb begin
+    if (list_start) begin
+      start_index = '0;
+      start_left  = oper_cycle_time;
+    end else if (resume) begin
+      start_index = oper_index;
+      start_left  = INTERVAL_W'(gate_cycle_end - gate_end_time);
+    end else begin
+      start_index = succ_q;
+      start_left  = succ_left_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walking_q <= 1'b0;
       done_q <= 1'b0;
       first_q <= 1'b0;
+      resume_q <= 1'b0;
+      stale_q <= 1'b0;
       target_q <= '0;
       succ_q <= '0;
       succ_left_q <= '0;
@@ -141,15 +175,23 @@ module gg_txsel_walk
       walking_q  <= 1'b0;
       done_q     <= 1'b0;
       rd_valid_q <= 1'b0;
+      stale_q    <= 1'b0;
     end else if (start_walk) begin
       walking_q <= 1'b1;
       done_q <= 1'b0;
       first_q <= 1'b1;
+      resume_q <= resume;
+      stale_q <= 1'b0;
       target_q <= start_index;
       next_addr_q <= start_index;
       rd_valid_q <= 1'b0;
       left_q <= start_left;
       acc_q <= '0;
+    end else if (missed) begin
+      walking_q  <= 1'b0;
+      done_q     <= 1'b0;
+      rd_valid_q <= 1'b0;
+      stale_q    <= 1'b1;
     end else if (walking_q) begin
       rd_valid_q <= rd_go && !(step && cut && rd_index_q != last_index);
       rd_index_q <= next_addr_q;
@@ -161,11 +203,11 @@ module gg_txsel_walk
       if (step) begin
         first_q  <= 1'b0;
         active_q <= active_next;
-        left_q   <= last ? oper_cycle_time : left_q - rd_data.interval;
+        left_q   <= last ? oper_cycle_time : left_q - step_interval;
         if (first_q) begin
           target_state_q <= rd_data.state;
           succ_q <= follow;
-          succ_left_q <= last ? oper_cycle_time : left_q - rd_data.interval;
+          succ_left_q <= last ? oper_cycle_time : left_q - step_interval;
         end else begin
           acc_q <= acc_q + step_time;
           for (int c = 0; c < STATE_W; c++) begin
@@ -218,7 +260,9 @@ module gg_txsel_walk
   assign walk_running = running_q || oper_enable;
   assign walk_valid = valid_q && !list_start;
 
-  // An entry that starts before its walk is done breaks the list bounds
-  assign walk_late = oper_enable && gate_change && !list_start && !apply;
+  // An entry that starts before its walk is done breaks the list bounds,
+  // unless gPTP time has stepped
+  assign walk_late = missed;
+  assign walk_stale = stale_q;
 
 endmodule

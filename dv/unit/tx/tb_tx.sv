@@ -33,6 +33,7 @@ module tb_tx #(
   gg_ptp_time_t tb_ptp_now;
   longint now_units;  // unwrapped local time
   longint ptp_incr = INCR;
+  longint ptp_jump = 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -42,7 +43,7 @@ module tb_tx #(
       now_units <= 0;
     end else begin
       {tb_epoch, tb_now} <= {tb_epoch, tb_now} + ETIME_W'(INCR);
-      tb_ptp_now <= tb_ptp_now + PTP_TIME_W'(ptp_incr);
+      tb_ptp_now <= tb_ptp_now + PTP_TIME_W'(ptp_incr) + PTP_TIME_W'(ptp_jump);
       now_units <= now_units + INCR;
     end
   end
@@ -1252,6 +1253,108 @@ module tb_tx #(
     checks++;
   endtask
 
+  // Step gPTP time once by `step_ns`, as a software step does
+  task automatic ptp_step(longint step_ns);
+    ptp_jump = step_ns <<< 16;
+    @(negedge clk);
+    ptp_jump = 0;
+  endtask
+
+  // Eight 4 us entries, class 1 open in entries 0 to 3 and class 7 in 4 to 7,
+  // with frames of both waiting. A step of +106 us from 200 ns before class 1
+  // closes, when no class 1 frame fits any more, leaves the engine 27 entries
+  // to catch up and lands 1.8 us into a class 7 entry. A step of -3 us from
+  // 1 us into the next class 1 entry makes the engine hold that entry until
+  // its end comes again, so class 1 keeps sending where the list alone would
+  // show class 7.
+  task automatic test_tas_ptp_step();
+    int gates[8] = '{8'h02, 8'h02, 8'h02, 8'h02, 8'h80, 8'h80, 8'h80, 8'h80};
+    longint intervals[8] = '{4000, 4000, 4000, 4000, 4000, 4000, 4000, 4000};
+    longint base_ns, before_ns, after_ns, step_cycle, open_cycle, back_cycle, held_end;
+    int n = 0, held = 0, first7 = -1, delay;
+    set_port(1000);
+    base_ns = ptp_ns_now() + 2000;
+    set_list(gates, intervals, 32000, base_ns);
+    while (ptp_ns_now() < base_ns + 17000) @(negedge clk);
+    for (int i = 0; i < 12; i++) begin
+      enqueue(make_frame(1, $urandom_range(100, 300), 0, 1, 0));
+      enqueue(make_frame(7, $urandom_range(100, 300), 0, 1, 0));
+      n += 2;
+    end
+
+    // forward step
+    while (ptp_ns_now() < base_ns + 47800) @(negedge clk);
+    before_ns = ptp_ns_now();
+    ptp_step(106000);
+    step_cycle = cycle;
+    after_ns = ptp_ns_now();
+
+    // The engine sees the step two cycles on and catches up at one entry per
+    // five cycles. The walk of the entry it lands in takes list_len + 4
+    // cycles, and the first class 7 frame then starts within 5 + 16. A frame
+    // still on the wire lets the next commit in up to 25 cycles before its
+    // estimated end.
+    open_cycle = step_cycle + 2 + 5 * ((after_ns - base_ns) / 4000 - (before_ns - base_ns) / 4000);
+    foreach (sent_q[i])
+      if (sent_q[i].start_cycle < step_cycle) begin
+        longint free_cycle = sent_q[i].start_cycle + (wire_ns(sent_q[i].len) * 16 + 49) / 50 - 25;
+        if (free_cycle > open_cycle) open_cycle = free_cycle;
+      end
+    while (ptp_ns_now() < base_ns + 159000) @(negedge clk);
+    foreach (sent_q[i])
+      if (first7 < 0 && sent_q[i].cls == 7 && sent_q[i].start_cycle > step_cycle) first7 = i;
+    if (first7 < 0) begin
+      $error("no class 7 frame after the forward step");
+      errors++;
+    end else begin
+      delay = int'(sent_q[first7].start_cycle - open_cycle);
+      $display("tas_ptp_step: class 7 starts %0d cycles after the engine settles", delay);
+      if (delay < 0 || delay > 8 + 4 + 5 + 16) begin
+        $error("class 7 starts %0d cycles after the engine settles, bound %0d", delay, 33);
+        errors++;
+      end
+    end
+    checks++;
+
+    // more of both classes, then the backward step
+    for (int i = 0; i < 8; i++) begin
+      enqueue(make_frame(1, $urandom_range(100, 300), 0, 1, 0));
+      enqueue(make_frame(7, $urandom_range(100, 300), 0, 1, 0));
+      n += 2;
+    end
+    while (ptp_ns_now() < base_ns + 161000) @(negedge clk);
+    void'(entry_at(ptp_ns_now(), base_ns, intervals, held_end));
+    ptp_step(-3000);
+    back_cycle = cycle;
+    wait_done(n, 400000);
+
+    // Frames that start while the engine holds its entry are judged in it
+    foreach (sent_q[i]) begin
+      automatic frame_c f = sent_q[i];
+      longint t_ns = f.start_ptp_ns, close;
+      if (t_ns < base_ns) continue;
+      if (f.start_cycle > back_cycle && t_ns < held_end) begin
+        t_ns = held_end - 1;
+        held++;
+      end
+      close = close_at(t_ns, f.cls, gates, base_ns, intervals);
+      if (close < 0) begin
+        $error("class %0d frame %0d starts at a closed gate", f.cls, f.id);
+        errors++;
+      end else if (f.start_ptp_ns + wire_ns(f.len) > close) begin
+        $error("class %0d frame %0d of %0d bytes ends %0d ns after its gate closes", f.cls, f.id,
+               f.len, f.start_ptp_ns + wire_ns(f.len) - close);
+        errors++;
+      end
+      checks++;
+    end
+    if (held == 0 || drops_done != 0) begin
+      $error("%0d frames sent in the held entry, %0d drops", held, drops_done);
+      errors++;
+    end
+    checks++;
+  endtask
+
   // A head that qualifies while the port is busy starts within 16 cycles of
   // the port freeing, with the MAC fast or stalled past the estimate. The
   // port frees at the later of the estimated end and the cycle after the
@@ -1525,6 +1628,7 @@ module tb_tx #(
       "tas_maxsdu": test_tas_maxsdu();
       "tas_disable": test_tas_disable();
       "tas_ptp_rate": test_tas_ptp_rate();
+      "tas_ptp_step": test_tas_ptp_step();
       "tas_swap": test_tas_swap();
       "tas_swap_waiting": test_tas_swap_waiting();
       "tas_wire": test_tas_wire();
