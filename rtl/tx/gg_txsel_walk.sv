@@ -140,6 +140,7 @@ module gg_txsel_walk
   assign resume = oper_enable && !list_start && (missed || stale_q) && !gate_behind;
 
   assign start_walk = list_start || apply || resume;
+
   always_comb begin
     if (list_start) begin
       start_index = '0;
