@@ -244,3 +244,14 @@ class 7 open in entries 1 and 3.
        ended, the walker walks that entry itself, within list_len + 4 cycles.
        Every entry is shown for at least five cycles.
      - top_tas_ptp_step_long, top_tas_ptp_step; tx_tas_ptp_step.
+   * - DR-21
+     - One ATS class on one port has two shaped-queue heads. A is eligible,
+       with E in epoch 255 at 0xFF_FFFF_FF00, and B has E in epoch 0 at
+       0x00_0000_1000, just after the epoch wraps. The minimum tree compares
+       the extended E as plain numbers, offers B, and A waits until B is
+       eligible.
+     - wrong order
+     - The tree compares E modulo 2^48 by the sign of the difference. Heads
+       lie within 2^47 units of each other, so the order holds across the
+       wrap.
+     - qm_mintree.

@@ -180,8 +180,10 @@ Heads
 For each queue we keep the head record and the tail entry in flops. The head of
 a FIFO class is the head of its queue. The head of an ATS class comes from a
 16-way minimum tree over the extended E of the shaped queue heads, in two
-register stages. The E values are compared as plain unsigned numbers, and an
-equal E goes to the lower queue index.
+register stages. The E values are compared modulo 2^48, by the sign of their
+difference, so the order holds across the wrap of the epoch from 255 to 0
+while the heads lie within 2^47 units of each other. An equal E goes to the
+lower queue index.
 
 ===============  ====================================================================
 Field            Meaning

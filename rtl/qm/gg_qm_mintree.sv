@@ -1,6 +1,6 @@
 // Earliest eligible head of 16 shaped queues, in two register stages. Each
-// stage picks one of four by plain unsigned compare of the epoch-extended
-// E, and an equal E goes to the lower queue index.
+// stage picks one of four by the epoch-extended E, and an equal E goes to the
+// lower queue index.
 module gg_qm_mintree
   import gg_pkg::*;
 (
@@ -24,6 +24,15 @@ module gg_qm_mintree
   logic hide_q;
   gg_head_t best;
 
+  // The extended E of two heads lie within 2^47 units of each other, so the
+  // sign of their difference orders them, also across the epoch wrap from 255
+  // to 0, where a plain compare would put the later head first.
+  function automatic logic elig_not_after(gg_etime_t a, gg_etime_t b);
+    gg_etime_t diff;
+    diff = b - a;
+    return !diff[ETIME_W-1];
+  endfunction
+
   // All six pairs are compared side by side and the head that wins every one of its compares is
   // selected. Two compares in a row did not fit the cycle. Both forms pick the same head, also
   // when none is valid, because "wins" is a strict total order.
@@ -34,7 +43,7 @@ module gg_qm_mintree
     wins = '0;
     for (int i = 0; i < 4; i++) begin
       for (int j = i + 1; j < 4; j++) begin
-        wins[i][j] = h[i].valid && (!h[j].valid || h[i].elig <= h[j].elig);
+        wins[i][j] = h[i].valid && (!h[j].valid || elig_not_after(h[i].elig, h[j].elig));
         wins[j][i] = !wins[i][j];
       end
     end

@@ -1,0 +1,131 @@
+// Shaped-queue minimum tree against a reference that ranks heads by their
+// distance from a common base, with bases placed around the epoch wrap
+module tb_qm_mintree;
+  import gg_pkg::*;
+
+  localparam int CYCLES = 20000;
+  localparam int LATENCY = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic [SHAPED_QUEUES-1:0] leaf_valid;
+  gg_etime_t [SHAPED_QUEUES-1:0] leaf_elig;
+  gg_len_t [SHAPED_QUEUES-1:0] leaf_len;
+  logic hide;
+  gg_head_t head;
+
+  gg_qm_mintree u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .leaf_valid(leaf_valid),
+      .leaf_elig (leaf_elig),
+      .leaf_len  (leaf_len),
+      .hide      (hide),
+      .head      (head)
+  );
+
+  // Expected heads in flight
+  gg_head_t expected[$];
+  int errors = 0;
+  int checks = 0;
+  int wrap_checks = 0;
+
+  function automatic gg_head_t reference(gg_etime_t base);
+    gg_head_t  best;
+    gg_etime_t best_distance;
+    gg_etime_t distance;
+    best = '0;
+    best_distance = '1;
+    for (int q = 0; q < SHAPED_QUEUES; q++) begin
+      distance = leaf_elig[q] - base;
+      if (leaf_valid[q] && (!best.valid || distance < best_distance)) begin
+        best.valid = 1'b1;
+        best.elig = leaf_elig[q];
+        best.len = leaf_len[q];
+        best.shaped_queue = SQ_W'(q);
+        best_distance = distance;
+      end
+    end
+    best.valid = best.valid && !hide;
+    return best;
+  endfunction
+
+  // Stimulus: every head within 2^46 units after a base, a quarter of the
+  // bases within 2^40 units of the wrap of the extended time
+  task automatic drive(output gg_etime_t base, output logic crosses);
+    logic [63:0] pick;
+    pick = {$urandom, $urandom};
+    base = ($urandom_range(3) == 0) ? gg_etime_t'(-(pick[39:0])) : gg_etime_t'(pick);
+    crosses = 1'b0;
+    for (int q = 0; q < SHAPED_QUEUES; q++) begin
+      leaf_valid[q] = $urandom_range(3) != 0;
+      case ($urandom_range(
+          3
+      ))
+        0: leaf_elig[q] = base + gg_etime_t'({$urandom, $urandom} & 64'h3fff_ffff_ffff);
+        1: leaf_elig[q] = base + gg_etime_t'({$urandom, $urandom} & 64'h0000_00ff_ffff);
+        2: leaf_elig[q] = base + gg_etime_t'($urandom_range(4));
+        default: leaf_elig[q] = q > 0 ? leaf_elig[q-1] : base;
+      endcase
+      if (leaf_valid[q] && leaf_elig[q] < base) crosses = 1'b1;
+      leaf_len[q] = gg_len_t'($urandom);
+    end
+    hide = $urandom_range(15) == 0;
+  endtask
+
+  initial begin
+    gg_etime_t base;
+    logic crosses;
+    gg_head_t want;
+    gg_head_t seen;
+    leaf_valid = '0;
+    leaf_elig = '0;
+    leaf_len = '0;
+    hide = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      drive(base, crosses);
+      want = reference(base);
+      expected.push_back(want);
+      if (crosses && want.valid) wrap_checks++;
+      @(posedge clk);
+      if (expected.size() > LATENCY) begin
+        want = expected.pop_front();
+        seen = head;
+        checks++;
+        if (seen.valid !== want.valid ||
+            (want.valid && (seen.elig !== want.elig || seen.len !== want.len ||
+                            seen.shaped_queue !== want.shaped_queue))) begin
+          errors++;
+          if (errors <= 10)
+            $error(
+                "cycle %0d: head valid %b E %h queue %0d, expected valid %b E %h queue %0d",
+                cycle,
+                seen.valid,
+                seen.elig,
+                seen.shaped_queue,
+                want.valid,
+                want.elig,
+                want.shaped_queue
+            );
+        end
+      end
+    end
+
+    if (wrap_checks < 100) begin
+      errors++;
+      $error("only %0d checks with heads on both sides of the wrap", wrap_checks);
+    end
+    $display("mintree: %0d checks, %0d across the wrap, %0d errors", checks, wrap_checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED");
+    $finish;
+  end
+
+endmodule
