@@ -70,13 +70,21 @@ module tb_queue_fifo;
       end
     end
 
-    // Dequeue a valid head of a random queue
+    // Dequeue a valid head of a random queue. With hold, every port that has
+    // a head looks for one from a random start, so the ports ask at once.
     for (int p = 0; p < NUM_PORTS; p++) begin
       gg_deq_t named;
       deq_valid[p] = 1'b0;
       deq_queue[p] = 3'($urandom_range(7));
       named = u_harness.queue_deq(deq_queue[p]);
       head = u_harness.head[p][named.tclass];
+      for (int k = 0; hold && k < 8; k++) begin
+        if (!(head.valid && head.shaped_queue == named.shaped_queue)) begin
+          deq_queue[p] = deq_queue[p] + 3'd1;
+          named = u_harness.queue_deq(deq_queue[p]);
+          head = u_harness.head[p][named.tclass];
+        end
+      end
       if (head.valid && head.shaped_queue == named.shaped_queue &&
           u_harness.deq_age_q[p] >= 3'(QM_HEAD_LAT - 1) &&
           !(hold && u_harness.seq_q < 4'(COPIES)) && (hold || $urandom_range(2) == 0)) begin

@@ -53,6 +53,7 @@ module tb_queue_order;
   bit shaped;
   bit hold;
   gg_item_t first_item;
+  logic [19:0] first_ahead;
 
   task automatic drive();
     gg_head_t head;
@@ -93,6 +94,7 @@ module tb_queue_order;
         item_free.fwd.dst_mask[port] = 1'b1;
         item_free.fwd.prio = shaped ? 3'($urandom_range(6, 5)) : 3'($urandom_range(4));
         first_item = item_free;
+        first_ahead = elig_ahead;
       end
       if (u_harness.seq_q == (CELL_W + 1)'(second)) begin
         item_free.eof.drop = DROP_NONE;
@@ -100,6 +102,8 @@ module tb_queue_order;
         item_free.fwd.dst_mask[port] = 1'b1;
         item_free.fwd.rx_prio = first_item.fwd.rx_prio;
         item_free.fwd.prio = first_item.fwd.prio;
+        // An E no earlier than the first frame's, so that p_elig_order has a case
+        elig_ahead = 20'($urandom_range(20'hf_ffff, first_ahead));
       end
     end
 
@@ -137,6 +141,7 @@ module tb_queue_order;
     shaped = !$test$plusargs("fifo");
     hold = $test$plusargs("hold");
     first_item = '0;
+    first_ahead = '0;
     copies_out = 0;
     setup_cycles = 8;
     frame_valid = 1'b0;
