@@ -46,6 +46,84 @@ module formal_bm
   // is known and the proof can start from it.
   assign live = {NUM_PORTS{bm_init_done}};
 
+  // Requests as the unit sees them
+  logic cmd_valid_in;
+  logic [NUM_PORTS-1:0] alloc_req_in;
+  logic [NUM_PORTS-1:0] wr_req_in;
+  gg_wr_req_t [NUM_PORTS-1:0] wr_in;
+  logic [NUM_PORTS-1:0] rd_req_in;
+  gg_rd_req_t [NUM_PORTS-1:0] rd_in;
+  logic disc_valid_in;
+  logic [NUM_PORTS-1:0][2:0] new_copies_in;
+
+`ifdef WARM_START
+  // Warm start. Port 0 allocates, writes and reads every cell once, one cell
+  // at a time, and the solver takes over WARM_CYCLES cycles after
+  // initialization. The never-used counter has then run out, so every later
+  // allocation comes from the free list and reuses a cell.
+  localparam int WARM_CYCLES = 128;
+
+  logic [7:0] warm_count_q;
+  logic [CIDX_W:0] warm_cell_q;
+  logic [1:0] warm_step_q;
+  logic warm;
+
+  assign warm = warm_count_q != 8'(WARM_CYCLES);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm_count_q <= '0;
+      warm_cell_q  <= '0;
+      warm_step_q  <= '0;
+    end else if (bm_init_done && warm) begin
+      warm_count_q <= warm_count_q + 8'd1;
+      case (warm_step_q)
+        2'd0: if (alloc_gnt[0] && alloc_ok[0]) warm_step_q <= 2'd1;
+        2'd1: if (wr_gnt[0]) warm_step_q <= 2'd2;
+        2'd2:
+        if (rd_gnt[0]) begin
+          warm_step_q <= 2'd0;
+          warm_cell_q <= warm_cell_q + 1'b1;
+        end
+        default: warm_step_q <= 2'd0;
+      endcase
+    end
+  end
+
+  always_comb begin
+    cmd_valid_in = cmd_valid && !warm;
+    alloc_req_in = warm ? '0 : alloc_req;
+    wr_req_in = warm ? '0 : wr_req;
+    wr_in = wr;
+    rd_req_in = warm ? '0 : rd_req;
+    rd_in = rd;
+    disc_valid_in = disc_valid && !warm;
+    new_copies_in = new_copies;
+    if (warm && warm_cell_q != (CIDX_W + 1)'(NUM_CELLS)) begin
+      new_copies_in[0] = 3'd1;
+      alloc_req_in[0] = warm_step_q == 2'd0;
+      wr_req_in[0] = warm_step_q == 2'd1;
+      wr_in[0] = '0;
+      wr_in[0].cell_index = CELL_W'(warm_cell_q[CIDX_W-1:0]);
+      wr_in[0].words = 3'd4;
+      rd_req_in[0] = warm_step_q == 2'd2;
+      rd_in[0] = '0;
+      rd_in[0].cell_index = CELL_W'(warm_cell_q[CIDX_W-1:0]);
+      rd_in[0].first = 1'b1;
+      rd_in[0].words = 3'd4;
+    end
+  end
+`else
+  assign cmd_valid_in = cmd_valid;
+  assign alloc_req_in = alloc_req;
+  assign wr_req_in = wr_req;
+  assign wr_in = wr;
+  assign rd_req_in = rd_req;
+  assign rd_in = rd;
+  assign disc_valid_in = disc_valid;
+  assign new_copies_in = new_copies;
+`endif
+
   gg_bm #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_CELLS(NUM_CELLS)
@@ -53,25 +131,25 @@ module formal_bm
       .clk             (clk),
       .rst_n           (rst_n),
       .bm_init_done    (bm_init_done),
-      .csr_dcmd_valid  (cmd_valid && bm_init_done),
+      .csr_dcmd_valid  (cmd_valid_in && bm_init_done),
       .csr_dcmd        (cmd),
       .bm_csr_rsp      (bm_csr_rsp),
-      .rx_bm_alloc_req (alloc_req & live),
+      .rx_bm_alloc_req (alloc_req_in & live),
       .bm_rx_alloc_gnt (alloc_gnt),
       .bm_rx_alloc_ok  (alloc_ok),
       .bm_rx_alloc_cell(alloc_cell),
-      .rx_bm_wr_req    (wr_req & live),
-      .rx_bm_wr        (wr),
+      .rx_bm_wr_req    (wr_req_in & live),
+      .rx_bm_wr        (wr_in),
       .bm_rx_wr_gnt    (wr_gnt),
       .rx_bm_wr_data   ('0),
-      .tx_bm_rd_req    (rd_req & live),
-      .tx_bm_rd        (rd),
+      .tx_bm_rd_req    (rd_req_in & live),
+      .tx_bm_rd        (rd_in),
       .bm_tx_rd_gnt    (rd_gnt),
       .bm_tx_rd_valid  (rd_valid),
       .bm_tx_rd_data   (rd_data),
       .bm_tx_link_valid(link_valid),
       .bm_tx_link      (link),
-      .qm_bm_disc_valid(disc_valid && bm_init_done),
+      .qm_bm_disc_valid(disc_valid_in && bm_init_done),
       .bm_qm_disc_ready(disc_ready),
       .qm_bm_disc      (disc),
       .bm_qm_free_cells(free_cells)
@@ -93,15 +171,15 @@ module formal_bm
       .alloc_gnt   (alloc_gnt),
       .alloc_ok    (alloc_ok),
       .alloc_cell  (alloc_cell),
-      .new_copies  (new_copies),
+      .new_copies  (new_copies_in),
       .alloc_count (dut.u_count.g_flops.mem_q[CIDX_W'(alloc_cell[0])]),
-      .wr_req      (wr_req),
-      .wr          (wr),
+      .wr_req      (wr_req_in),
+      .wr          (wr_in),
       .wr_gnt      (wr_gnt),
-      .rd_req      (rd_req),
-      .rd          (rd),
+      .rd_req      (rd_req_in),
+      .rd          (rd_in),
       .rd_gnt      (rd_gnt),
-      .disc_valid  (disc_valid),
+      .disc_valid  (disc_valid_in),
       .disc        (disc),
       .disc_ready  (disc_ready),
       .walker_gnt  (walker_gnt),

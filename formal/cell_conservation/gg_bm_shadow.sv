@@ -235,11 +235,13 @@ module gg_bm_shadow
   logic scenario_last_of_copies;
   logic scenario_walker_second;
   logic scenario_count_rise;
+  logic scenario_alloc_reused;
 
   assign scenario_alloc_beside_held = alloc_any && held_q != '0;
   assign scenario_last_of_copies = list_push && copies_q[list_cell] > 3'd1;
   assign scenario_walker_second = walker_gnt && walk_step_q;
   assign scenario_count_rise = free_due && !alloc_any;
+  assign scenario_alloc_reused = alloc_any && used_q[alloc_index];
 
   // Properties
   logic p_alloc_free;
@@ -281,6 +283,9 @@ module gg_bm_shadow
       c_last_of_copies: cover (scenario_last_of_copies);
       c_walker_second: cover (scenario_walker_second);
       c_count_rise: cover (scenario_count_rise);
+`ifdef WARM_START
+      c_alloc_reused: cover (scenario_alloc_reused);
+`endif
     end
   end
 `else
@@ -308,6 +313,7 @@ module gg_bm_shadow
   int unsigned c_last_of_copies_hits = 0;
   int unsigned c_walker_second_hits = 0;
   int unsigned c_count_rise_hits = 0;
+  int unsigned c_alloc_reused_hits = 0;
 
   c_alloc_beside_held_sva: cover property (@(posedge clk) disable iff (!rst_n)
     scenario_alloc_beside_held)
@@ -318,6 +324,8 @@ module gg_bm_shadow
     c_walker_second_hits++;
   c_count_rise_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_count_rise)
     c_count_rise_hits++;
+  c_alloc_reused_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_alloc_reused)
+    c_alloc_reused_hits++;
 
   function automatic int report_covers();
     int missed = 0;
@@ -329,6 +337,8 @@ module gg_bm_shadow
     missed += int'(c_walker_second_hits == 0);
     $display("%-24s %0d", "c_count_rise", c_count_rise_hits);
     missed += int'(c_count_rise_hits == 0);
+    $display("%-24s %0d", "c_alloc_reused", c_alloc_reused_hits);
+    missed += int'(c_alloc_reused_hits == 0);
     return missed;
   endfunction
 `endif
