@@ -15,6 +15,7 @@ module tb_queue_fifo;
   logic [3:0] elig_ahead;
   logic [5:0] enq_len;
   logic [1:0] now_step;
+  gg_etime_t elig_base;
   logic [NUM_PORTS-1:0] deq_valid;
   logic [NUM_PORTS-1:0][2:0] deq_queue;
   logic [3:0] first;
@@ -33,6 +34,7 @@ module tb_queue_fifo;
       .elig_ahead(elig_ahead),
       .enq_len   (enq_len),
       .now_step  (now_step),
+      .elig_base (elig_base),
       .deq_valid (deq_valid),
       .deq_queue (deq_queue),
       .first     (first),
@@ -56,10 +58,17 @@ module tb_queue_fifo;
     enq_len = 6'($urandom_range(63));
     now_step = 2'($urandom_range(3));
 
+    // Local time stands one unit short of the epoch wrap until the first
+    // tracked copy is in, so the tracked pair sits on both sides of the wrap
+    if (u_harness.seq_q <= first) begin
+      now_step = '0;
+    end
+
     if (u_harness.seq_q < 4'(COPIES) && $urandom_range(2) == 0) begin
       enq_valid = 1'b1;
       if (u_harness.seq_q == first) begin
         enq_queue = shaped ? 3'($urandom_range(7, 2)) : 3'($urandom_range(1));
+        elig_ahead = '0;
         first_port = enq_port;
         first_queue = enq_queue;
       end
@@ -128,6 +137,7 @@ module tb_queue_fifo;
     b = $urandom_range(COPIES - 1, a + 1);
     first = 4'(a);
     second = 4'(b);
+    elig_base = '1;
     shaped = !$test$plusargs("fifo");
     hold = $test$plusargs("hold");
     first_port = '0;
@@ -158,6 +168,9 @@ module tb_queue_fifo;
     if ((shaped ? u_harness.c_second_shaped_hits : u_harness.c_second_fifo_hits) == 0)
     begin
       $error("the tracked pair never left one queue in turn");
+    end
+    if (shaped && u_harness.c_epoch_wrap_hits == 0) begin
+      $error("the tracked pair never sat on both sides of the epoch wrap");
     end
     if (hold && u_harness.c_deq_waited_hits == 0) begin
       $error("no dequeue waited for the link read");
