@@ -31,9 +31,10 @@ Running
 ``make formal`` runs ``formal/run.py``, which builds each proof's file list
 from the unit's own list (bound checkers left out), runs every ``.sby`` task,
 three at a time, and fails unless every task reports PASS. Each harness has
-one task in bmc mode for its assertions and one in cover mode, which reports
-FAIL when any cover statement is not reached within the task's depth. An undecided proof, an unreached cover, a timeout or an error counts as
-a failure. Logs and traces go to ``build/formal``. One proof runs alone with
+tasks in bmc mode for its assertions, and for each of them a task in cover
+mode, which reports FAIL when any cover statement is not reached within the
+task's depth. An undecided proof, an unreached cover, a timeout or an error
+counts as a failure. Logs and traces go to ``build/formal``. One proof runs alone with
 ``python3 formal/run.py queue_order``. The simulation runs are listed in
 ``formal/tests.list`` in group ``formal``. Each simulation run prints how often
 every cover was hit and fails when one that its stimulus aims at was never hit.
@@ -55,9 +56,21 @@ and 80 cycles) and then set the initialization counter and done flag to the
 values they have at the end. While the inputs are idle, nothing else in either
 unit changes in the remaining cycles, so the resulting state is the one the
 unit reaches. The queue block has no initialization of its own, so its script
-simulates only the reset cycle. Note that a tracked choice of the solver (an instance, a frame
-or a port) is a free input that the harness holds with an assumption, because
-``sim -w`` turns an ``anyconst`` into an undefined constant.
+simulates only the reset cycle. Note that a tracked choice of the solver (an
+instance, a frame, a port or a time base) is a free input that the harness
+holds with an assumption, because ``sim -w`` turns an ``anyconst`` into an
+undefined constant.
+
+The cell buffer hands out its 16 never-used cells before it reads the free
+list, and at one allocation per cycle a cold start reaches a reused cell only
+at step 16. The bounded check does not get that deep within the time budget
+(abc bmc3 took six minutes to reach step 16). The ``reuse``
+tasks therefore build the harness with ``WARM_START``. Port 0 then allocates,
+writes and reads every cell once, one cell at a time, and the harness hands
+the requests to the solver 128 cycles after initialization. The script
+simulates those cycles as well (4,222 in all), so the proof starts with every
+cell on the free list and the never-used counter run out. From there every
+allocation reuses a cell.
 
 Cell conservation
 -----------------
@@ -93,6 +106,8 @@ c_count_rise           A freed cell returns to the free count in a cycle with no
 c_last_of_copies       A cell with two or more copies is pushed onto the free list by
                        the read of its last copy.
 c_walker_second        The discard walker follows a link to the second cell of a frame.
+c_alloc_reused         A cell that was allocated and freed before is allocated again
+                       (``reuse`` tasks and simulation only).
 =====================  ====================================================================
 
 The environment may allocate on any port in any cycle and write the
@@ -186,11 +201,18 @@ queues of each port: the queues of classes 0 and 7, and shaped queues 0, 1 and
 generate loops, and dequeues name the same eight queues, because any other
 queue never has a head. Copy n takes entry n, as the entry free list hands out
 its never-used entries in order after reset, and carries n as its cell index,
-a length below 64 bytes and an E of now plus 0 to 15, where now is an 8-bit
-time that advances by 0 to 3 per cycle. The solver picks two copy numbers
-(first below second). Because they may be any two copies, checking the two
-covers every grant. Dequeues follow the same rules as above. The script
-simulates the one reset cycle and starts the proof after it.
+a length below 64 bytes and an E of base plus now plus 0 to 15. Now is an 8-bit
+time that advances by 0 to 3 per cycle. The base is an extended time that the
+solver picks and holds, in any epoch and within 256 units below a wrap of
+local time, so E can cross a wrap of local time or of the epoch (for example
+from epoch 255 and time 0xFF_FFFF_FFF8 to epoch 0 and time 0x00_0000_0005).
+E is therefore compared modulo 2^48 in the properties, as the transmit
+selection compares it. With a base anywhere in the 48-bit range, the ``fifo``
+task took 1,141 s in ``make formal``, against 488 s with the narrower base.
+The solver also picks two copy numbers (first below second). Because they may
+be any two copies, checking the two covers every grant. Dequeues follow the
+same rules as above. The script simulates the one reset
+cycle and starts the proof after it.
 
 =====================  ====================================================================
 Property               Holds that
@@ -202,7 +224,7 @@ p_fifo_queue           A granted tracked copy was enqueued on the granted port, 
                        queue that the dequeue named, and carries the E it was enqueued
                        with.
 p_fifo_elig_order      In a shaped queue, when the first copy's E is not later than the
-                       second's, the second is granted with an E no smaller.
+                       second's, the second is granted with an E not earlier.
 p_fifo_grant_bound     A dequeue is granted within NUM_PORTS - 1 cycles.
 =====================  ====================================================================
 
@@ -215,7 +237,54 @@ c_second_fifo          The same for a FIFO queue.
 c_enq_to_leaving       A copy is enqueued into a queue in the cycle its last entry is
                        dequeued, so the new copy becomes the head at once.
 c_deq_waited           A dequeue is granted after waiting for the link read.
+c_epoch_wrap           c_second_shaped with the first copy's E in epoch 255 and the
+                       second's in epoch 0.
 =====================  ====================================================================
+
+Next to the properties, the harness keeps every copy in flight (whether it is
+live, its port, queue and record) and asserts how the queue block holds them.
+A live copy is one that was enqueued and not yet granted. A queue holds its
+live copies as a chain in enqueue order, so for copies 2, 5 and 9 in one queue
+the head record names copy 2, the link word at entry 2 names copy 5, the link
+word at entry 5 names copy 9 and the tail is entry 9. These invariants are
+what an induction proof needs on top of the properties. None is assumed.
+Every simulation run of the harness checks them as concurrent assertions, and
+a build with ``CHAIN_INVARIANTS`` asserts them in the proof as well.
+
+=====================  ====================================================================
+Invariant              Holds that
+=====================  ====================================================================
+i_live_issued          Only copies already numbered are live.
+i_rec_cell             A live copy's record carries its own number as cell index.
+i_queue_valid          A queue's head is valid exactly when the queue has a live copy.
+i_queue_head           The head record is the oldest live copy of the queue, except in the
+                       cycle of its head load.
+i_queue_reload         In that cycle the link read data is the oldest live copy.
+i_queue_tail           The tail is the newest live copy of the queue.
+i_link                 The link word at a live copy names the next live copy of its queue.
+i_unused_empty         Queues outside the eight never have a head.
+i_tracked              The harness records of the tracked pair match the copies.
+i_fresh                Nothing is tracked or live before the pair is held.
+i_deq_open             An open dequeue of the harness is the waiting request of the block,
+                       and its age is one less than its wait.
+i_pend                 A port's head is pending from its request to its head load.
+i_load_quiet           While a port loads its head, it has no waiting request, and its
+                       heads are hidden once its dequeue age would allow a new one.
+=====================  ====================================================================
+
+We tried to close the queue block proof by k-induction (sby mode prove,
+smtbmc with bitwuzla, ``CHAIN_INVARIANTS`` defined) and did not reach a
+result within the time budget. The first attempts failed the induction step,
+at depth 4, on harness records the invariants did not yet tie down (the
+tracked pair before the hold, and a tracked copy seen before it was enqueued).
+We added i_fresh and i_tracked for them, and i_pend and i_load_quiet so that
+a dequeue can never meet a head load of its own port. With the set in the
+table, the base case of depth 4 passed in three minutes, and the induction
+step was still undecided after 17 minutes at depth 4 (step 1) and after 20
+minutes at depth 6 (step 3), on the loaded machine, when we stopped both. The
+bounded ``fifo`` task with the invariants asserted had passed step 4 after 13
+minutes. ``make formal`` therefore keeps the bounded ``fifo`` task without
+them, and the order properties of the queue block remain bounded at 8 cycles.
 
 Together the two harnesses carry the requirement that eligibility times never
 decrease within a shaped queue as far as the queue manager can break it: the
@@ -287,34 +356,44 @@ Results
 -------
 
 The table gives one run of ``make formal`` (three tasks at a time) on the
-shared eight-core machine while other jobs kept its load average between 16
-and 44. Run time is the wall time of each task, including the Yosys steps
-before the solver. The whole run took 473 s, set by the queue block proof,
+shared eight-core machine while other jobs kept its load average between 20
+and 55. Run time is the wall time of each task, including the Yosys steps
+before the solver. The whole run took 488 s, set by the queue block proof,
 which the runner starts first. A quiet machine takes less.
 
-=============================  ===============  =========  ============  ========
-Task                           Engine           Depth      Result        Run time
-=============================  ===============  =========  ============  ========
-queue_order_prove              smtbmc bitwuzla  9 cycles   pass          387 s
-queue_order_fifo               smtbmc bitwuzla  8 cycles   pass          473 s
-queue_order_cover              smtbmc bitwuzla  9 cycles   all reached   176 s
-queue_order_fifo_cover         smtbmc bitwuzla  8 cycles   all reached   216 s
-ats_conformance_rule           smtbmc yices     9 cycles   pass          47 s
-ats_conformance_readback       smtbmc yices     9 cycles   pass          36 s
-ats_conformance_cover          smtbmc yices     9 cycles   all reached   13 s
-cell_conservation_prove        abc bmc3         12 cycles  pass          27 s
-cell_conservation_cover        smtbmc yices     12 cycles  all reached   13 s
-=============================  ===============  =========  ============  ========
+==================================  ===============  =========  ============  ========
+Task                                Engine           Depth      Result        Run time
+==================================  ===============  =========  ============  ========
+queue_order_prove                   smtbmc bitwuzla  9 cycles   pass          184 s
+queue_order_fifo                    smtbmc bitwuzla  8 cycles   pass          488 s
+queue_order_cover                   smtbmc bitwuzla  9 cycles   all reached   96 s
+queue_order_fifo_cover              smtbmc bitwuzla  8 cycles   all reached   131 s
+ats_conformance_rule                smtbmc yices     9 cycles   pass          34 s
+ats_conformance_readback            smtbmc yices     9 cycles   pass          38 s
+ats_conformance_cover               smtbmc yices     9 cycles   all reached   16 s
+cell_conservation_prove             abc bmc3         12 cycles  pass          20 s
+cell_conservation_cover             smtbmc yices     12 cycles  all reached   9 s
+cell_conservation_reuse             abc bmc3         16 cycles  pass          25 s
+cell_conservation_reuse_cover       smtbmc yices     12 cycles  all reached   10 s
+==================================  ===============  =========  ============  ========
+
+Every task is bounded. No proof in ``make formal`` is unbounded, because
+neither the queue block induction nor abc pdr on the cell buffer closed within
+the time budget (see Queue block above and the paragraph below).
 
 Depth counts cycles from the end of initialization (from the end of reset for
-the queue block). The depths are the deepest we found to finish near the time
-budget. With abc pdr the cell conservation proof stayed undecided after ten
-minutes. A shaper item leaves five cycles after it enters, so depth 9 checks
+the queue block, and from three cycles before the end of the warm start for
+the ``reuse`` tasks). The depths are the deepest we found to finish near the
+time budget. On the cold harness, abc bmc3 took six minutes to reach step 16,
+while the ``reuse`` task gets to depth 16 in seconds. With
+abc pdr in prove mode, the cell conservation proof stayed undecided after 14
+minutes (frame 9). A shaper item leaves five cycles after it enters, so depth 9 checks
 the frames and reads of the first four cycles against every combination of
 commits and sweeps ahead of them. Every cover of every task was reached, and
 the step at which each was reached is in the task's log. The last covers come
-at step 7 of the queue tasks and step 8 of the shaper task, so the depths leave
-little room.
+at step 7 of the queue tasks (c_epoch_wrap among them), step 8 of the shaper
+task and step 9 of the ``reuse`` cover task, where c_alloc_reused comes at step
+3, so the depths leave little room.
 
 To check that the deeper queue proof can fail, we planted a fault in a copy of
 ``gg_qm_queues`` outside the tree (a head loaded from the link word keeps its
@@ -329,8 +408,17 @@ seconds each and pass on every listed seed. The cell buffer run makes about
 sends 15 frames and checks at the end that every admitted copy left exactly
 once, and each queue block run enqueues 15 copies and checks every grant.
 Queue runs with ``+hold`` hold back dequeues until every frame is in, so the
-watched class fills and admission refuses copies (queue manager) or the ports
-meet at the link read (queue block).
+watched class fills and admission refuses copies (queue manager) or every port
+with a head asks at once and the ports meet at the link read (queue block).
+
+The stimulus steers each run to the scenarios its cover check requires, so
+that the runs pass under both simulators and not only with one simulator's
+random numbers. In the queue manager runs the second tracked frame gets an E
+no earlier than the first's, so c_second_shaped can be reached. In the queue
+block runs the time base sits one unit short of the epoch wrap and local time
+stands still until the first tracked copy is in, so the tracked pair always
+lies on both sides of the wrap (c_epoch_wrap). The runs pass under Verilator
+as well (``make coverage``).
 
 What the proofs do not show
 ---------------------------
@@ -338,10 +426,12 @@ What the proofs do not show
 A bounded proof says nothing about a state that needs more cycles to reach
 than its depth. In particular:
 
-- No cell is allocated twice from the free list in the proof. The 16 cells
-  are handed out from the never-used counter first, so a freed cell is not
-  allocated again, and the free list is never read (p_list_no_underflow),
-  within 12 cycles. The simulation runs reuse every cell many times.
+- The cold cell conservation tasks never reach a reused cell. The ``reuse``
+  tasks do, but they start from one warm state (every cell freed in order by
+  port 0), not from every state that traffic can leave behind. The simulation
+  runs reuse every cell many times. An unbounded proof of cell conservation
+  was not reached: abc pdr stayed undecided after 15 minutes, and we did not
+  write the invariants that k-induction on the cell buffer would need.
 - The whole queue manager proof sees one copy leave each queue, no refused
   copy and no dequeue that waits. The queue block proof sees two copies leave
   one queue and dequeues that wait, but not three copies, a queue that fills or
@@ -349,8 +439,9 @@ than its depth. In particular:
 - The shaper proof uses narrow lengths, rates and bursts, and the cell
   conservation proof walks discards of at most two cells. The simulation runs
   use wider values.
-- The queue proofs use epoch zero only, so the epoch extension of E across a
-  wrap of local time is not proved.
+- The whole queue manager harness uses epoch zero and a local time that
+  starts at zero, so the epoch extension of E in its decode stage is not
+  proved across a wrap. The queue block harness crosses both wraps.
 - No proof covers a reset in mid-traffic or the admission thresholds of either
   unit (they are driven freely, not checked).
 - The dequeue bound is proved for what gg_qm offers (a dequeue answered within
