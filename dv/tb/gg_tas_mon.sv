@@ -171,9 +171,11 @@ module gg_tas_mon
     endfunction
   endclass
 
-  // Entry of a list that the engine shows, from the cycle gPTP time reaches it
+  // Entry of a list that the engine shows, from the cycle gPTP time reaches it.
+  // Commits judge it from judged_from on.
   class gg_tas_shown;
     longint from_cycle;
+    longint judged_from;
     gg_tas_list list;
     int entry;
     longint end_ns;
@@ -232,10 +234,16 @@ module gg_tas_mon
                                longint end_ns);
     gg_tas_shown record = new();
     record.from_cycle = from_cycle;
+    record.judged_from = from_cycle + ENTRY_SHOW_CYCLES;
     record.list = list;
     record.entry = entry;
     record.end_ns = end_ns;
     shown[port].push_back(record);
+  endfunction
+
+  function automatic void show_disabled(int port, longint command_cycle, gg_tas_list list);
+    show(port, command_cycle, list, 0, NEVER);
+    shown[port][$].judged_from = command_cycle + CUT_FROM_CYCLES;
   endfunction
 
   function automatic void clear(longint zero);
@@ -419,7 +427,10 @@ module gg_tas_mon
 
   // A stop acts at once and cancels a waiting change. A change with enable
   // set is handed over at once, or a cycle after the one before it swaps in.
+  // The command is on csr_dcmd_valid in the cycle after the CMD write, and
+  // commits from four cycles later see the disabled gates it carries.
   function automatic void take_change(int port, longint at_cycle);
+    longint command_cycle = at_cycle + 1;
     gg_tas_list list = new();
     list.running = staged[111];
     list.disabled = staged[110:103];
@@ -431,9 +442,9 @@ module gg_tas_mon
     if (list.running && (list.cycle_ns == 0 || list.length < 1 || list.length > ENTRIES))
       list.running = 1'b0;
     if (!list.running) begin
-      foreach (waiting[port][i]) waiting[port][i].done_cycle = at_cycle + CUT_FROM_CYCLES;
+      foreach (waiting[port][i]) waiting[port][i].done_cycle = command_cycle + CUT_FROM_CYCLES;
       waiting[port].delete();
-      show(port, at_cycle + CUT_FROM_CYCLES, list, 0, NEVER);
+      show_disabled(port, command_cycle, list);
       $display("gate monitor: port %0d list stops in cycle %0d, disabled gates %02h", port,
                at_cycle, list.disabled);
       return;
@@ -445,9 +456,9 @@ module gg_tas_mon
 
     // until the swap, a port with no list running shows the disabled gates just written
     if (!shown[port][$].list.running)
-      show(port, at_cycle + CUT_FROM_CYCLES, disabled_list(list.disabled), 0, NEVER);
+      show_disabled(port, command_cycle, disabled_list(list.disabled));
     waiting[port].push_back(list);
-    if (waiting[port].size() == 1) place(list, at_cycle);
+    if (waiting[port].size() == 1) place(list, command_cycle);
     $display("gate monitor: port %0d list written at gPTP %0d ns, swap at %0d ns", port,
              ptp_line.whole_ns(at_cycle), list.placed ? list.swap_ns : -1);
   endfunction
@@ -562,9 +573,9 @@ module gg_tas_mon
     // every shown record that a commit in the window judged
     for (int i = shown[port].size() - 1; i >= 0; i--) begin
       gg_tas_shown record = shown[port][i];
-      longint from = record.from_cycle + ENTRY_SHOW_CYCLES, to = high;
+      longint from = record.judged_from, to = high;
       longint at[$];
-      if (i + 1 < shown[port].size()) to = shown[port][i+1].from_cycle + ENTRY_SHOW_CYCLES - 1;
+      if (i + 1 < shown[port].size()) to = shown[port][i+1].judged_from - 1;
       if (to > high) to = high;
       if (from < low) from = low;
       if (from > to) begin
