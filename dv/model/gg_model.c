@@ -486,11 +486,13 @@ static void tas_commit(tas_port_t *tas, int64_t cycle, const uint32_t *data) {
   memset(&next, 0, sizeof(next));
   next.disabled_gates = tas->disabled_gates;
   tas->old_phase = now >= tas->phase_from ? tas->phase : tas->old_phase;
-  // while no list runs, the gates show the disabled state just written
-  if (!tas->old_phase.running) tas->old_phase.disabled_gates = tas->disabled_gates;
   tas->change_cycle = cycle;
   tas->phase_from = now;
   if (field(data, 111, 1) && tas->cycle_time > 0 && tas->len > 0) {
+    // Until the swap, a port with no list running shows the disabled gates
+    // just written. A stop needs no such edit, because its own phase starts now,
+    // and the old one must keep the gates that earlier commits saw.
+    if (!tas->old_phase.running) tas->old_phase.disabled_gates = tas->disabled_gates;
     next.running = 1;
     next.cycle_time = tas->cycle_time;
     next.len = tas->len > GCL_ENTRIES ? GCL_ENTRIES : tas->len;
