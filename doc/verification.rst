@@ -336,11 +336,13 @@ swaps in at its cycle boundary after t + 512 ns, and one written while
 another is pending is handed over a cycle after that one swaps in. An entry
 ends once gPTP time in whole ns reaches its end, at most one entry every five
 cycles, so after a forward step the engine catches up and after a backward
-step it holds the current entry until its end comes again. A stop shows the
-disabled gates from D + 4. A change with enable set that is written while no
-list runs also shows its own disabled gates from D + 4 until its swap, because
-TBL_TAS holds the one disabled state that applies while no list runs. The
-model reads the specification the same way.
+step it holds the current entry until its end comes again. D is the cycle
+after the CMD write of a TBL_TAS command, in which the command is on
+csr_dcmd_valid. A stop shows the disabled gates to commits from D + 4 on, and
+earlier commits keep the gates they saw. A change with enable set that is
+written while no list runs also shows its own disabled gates from D + 4 until
+its swap, because TBL_TAS holds the one disabled state that applies while no
+list runs. The model reads the specification the same way.
 
 A frame is judged on its estimated transmission, which is what the selector
 and the guard band work with. It starts at the later of the first cycle in
