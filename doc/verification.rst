@@ -520,8 +520,10 @@ top_release_learn_fail       Four stations fill the ways of one FDB set and a fi
                              seen again after the clear. Frames to the fifth station flood.
 ===========================  ====================================================================
 
-Each of these tests passed with its listed seed and with one other seed. They
-were run alone and with ``top_smoke``, not as part of a full ``make test``.
+With the gate monitor and the model, each of these tests passes with its
+listed seed in ``make test TESTS=release``. Earlier, without the monitor, each
+also passed with one other seed. They were run alone and with ``top_smoke``,
+not as part of a full ``make test``.
 
 Cover points
 ------------
