@@ -189,6 +189,7 @@ typedef struct {
   int64_t last_start;
   int64_t last_end;
   int64_t last_est_end;
+  int64_t wire_end;
 } select_port_t;
 
 typedef struct {
@@ -362,6 +363,7 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
     model.select[port].last_start = -(1ll << 40);
     model.select[port].last_end = -(1ll << 40);
     model.select[port].last_est_end = -(1ll << 60);
+    model.select[port].wire_end = -(1ll << 60);
     model.select[port].hide_from = -(1ll << 40);
     model.select[port].hide_to = -(1ll << 40);
     for (int tclass = 0; tclass < GG_NUM_CLASSES; tclass++) {
@@ -429,9 +431,9 @@ static int64_t ptp_at(int64_t cycle) { return ptp_acc(cycle) * 1000 >> 24; }
 
 // The selector places a time ahead in the gate list by the offset between
 // local and gPTP time (whole ns) in the cycle of the judgement
-static int64_t ptp_judged(int64_t now_cycle, int64_t at_cycle) {
+static int64_t ptp_judged(int64_t now_cycle, int64_t at_time) {
   int64_t whole = (ptp_acc(now_cycle) >> 24) * 1000;
-  return whole + (((int64_t)time_at(at_cycle) - (int64_t)time_at(now_cycle)) * 1000 >> TIME_FRAC);
+  return whole + ((at_time - (int64_t)time_at(now_cycle)) * 1000 >> TIME_FRAC);
 }
 
 // Largest relative rate between the two times so far, in parts per 10^9
@@ -1243,6 +1245,14 @@ static int64_t frame_time(int port, int len) {
 
 static int64_t frame_time_ps(int port, int len) { return frame_time(port, len) * 1000 >> TIME_FRAC; }
 
+// The guard band rounds the time per byte up to 8 fraction bits
+static int64_t guard_time_ps(int port, int len) {
+  int rate = model.port_out[port].rate_mbps;
+  int64_t tpb = rate < 2 ? (1ll << 32) - 1 : ((8000ll << 16) + rate - 1) / rate;
+  tpb = (tpb + 255) & ~255ll;
+  return (int64_t)((len < 60 ? 60 : len) + 24) * tpb * 1000 >> TIME_FRAC;
+}
+
 typedef struct {
   int open;
   int sure;
@@ -1377,10 +1387,10 @@ static gate_view_t pending_view(const tas_port_t *tas, int tclass, int64_t now_c
   return late;
 }
 
-static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t judged_cycle, int guard_len) {
+static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t judged_time, int guard_len) {
   const tas_port_t *tas = &model.tas[port];
   gate_view_t view = {1, 1};
-  int64_t now = ptp_at(now_cycle), judged = ptp_judged(now_cycle, judged_cycle), guard = frame_time_ps(port, guard_len);
+  int64_t now = ptp_at(now_cycle), judged = ptp_judged(now_cycle, judged_time), guard = guard_time_ps(port, guard_len);
   if (!model.en_tas) return view;
 
   // the engine holds an entry or catches up after a step
@@ -1512,11 +1522,11 @@ static int earlier_in_class(const candidate_t *head, const candidate_t *frame) {
           (head->entry->elig == frame->entry->elig && head->shaped < frame->shaped));
 }
 
-static int must_qualify(int port, const candidate_t *head, int64_t cycle, int64_t judged_low, int64_t judged_cycle) {
+static int must_qualify(int port, const candidate_t *head, int64_t cycle, int64_t judged_low, int64_t gate_time) {
   gate_view_t gate;
   if (head->entry->seen_late > cycle || (int64_t)head->entry->elig > judged_low) return 0;
   if (!cbs_allows(port, head->tclass, cycle, 1)) return 0;
-  gate = gate_view(port, head->tclass, cycle, judged_cycle, head->entry->in_len + 4);
+  gate = gate_view(port, head->tclass, cycle, gate_time, head->entry->in_len + 4);
   return gate.open && gate.sure;
 }
 
@@ -1559,7 +1569,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
 
   // dequeue window
   est_cycle = gg_model_cycle_of_time(select->last_est_end);
-  low = select->last_start + 2;
+  low = select->last_start + 3;
   if (est_cycle - LEAD_CYCLES + 1 > low) low = est_cycle - LEAD_CYCLES + 1;
   high = first_cycle - MIN_DEQ_TO_START;
   must_low = select->last_start + model.num_ports + QM_HEAD_LAT + 2;
@@ -1583,18 +1593,20 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   cbs_advance(select, start - 1, seen_early, seen_late);
 
   for (int64_t cycle = start; cycle <= high && !allowed; cycle++) {
-    int64_t judged_low = INT64_MAX, judged_high = INT64_MIN, judged_cycle = cycle, time, at;
+    int64_t judged_low = INT64_MAX, judged_high = INT64_MIN, gate_time = 0, time, at;
     int frame_may;
-    // J is formed one cycle before the commit
+
+    // J of a commit in C is formed in C - 2, and the gate is judged from the
+    // later of J and the wire end. E keeps the looser range of C - 2 to C.
     for (int64_t near = cycle - 2; near <= cycle; near++) {
       judged_start(select, est_cycle, near, &time, &at);
       if (time < judged_low) judged_low = time;
       if (time > judged_high) judged_high = time;
-      if (near == cycle - 1) judged_cycle = at;
+      if (near == cycle - 2) gate_time = time > select->wire_end ? time : select->wire_end;
     }
 
     cbs_advance(select, cycle, seen_early, seen_late);
-    gate = gate_view(port, frame.tclass, cycle, judged_cycle, frame.entry->in_len + 4);
+    gate = gate_view(port, frame.tclass, cycle, gate_time, frame.entry->in_len + 4);
     frame_may = frame.entry->seen_early <= cycle && (int64_t)frame.entry->elig <= judged_high && gate.open &&
                 cbs_allows(port, frame.tclass, cycle, 0);
     if (frame.entry->seen_late <= cycle && (int64_t)frame.entry->elig <= judged_low) {
@@ -1609,7 +1621,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
       contested = 1;
       if (head->tclass == frame.tclass) same_class = 1;
       if (earlier_in_class(head, &frame) ||
-          (head->tclass > frame.tclass && must_qualify(port, head, cycle, judged_low, judged_cycle)))
+          (head->tclass > frame.tclass && must_qualify(port, head, cycle, judged_low, gate_time)))
         blocked = index;
     }
     if (frame_may && blocked < 0) {
@@ -1624,7 +1636,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
       int winner = -1;
       for (int index = 0; index < count; index++) {
         const candidate_t *head = &heads[index];
-        if (!must_qualify(port, head, cycle, judged_low, judged_cycle)) continue;
+        if (!must_qualify(port, head, cycle, judged_low, gate_time)) continue;
         if (winner < 0 || head->tclass > heads[winner].tclass || earlier_in_class(head, &heads[winner])) winner = index;
       }
       if (winner >= 0) {
@@ -1705,6 +1717,10 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   select->last_start = first_cycle;
   select->last_end = last_cycle;
   select->last_est_end = (int64_t)time_at(first_cycle) + frame_time(port, model.tx_len[port]);
+
+  // wire end, chained from the later of the first beat and the frame ahead
+  if (select->wire_end < (int64_t)time_at(first_cycle)) select->wire_end = (int64_t)time_at(first_cycle);
+  select->wire_end += frame_time(port, model.tx_len[port]);
   return model.message[0] != 0;
 }
 

@@ -41,7 +41,7 @@ module gg_tas_mon
   localparam int CATCH_UP_CYCLES = 5;
   localparam int CUT_FROM_CYCLES = 4;
   localparam int COMMIT_TO_BEAT = 8;
-  localparam int COMMIT_AFTER_START = 2;
+  localparam int COMMIT_AFTER_START = 3;
   localparam int COMMIT_LEAD_CYCLES = 25;
 
   // On an idle port J is at most 24 cycles ahead of the commit, and the first
@@ -208,7 +208,7 @@ module gg_tas_mon
   int over_cycle_edge[NUM_PORTS][8];
   int over_list_change[NUM_PORTS];
   int early_starts[NUM_PORTS];
-  int line_rate_past_close[NUM_PORTS];
+  int wire_behind[NUM_PORTS];
   real least_slack_ns[NUM_PORTS];
   int violations;
   bit trace;
@@ -517,15 +517,15 @@ module gg_tas_mon
     end
   endfunction
 
-  // Every frame that a commit judged against its gate must end, by its
-  // estimate, by the close time that the commit saw. The estimate starts at
-  // the later of the first offer of the first beat and the estimated end of
-  // the frame before, because the selector judges J there and gg_tx releases
-  // the first beat only before the latest start. A MAC that holds tready low
-  // on the first beat delays the frame beyond that, which the gate cannot
-  // prevent. The ports do not show the commit, so we accept the frame when
-  // some cycle from the earliest commit after the frame before to eight
-  // cycles before the offer allows it.
+  // Every frame that a commit judged against its gate must end on the wire
+  // by the close time that the commit saw. The wire start is the later of the
+  // first offer of the first beat and the wire end of the frames before, which
+  // chains from each accepted first beat as the selector keeps it. We take the
+  // offer rather than the accepted beat because gg_tx releases the first beat
+  // only before the latest start, and a MAC that holds tready low on it delays
+  // the frame in a way the gate cannot prevent. The ports do not show the
+  // commit, so we accept the frame when some cycle from the earliest commit
+  // after the frame before to eight cycles before the offer allows it.
   function automatic void frame_sent(int port, longint offer_cycle, longint first_cycle, int len,
                                      byte unsigned head[24]);
     int  tclass = class_of(port, head);
@@ -539,6 +539,10 @@ module gg_tas_mon
 
     start_local = offer_local;
     if (prev_first[port] >= 0 && prev_est_end[port] > start_local) start_local = prev_est_end[port];
+    if (prev_first[port] >= 0 && wire_free[port] > start_local) begin
+      start_local = wire_free[port];
+      wire_behind[port]++;
+    end
     end_local = start_local + frame_time;
 
     // commit window
@@ -600,8 +604,7 @@ module gg_tas_mon
       end
     end
 
-    // estimate of this frame for the next, and the line-rate wire of a MAC
-    // that spaces the frames it took early
+    // estimate and wire end of this frame for the next
     if (local_line.ns(first_cycle) < prev_est_end[port] && prev_first[port] >= 0)
       early_starts[port]++;
     prev_first[port] = first_cycle;
@@ -662,7 +665,6 @@ module gg_tas_mon
     if (!best_record.list.running) frames_disabled[port]++;
     if (best_close != NEVER) begin
       if (best_slack < least_slack_ns[port]) least_slack_ns[port] = best_slack;
-      if (wire_end + best_end - end_local > real'(best_close)) line_rate_past_close[port]++;
     end
     count_edges(port, tclass, best_record, best_start, best_end);
   endfunction
@@ -804,13 +806,13 @@ module gg_tas_mon
     for (int p = 0; p < NUM_PORTS; p++)
       if (frames_judged[p] > 0)
         $display(
-            "gate monitor: port %0d judged %0d frames (%0d in the disabled state), least slack %0.1f ns, %0d started before the previous estimated end, %0d would pass their close at line rate",
+            "gate monitor: port %0d judged %0d frames (%0d in the disabled state), least slack %0.1f ns, %0d started before the previous estimated end, %0d behind their estimate on the wire",
             p,
             frames_judged[p],
             frames_disabled[p],
             least_slack_ns[p],
             early_starts[p],
-            line_rate_past_close[p]
+            wire_behind[p]
         );
 
 endmodule

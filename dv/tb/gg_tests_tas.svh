@@ -317,10 +317,10 @@ endtask
 
 // A MAC that takes a beat every cycle, twenty times the line rate of the
 // gated port. Short class 1 frames fill a 40 us window back to back, each
-// offered before the estimated end of the one before, so a wire that spaced
-// them at line rate would fall further behind the estimates with every
-// frame. The gate holds the estimated transmissions, and those must all end
-// by the close.
+// offered before the estimated end of the one before, so the wire falls
+// further behind the estimates with every frame. Every frame must still end
+// on the wire by the close, and the last one must come within a guard band
+// of it.
 task automatic test_tas_fast_mac();
   int gates[2] = '{8'h02, 8'h80};
   longint intervals[2] = '{40_000, 10_000};
@@ -348,14 +348,16 @@ task automatic test_tas_fast_mac();
         "only %0d frames started before the estimated end of the frame before",
         u_tas_mon.early_starts[TAS_PORT]
         ));
-  check(u_tas_mon.line_rate_past_close[TAS_PORT] > 0,
-        "no frame would have passed its close at line rate, so the drift was not reached");
+  check(u_tas_mon.wire_behind[TAS_PORT] >= frames / 2, $sformatf(
+        "only %0d frames went on the wire after their estimated start, so the drift was not reached",
+        u_tas_mon.wire_behind[TAS_PORT]
+        ));
   check(u_tas_mon.least_slack_ns[TAS_PORT] < frame_ns + 32.0, $sformatf(
         "the last frame of the window ends %0.1f ns before the close, so the guard band held nothing back",
         u_tas_mon.least_slack_ns[TAS_PORT]
         ));
-  $display("%0d frames started early, %0d would pass the close at line rate, least slack %0.1f ns",
-           u_tas_mon.early_starts[TAS_PORT], u_tas_mon.line_rate_past_close[TAS_PORT],
+  $display("%0d frames started early, %0d behind their estimate on the wire, least slack %0.1f ns",
+           u_tas_mon.early_starts[TAS_PORT], u_tas_mon.wire_behind[TAS_PORT],
            u_tas_mon.least_slack_ns[TAS_PORT]);
 endtask
 
