@@ -1597,13 +1597,10 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
     int frame_may;
 
     // J of a commit in C is formed in C - 2, and the gate is judged from the
-    // later of J and the wire end. E keeps the looser range of C - 2 to C.
-    for (int64_t near = cycle - 2; near <= cycle; near++) {
-      judged_start(select, est_cycle, near, &time, &at);
-      if (time < judged_low) judged_low = time;
-      if (time > judged_high) judged_high = time;
-      if (near == cycle - 2) gate_time = time > select->wire_end ? time : select->wire_end;
-    }
+    // later of J and the wire end
+    judged_start(select, est_cycle, cycle - 2, &time, &at);
+    judged_low = judged_high = time;
+    gate_time = time > select->wire_end ? time : select->wire_end;
 
     cbs_advance(select, cycle, seen_early, seen_late);
     gate = gate_view(port, frame.tclass, cycle, gate_time, frame.entry->in_len + 4);
