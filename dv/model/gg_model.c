@@ -150,6 +150,7 @@ typedef struct {
   gate_phase_t phase;
   int64_t phase_from;
   int64_t change_cycle;
+  int shown_disabled;
   int max_sdu[GG_NUM_CLASSES];
   // gates unsure while the engine holds an entry or catches up after a step
   int64_t settle_from;
@@ -357,6 +358,7 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
     model.tas[port].disabled_gates = 0xff;
     model.tas[port].phase.disabled_gates = 0xff;
     model.tas[port].old_phase.disabled_gates = 0xff;
+    model.tas[port].shown_disabled = 0xff;
     model.tas[port].change_cycle = -(1ll << 40);
     model.tas[port].settle_from = -(1ll << 40);
     model.tas[port].settle_to = -(1ll << 40);
@@ -488,6 +490,8 @@ static void tas_commit(tas_port_t *tas, int64_t cycle, const uint32_t *data) {
   memset(&next, 0, sizeof(next));
   next.disabled_gates = tas->disabled_gates;
   tas->old_phase = now >= tas->phase_from ? tas->phase : tas->old_phase;
+  tas->shown_disabled = tas->old_phase.disabled_gates;
+
   // while no list runs, the gates show the disabled state just written
   if (!tas->old_phase.running) tas->old_phase.disabled_gates = tas->disabled_gates;
   tas->change_cycle = cycle;
@@ -1356,6 +1360,16 @@ static gate_view_t view_either(gate_view_t first, gate_view_t second) {
 #define SWAP_PLACED_HIGH 110
 #define CUT_RANGE_PS ((1ll << 30) * 1000)
 
+// The list before the change as a commit in now_cycle judged it. While no
+// list runs, the change shows its own disabled gates only from D + 4, so a
+// frame checked after the write still sees the gates from before it.
+static const gate_phase_t *old_phase_at(const tas_port_t *tas, int64_t now_cycle, gate_phase_t *before) {
+  if (tas->old_phase.running || now_cycle >= tas->change_cycle + CUT_FROM_CYCLES) return &tas->old_phase;
+  *before = tas->old_phase;
+  before->disabled_gates = tas->shown_disabled;
+  return before;
+}
+
 static int cut_pending(const tas_port_t *tas, int64_t now) {
   return tas->phase.running && now < tas->phase_from;
 }
@@ -1376,9 +1390,11 @@ static gate_cut_t earliest_cut(const tas_port_t *tas) {
 static gate_view_t pending_view(const tas_port_t *tas, int tclass, int64_t now_cycle, int64_t judged, int64_t guard) {
   int64_t now = ptp_at(now_cycle), since = now_cycle - tas->change_cycle;
   gate_cut_t earliest = earliest_cut(tas), placed = cut_at(tas, tas->phase_from);
-  gate_view_t uncut = phase_view(&tas->old_phase, tclass, now, judged, guard, NULL);
-  gate_view_t early = phase_view(&tas->old_phase, tclass, now, judged, guard, &earliest);
-  gate_view_t late = phase_view(&tas->old_phase, tclass, now, judged, guard, &placed);
+  gate_phase_t scratch;
+  const gate_phase_t *old_phase = old_phase_at(tas, now_cycle, &scratch);
+  gate_view_t uncut = phase_view(old_phase, tclass, now, judged, guard, NULL);
+  gate_view_t early = phase_view(old_phase, tclass, now, judged, guard, &earliest);
+  gate_view_t late = phase_view(old_phase, tclass, now, judged, guard, &placed);
   if (tas->phase_from - now > CUT_RANGE_PS) late = uncut;
   if (since < CUT_FROM_CYCLES - CUT_TOL_CYCLES) return uncut;
   if (since <= CUT_FROM_CYCLES + CUT_TOL_CYCLES) return view_either(uncut, early);
@@ -1390,6 +1406,8 @@ static gate_view_t pending_view(const tas_port_t *tas, int tclass, int64_t now_c
 static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t judged_time, int guard_len) {
   const tas_port_t *tas = &model.tas[port];
   gate_view_t view = {1, 1};
+  gate_phase_t scratch;
+  const gate_phase_t *old_phase;
   int64_t now = ptp_at(now_cycle), judged = ptp_judged(now_cycle, judged_time), guard = guard_time_ps(port, guard_len);
   if (!model.en_tas) return view;
 
@@ -1398,14 +1416,15 @@ static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t ju
     view.sure = 0;
     return view;
   }
+  old_phase = old_phase_at(tas, now_cycle, &scratch);
   if (cut_pending(tas, now))
     view = pending_view(tas, tclass, now_cycle, judged, guard);
   else
-    view = phase_view(now >= tas->phase_from ? &tas->phase : &tas->old_phase, tclass, now, judged, guard, NULL);
+    view = phase_view(now >= tas->phase_from ? &tas->phase : old_phase, tclass, now, judged, guard, NULL);
 
   // the change reaches the selector a few cycles off the commit seen here
   if (llabs(now - tas->phase_from) < GATE_TOL_PS || llabs(now_cycle - tas->change_cycle) < GATE_TOL_PS / 3125) {
-    gate_view_t other = phase_view(now >= tas->phase_from ? &tas->old_phase : &tas->phase, tclass, now, judged,
+    gate_view_t other = phase_view(now >= tas->phase_from ? old_phase : &tas->phase, tclass, now, judged,
                                    guard, NULL);
     if (other.open != view.open) view.sure = 0;
     view.open |= other.open;
@@ -1677,16 +1696,19 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
       judged = tas->phase.running;
       view = phase_view(&tas->phase, frame.tclass, now, now, guard, NULL);
     } else if (!cut_pending(tas, now)) {
+      gate_phase_t scratch;
       judged = tas->old_phase.running;
-      view = phase_view(&tas->old_phase, frame.tclass, now, now, guard, NULL);
+      view = phase_view(old_phase_at(tas, commit_low, &scratch), frame.tclass, now, now, guard, NULL);
+      view = view_either(view, phase_view(old_phase_at(tas, commit_high, &scratch), frame.tclass, now, now, guard, NULL));
     } else {
       // a pending swap: the frame fits the window of whichever cut its commit may have had
       int64_t since_low = commit_low - tas->change_cycle, since_high = commit_high - tas->change_cycle;
       gate_cut_t earliest = earliest_cut(tas), placed = cut_at(tas, tas->phase_from);
       judged = 1;
       if (since_low <= CUT_FROM_CYCLES + CUT_TOL_CYCLES) {
+        gate_phase_t scratch;
         if (!tas->old_phase.running) judged = 0;
-        view = view_either(view, phase_view(&tas->old_phase, frame.tclass, now, now, guard, NULL));
+        view = view_either(view, phase_view(old_phase_at(tas, commit_low, &scratch), frame.tclass, now, now, guard, NULL));
       }
       if (since_high >= CUT_FROM_CYCLES - CUT_TOL_CYCLES && since_low <= SWAP_PLACED_HIGH)
         view = view_either(view, phase_view(&tas->old_phase, frame.tclass, now, now, guard, &earliest));

@@ -174,6 +174,7 @@ module gg_tas_mon
   // Entry of a list that the engine shows, from the cycle gPTP time reaches it
   class gg_tas_shown;
     longint from_cycle;
+    longint judged_from;
     gg_tas_list list;
     int entry;
     longint end_ns;
@@ -228,10 +229,14 @@ module gg_tas_mon
     return list;
   endfunction
 
+  // An entry is judged from five cycles after it is shown, while the disabled
+  // gates of a stop or change are judged from D + 4 itself. The entry before
+  // stays allowed for the five cycles, because D is seen here on the bus.
   function automatic void show(int port, longint from_cycle, gg_tas_list list, int entry,
-                               longint end_ns);
+                               longint end_ns, bit at_once = 1'b0);
     gg_tas_shown record = new();
     record.from_cycle = from_cycle;
+    record.judged_from = at_once ? from_cycle : from_cycle + ENTRY_SHOW_CYCLES;
     record.list = list;
     record.entry = entry;
     record.end_ns = end_ns;
@@ -433,7 +438,7 @@ module gg_tas_mon
     if (!list.running) begin
       foreach (waiting[port][i]) waiting[port][i].done_cycle = at_cycle + CUT_FROM_CYCLES;
       waiting[port].delete();
-      show(port, at_cycle + CUT_FROM_CYCLES, list, 0, NEVER);
+      show(port, at_cycle + CUT_FROM_CYCLES, list, 0, NEVER, 1'b1);
       $display("gate monitor: port %0d list stops in cycle %0d, disabled gates %02h", port,
                at_cycle, list.disabled);
       return;
@@ -445,7 +450,7 @@ module gg_tas_mon
 
     // until the swap, a port with no list running shows the disabled gates just written
     if (!shown[port][$].list.running)
-      show(port, at_cycle + CUT_FROM_CYCLES, disabled_list(list.disabled), 0, NEVER);
+      show(port, at_cycle + CUT_FROM_CYCLES, disabled_list(list.disabled), 0, NEVER, 1'b1);
     waiting[port].push_back(list);
     if (waiting[port].size() == 1) place(list, at_cycle);
     $display("gate monitor: port %0d list written at gPTP %0d ns, swap at %0d ns", port,
@@ -566,7 +571,7 @@ module gg_tas_mon
     // every shown record that a commit in the window judged
     for (int i = shown[port].size() - 1; i >= 0; i--) begin
       gg_tas_shown record = shown[port][i];
-      longint from = record.from_cycle + ENTRY_SHOW_CYCLES, to = high;
+      longint from = record.judged_from, to = high;
       longint at[$];
       if (i + 1 < shown[port].size()) to = shown[port][i+1].from_cycle + ENTRY_SHOW_CYCLES - 1;
       if (to > high) to = high;
