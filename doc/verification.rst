@@ -108,8 +108,8 @@ entries, until the frame ends.
 
 The ports do not show the commit cycle C of a frame, so for a frame whose
 first beat is seen in cycle S the model tries every C from the earliest commit
-after the previous frame (two cycles after its first beat, and no earlier than
-the lead before its estimated end) up to S - 8. The frame is accepted when
+after the previous frame (three cycles after its first beat, and no earlier
+than the lead before its estimated end) up to S - 8. The frame is accepted when
 some C lets the selector pick it. For each C the model uses the freedoms of
 the transmit specification:
 
@@ -118,7 +118,12 @@ the transmit specification:
   it from 16 cycles later, plus one cycle for each lower port with a copy of
   the same frame. The 16 cycles cover a short wait in the input queue of
   ``gg_qm``, which the specification does not bound;
-* J is formed one cycle before C, give or take one cycle;
+* J is formed two cycles before C, and the gate is judged from the later of
+  J and the wire end. The model keeps the wire end of each port as the
+  selector does. At each first beat seen at local time t it becomes the later
+  of t and the previous wire end, plus the frame time of the sent length.
+  The guard band takes the received length plus 4 bytes, with the time per
+  byte rounded up to 8 fraction bits;
 * a gate is taken as certain only 10 cycles or more away from an entry
   change, from the close of the class's gate, from a list change and from the
   walk of a new list's first entry;
@@ -340,20 +345,23 @@ step it holds the current entry until its end comes again. A stop shows the
 disabled gates from D + 4. A change with enable set that is written while no
 list runs also shows its own disabled gates from D + 4 until its swap, because
 TBL_TAS holds the one disabled state that applies while no list runs. The
-model reads the specification the same way.
+model reads the specification the same way, and a frame that it checks after
+such a write still sees the earlier disabled gates in commits before D + 4.
 
-A frame is judged on its estimated transmission, which is what the selector
-and the guard band work with. It starts at the later of the first cycle in
-which its first beat is offered and the estimated end of the frame before
-(first accepted beat plus frame time), and lasts its frame time in local
-time, L being the sent length. A MAC that holds tready low on the first beat
-delays the frame past that, which no gate can prevent, and a MAC that takes
-beats faster than the line spaces the frames on its own wire. The ports do
-not show the commit C, so the monitor tries every C from the earliest commit
-after the frame before (two cycles after its first beat, and no earlier than
-25 cycles before its estimated end, or 80 cycles before an offer on an idle
-port) to eight cycles before the offer. A C passes when the entry shown five
-cycles or less before it opens the class, and the frame's estimated end,
+A frame is judged on the wire, as the guard band keeps it. It starts at the
+later of the first cycle in which its first beat is offered and the wire end
+of the frames before, and lasts its frame time in local time, L being the
+sent length. The wire end chains as the selector keeps it: at each accepted
+first beat it becomes the later of that beat and the previous wire end, plus
+the frame time. We start from the offer rather than the accepted beat,
+because a MAC that holds tready low on the first beat delays the frame in a
+way that no gate can prevent. The ports do not show the commit C, so the
+monitor tries every C from the earliest commit after the frame before (three
+cycles after its first beat, and no earlier than 25 cycles before its
+estimated end, or 80 cycles before an offer on an idle port) to eight cycles
+before the offer. A C passes when the entry shown five
+cycles or less before it opens the class (for the disabled gates of a stop or
+change, shown from D + 4, from that cycle on), and the frame's end on the wire,
 moved into gPTP time by the offset between gPTP time in whole ns and local
 time in cycle C, lies no more than 1 ns past the close time that C saw. That
 close time is the end of the class's run of open entries from the shown
@@ -364,11 +372,13 @@ relative rate. A frame that no C allows fails the test.
 
 For example, on the 1 Gb/s port of top_tas_fast_mac the MAC takes a beat
 every cycle. Each 95-byte class 1 frame is committed 24 cycles before the
-estimated end of the one before and offered about 14 cycles before it, so a
-wire spaced at line rate falls about 44 ns further behind with every frame.
-After a 40 µs window of such frames, the last one ends 243 ns before the close
-by its estimate and would end past the close on such a wire. The monitor
-counts those frames (line_rate_past_close) and accepts them.
+estimated end of the one before and offered about 14 cycles before it, so the
+wire falls about 44 ns further behind the estimates with every frame. The
+monitor counts the frames whose wire start is later than their estimate
+(wire_behind). In ``make test TESTS=tas`` 62 frames went on the wire behind
+their estimate, and the last one of a window ended 912 ns before the close on
+the wire. That is within the guard band of 1,016 ns, which counts the 99
+received bytes plus 4.
 
 The gated port is port 1 (1 Gb/s), fed from the 10 Gb/s ports. Where the test
 says paced, its MAC takes beats at line rate with two cycles of buffer, as a
@@ -408,9 +418,10 @@ top_tas_fast_mac            MAC taking a beat every cycle. Class 1 open for 40 �
                             50 µs, 56 frames of 95 bytes queued while it is closed. All
                             must leave, the first within 21 cycles of the opening, at
                             least half must start before the estimated end of the frame
-                            before, the last frame of a window must end less than its own
-                            frame time before the close, and at least one must pass the
-                            close on a line-rate wire.
+                            before and at least half must go on the wire after their
+                            estimated start. Every frame must end on the wire by the
+                            close, and the last one of a window less than its own frame
+                            time before it.
 top_tas_ptp_rate            Class 1 open for 20 µs and class 7 for 10 µs of 30 µs, both
                             with frames waiting. gPTP time runs 0.1 % fast from the middle
                             of a class 1 window and 0.1 % slow from the middle of the next
@@ -542,7 +553,7 @@ class waits for shaper credit                           top_random_classes_c1024
 first access in the first cycle after reset             every test (bring-up)
 always-open class frame across entry and cycle ends     top_tas_long_open_span
 late copy dropped and counted by the time-aware gate    top_tas_late_drop
-frame past its close only on a line-rate wire           top_tas_fast_mac
+wire behind the estimates holds back a frame           top_tas_fast_mac
 gate entry held and caught up across gPTP steps         top_tas_ptp_step
 ======================================================  ===========================
 
