@@ -454,13 +454,19 @@ top_tas_ptp_step_long       Eight 4 µs entries, class 1 open in the first four 
 ==========================  ==============================================================
 
 The first eight pass in the simulator with the monitor and the model, and so do
-top_random_classes, top_random_classes_p4, top_random_classes_i2048 and
-top_ptp_gates, whose time-aware gate the monitor judges across its steps.
-Under Verilator (``make coverage COV_TESTS=...``) top_tas_fast_mac,
-top_tas_ptp_rate, top_tas_ptp_step, top_tas_disabled_gates and
-top_random_classes_i2048 pass as well. The others were not run there.
-With the monitor's end tolerance set to -300 ns in a copy, top_tas_fast_mac
-fails on the 95-byte frame at its close, so the check is live.
+top_ptp_gates, whose time-aware gate the monitor judges across its steps, and
+the eight runs of top_random_classes (``make test TESTS="classes tas
+top_ptp_gates"``). Under Verilator (``make coverage COV_TESTS=...``)
+top_random_classes_i2048 passes with the wire end in the model and the
+monitor, but before the change to the disabled gates of a stop.
+top_tas_fast_mac, top_tas_ptp_rate, top_tas_ptp_step and
+top_tas_disabled_gates passed there before these changes and were not run
+again. The others were not run there.
+With the monitor's end tolerance set to -950 ns in a copy, top_tas_fast_mac
+fails on the last 95-byte frame before its close, which ends 912 ns before it
+on the wire, so the check is live. With the model's wire end left out in a
+copy, top_random_classes still passes, so no test yet shows that the model's
+wire end is live.
 top_tas_ptp_step_long fails and is listed in ``dv/known_failures.list``. The
 selector's a_walk_ahead assertion fires from the step for about 3,000 cycles,
 and no class 7 frame is committed in the 13 µs left of the entry that the

@@ -656,7 +656,7 @@ module gg_tas_mon
              ));
       else
         fail($sformatf(
-             "port %0d: class %0d frame of %0d bytes offered in cycle %0d ends at gPTP %0.1f ns by its estimate, its gate closes at %0d ns",
+             "port %0d: class %0d frame of %0d bytes offered in cycle %0d ends at gPTP %0.1f ns on the wire, its gate closes at %0d ns",
              port,
              tclass,
              len,
