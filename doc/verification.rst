@@ -422,6 +422,12 @@ top_tas_fast_mac            MAC taking a beat every cycle. Class 1 open for 40 �
                             estimated start. Every frame must end on the wire by the
                             close, and the last one of a window less than its own frame
                             time before it.
+top_tas_fast_mac_mixed      The same MAC and class 1 window, with class 0 open in both
+                            entries and 40 frames of 95 bytes of it queued behind class 1.
+                            All 96 must leave, at least half behind their estimate on the
+                            wire. A class 1 frame must be held at the close and sent in
+                            the next window, and a class 0 frame must start in its place
+                            within two guard bands before the close.
 top_tas_ptp_rate            Class 1 open for 20 µs and class 7 for 10 µs of 30 µs, both
                             with frames waiting. gPTP time runs 0.1 % fast from the middle
                             of a class 1 window and 0.1 % slow from the middle of the next
@@ -453,7 +459,7 @@ top_tas_ptp_step_long       Eight 4 µs entries, class 1 open in the first four 
                             frame on the wire.
 ==========================  ==============================================================
 
-The first eight pass in the simulator with the monitor and the model, and so do
+The first nine pass in the simulator with the monitor and the model, and so do
 top_ptp_gates, whose time-aware gate the monitor judges across its steps, and
 the eight runs of top_random_classes (``make test TESTS="classes tas
 top_ptp_gates"``). Under Verilator (``make coverage COV_TESTS=...``)
@@ -465,8 +471,8 @@ again. The others were not run there.
 With the monitor's end tolerance set to -950 ns in a copy, top_tas_fast_mac
 fails on the last 95-byte frame before its close, which ends 912 ns before it
 on the wire, so the check is live. With the model's wire end left out in a
-copy, top_random_classes still passes, so no test yet shows that the model's
-wire end is live.
+copy, top_tas_fast_mac_mixed fails because the model expects the held class 1
+frame ahead of class 0, while top_random_classes still passes.
 top_tas_ptp_step_long fails and is listed in ``dv/known_failures.list``. The
 selector's a_walk_ahead assertion fires from the step for about 3,000 cycles,
 and no class 7 frame is committed in the 13 µs left of the entry that the
@@ -559,7 +565,7 @@ class waits for shaper credit                           top_random_classes_c1024
 first access in the first cycle after reset             every test (bring-up)
 always-open class frame across entry and cycle ends     top_tas_long_open_span
 late copy dropped and counted by the time-aware gate    top_tas_late_drop
-wire behind the estimates holds back a frame           top_tas_fast_mac
+wire behind the estimates holds back a frame           top_tas_fast_mac_mixed
 gate entry held and caught up across gPTP steps         top_tas_ptp_step
 ======================================================  ===========================
 

@@ -361,6 +361,45 @@ task automatic test_tas_fast_mac();
            u_tas_mon.least_slack_ns[TAS_PORT]);
 endtask
 
+// The fast MAC again, with class 0 open in every entry and frames of it
+// waiting behind class 1. Near the class 1 close the wire runs behind the
+// estimates, so the selector must hold the next class 1 frame and send
+// class 0 in its place, and the model must agree.
+task automatic test_tas_fast_mac_mixed();
+  int gates[2] = '{8'h03, 8'h81};
+  longint intervals[2] = '{40_000, 10_000};
+  longint base_ns, cycle_ns = 50_000;
+  real close_ns, guard_ns = (99 + 4 + 24) * 8.0;
+  int tag, class1 = 56, class0 = 40, filled = 0, late = 0;
+  tas_bring_up(1'b0);
+  base_ns = tas_base_after(10_000);
+  tas_program(TAS_PORT, base_ns, cycle_ns, gates, intervals);
+  close_ns = real'(base_ns + cycle_ns + intervals[0]);
+
+  // both classes queued while class 1 is closed
+  wait_ptp(base_ns + 41_000.0);
+  for (int n = 0; n < class1; n++) tas_send(1, 99, tag);
+  for (int n = 0; n < class0; n++) tas_send(0, 99, tag);
+  drain();
+
+  check(tx_seen[TAS_PORT].size() == class1 + class0, $sformatf(
+        "%0d of %0d frames sent", tx_seen[TAS_PORT].size(), class1 + class0));
+
+  // class 0 in the last guard band of the class 1 window, class 1 after it
+  foreach (tx_seen[TAS_PORT][i]) begin
+    real start_ns = u_tas_mon.ptp_ns_at(tx_seen[TAS_PORT][i].first_cycle);
+    int tclass = tas_class_of(tx_seen[TAS_PORT][i].tag);
+    if (tclass == 0 && start_ns < close_ns && start_ns >= close_ns - 2 * guard_ns) filled++;
+    if (tclass == 1 && start_ns >= close_ns) late++;
+  end
+  check(u_tas_mon.wire_behind[TAS_PORT] >= class1 / 2, $sformatf(
+        "only %0d frames went on the wire after their estimated start", u_tas_mon.wire_behind[TAS_PORT]));
+  check(late > 0, "every class 1 frame left in its first window, so none was held at the close");
+  check(filled > 0, "no class 0 frame started in the last guard band before the class 1 close");
+  $display("%0d class 0 frames before the close, %0d class 1 frames after it, %0d behind on the wire", filled,
+           late, u_tas_mon.wire_behind[TAS_PORT]);
+endtask
+
 // Class 1 has 20 us and class 7 10 us of a 30 us cycle. Frames of both
 // classes wait while gPTP time runs 0.1 % fast from the middle of a class 1
 // window and then 0.1 % slow from the middle of a class 7 window. The entries
@@ -541,7 +580,7 @@ endtask
 
 function automatic bit is_tas_test(string name);
   return name inside {"tas_long_open_span", "tas_late_drop", "tas_protected_window", "tas_admin_swap",
-                      "tas_fast_mac", "tas_ptp_rate", "tas_ptp_step", "tas_disabled_gates",
+                      "tas_fast_mac", "tas_fast_mac_mixed", "tas_ptp_rate", "tas_ptp_step", "tas_disabled_gates",
                       "tas_ptp_step_long"};
 endfunction
 
@@ -552,6 +591,7 @@ task automatic run_tas_test(string name);
     "tas_protected_window": test_tas_protected_window();
     "tas_admin_swap": test_tas_admin_swap();
     "tas_fast_mac": test_tas_fast_mac();
+    "tas_fast_mac_mixed": test_tas_fast_mac_mixed();
     "tas_ptp_rate": test_tas_ptp_rate();
     "tas_ptp_step": test_tas_ptp_step();
     "tas_disabled_gates": test_tas_disabled_gates();
