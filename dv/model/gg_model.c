@@ -1697,9 +1697,11 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
       view = phase_view(&tas->phase, frame.tclass, now, now, guard, NULL);
     } else if (!cut_pending(tas, now)) {
       gate_phase_t scratch;
+      const gate_phase_t *committed = old_phase_at(tas, commit_low, &scratch);
       judged = tas->old_phase.running;
-      view = phase_view(old_phase_at(tas, commit_low, &scratch), frame.tclass, now, now, guard, NULL);
-      view = view_either(view, phase_view(old_phase_at(tas, commit_high, &scratch), frame.tclass, now, now, guard, NULL));
+      view = phase_view(committed, frame.tclass, now, now, guard, NULL);
+      committed = old_phase_at(tas, commit_high, &scratch);
+      view = view_either(view, phase_view(committed, frame.tclass, now, now, guard, NULL));
     } else {
       // a pending swap: the frame fits the window of whichever cut its commit may have had
       int64_t since_low = commit_low - tas->change_cycle, since_high = commit_high - tas->change_cycle;
@@ -1707,8 +1709,9 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
       judged = 1;
       if (since_low <= CUT_FROM_CYCLES + CUT_TOL_CYCLES) {
         gate_phase_t scratch;
+        const gate_phase_t *phase_low = old_phase_at(tas, commit_low, &scratch);
         if (!tas->old_phase.running) judged = 0;
-        view = view_either(view, phase_view(old_phase_at(tas, commit_low, &scratch), frame.tclass, now, now, guard, NULL));
+        view = view_either(view, phase_view(phase_low, frame.tclass, now, now, guard, NULL));
       }
       if (since_high >= CUT_FROM_CYCLES - CUT_TOL_CYCLES && since_low <= SWAP_PLACED_HIGH)
         view = view_either(view, phase_view(&tas->old_phase, frame.tclass, now, now, guard, &earliest));

@@ -388,16 +388,19 @@ task automatic test_tas_fast_mac_mixed();
   // class 0 in the last guard band of the class 1 window, class 1 after it
   foreach (tx_seen[TAS_PORT][i]) begin
     real start_ns = u_tas_mon.ptp_ns_at(tx_seen[TAS_PORT][i].first_cycle);
-    int tclass = tas_class_of(tx_seen[TAS_PORT][i].tag);
+    int  tclass = tas_class_of(tx_seen[TAS_PORT][i].tag);
     if (tclass == 0 && start_ns < close_ns && start_ns >= close_ns - 2 * guard_ns) filled++;
     if (tclass == 1 && start_ns >= close_ns) late++;
   end
   check(u_tas_mon.wire_behind[TAS_PORT] >= class1 / 2, $sformatf(
-        "only %0d frames went on the wire after their estimated start", u_tas_mon.wire_behind[TAS_PORT]));
+        "only %0d frames went on the wire after their estimated start",
+        u_tas_mon.wire_behind[TAS_PORT]
+        ));
   check(late > 0, "every class 1 frame left in its first window, so none was held at the close");
   check(filled > 0, "no class 0 frame started in the last guard band before the class 1 close");
-  $display("%0d class 0 frames before the close, %0d class 1 frames after it, %0d behind on the wire", filled,
-           late, u_tas_mon.wire_behind[TAS_PORT]);
+  $display(
+      "%0d class 0 frames before the close, %0d class 1 frames after it, %0d behind on the wire",
+      filled, late, u_tas_mon.wire_behind[TAS_PORT]);
 endtask
 
 // Class 1 has 20 us and class 7 10 us of a 30 us cycle. Frames of both
