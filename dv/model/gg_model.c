@@ -150,6 +150,7 @@ typedef struct {
   gate_phase_t phase;
   int64_t phase_from;
   int64_t change_cycle;
+  int shown_disabled;
   int max_sdu[GG_NUM_CLASSES];
   // gates unsure while the engine holds an entry or catches up after a step
   int64_t settle_from;
@@ -189,6 +190,7 @@ typedef struct {
   int64_t last_start;
   int64_t last_end;
   int64_t last_est_end;
+  int64_t wire_end;
 } select_port_t;
 
 typedef struct {
@@ -356,12 +358,14 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
     model.tas[port].disabled_gates = 0xff;
     model.tas[port].phase.disabled_gates = 0xff;
     model.tas[port].old_phase.disabled_gates = 0xff;
+    model.tas[port].shown_disabled = 0xff;
     model.tas[port].change_cycle = -(1ll << 40);
     model.tas[port].settle_from = -(1ll << 40);
     model.tas[port].settle_to = -(1ll << 40);
     model.select[port].last_start = -(1ll << 40);
     model.select[port].last_end = -(1ll << 40);
     model.select[port].last_est_end = -(1ll << 60);
+    model.select[port].wire_end = -(1ll << 60);
     model.select[port].hide_from = -(1ll << 40);
     model.select[port].hide_to = -(1ll << 40);
     for (int tclass = 0; tclass < GG_NUM_CLASSES; tclass++) {
@@ -429,9 +433,9 @@ static int64_t ptp_at(int64_t cycle) { return ptp_acc(cycle) * 1000 >> 24; }
 
 // The selector places a time ahead in the gate list by the offset between
 // local and gPTP time (whole ns) in the cycle of the judgement
-static int64_t ptp_judged(int64_t now_cycle, int64_t at_cycle) {
+static int64_t ptp_judged(int64_t now_cycle, int64_t at_time) {
   int64_t whole = (ptp_acc(now_cycle) >> 24) * 1000;
-  return whole + (((int64_t)time_at(at_cycle) - (int64_t)time_at(now_cycle)) * 1000 >> TIME_FRAC);
+  return whole + ((at_time - (int64_t)time_at(now_cycle)) * 1000 >> TIME_FRAC);
 }
 
 // Largest relative rate between the two times so far, in parts per 10^9
@@ -486,13 +490,13 @@ static void tas_commit(tas_port_t *tas, int64_t cycle, const uint32_t *data) {
   memset(&next, 0, sizeof(next));
   next.disabled_gates = tas->disabled_gates;
   tas->old_phase = now >= tas->phase_from ? tas->phase : tas->old_phase;
+  tas->shown_disabled = tas->old_phase.disabled_gates;
+
+  // while no list runs, the gates show the disabled state just written
+  if (!tas->old_phase.running) tas->old_phase.disabled_gates = tas->disabled_gates;
   tas->change_cycle = cycle;
   tas->phase_from = now;
   if (field(data, 111, 1) && tas->cycle_time > 0 && tas->len > 0) {
-    // Until the swap, a port with no list running shows the disabled gates
-    // just written. A stop needs no such edit, because its own phase starts now,
-    // and the old one must keep the gates that earlier commits saw.
-    if (!tas->old_phase.running) tas->old_phase.disabled_gates = tas->disabled_gates;
     next.running = 1;
     next.cycle_time = tas->cycle_time;
     next.len = tas->len > GCL_ENTRIES ? GCL_ENTRIES : tas->len;
@@ -1245,6 +1249,14 @@ static int64_t frame_time(int port, int len) {
 
 static int64_t frame_time_ps(int port, int len) { return frame_time(port, len) * 1000 >> TIME_FRAC; }
 
+// The guard band rounds the time per byte up to 8 fraction bits
+static int64_t guard_time_ps(int port, int len) {
+  int rate = model.port_out[port].rate_mbps;
+  int64_t tpb = rate < 2 ? (1ll << 32) - 1 : ((8000ll << 16) + rate - 1) / rate;
+  tpb = (tpb + 255) & ~255ll;
+  return (int64_t)((len < 60 ? 60 : len) + 24) * tpb * 1000 >> TIME_FRAC;
+}
+
 typedef struct {
   int open;
   int sure;
@@ -1348,6 +1360,16 @@ static gate_view_t view_either(gate_view_t first, gate_view_t second) {
 #define SWAP_PLACED_HIGH 110
 #define CUT_RANGE_PS ((1ll << 30) * 1000)
 
+// The list before the change as a commit in now_cycle judged it. While no
+// list runs, the change shows its own disabled gates only from D + 4, so a
+// frame checked after the write still sees the gates from before it.
+static const gate_phase_t *old_phase_at(const tas_port_t *tas, int64_t now_cycle, gate_phase_t *before) {
+  if (tas->old_phase.running || now_cycle >= tas->change_cycle + CUT_FROM_CYCLES) return &tas->old_phase;
+  *before = tas->old_phase;
+  before->disabled_gates = tas->shown_disabled;
+  return before;
+}
+
 static int cut_pending(const tas_port_t *tas, int64_t now) {
   return tas->phase.running && now < tas->phase_from;
 }
@@ -1368,9 +1390,11 @@ static gate_cut_t earliest_cut(const tas_port_t *tas) {
 static gate_view_t pending_view(const tas_port_t *tas, int tclass, int64_t now_cycle, int64_t judged, int64_t guard) {
   int64_t now = ptp_at(now_cycle), since = now_cycle - tas->change_cycle;
   gate_cut_t earliest = earliest_cut(tas), placed = cut_at(tas, tas->phase_from);
-  gate_view_t uncut = phase_view(&tas->old_phase, tclass, now, judged, guard, NULL);
-  gate_view_t early = phase_view(&tas->old_phase, tclass, now, judged, guard, &earliest);
-  gate_view_t late = phase_view(&tas->old_phase, tclass, now, judged, guard, &placed);
+  gate_phase_t scratch;
+  const gate_phase_t *old_phase = old_phase_at(tas, now_cycle, &scratch);
+  gate_view_t uncut = phase_view(old_phase, tclass, now, judged, guard, NULL);
+  gate_view_t early = phase_view(old_phase, tclass, now, judged, guard, &earliest);
+  gate_view_t late = phase_view(old_phase, tclass, now, judged, guard, &placed);
   if (tas->phase_from - now > CUT_RANGE_PS) late = uncut;
   if (since < CUT_FROM_CYCLES - CUT_TOL_CYCLES) return uncut;
   if (since <= CUT_FROM_CYCLES + CUT_TOL_CYCLES) return view_either(uncut, early);
@@ -1379,10 +1403,12 @@ static gate_view_t pending_view(const tas_port_t *tas, int tclass, int64_t now_c
   return late;
 }
 
-static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t judged_cycle, int guard_len) {
+static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t judged_time, int guard_len) {
   const tas_port_t *tas = &model.tas[port];
   gate_view_t view = {1, 1};
-  int64_t now = ptp_at(now_cycle), judged = ptp_judged(now_cycle, judged_cycle), guard = frame_time_ps(port, guard_len);
+  gate_phase_t scratch;
+  const gate_phase_t *old_phase;
+  int64_t now = ptp_at(now_cycle), judged = ptp_judged(now_cycle, judged_time), guard = guard_time_ps(port, guard_len);
   if (!model.en_tas) return view;
 
   // the engine holds an entry or catches up after a step
@@ -1390,14 +1416,15 @@ static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t ju
     view.sure = 0;
     return view;
   }
+  old_phase = old_phase_at(tas, now_cycle, &scratch);
   if (cut_pending(tas, now))
     view = pending_view(tas, tclass, now_cycle, judged, guard);
   else
-    view = phase_view(now >= tas->phase_from ? &tas->phase : &tas->old_phase, tclass, now, judged, guard, NULL);
+    view = phase_view(now >= tas->phase_from ? &tas->phase : old_phase, tclass, now, judged, guard, NULL);
 
   // the change reaches the selector a few cycles off the commit seen here
   if (llabs(now - tas->phase_from) < GATE_TOL_PS || llabs(now_cycle - tas->change_cycle) < GATE_TOL_PS / 3125) {
-    gate_view_t other = phase_view(now >= tas->phase_from ? &tas->old_phase : &tas->phase, tclass, now, judged,
+    gate_view_t other = phase_view(now >= tas->phase_from ? old_phase : &tas->phase, tclass, now, judged,
                                    guard, NULL);
     if (other.open != view.open) view.sure = 0;
     view.open |= other.open;
@@ -1514,11 +1541,11 @@ static int earlier_in_class(const candidate_t *head, const candidate_t *frame) {
           (head->entry->elig == frame->entry->elig && head->shaped < frame->shaped));
 }
 
-static int must_qualify(int port, const candidate_t *head, int64_t cycle, int64_t judged_low, int64_t judged_cycle) {
+static int must_qualify(int port, const candidate_t *head, int64_t cycle, int64_t judged_low, int64_t gate_time) {
   gate_view_t gate;
   if (head->entry->seen_late > cycle || (int64_t)head->entry->elig > judged_low) return 0;
   if (!cbs_allows(port, head->tclass, cycle, 1)) return 0;
-  gate = gate_view(port, head->tclass, cycle, judged_cycle, head->entry->in_len + 4);
+  gate = gate_view(port, head->tclass, cycle, gate_time, head->entry->in_len + 4);
   return gate.open && gate.sure;
 }
 
@@ -1561,7 +1588,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
 
   // dequeue window
   est_cycle = gg_model_cycle_of_time(select->last_est_end);
-  low = select->last_start + 2;
+  low = select->last_start + 3;
   if (est_cycle - LEAD_CYCLES + 1 > low) low = est_cycle - LEAD_CYCLES + 1;
   high = first_cycle - MIN_DEQ_TO_START;
   must_low = select->last_start + model.num_ports + QM_HEAD_LAT + 2;
@@ -1585,18 +1612,17 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   cbs_advance(select, start - 1, seen_early, seen_late);
 
   for (int64_t cycle = start; cycle <= high && !allowed; cycle++) {
-    int64_t judged_low = INT64_MAX, judged_high = INT64_MIN, judged_cycle = cycle, time, at;
+    int64_t judged_low = INT64_MAX, judged_high = INT64_MIN, gate_time = 0, time, at;
     int frame_may;
-    // J is formed one cycle before the commit
-    for (int64_t near = cycle - 2; near <= cycle; near++) {
-      judged_start(select, est_cycle, near, &time, &at);
-      if (time < judged_low) judged_low = time;
-      if (time > judged_high) judged_high = time;
-      if (near == cycle - 1) judged_cycle = at;
-    }
+
+    // J of a commit in C is formed in C - 2, and the gate is judged from the
+    // later of J and the wire end
+    judged_start(select, est_cycle, cycle - 2, &time, &at);
+    judged_low = judged_high = time;
+    gate_time = time > select->wire_end ? time : select->wire_end;
 
     cbs_advance(select, cycle, seen_early, seen_late);
-    gate = gate_view(port, frame.tclass, cycle, judged_cycle, frame.entry->in_len + 4);
+    gate = gate_view(port, frame.tclass, cycle, gate_time, frame.entry->in_len + 4);
     frame_may = frame.entry->seen_early <= cycle && (int64_t)frame.entry->elig <= judged_high && gate.open &&
                 cbs_allows(port, frame.tclass, cycle, 0);
     if (frame.entry->seen_late <= cycle && (int64_t)frame.entry->elig <= judged_low) {
@@ -1611,7 +1637,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
       contested = 1;
       if (head->tclass == frame.tclass) same_class = 1;
       if (earlier_in_class(head, &frame) ||
-          (head->tclass > frame.tclass && must_qualify(port, head, cycle, judged_low, judged_cycle)))
+          (head->tclass > frame.tclass && must_qualify(port, head, cycle, judged_low, gate_time)))
         blocked = index;
     }
     if (frame_may && blocked < 0) {
@@ -1626,7 +1652,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
       int winner = -1;
       for (int index = 0; index < count; index++) {
         const candidate_t *head = &heads[index];
-        if (!must_qualify(port, head, cycle, judged_low, judged_cycle)) continue;
+        if (!must_qualify(port, head, cycle, judged_low, gate_time)) continue;
         if (winner < 0 || head->tclass > heads[winner].tclass || earlier_in_class(head, &heads[winner])) winner = index;
       }
       if (winner >= 0) {
@@ -1670,16 +1696,22 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
       judged = tas->phase.running;
       view = phase_view(&tas->phase, frame.tclass, now, now, guard, NULL);
     } else if (!cut_pending(tas, now)) {
+      gate_phase_t scratch;
+      const gate_phase_t *committed = old_phase_at(tas, commit_low, &scratch);
       judged = tas->old_phase.running;
-      view = phase_view(&tas->old_phase, frame.tclass, now, now, guard, NULL);
+      view = phase_view(committed, frame.tclass, now, now, guard, NULL);
+      committed = old_phase_at(tas, commit_high, &scratch);
+      view = view_either(view, phase_view(committed, frame.tclass, now, now, guard, NULL));
     } else {
       // a pending swap: the frame fits the window of whichever cut its commit may have had
       int64_t since_low = commit_low - tas->change_cycle, since_high = commit_high - tas->change_cycle;
       gate_cut_t earliest = earliest_cut(tas), placed = cut_at(tas, tas->phase_from);
       judged = 1;
       if (since_low <= CUT_FROM_CYCLES + CUT_TOL_CYCLES) {
+        gate_phase_t scratch;
+        const gate_phase_t *phase_low = old_phase_at(tas, commit_low, &scratch);
         if (!tas->old_phase.running) judged = 0;
-        view = view_either(view, phase_view(&tas->old_phase, frame.tclass, now, now, guard, NULL));
+        view = view_either(view, phase_view(phase_low, frame.tclass, now, now, guard, NULL));
       }
       if (since_high >= CUT_FROM_CYCLES - CUT_TOL_CYCLES && since_low <= SWAP_PLACED_HIGH)
         view = view_either(view, phase_view(&tas->old_phase, frame.tclass, now, now, guard, &earliest));
@@ -1707,6 +1739,10 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   select->last_start = first_cycle;
   select->last_end = last_cycle;
   select->last_est_end = (int64_t)time_at(first_cycle) + frame_time(port, model.tx_len[port]);
+
+  // wire end, chained from the later of the first beat and the frame ahead
+  if (select->wire_end < (int64_t)time_at(first_cycle)) select->wire_end = (int64_t)time_at(first_cycle);
+  select->wire_end += frame_time(port, model.tx_len[port]);
   return model.message[0] != 0;
 }
 

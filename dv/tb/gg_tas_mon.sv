@@ -41,7 +41,7 @@ module gg_tas_mon
   localparam int CATCH_UP_CYCLES = 5;
   localparam int CUT_FROM_CYCLES = 4;
   localparam int COMMIT_TO_BEAT = 8;
-  localparam int COMMIT_AFTER_START = 2;
+  localparam int COMMIT_AFTER_START = 3;
   localparam int COMMIT_LEAD_CYCLES = 25;
 
   // On an idle port J is at most 24 cycles ahead of the commit, and the first
@@ -171,8 +171,7 @@ module gg_tas_mon
     endfunction
   endclass
 
-  // Entry of a list that the engine shows, from the cycle gPTP time reaches it.
-  // Commits judge it from judged_from on.
+  // Entry of a list that the engine shows, from the cycle gPTP time reaches it
   class gg_tas_shown;
     longint from_cycle;
     longint judged_from;
@@ -210,7 +209,7 @@ module gg_tas_mon
   int over_cycle_edge[NUM_PORTS][8];
   int over_list_change[NUM_PORTS];
   int early_starts[NUM_PORTS];
-  int line_rate_past_close[NUM_PORTS];
+  int wire_behind[NUM_PORTS];
   real least_slack_ns[NUM_PORTS];
   int violations;
   bit trace;
@@ -230,20 +229,18 @@ module gg_tas_mon
     return list;
   endfunction
 
+  // An entry is judged from five cycles after it is shown, while the disabled
+  // gates of a stop or change are judged from D + 4 itself. The entry before
+  // stays allowed for the five cycles, because D is seen here on the bus.
   function automatic void show(int port, longint from_cycle, gg_tas_list list, int entry,
-                               longint end_ns);
+                               longint end_ns, bit at_once = 1'b0);
     gg_tas_shown record = new();
     record.from_cycle = from_cycle;
-    record.judged_from = from_cycle + ENTRY_SHOW_CYCLES;
+    record.judged_from = at_once ? from_cycle : from_cycle + ENTRY_SHOW_CYCLES;
     record.list = list;
     record.entry = entry;
     record.end_ns = end_ns;
     shown[port].push_back(record);
-  endfunction
-
-  function automatic void show_disabled(int port, longint command_cycle, gg_tas_list list);
-    show(port, command_cycle, list, 0, NEVER);
-    shown[port][$].judged_from = command_cycle + CUT_FROM_CYCLES;
   endfunction
 
   function automatic void clear(longint zero);
@@ -427,10 +424,7 @@ module gg_tas_mon
 
   // A stop acts at once and cancels a waiting change. A change with enable
   // set is handed over at once, or a cycle after the one before it swaps in.
-  // The command is on csr_dcmd_valid in the cycle after the CMD write, and
-  // commits from four cycles later see the disabled gates it carries.
   function automatic void take_change(int port, longint at_cycle);
-    longint command_cycle = at_cycle + 1;
     gg_tas_list list = new();
     list.running = staged[111];
     list.disabled = staged[110:103];
@@ -442,9 +436,9 @@ module gg_tas_mon
     if (list.running && (list.cycle_ns == 0 || list.length < 1 || list.length > ENTRIES))
       list.running = 1'b0;
     if (!list.running) begin
-      foreach (waiting[port][i]) waiting[port][i].done_cycle = command_cycle + CUT_FROM_CYCLES;
+      foreach (waiting[port][i]) waiting[port][i].done_cycle = at_cycle + CUT_FROM_CYCLES;
       waiting[port].delete();
-      show_disabled(port, command_cycle, list);
+      show(port, at_cycle + CUT_FROM_CYCLES, list, 0, NEVER, 1'b1);
       $display("gate monitor: port %0d list stops in cycle %0d, disabled gates %02h", port,
                at_cycle, list.disabled);
       return;
@@ -456,9 +450,9 @@ module gg_tas_mon
 
     // until the swap, a port with no list running shows the disabled gates just written
     if (!shown[port][$].list.running)
-      show_disabled(port, command_cycle, disabled_list(list.disabled));
+      show(port, at_cycle + CUT_FROM_CYCLES, disabled_list(list.disabled), 0, NEVER, 1'b1);
     waiting[port].push_back(list);
-    if (waiting[port].size() == 1) place(list, command_cycle);
+    if (waiting[port].size() == 1) place(list, at_cycle);
     $display("gate monitor: port %0d list written at gPTP %0d ns, swap at %0d ns", port,
              ptp_line.whole_ns(at_cycle), list.placed ? list.swap_ns : -1);
   endfunction
@@ -528,15 +522,15 @@ module gg_tas_mon
     end
   endfunction
 
-  // Every frame that a commit judged against its gate must end, by its
-  // estimate, by the close time that the commit saw. The estimate starts at
-  // the later of the first offer of the first beat and the estimated end of
-  // the frame before, because the selector judges J there and gg_tx releases
-  // the first beat only before the latest start. A MAC that holds tready low
-  // on the first beat delays the frame beyond that, which the gate cannot
-  // prevent. The ports do not show the commit, so we accept the frame when
-  // some cycle from the earliest commit after the frame before to eight
-  // cycles before the offer allows it.
+  // Every frame that a commit judged against its gate must end on the wire
+  // by the close time that the commit saw. The wire start is the later of the
+  // first offer of the first beat and the wire end of the frames before, which
+  // chains from each accepted first beat as the selector keeps it. We take the
+  // offer rather than the accepted beat because gg_tx releases the first beat
+  // only before the latest start, and a MAC that holds tready low on it delays
+  // the frame in a way the gate cannot prevent. The ports do not show the
+  // commit, so we accept the frame when some cycle from the earliest commit
+  // after the frame before to eight cycles before the offer allows it.
   function automatic void frame_sent(int port, longint offer_cycle, longint first_cycle, int len,
                                      byte unsigned head[24]);
     int  tclass = class_of(port, head);
@@ -550,6 +544,10 @@ module gg_tas_mon
 
     start_local = offer_local;
     if (prev_first[port] >= 0 && prev_est_end[port] > start_local) start_local = prev_est_end[port];
+    if (prev_first[port] >= 0 && wire_free[port] > start_local) begin
+      start_local = wire_free[port];
+      wire_behind[port]++;
+    end
     end_local = start_local + frame_time;
 
     // commit window
@@ -575,7 +573,7 @@ module gg_tas_mon
       gg_tas_shown record = shown[port][i];
       longint from = record.judged_from, to = high;
       longint at[$];
-      if (i + 1 < shown[port].size()) to = shown[port][i+1].judged_from - 1;
+      if (i + 1 < shown[port].size()) to = shown[port][i+1].from_cycle + ENTRY_SHOW_CYCLES - 1;
       if (to > high) to = high;
       if (from < low) from = low;
       if (from > to) begin
@@ -611,8 +609,7 @@ module gg_tas_mon
       end
     end
 
-    // estimate of this frame for the next, and the line-rate wire of a MAC
-    // that spaces the frames it took early
+    // estimate and wire end of this frame for the next
     if (local_line.ns(first_cycle) < prev_est_end[port] && prev_first[port] >= 0)
       early_starts[port]++;
     prev_first[port] = first_cycle;
@@ -659,7 +656,7 @@ module gg_tas_mon
              ));
       else
         fail($sformatf(
-             "port %0d: class %0d frame of %0d bytes offered in cycle %0d ends at gPTP %0.1f ns by its estimate, its gate closes at %0d ns",
+             "port %0d: class %0d frame of %0d bytes offered in cycle %0d ends at gPTP %0.1f ns on the wire, its gate closes at %0d ns",
              port,
              tclass,
              len,
@@ -673,7 +670,6 @@ module gg_tas_mon
     if (!best_record.list.running) frames_disabled[port]++;
     if (best_close != NEVER) begin
       if (best_slack < least_slack_ns[port]) least_slack_ns[port] = best_slack;
-      if (wire_end + best_end - end_local > real'(best_close)) line_rate_past_close[port]++;
     end
     count_edges(port, tclass, best_record, best_start, best_end);
   endfunction
@@ -815,13 +811,13 @@ module gg_tas_mon
     for (int p = 0; p < NUM_PORTS; p++)
       if (frames_judged[p] > 0)
         $display(
-            "gate monitor: port %0d judged %0d frames (%0d in the disabled state), least slack %0.1f ns, %0d started before the previous estimated end, %0d would pass their close at line rate",
+            "gate monitor: port %0d judged %0d frames (%0d in the disabled state), least slack %0.1f ns, %0d started before the previous estimated end, %0d behind their estimate on the wire",
             p,
             frames_judged[p],
             frames_disabled[p],
             least_slack_ns[p],
             early_starts[p],
-            line_rate_past_close[p]
+            wire_behind[p]
         );
 
 endmodule
