@@ -558,7 +558,7 @@ task automatic test_release_ingress_share();
   repeat (300) @(posedge clk);
   rx_good_total(ports, held_after);
   $display("first port alone: %0d one-cell frames held, %0d expected", held_after - held_before, expected_first);
-  check(held_after - held_before inside {expected_first, expected_first + 1},
+  check(held_after - held_before == expected_first || held_after - held_before == expected_first + 1,
         $sformatf("first port alone holds %0d frames, expected %0d", held_after - held_before, expected_first));
 
   expected_second = admitted_cells(2 * (NUM_PORTS - 2) + int'(held_after - held_before),
@@ -570,7 +570,7 @@ task automatic test_release_ingress_share();
   repeat (300) @(posedge clk);
   rx_good_total(ports, held_after);
   $display("second port: %0d one-cell frames held, %0d expected", held_after - held_before, expected_second);
-  check(held_after - held_before inside {expected_second, expected_second + 1},
+  check(held_after - held_before == expected_second || held_after - held_before == expected_second + 1,
         $sformatf("second port holds %0d frames, expected %0d", held_after - held_before, expected_second));
 
   // every other port still gets a 1,500-byte frame through, within its reserve
