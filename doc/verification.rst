@@ -474,11 +474,10 @@ fails on the last 95-byte frame before its close, which ends 912 ns before it
 on the wire, so the check is live. With the model's wire end left out in a
 copy, top_tas_fast_mac_mixed fails because the model expects the held class 1
 frame ahead of class 0, while top_random_classes still passes.
-top_tas_ptp_step_long fails and is listed in ``dv/known_failures.list``. The
-selector's a_walk_ahead assertion fires from the step for about 3,000 cycles,
-and no class 7 frame is committed in the 13 µs left of the entry that the
-engine lands in. The gate monitor finds no overrun, and the model reports the
-class 7 frames as passed over.
+top_tas_ptp_step_long failed on the first walker, whose walk waited for an
+entry index that the catch-up had passed, so no class 7 frame was committed in
+the 13 µs left of the entry that the engine landed in. It passes since the
+walker walks the entry that the engine settles on (design review DR-20).
 
 Buffer, reset and table tests
 -----------------------------
