@@ -394,6 +394,22 @@ module gg_txsel
     return pick_idle ? idle_value : (pick_end ? end_value : now_value);
   endfunction
 
+  // Split subtract for the time left to a close. Synthesis builds a 48-bit
+  // difference as one ripple chain, which the layout estimate misses, so the
+  // upper half is formed for both borrows and the lower half picks one.
+  localparam int SPLIT_LOW_W = ETIME_W / 2;
+  localparam int SPLIT_HIGH_W = ETIME_W - SPLIT_LOW_W;
+
+  function automatic gg_etime_t etime_sub(gg_etime_t a, gg_etime_t b);
+    logic [SPLIT_LOW_W:0] low;
+    logic [SPLIT_HIGH_W-1:0] high_plain;
+    logic [SPLIT_HIGH_W-1:0] high_borrow;
+    low = {1'b0, a[SPLIT_LOW_W-1:0]} - {1'b0, b[SPLIT_LOW_W-1:0]};
+    high_plain = a[ETIME_W-1:SPLIT_LOW_W] + ~b[ETIME_W-1:SPLIT_LOW_W] + 1'b1;
+    high_borrow = a[ETIME_W-1:SPLIT_LOW_W] + ~b[ETIME_W-1:SPLIT_LOW_W];
+    return {low[SPLIT_LOW_W] ? high_borrow : high_plain, low[SPLIT_LOW_W-1:0]};
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_q <= 1'b0;
@@ -461,9 +477,16 @@ module gg_txsel
         end else begin
           duration_q[c] <= duration_in;
           close_left_q[c] <= pick_time(
-              tas_close[c] - lead_now_q, tas_close[c] - port_end_q, tas_close[c] - now_q
+              etime_sub(
+                  tas_close[c], lead_now_q
+              ),
+              etime_sub(
+                  tas_close[c], port_end_q
+              ),
+              etime_sub(
+                  tas_close[c], now_q)
           );
-          close_wire_q[c] <= tas_close[c] - wire_end_q;
+          close_wire_q[c] <= etime_sub(tas_close[c], wire_end_q);
           close_q[c] <= tas_close[c];
         end
       end
