@@ -198,8 +198,8 @@ software must write TBL_PORT_OUT for every port before traffic. Rates below
 received length plus 4 bytes, because a tag may be added, and the time per
 byte rounded up to 8 fraction bits, which keeps the multiplier short and adds
 at most 6 ns to a 1,522-byte frame. A time per byte that would round up past
-the largest such value (saturated rates) takes it, 2^32 - 2^8 units. gg_tx uses the exact sent length and time per byte for the
-estimated end.
+the largest such value (saturated rates) takes it, 2^32 - 2^8 units. gg_tx
+uses the exact sent length and time per byte for the estimated end.
 
 Credit-based shaper
 -------------------
