@@ -270,21 +270,22 @@ order of magnitude.
 Synthesis
 ~~~~~~~~~
 
-``make synth`` gives these figures for the full-size default build:
+``make synth`` gives these figures for the full-size default build of this
+release:
 
 ===========================================  ==========
 Figure                                       Value
 ===========================================  ==========
-cells                                        1,587,737
-registers                                    366,311
+cells                                        1,608,443
+registers                                    372,520
 fakeram7_256x256 macros                      64
 fakeregfile_128x64 macros                    515
-area                                         567,244
-setup slack by the layout estimate (WC)      +100 ps
-setup slack before buffering (WC)            -422 ps
-endpoints with negative slack before         903
+area                                         570,259
+setup slack by the layout estimate (WC)      +54 ps
+setup slack before buffering (WC)            -204 ps
+endpoints with negative slack before         375
 buffering
-synthesis CPU time                           332 s
+synthesis CPU time                           251 s
 ===========================================  ==========
 
 No path missed by so much that synthesis aimed at a longer period. The layout
@@ -293,37 +294,33 @@ estimate meets the clock, and these are its closest paths:
 ========  ===============================================  =========================================  ======
 Slack     Start                                            End                                        Kind
 ========  ===============================================  =========================================  ======
-+100 ps   ``now_acc_q`` of gg_tb                           ``busy_end_q`` of gg_tx                    flops
-+101 ps   a register merged into ``psfp_lkp_item`` of      ``close_left_q`` of gg_txsel               flops
-          gg_psfp_merge
-+241 ps   input ``tx_tready``                              ``queue_q`` of gg_tx_vlan                  input
-+290 ps   ``init_done_q`` of gg_bm                         output ``s_axil_wready``                   output
++54 ps    ``now_acc_q`` of gg_tb                           ``busy_end_q`` of gg_tx                    flops
++94 ps    ``placed_age_q`` of gg_txsel_tas                 ``tas_close`` of gg_txsel_tas              flops
++236 ps   input ``tx_tready``                              ``queue_q`` of gg_tx_vlan                  input
 ========  ===============================================  =========================================  ======
 
 Before buffering, these units have endpoints with negative slack. The worst
 path of each unit is named by the lines that assign its first and last
-register. gg_bm, gg_tx, gg_csr, gg_tb, gg_lkp and gg_ats have none.
+register. gg_qm, gg_bm, gg_rx, gg_tx, gg_csr, gg_tb and gg_lkp have none.
 
 ========  =====  =========  ================================================================
 Unit      Ends   Worst      Worst path
 ========  =====  =========  ================================================================
-gg_qm     138    -422 ps    ``wait_q`` gg_qm_queues.sv:116 to the write data of the entry
-                            free list (a register file)
-gg_txsel  710    -363 ps    ``close_left_q`` gg_txsel.sv:399 to ``txsel_tx_start_latest``
-                            gg_txsel.sv:527
-gg_rx     54     -35 ps     input ``rx_tkeep`` to ``mem_q`` gg_fifo.sv:40 (end-of-frame
-                            queue)
-gg_psfp   1      -10 ps     ``s3_hist_hit_q`` gg_psfp_meter.sv:285 to ``s4_commit_over_q``
-                            gg_psfp_meter.sv:329
+gg_psfp   95     -204 ps    ``s2_item_q`` gg_psfp_filter.sv:155 to ``s3_eir_part_q``
+                            gg_psfp_meter.sv:274
+gg_txsel  279    -148 ps    ``credit_q`` gg_txsel_cbs.sv:109 to itself (credit update)
+gg_ats    1      -1 ps      ``hit_inst_old_s4`` gg_ats.sv:541 to ``inst_state_s5``
+                            gg_ats.sv:705
 ========  =====  =========  ================================================================
 
-The gg_qm path runs from the dequeue requests through the head lookup and the
-grant to the entry that goes back to the free list, whose write data reach every
-slot of a packed register file row. The gg_txsel path is the projection of the
-latest start against the gate close. Both will close only with a change in the
-RTL. Note that the figures before buffering move by up to about 300 ps between
-runs when unrelated parts of the netlist change, so a path that is that close
-to the limit can appear in one run and be gone in the next.
+The figures before buffering move by up to about 300 ps between runs when
+unrelated parts of the netlist change, so a path that is that close to the
+limit can appear in one run and be gone in the next. As an example, a run
+before the last change to gg_txsel missed the layout estimate by 87 ps on the
+48-bit difference of a gate close and the wire end, which synthesis had built
+as one ripple chain, and showed gg_qm without a miss where an earlier run had
+-422 ps. That difference and the other times left to a close are now split
+subtracts (gg_txsel), and the run above meets the estimate.
 
 Paths mended in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -369,6 +366,14 @@ In gg_psfp the meter compares the meter of a frame with the history and with
 the command one stage ahead a cycle early, against the entries that will sit
 there when the frame reaches the bucket update. The bucket sums then start from
 single flops.
+
+In gg_txsel the guard band multiplies the length by a time per byte rounded
+up to 8 fraction bits, the port state that J is formed from is registered, and
+the latest start of a committed frame is formed in the cycle after the commit.
+These moves of a cycle are written into the transmit specification. The times
+left to a gate close are split subtracts whose upper half is formed for both
+borrows, which changes no result. The list engine compares the base time of a
+change one cycle after the command, off the command bus.
 
 In gg_csr the counter copy decodes the accumulator index of its entry one
 stage early, so only the selected accumulator is added in the last stage.
