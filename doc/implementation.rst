@@ -155,7 +155,7 @@ EN_CBS         0
 EN_TAS         0
 =============  ======
 
-This build still has 432,781 cells and 282 macros, ten times what one layout
+This build still has 435,735 cells and 282 macros, ten times what one layout
 run should take. The lookup tables keep their full size in every build. A
 quarter of the cells are flops, and many of the rest are the hold multiplexers
 in front of them, because ASAP7 has no flip-flop with an enable. We therefore
@@ -438,32 +438,55 @@ The word FIFO of gg_tx is a flop FIFO of 16 words of 256 bits in each port,
 and the queue heads of gg_qm are flops because every head of every port is
 offered to transmission selection in every cycle.
 
+Reduced top
+~~~~~~~~~~~
+
+``make -j3 pnr JOBS=2`` synthesized the reduced top (its part pnr-synth) on
+this release:
+
+=========================================  ==========================
+Figure, reduced top                        Value
+=========================================  ==========================
+cells                                      435,735
+registers                                  113,464
+macros                                     16 fakeram7_256x256,
+                                           266 fakeregfile_128x64
+area                                       184,875
+setup slack by the layout estimate (WC)    +71 ps
+=========================================  ==========================
+
 Layout of the units
 ~~~~~~~~~~~~~~~~~~~
 
-Each row was measured by ``make pnr-unit UNIT=<unit>``, the layout step of
-``make pnr``. Cells are the standard cells of the final layout without fill,
-area is that of all instances in square micrometers, slacks are from the
-extracted parasitics of the routed layout, DRC is the count of the router's
-final report, and the layout time is the flow's own sum over its steps. The
-rows are from runs with ``JOBS=3`` or ``JOBS=4`` on the RTL with every change
-of this round, gg_txsel with the shaper and the time-aware gate and gg_psfp
-with the stream gates.
+Each row was measured by one run of ``make -j3 pnr JOBS=2`` on this release,
+which laid out every unit (its ``pnr-unit`` parts) with two threads each.
+Cells are the standard cells of the final layout without fill, area is that of
+all instances in square micrometers, slacks are from the extracted parasitics
+of the routed layout, DRC is the count of the router's final report, and the
+layout time is the flow's own sum over its steps. gg_txsel has the shaper and
+the time-aware gate, and gg_psfp the stream gates.
 
 ========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
 Unit      Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  Layout  Equivalence
 ========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
-gg_txsel  46,847   1       7,172   +115 ps    +20 ps   +976 ps    +10 ps   0    191 s   proved
-gg_rx     18,981   0       2,592   +275 ps    +26 ps   +411 ps    +14 ps   0    28 s    proved
-gg_tx     26,245   0       3,574   +317 ps    +20 ps   +484 ps    +12 ps   0    46 s    proved
-gg_tb     23,653   0       3,248   +250 ps    +16 ps   +1,053 ps  +9 ps    0    47 s    proved
-gg_ats    49,000   2       7,275   +391 ps    +17 ps   +1,315 ps  +10 ps   0    70 s    proved
-gg_bm     39,281   21      49,226  +171 ps    +20 ps   +367 ps    +10 ps   0    103 s   proved
-gg_psfp   142,818  11      23,310  +356 ps    +18 ps   +1,237 ps  +8 ps    0    301 s   proved
-gg_csr    28,982   20      8,890   +390 ps    +15 ps   +500 ps    +10 ps   0    61 s    proved
-gg_lkp    101,131  188     62,384  +688 ps    +26 ps   +1,279 ps  +9 ps    0    346 s   proved
-gg_qm     138,903  45      31,769  +221 ps    +16 ps   +1,013 ps  +9 ps    0    599 s   proved
+gg_qm     138,913  45      32,201  +268 ps    +0.6 ps  +1,044 ps  +7 ps    0    638 s   proved
+gg_psfp   142,887  11      23,411  +338 ps    +20 ps   +1,217 ps  +8 ps    0    441 s   proved
+gg_lkp    101,131  188     62,384  +688 ps    +26 ps   +1,279 ps  +9 ps    0    431 s   proved
+gg_txsel  47,297   1       7,214   +112 ps    +15 ps   +985 ps    +10 ps   0    127 s   proved
+gg_bm     38,383   21      49,263  +187 ps    +24 ps   +384 ps    +10 ps   0    103 s   proved
+gg_ats    49,563   2       7,326   +523 ps    +17 ps   +1,284 ps  +9 ps    0    85 s    proved
+gg_csr    30,016   20      8,970   +336 ps    +14 ps   +497 ps    +10 ps   0    64 s    proved
+gg_tb     23,653   0       3,248   +250 ps    +16 ps   +1,053 ps  +9 ps    0    53 s    proved
+gg_tx     26,199   0       3,561   +120 ps    +21 ps   +458 ps    +12 ps   0    39 s    proved
+gg_rx     18,943   0       2,586   +438 ps    +27 ps   +502 ps    +14 ps   0    26 s    proved
 ========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
+
+Every unit passes every check: every net is routed, the router reports no DRC
+violation, setup and hold slack are not negative at WC and BC, and the routed
+netlist is proved equal to its RTL, with unknown values of the reference taken
+as free, never as don't-care. The whole run, with the reduced top's synthesis
+and gate-level runs, took 18 minutes. Note that gg_qm meets hold at WC with
+only 0.6 ps to spare.
 
 The first layout of gg_lkp with packed register files missed setup by
 1,635 ps at WC, on the write mask of the VLAN table. The wrapper decoded the
@@ -471,7 +494,6 @@ mask from the slot bit alone, so one net per slot reached 512 mask pins over 16
 macros, and the repair step could not meet the slew limit on it. The mask is
 now decoded by tile row and slot together (see "RAM macros"), and each mask net
 reaches one macro.
-
 
 Before ``syn/macro_place.tcl``, every unit with macros failed in detailed
 routing, and the violations sat on M4 along macro pin edges, as described under
@@ -506,8 +528,8 @@ edge. The via-in-pin limits changed no count.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-Both runs were part of ``make -j3 pnr JOBS=2`` on the RTL with every change of
-this round, on the netlist of the reduced top above.
+Both runs were part of ``make -j3 pnr JOBS=2`` on this release, on the
+netlist of the reduced top.
 
 =============================================  ==========================  ==============================
 Run                                            Target                      Result
@@ -524,24 +546,22 @@ gg_ats is not exercised at gate level.
 Known issues
 ------------
 
-* The reduced build has 432,781 cells, far above the 40,000 that one layout run
+* The reduced build has 435,735 cells, far above the 40,000 that one layout run
   should take, so no layout of the whole top exists. Even alone, gg_qm, gg_psfp,
   gg_lkp, gg_ats and gg_txsel (with its shaper and gate) are above 40,000 cells
   at the smallest parameters.
 * The register files are packed, but they still take 25% of the full-size
-  area (141,722 of 567,244 square micrometers). Most of the remaining macros
+  area (141,722 of 570,259 square micrometers). Most of the remaining macros
   hold wide words that fill their rows already (counters, FDB rows, link words
   and descriptors).
-* Before buffering, 903 endpoints of ``make synth`` miss, the worst by 422 ps
-  in gg_qm and by 363 ps in gg_txsel (see Synthesis). The layout estimate
-  meets the clock, but only a layout of the full-size design can settle this,
-  and none has been run.
+* Before buffering, 375 endpoints of ``make synth`` miss, the worst by 204 ps
+  in gg_psfp and by 148 ps in gg_txsel (see Synthesis). The layout estimate
+  meets the clock with 54 ps, but only a layout of the full-size design can
+  settle this, and none has been run.
 * Units are laid out against the same 40% port budgets as the top. A grant that
   answers a request in the same cycle gets 20% of the period at unit level,
   where the top gives it most of a cycle.
 * In the gate-level runs, bits of ``ats_qm_item`` that synthesis folded to a
   constant read as zero for the shaper monitor. A bit that is really constant
   one would make the monitor fail, not pass.
-* ``make pnr`` fails on gg_lkp alone, whose layout misses setup by 1,635 ps
-  at WC (see Layout of the units). The reduced top, its two gate-level runs and
-  the nine other units pass.
+* gg_qm meets hold at WC with 0.6 ps to spare in its layout.
