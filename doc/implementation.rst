@@ -405,18 +405,18 @@ flat figures.
 =========  ======  =======  =========  =========
 Unit       Macros  Area     Registers  Cells
 =========  ======  =======  =========  =========
-gg_bm          84  186,160      2,279     31,320
-gg_qm         180  100,583     79,834    323,996
-gg_txsel       13   84,736     95,628    500,601
-gg_lkp        188   57,869     10,339     40,314
-gg_tx           0   43,101     73,882    292,891
-gg_rx           0   30,056     55,743    197,603
-gg_psfp        29   29,657     35,050    140,445
-gg_csr         72   25,213      7,441     34,729
-gg_tb           0    5,904      6,126     40,412
-gg_ats         13    5,877      3,441     15,460
-top level       0      220          2      1,518
-total         579  569,378    369,765  1,619,289
+gg_bm          84  186,166      2,279     31,535
+gg_qm         180  100,520     79,834    323,049
+gg_txsel       13   86,934    101,842    510,252
+gg_lkp        188   57,879     10,339     40,557
+gg_tx           0   43,157     73,882    292,002
+gg_rx           0   30,025     55,743    198,243
+gg_psfp        29   29,594     35,050    139,911
+gg_csr         72   25,229      7,441     34,864
+gg_tb           0    6,040      6,126     41,678
+gg_ats         13    5,874      3,441     15,433
+top level       0      204          2      1,344
+total         579  571,622    375,979  1,628,868
 =========  ======  =======  =========  =========
 
 The largest flop arrays are these (``units.txt`` lists 15, with the arrays of
