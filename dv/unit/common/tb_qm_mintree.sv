@@ -53,22 +53,31 @@ module tb_qm_mintree;
   endfunction
 
   // Stimulus: every head within 2^46 units after a base, a quarter of the
-  // bases within 2^40 units of the wrap of the extended time
+  // bases within 2^40 units below the wrap of the extended time. Offsets are
+  // formed in 48-bit variables of their own, because under Verilator a sum
+  // with a cast concatenation as its operand put heads outside the window.
   task automatic drive(output gg_etime_t base, output logic crosses);
-    logic [63:0] pick;
-    pick = {$urandom, $urandom};
-    base = ($urandom_range(3) == 0) ? gg_etime_t'(-(pick[39:0])) : gg_etime_t'(pick);
+    gg_etime_t draw;
+    gg_etime_t offset;
+    draw = gg_etime_t'({$urandom, $urandom});
+    if ($urandom_range(3) == 0) begin
+      base = gg_etime_t'(0) - (draw & gg_etime_t'(48'h00ff_ffff_ffff));
+    end else begin
+      base = draw;
+    end
     crosses = 1'b0;
     for (int q = 0; q < SHAPED_QUEUES; q++) begin
       leaf_valid[q] = $urandom_range(3) != 0;
+      draw = gg_etime_t'({$urandom, $urandom});
       case ($urandom_range(
           3
       ))
-        0: leaf_elig[q] = base + gg_etime_t'({$urandom, $urandom} & 64'h3fff_ffff_ffff);
-        1: leaf_elig[q] = base + gg_etime_t'({$urandom, $urandom} & 64'h0000_00ff_ffff);
-        2: leaf_elig[q] = base + gg_etime_t'($urandom_range(4));
-        default: leaf_elig[q] = q > 0 ? leaf_elig[q-1] : base;
+        0: offset = draw & gg_etime_t'(48'h3fff_ffff_ffff);
+        1: offset = draw & gg_etime_t'(48'h0000_00ff_ffff);
+        2: offset = gg_etime_t'($urandom_range(4));
+        default: offset = q > 0 ? leaf_elig[q-1] - base : '0;
       endcase
+      leaf_elig[q] = base + offset;
       if (leaf_valid[q] && leaf_elig[q] < base) crosses = 1'b1;
       leaf_len[q] = gg_len_t'($urandom);
     end
@@ -88,14 +97,11 @@ module tb_qm_mintree;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    // The head is compared at the falling edge, where it is stable, with the
+    // heads driven LATENCY falling edges before
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
-      drive(base, crosses);
-      want = reference(base);
-      expected.push_back(want);
-      if (crosses && want.valid) wrap_checks++;
-      @(posedge clk);
-      if (expected.size() > LATENCY) begin
+      if (expected.size() >= LATENCY) begin
         want = expected.pop_front();
         seen = head;
         checks++;
@@ -116,6 +122,10 @@ module tb_qm_mintree;
             );
         end
       end
+      drive(base, crosses);
+      want = reference(base);
+      expected.push_back(want);
+      if (crosses && want.valid) wrap_checks++;
     end
 
     if (wrap_checks < 100) begin
