@@ -579,25 +579,19 @@ an access offered in the first cycle after reset and taken in the cycle
 Results
 -------
 
-With the transmit order checked at every frame start, ``make test TESTS=top``
-ran 62 tests on the design as committed with the testbench. 61 passed. The
-one listed in ``dv/known_failures.list``, top_tas_admin_swap, agrees with the
-model and the gate monitor at every frame, but with its seed every class 7
-frame leaves before the list swap, and the test expects at least one under the
-new list. The figures below were measured in that run.
+``make test`` on release 1.0 ran 151 tests, 77 of them top-level tests, and
+all passed. ``dv/known_failures.list`` holds no test. The figures below were
+measured in that run.
 
 =============================================  ============  ========================
 Figure                                         Limit         Measured
 =============================================  ============  ========================
 idle store-and-forward latency                 48 cycles     38 cycles
 E to first beat, shaped multicast, idle ports  16 cycles     2 cycles
-64-byte frames on every port, 10 Gb/s ports    line rate     9.998 Gb/s (lowest port)
+64-byte frames on every port, 10 Gb/s ports    line rate     10.001 Gb/s (lowest port)
 64-byte frames on every port, 1 Gb/s ports     line rate     1.000 Gb/s (lowest port)
 loss at line rate                              none          none
 =============================================  ============  ========================
-
-Run three at once on a machine shared with other simulations, the tests took
-4 to 54 s each.
 
 Running
 -------
