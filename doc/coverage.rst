@@ -117,47 +117,43 @@ with its count.
 Results
 -------
 
-One complete run of ``make coverage`` (``COV_JOBS=3``) was made on the tree
-just after the time-aware gate rework was merged, with one line of the
-transmit unit testbench changed in the copy that ran (``lens.size()`` on a
-fixed-size array, which Verilator refuses, written as ``$size(lens)``). It ran
-95 tests on 18 builds, eight of them of the top-level testbench, and merged
-the data of the 89 that passed. It measured these figures:
+The last complete run of ``make coverage`` was the one inside ``make check``
+(through ``.ci/run`` on a clean clone) on the release tree before its last two
+changes, the split subtracts of gg_txsel and a fix of the ``qm_mintree``
+testbench. It ran 138 tests on 21 builds, nine of them of the top-level
+testbench, and merged the data of the 136 that passed:
 
-=======  ===================  ===================
-Unit     Lines                Branches
-=======  ===================  ===================
-ats      161 of 162, 99.4 %   247 of 258, 95.7 %
-bm       152 of 153, 99.3 %   322 of 336, 95.8 %
-common   276 of 284, 97.2 %   669 of 696, 96.1 %
-csr      221 of 254, 87.0 %   287 of 304, 94.4 %
-lkp      166 of 178, 93.3 %   178 of 200, 89.0 %
-psfp     112 of 124, 90.3 %   244 of 278, 87.8 %
-qm       146 of 150, 97.3 %   249 of 264, 94.3 %
-rx       445 of 464, 95.9 %   1192 of 1280, 93.1 %
-tb       26 of 26, 100 %      31 of 36, 86.1 %
-top      2 of 2, 100 %        0 of 0
-tx       1297 of 1412, 91.9 % 2232 of 2598, 85.9 %
-total    3004 of 3209, 93.6 % 5651 of 6250, 90.4 %
-=======  ===================  ===================
+=======  =====================  =====================
+Unit     Lines                  Branches
+=======  =====================  =====================
+ats      164 of 165, 99.4 %     269 of 276, 97.5 %
+bm       180 of 180, 100 %      335 of 342, 98.0 %
+common   585 of 758, 77.2 %     845 of 1016, 83.2 %
+csr      244 of 258, 94.6 %     306 of 308, 99.4 %
+lkp      178 of 178, 100 %      192 of 200, 96.0 %
+psfp     129 of 136, 94.9 %     284 of 292, 97.3 %
+qm       190 of 194, 97.9 %     288 of 300, 96.0 %
+rx       450 of 464, 97.0 %     1269 of 1344, 94.4 %
+tb       26 of 26, 100 %        36 of 36, 100 %
+top      2 of 2, 100 %          0 of 0
+tx       1607 of 1728, 93.0 %   2715 of 3002, 90.4 %
+total    3755 of 4089, 91.8 %   6539 of 7116, 91.9 %
+=======  =====================  =====================
 
-Both totals meet the target. Lines of ``csr`` and branches of ``lkp``,
-``psfp``, ``tb`` and ``tx`` are below 90 % on their own. The builds at other
-parameters have 1,100 of the points, and 978 points were hit only in them.
+Both totals meet the target, and every unit but ``common`` does on its own.
+``common`` holds the RAM wrappers and FIFOs at every size the design uses,
+and the sizes that only other builds keep are counted even where no test runs
+them. The builds at other parameters have 1,241 of the points, and 1,132
+points were hit only in them.
 
-Five tests failed in that run. ``top_meter_idle_wrap``, ``top_gate_idle_wrap``
-and ``top_head_wait_wrap`` failed on the simulator as well in that tree, whose
-register bus model performed a write at its address handshake, and pass once
-it performs the write at its later handshake. ``top_tas_admin_swap`` failed on
-an earlier gate monitor, which judged a frame that started before a list swap
-by the new list. ``top_randinit`` fails in the coverage build only and is
-listed in ``dv/cov/known_failures.list``. The data of these five is missing
-from the figures.
-
-The run took 77.6 minutes of wall time on a machine shared with other jobs,
-where it got 1.3 cores on average. It used 6,145 s of processor time, about
-17 minutes on six free slots. The test runs added up to 4,757 s of wall time,
-and the longest took 432 s (``top_ats_idle_wrap``).
+Two tests failed in that run. ``top_randinit`` fails in the coverage build
+only and is listed in ``dv/cov/known_failures.list``. ``qm_mintree`` failed
+because its stimulus put heads outside its window under Verilator, which made
+the target fail. Its testbench now forms its offsets in 48-bit variables and
+compares at the falling edge, and the test passes under Verilator alone
+(``make coverage COV_TESTS=qm_mintree``). The 14 cover points of the test plan
+were met. The run took 2,545 s of wall time on the eight-core machine, shared
+with the proofs, the mutants and a layout run.
 
 Running
 -------
