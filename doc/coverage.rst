@@ -117,11 +117,10 @@ with its count.
 Results
 -------
 
-The last complete run of ``make coverage`` was the one inside ``make check``
-(through ``.ci/run`` on a clean clone) on the release tree before its last two
-changes, the split subtracts of gg_txsel and a fix of the ``qm_mintree``
-testbench. It ran 138 tests on 21 builds, nine of them of the top-level
-testbench, and merged the data of the 136 that passed:
+``make coverage`` ran inside ``make check`` (through ``.ci/run`` on a clean
+clone with an empty HOME) on release 1.0. It ran 138 tests on 21 builds, nine
+of them of the top-level testbench, and merged the data of the 137 that
+passed:
 
 =======  =====================  =====================
 Unit     Lines                  Branches
@@ -132,28 +131,21 @@ common   585 of 758, 77.2 %     845 of 1016, 83.2 %
 csr      244 of 258, 94.6 %     306 of 308, 99.4 %
 lkp      178 of 178, 100 %      192 of 200, 96.0 %
 psfp     129 of 136, 94.9 %     284 of 292, 97.3 %
-qm       190 of 194, 97.9 %     288 of 300, 96.0 %
+qm       202 of 206, 98.1 %     294 of 306, 96.1 %
 rx       450 of 464, 97.0 %     1269 of 1344, 94.4 %
 tb       26 of 26, 100 %        36 of 36, 100 %
 top      2 of 2, 100 %          0 of 0
-tx       1607 of 1728, 93.0 %   2715 of 3002, 90.4 %
-total    3755 of 4089, 91.8 %   6539 of 7116, 91.9 %
+tx       1624 of 1745, 93.1 %   2715 of 3002, 90.4 %
+total    3784 of 4118, 91.9 %   6545 of 7122, 91.9 %
 =======  =====================  =====================
 
 Both totals meet the target, and every unit but ``common`` does on its own.
-``common`` holds the RAM wrappers and FIFOs at every size the design uses,
-and the sizes that only other builds keep are counted even where no test runs
-them. The builds at other parameters have 1,241 of the points, and 1,132
-points were hit only in them.
-
-Two tests failed in that run. ``top_randinit`` fails in the coverage build
-only and is listed in ``dv/cov/known_failures.list``. ``qm_mintree`` failed
-because its stimulus put heads outside its window under Verilator, which made
-the target fail. Its testbench now forms its offsets in 48-bit variables and
-compares at the falling edge, and the test passes under Verilator alone
-(``make coverage COV_TESTS=qm_mintree``). The 14 cover points of the test plan
-were met. The run took 2,545 s of wall time on the eight-core machine, shared
-with the proofs, the mutants and a layout run.
+``common`` holds the RAM wrappers and FIFOs at every size the design uses, and
+the sizes that only other builds keep are counted even where no test runs
+them. The only failure was ``top_randinit``, which fails in the coverage build
+only and is listed in ``dv/cov/known_failures.list``. The 14 cover points of
+the test plan were met. The coverage run took 1,654 s of wall time beside the
+proofs and the mutants.
 
 Running
 -------
