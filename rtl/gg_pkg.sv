@@ -52,6 +52,19 @@ package gg_pkg;
   localparam logic [ETYPE_W-1:0] ETYPE_PTP = 16'h88f7;
   localparam int HDR_MIN_BYTES = 14;
 
+  // Frame replication and elimination
+  localparam logic [ETYPE_W-1:0] ETYPE_RTAG = 16'hf1c1;
+  localparam int RTAG_BYTES = 6;
+  localparam int SEQ_W = 16;
+  localparam int FRER_HIST_W = 32;
+  localparam int FRER_FUNC_W = GROUP_W;
+  localparam int FRER_LOST_W = 6;
+  localparam int MS_W = 32;
+  // Pipeline cycles gg_frer adds between the stream gate and the meter
+  localparam int FRER_LAT = 3;
+  // One millisecond of local time, 10^6 ns with 16 fraction bits
+  localparam logic [TIME_W-1:0] MS_TIME = TIME_W'(64'd1_000_000 << TIME_FRAC_W);
+
   // Tables
   localparam int STREAM_SETS = 256;
   localparam int STREAM_WAYS = 4;
@@ -107,7 +120,10 @@ package gg_pkg;
     DROP_BLOCKED = 4'd8,
     DROP_GATE = 4'd9,
     DROP_RED = 4'd10,
-    DROP_RESIDENCE = 4'd11
+    DROP_RESIDENCE = 4'd11,
+    DROP_FRER_DUP = 4'd12,
+    DROP_FRER_ROGUE = 4'd13,
+    DROP_FRER_NOSEQ = 4'd14
   } gg_drop_e;
 
   typedef enum logic [1:0] {
@@ -128,6 +144,8 @@ package gg_pkg;
     logic ptp;
     logic [3:0] ptp_msg_type;
     logic [15:0] ptp_seq_id;
+    logic rtag;
+    logic [SEQ_W-1:0] rtag_seq;
   } gg_hdr_t;
 
   // End-of-frame record from gg_rx
@@ -160,6 +178,9 @@ package gg_pkg;
     TBL_ATS_INST = 5'd9,
     TBL_ATS_GROUP = 5'd10,
     TBL_ATS_PORT_GROUP = 5'd11,
+    TBL_FRER_STREAM = 5'd12,
+    TBL_FRER_GEN = 5'd13,
+    TBL_FRER_RECOV = 5'd14,
     TBL_PORT_OUT = 5'd16,
     TBL_SQ_MAP = 5'd17,
     TBL_CBS = 5'd18,
@@ -223,6 +244,13 @@ package gg_pkg;
     gg_color_e color;
     logic ats_en;
     gg_inst_t ats_inst;
+    // replication and elimination
+    logic frer_en;
+    logic seq_valid;
+    logic [SEQ_W-1:0] seq;
+    gg_pmask_t encode_mask;
+    logic sq_en;
+    logic [SQ_W-1:0] sq;
     // shaping
     gg_time_t elig;
   } gg_fwd_t;
@@ -250,6 +278,11 @@ package gg_pkg;
     logic vlan_tagged;
     gg_color_e color;
     gg_pmask_t untag_mask;
+    logic frer_en;
+    logic rtag_stored;
+    logic seq_valid;
+    logic [SEQ_W-1:0] seq;
+    gg_pmask_t encode_mask;
   } gg_desc_t;
 
   // A frame copy handed from gg_qm to one port's gg_tx
@@ -323,6 +356,58 @@ package gg_pkg;
     logic [15:0] frames;
     logic [LEN_W+15:0] octets;
   } gg_drop_evt_t;
+
+  // Recovery function event, one per item at most
+  typedef struct packed {
+    logic [FRER_FUNC_W-1:0] func;
+    logic passed;
+    logic discarded;
+    logic out_of_order;
+    logic rogue;
+    logic tagless;
+    logic reset;
+    logic latent_reset;
+    logic [FRER_LOST_W-1:0] lost;
+  } gg_frer_evt_t;
+
+  // TBL_FRER_STREAM, bits 47:0
+  typedef struct packed {
+    gg_pmask_t encode_mask;
+    logic gen_en;
+    logic [14-FRER_FUNC_W:0] reserved_gen;
+    logic [FRER_FUNC_W-1:0] gen_func;
+    logic recov_en;
+    logic [14-FRER_FUNC_W:0] reserved_recov;
+    logic [FRER_FUNC_W-1:0] recov_func;
+  } gg_frer_stream_t;
+
+  // TBL_FRER_RECOV configuration, bits 127:0
+  typedef struct packed {
+    logic [15:0] latent_reset_period;
+    logic [15:0] latent_test_period;
+    logic [31:0] latent_threshold;
+    logic [23:0] reserved_paths;
+    logic [7:0] latent_paths;
+    logic [15:0] reset_timeout;
+    logic [1:0] reserved_history;
+    logic [5:0] history_len;
+    logic [SQ_W-1:0] sq;
+    logic sq_en;
+    logic latent_en;
+    logic take_no_seq;
+    logic match_alg;
+  } gg_frer_recov_cfg_t;
+
+  // TBL_FRER_RECOV state as read back, bits 255:128
+  typedef struct packed {
+    logic [31:0] latent_diff;
+    logic [MS_W-1:0] last_pass_ms;
+    logic [FRER_HIST_W-1:0] history;
+    logic [13:0] reserved;
+    logic latent_error;
+    logic take_any;
+    logic [SEQ_W-1:0] recov_seq;
+  } gg_frer_recov_state_t;
 
   // Global registers driven by gg_csr
   typedef struct packed {

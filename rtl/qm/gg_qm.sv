@@ -293,6 +293,7 @@ module gg_qm
 
   // Descriptor
   always_comb begin
+    s1_desc = '0;
     s1_desc.tail_cell = s1_frame_q.tail_cell;
     s1_desc.cell_cnt = s1_frame_q.cell_cnt;
     s1_desc.len = s1_frame_q.len;
