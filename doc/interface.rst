@@ -8,6 +8,7 @@ Gongga-ATS interface specification
 .. include:: interface/merge.rst
 .. include:: interface/lookup.rst
 .. include:: interface/policing.rst
+.. include:: interface/frer.rst
 .. include:: interface/shaping.rst
 .. include:: interface/buffer.rst
 .. include:: interface/queues.rst
