@@ -14,8 +14,8 @@ Block diagram
 
 ::
 
-   MAC rx --> gg_rx[p] --EOF record--> merge --> gg_lkp --> filter/gate/meter --> gg_ats --> gg_qm
-                 |                     (gg_psfp)             (gg_psfp)                        |
+   MAC rx --> gg_rx[p] --EOF record--> merge --> gg_lkp --> filter/gate --> gg_frer --> meter --> gg_ats --> gg_qm
+                 |                     (gg_psfp)              (gg_psfp)                  (gg_psfp)              |
                  | cells                                                                      | copies
                  v                                                                            v
                gg_bm  <----------------- discards, reads, frees -------------------- gg_txsel[p]
@@ -39,6 +39,8 @@ gg_psfp     one           Merges frame records in the order their last beats arr
                           stream gates and flow meters.
 gg_lkp      one           Stream identification, FDB lookup and learning, aging, VLAN
                           membership.
+gg_frer     one           802.1CB sequence recovery (elimination) and sequence
+                          generation, recovery timers, latent error detection.
 gg_ats      one           Eligibility time of every shaped frame, residence-time
                           discards, sweep clamps.
 gg_bm       one           Cell banks, op scheduler, free list, cell links, read counts,
@@ -47,8 +49,8 @@ gg_qm       one           Descriptors, egress admission and replication, class q
                           shaped-queue heads and their minimum trees.
 gg_txsel    one per port  Strict priority, credit-based shaper and time-aware gate,
                           judged at the frame's projected start.
-gg_tx       one per port  Cell reads, 256-to-64-bit unpacking, VLAN edit, egress
-                          timestamp.
+gg_tx       one per port  Cell reads, 256-to-64-bit unpacking, VLAN and R-TAG edits,
+                          egress timestamp.
 gg_tb       one           Local time, gPTP-domain time, PTP timestamp FIFOs.
 gg_csr      one           AXI4-Lite slave, staged table commits, 64-bit counters,
                           interrupt.
@@ -94,6 +96,37 @@ instance, group, meter and stream gate, and pulls state older than a fixed
 horizon of 2^38 ns up to that horizon. The configuration bounds in the
 specification make this clamp invisible to every result.
 
+Frame replication and elimination
+---------------------------------
+
+A talker-side switch numbers each frame of a stream and sends copies over
+disjoint paths, and a listener-side switch passes the first copy of each number
+and drops the rest (IEEE 802.1CB). Replication is the multicast we already do,
+so the new parts are the numbering, the elimination and the R-TAG. gg_rx parses
+the tag and stores the frame as received. gg_frer sits in the ordered pipeline
+between the stream gate and the meter, so the meter sees one frame per number
+and is set for the compound stream's own contract, and a duplicate never uses
+ATS bucket state. A frame that an earlier stage has already dropped passes
+through gg_frer without touching its state, so it can never eliminate its good
+twin.
+
+The recovery state is a read-modify-write loop like the ATS loop: one read
+stage, one update stage holding the loop, and forwarding from every item in
+flight, so the two copies of one number that arrive on two ports in adjacent
+frame slots are judged one after the other. The stream's FRER entry is read
+while the filter and gate work on the frame, so recovery costs three cycles.
+Timers count milliseconds from a tick that gg_tb derives from local time, so a
+frame's decision depends only on its t_eof and the model reproduces it. The
+ordered sweep resets functions whose timer ran out and runs the latent error
+tests, late enough that no frame in flight sees a difference.
+
+Frames of one stream must leave each port in arrival order, but the shaped queue
+is chosen by ingress port. A recovery function therefore names a shaped queue
+of its own for the frames it passes, and the descriptor keeps the real ingress
+port for admission accounting. gg_tx inserts, rewrites or strips the R-TAG per
+copy after the VLAN tag as edited, and only writes a tag when the frame has a
+number.
+
 Buffer
 ------
 
@@ -135,12 +168,13 @@ gg_rx: last beat to last write op and EOF record         4
 merge                                                    2
 gg_lkp                                                   6
 gg_psfp filter, gate and meter                           4
+gg_frer                                                  3
 gg_ats                                                   6
 gg_qm: admission, descriptor write, enqueue              5
 gg_txsel: select on an idle port                         2
 gg_qm: dequeue and descriptor read                       3
-gg_tx: read op, RAM, stagger, VLAN edit, output          8
-total (limit 48)                                         40
+gg_tx: read op, RAM, stagger, VLAN and tag edit, output  9
+total (limit 48)                                         44
 ======================================================  ======
 
 The worst frame rate is 86.3 Mpps (all ports, 64-byte frames), or one frame
