@@ -12,6 +12,7 @@ rtl/common/gg_gcl.sv
 -f rtl/rx/rx.f
 -f rtl/bm/bm.f
 -f rtl/psfp/psfp.f
+-f rtl/frer/frer.f
 -f rtl/lkp/lkp.f
 -f rtl/ats/ats.f
 -f rtl/qm/qm.f
