@@ -3,3 +3,4 @@ rtl/frer/gg_frer_update.sv
 rtl/frer/gg_frer_recov.sv
 rtl/frer/gg_frer_gen.sv
 rtl/frer/gg_frer.sv
+rtl/frer/gg_frer_chk.sv

@@ -1,0 +1,3 @@
+-f rtl/gg.f
+dv/unit/frer/frer_model.sv
+dv/unit/frer/tb_frer.sv
