@@ -56,27 +56,40 @@ Header parse
 ~~~~~~~~~~~~
 
 The fields come from fixed byte offsets of the frame, with the most significant
-byte first. Bytes 12 and 13 decide whether the frame is tagged (0x8100). Only
-one tag is parsed, and a second tag is seen as the EtherType 0x8100. The
-payload starts at byte 14, or at byte 18 for a tagged frame.
+byte first. Bytes 12 and 13 decide whether the frame is VLAN tagged (0x8100).
+An R-TAG (0xF1C1) is recognized at bytes 12 and 13 of an untagged frame or at
+bytes 16 and 17 of a tagged one. The two bytes behind the last recognized tag
+are the EtherType. Only one VLAN tag and one R-TAG are parsed, and anything
+else that follows them is seen as the EtherType (a second 0x8100, or 0xF1C1
+behind an R-TAG, for example). An R-TAG is never looked for in front of a VLAN
+tag, so bytes 12 to 17 holding an R-TAG and then 0x8100 give an untagged frame
+with an R-TAG and EtherType 0x8100.
 
-====================  ==========================  =========================
-Field                 Untagged                    Tagged
-====================  ==========================  =========================
-da                    bytes 0 to 5                bytes 0 to 5
-sa                    bytes 6 to 11               bytes 6 to 11
-vlan_tagged           0                           1
-pcp, dei, vid         0                           byte 14 bits 7:5, bit 4,
-                                                  then bits 3:0 and byte 15
-etype                 bytes 12, 13                bytes 16, 17
-ptp                   etype is 0x88F7             etype is 0x88F7
-ptp_msg_type          byte 14 bits 3:0            byte 18 bits 3:0
-ptp_seq_id            bytes 44, 45                bytes 48, 49
-====================  ==========================  =========================
+====================  ===============  ===============  ===============  ===============
+Field                 Plain            VLAN tag         R-TAG            VLAN tag, R-TAG
+====================  ===============  ===============  ===============  ===============
+da                    bytes 0 to 5     bytes 0 to 5     bytes 0 to 5     bytes 0 to 5
+sa                    bytes 6 to 11    bytes 6 to 11    bytes 6 to 11    bytes 6 to 11
+vlan_tagged           0                1                0                1
+pcp, dei, vid         0                byte 14 bits     0                byte 14 bits
+                                       7:5, bit 4,                       7:5, bit 4,
+                                       then bits 3:0                     then bits 3:0
+                                       and byte 15                       and byte 15
+rtag                  0                0                1                1
+rtag_seq              0                0                bytes 16, 17     bytes 20, 21
+etype                 bytes 12, 13     bytes 16, 17     bytes 18, 19     bytes 22, 23
+ptp                   etype 0x88F7     etype 0x88F7     etype 0x88F7     etype 0x88F7
+ptp_msg_type          byte 14 bits     byte 18 bits     byte 20 bits     byte 24 bits
+                      3:0              3:0              3:0              3:0
+ptp_seq_id            bytes 44, 45     bytes 48, 49     bytes 50, 51     bytes 54, 55
+====================  ===============  ===============  ===============  ===============
 
+The payload starts at byte 14, 18, 20 or 24 in the four columns. The reserved
+bytes of the R-TAG are ignored. A PTP event frame behind an R-TAG is still
+timestamped, because ``ptp`` follows the EtherType behind the tag.
 ``ptp_msg_type`` and ``ptp_seq_id`` are zero when ``ptp`` is 0. A field whose
 bytes lie past the end of the frame is undefined, and so is the whole header of
-a runt.
+a runt. The frame is stored as received, with its tags.
 
 On the host port (the last port) the record also carries ``s_tdest`` of the
 first beat, bit 4 as ``direct`` and bits 3:0 as ``direct_port``. Every other
@@ -127,7 +140,8 @@ Reason               Condition
 ===================  ===========================================================
 DROP_RX_ERROR        ``s_tuser`` high on the last beat
 DROP_RX_OVERSIZE     length above ``max_frame_len``
-DROP_RX_RUNT         length below 14 bytes, or below 18 bytes when tagged
+DROP_RX_RUNT         length below the header: 14 bytes, plus 4 with a VLAN tag
+                     and 6 with an R-TAG (14, 18, 20 or 24 bytes)
 DROP_RX_NOBUF        a cell start found no spare cell
 ===================  ===========================================================
 

@@ -50,7 +50,7 @@ module gg_rx
   localparam int BEAT_IDX_W = LEN_W - 3;
   localparam int TAG_W = 5;
   localparam int LANE_W = $clog2(BEATS_PER_WORD);
-  localparam int HDR_TAGGED_BYTES = HDR_MIN_BYTES + 4;
+  localparam int VLAN_TAG_BYTES = 4;
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -343,10 +343,12 @@ module gg_rx
   gg_hdr_t hdr_q;
   gg_hdr_t hdr_new;
   logic [ETYPE_W-1:0] tpid;
+  logic [ETYPE_W-1:0] inner_type;
 
   always_comb begin
     hdr_new = in_frame_q ? hdr_q : '0;
     tpid = {beat_byte(s_tdata, 4), beat_byte(s_tdata, 5)};
+    inner_type = {beat_byte(s_tdata, 0), beat_byte(s_tdata, 1)};
     case (beat_idx)
       BEAT_IDX_W'(0): begin
         hdr_new.da = {
@@ -368,26 +370,46 @@ module gg_rx
           hdr_new.pcp = beat_byte(s_tdata, 6) [7:5];
           hdr_new.dei = beat_byte(s_tdata, 6) [4];
           hdr_new.vid = {beat_byte(s_tdata, 6) [3:0], beat_byte(s_tdata, 7)};
+        end else if (tpid == ETYPE_RTAG) begin
+          hdr_new.rtag = 1'b1;
         end else begin
           hdr_new.etype = tpid;
           hdr_new.ptp_msg_type = beat_byte(s_tdata, 6) [3:0];
         end
       end
       BEAT_IDX_W'(2): begin
-        if (hdr_new.vlan_tagged) begin
-          hdr_new.etype = {beat_byte(s_tdata, 0), beat_byte(s_tdata, 1)};
+        if (hdr_new.vlan_tagged && inner_type == ETYPE_RTAG) begin
+          hdr_new.rtag = 1'b1;
+          hdr_new.rtag_seq = {beat_byte(s_tdata, 4), beat_byte(s_tdata, 5)};
+          hdr_new.etype = {beat_byte(s_tdata, 6), beat_byte(s_tdata, 7)};
+        end else if (hdr_new.vlan_tagged) begin
+          hdr_new.etype = inner_type;
           hdr_new.ptp_msg_type = beat_byte(s_tdata, 2) [3:0];
+        end else if (hdr_new.rtag) begin
+          hdr_new.rtag_seq = inner_type;
+          hdr_new.etype = {beat_byte(s_tdata, 2), beat_byte(s_tdata, 3)};
+          hdr_new.ptp_msg_type = beat_byte(s_tdata, 4) [3:0];
+        end
+      end
+      BEAT_IDX_W'(3): begin
+        if (hdr_new.vlan_tagged && hdr_new.rtag) begin
+          hdr_new.ptp_msg_type = beat_byte(s_tdata, 0) [3:0];
         end
       end
       BEAT_IDX_W'(5): begin
-        if (!hdr_new.vlan_tagged) begin
+        if (!hdr_new.vlan_tagged && !hdr_new.rtag) begin
           hdr_new.ptp_seq_id = {beat_byte(s_tdata, 4), beat_byte(s_tdata, 5)};
         end
       end
       BEAT_IDX_W'(6): begin
-        if (hdr_new.vlan_tagged) begin
-          hdr_new.ptp_seq_id = {beat_byte(s_tdata, 0), beat_byte(s_tdata, 1)};
-        end
+        case ({
+          hdr_new.vlan_tagged, hdr_new.rtag
+        })
+          2'b10:   hdr_new.ptp_seq_id = {beat_byte(s_tdata, 0), beat_byte(s_tdata, 1)};
+          2'b01:   hdr_new.ptp_seq_id = {beat_byte(s_tdata, 2), beat_byte(s_tdata, 3)};
+          2'b11:   hdr_new.ptp_seq_id = {beat_byte(s_tdata, 6), beat_byte(s_tdata, 7)};
+          default: ;
+        endcase
       end
       default: ;
     endcase
@@ -424,6 +446,7 @@ module gg_rx
   gg_eof_t eof_new;
   eof_entry_t eof_head;
   logic runt;
+  logic [LEN_W:0] hdr_bytes;
   logic eofq_empty;
   logic eofq_full;
   logic eofq_pop;
@@ -431,7 +454,10 @@ module gg_rx
   logic eof_release;
   logic [TAG_W-1:0] tag_lag;
 
-  assign runt = byte_total < (LEN_W + 1)'(hdr_new.vlan_tagged ? HDR_TAGGED_BYTES : HDR_MIN_BYTES);
+  assign hdr_bytes = (LEN_W + 1)'(HDR_MIN_BYTES) +
+      (hdr_new.vlan_tagged ? (LEN_W + 1)'(VLAN_TAG_BYTES) : '0) +
+      (hdr_new.rtag ? (LEN_W + 1)'(RTAG_BYTES) : '0);
+  assign runt = byte_total < hdr_bytes;
 
   always_comb begin
     eof_new = '0;
