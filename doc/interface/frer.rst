@@ -111,7 +111,7 @@ Millisecond count
 The reset timer and the latent periods count milliseconds of local time. gg_tb
 keeps a 32-bit count ``tb_ms_count`` and the local time ``tb_ms_time`` of its
 last tick. Both are zero after reset, and whenever local time reaches
-``tb_ms_time`` + 1 ms (10^6 ns, 0x00F4_2400_0000 units) the count advances by
+``tb_ms_time`` + 1 ms (10^6 ns, 0x0F_4240_0000 units) the count advances by
 one and ``tb_ms_time`` by 1 ms, modulo 2^40. Ignoring the wrap of local time,
 the count in force at local time t is floor(t / 1 ms), measured from the end of
 reset. A trim of TIME_INCR changes the length of a millisecond in cycles like

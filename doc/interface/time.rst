@@ -18,6 +18,8 @@ tb_now           40     Local time, unsigned, 24 integer and 16 fraction bits of
                         Wraps every 2^24 ns (16.78 ms).
 tb_epoch         8      Count of tb_now wraps, modulo 256
 gg_etime_t       48     {tb_epoch, tb_now}
+tb_ms_count      32     Milliseconds of local time since the end of reset, modulo 2^32
+tb_ms_time       40     Local time of the last millisecond tick, same format as tb_now
 tb_ptp_now       80     gPTP time, 64 integer and 16 fraction bits of ns
 TIME_INCR        32     Unsigned, 8 integer and 24 fraction bits of ns per cycle
 PTP_INCR         32     Same format as TIME_INCR
@@ -53,6 +55,22 @@ For example, with the reset increment tb_now reads 0x00_0000_0000 in cycle 0,
 0x00_0003_2000 in cycle 1 and 0x00_0006_4000 in cycle 2. Local time is never
 stepped, because the bucket and eligibility state of the shapers and meters is
 held in it.
+
+Millisecond count
+~~~~~~~~~~~~~~~~~
+
+The recovery functions of frame replication and elimination count their
+timeouts and periods in milliseconds, so gg_tb also keeps ``tb_ms_count`` and
+``tb_ms_time``. The rule that advances them, and how a frame's millisecond
+count is formed from them, are given in the replication and elimination
+section (Millisecond count). Both are zero in cycle 0. The tick is judged on
+tb_now of cycle k, with the same modulo 2^40 compare as every other local time,
+and both outputs show it from cycle k + 1. An increment is far below 1 ms, so
+there is at most one tick per cycle.
+
+For example, with the reset increment of 3.125 ns, tb_now first reaches 1 ms
+(0x0F_4240_0000) in cycle 320,000, and ``tb_ms_count`` reads 1 with
+``tb_ms_time`` = 0x0F_4240_0000 from cycle 320,001.
 
 gPTP time
 ~~~~~~~~~

@@ -33,7 +33,9 @@ module gg_tb
 
     output gg_time_t                   tb_now,
     output logic         [EPOCH_W-1:0] tb_epoch,
-    output gg_ptp_time_t               tb_ptp_now
+    output gg_ptp_time_t               tb_ptp_now,
+    output logic         [   MS_W-1:0] tb_ms_count,
+    output gg_time_t                   tb_ms_time
 );
 
   localparam int EXTRA_FRAC_W = 8;
@@ -63,8 +65,31 @@ module gg_tb
     end
   end
 
-  assign tb_now = now_acc_q[NOW_ACC_W-1:EXTRA_FRAC_W];
+  assign tb_now   = now_acc_q[NOW_ACC_W-1:EXTRA_FRAC_W];
   assign tb_epoch = epoch_q;
+
+  // Millisecond tick
+  logic     [MS_W-1:0] ms_count_q;
+  gg_time_t            ms_time_q;
+  gg_time_t            ms_next_q;
+  logic                ms_tick;
+
+  assign ms_tick = !gg_time_after(ms_next_q, tb_now);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ms_count_q <= '0;
+      ms_time_q  <= '0;
+      ms_next_q  <= MS_TIME;
+    end else if (ms_tick) begin
+      ms_count_q <= ms_count_q + 1'b1;
+      ms_time_q  <= ms_next_q;
+      ms_next_q  <= ms_next_q + MS_TIME;
+    end
+  end
+
+  assign tb_ms_count = ms_count_q;
+  assign tb_ms_time = ms_time_q;
 
   // gPTP time
   assign ptp_step_term = csr_tb_ptp_step_valid ? {csr_tb_ptp_step, EXTRA_FRAC_W'(0)} : '0;
