@@ -1,7 +1,8 @@
 // Merge, stream filters, stream gates and flow meters of the ingress path.
 // The merge issues frames, commits and sweep ops in EOF order to the lookup,
-// and the items come back to the filter, gate and meter stages, which leave
-// them on the way to the shaper five cycles later.
+// and the items come back to the filter and gate stages. From there they go
+// out to gg_frer and return FRER_LAT cycles later to the meter, which leaves
+// them on the way to the shaper eight cycles after they came in.
 module gg_psfp
   import gg_pkg::*;
   import gg_psfp_pkg::*;
@@ -36,12 +37,16 @@ module gg_psfp
     output gg_item_t psfp_ats_item,
     input  logic     qm_psfp_credit,
 
+    output psfp_stage_t psfp_frer_stage,
+    input  psfp_stage_t frer_psfp_stage,
+
     output gg_rsp_t psfp_csr_rsp
 );
 
   localparam int IDX_W = $clog2(NUM_INST);
   localparam int INIT_W = $clog2(INIT_MIN_CYCLES + 1);
   localparam int SWEEP_COUNT = (NUM_INST > NUM_SGATES) ? NUM_INST : NUM_SGATES;
+  localparam int METER_CFG_W = $bits(psfp_meter_cfg_t);
 
   logic [INIT_W-1:0] init_count_q;
   logic init_busy;
@@ -61,6 +66,20 @@ module gg_psfp
   logic [CMD_DATA_W-1:0] meter_rsp_s2;
   logic read_s1;
   logic read_s2_q;
+  logic meter_read_s1;
+  logic meter_read_s2_q;
+
+  // Meter inputs behind gg_frer
+  typedef struct packed {
+    gg_item_t item;
+    logic rd;
+    gg_inst_t id;
+  } meter_rd_t;
+
+  meter_rd_t meter_rd_new;
+  meter_rd_t [FRER_LAT-1:0] meter_rd_q;
+  gg_item_t meter_item_s1;
+  psfp_stage_t meter_stage_s2;
 
   // RAM clearing after reset
   assign init_busy = !init_done_q;
@@ -134,6 +153,40 @@ module gg_psfp
     assign gate_rsp_s2 = '0;
   end
 
+  // Replication and elimination sit between the gate and the meter. We
+  // delay the meter's RAM read by the same FRER_LAT cycles, so its stages,
+  // and the bypass between frames of one meter, see the same spacing as
+  // before. Only the fields the meter reads are kept.
+  assign psfp_frer_stage = stage_s2;
+
+  always_comb begin
+    meter_rd_new = '0;
+    meter_rd_new.item.kind = item_s1.kind;
+    meter_rd_new.item.cmd.op = item_s1.cmd.op;
+    meter_rd_new.item.cmd.table_id = item_s1.cmd.table_id;
+    meter_rd_new.item.cmd.index = item_s1.cmd.index;
+    meter_rd_new.item.cmd.data[METER_CFG_W-1:0] = item_s1.cmd.data[METER_CFG_W-1:0];
+    meter_rd_new.item.sweep_index = item_s1.sweep_index;
+    meter_rd_new.rd = meter_rd_s1;
+    meter_rd_new.id = meter_id_s1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meter_rd_q <= '0;
+    end else begin
+      meter_rd_q <= {meter_rd_q[FRER_LAT-2:0], meter_rd_new};
+    end
+  end
+
+  assign meter_item_s1 = meter_rd_q[FRER_LAT-1].item;
+
+  // A frame that gg_frer has dropped is not metered
+  always_comb begin
+    meter_stage_s2 = frer_psfp_stage;
+    meter_stage_s2.metered = frer_psfp_stage.metered && frer_psfp_stage.item.eof.drop == DROP_NONE;
+  end
+
   gg_psfp_meter #(
       .NUM_INST(NUM_INST)
   ) u_meter (
@@ -141,27 +194,33 @@ module gg_psfp
       .rst_n        (rst_n),
       .init_busy    (init_busy),
       .init_index   (IDX_W'(init_count_q)),
-      .item_s1      (item_s1),
-      .meter_rd_s1  (meter_rd_s1),
-      .meter_id_s1  (meter_id_s1),
-      .stage_s2     (stage_s2),
+      .item_s1      (meter_item_s1),
+      .meter_rd_s1  (meter_rd_q[FRER_LAT-1].rd),
+      .meter_id_s1  (meter_rd_q[FRER_LAT-1].id),
+      .stage_s2     (meter_stage_s2),
       .meter_rsp_s2 (meter_rsp_s2),
       .psfp_ats_item(psfp_ats_item)
   );
 
   // Read-back. Every read of our tables is answered, with zero data for an
-  // index past the table or for gate tables that are not built.
+  // index past the table or for gate tables that are not built. Meter reads
+  // are answered FRER_LAT cycles after the others.
   assign read_s1 = item_s1.kind == ITEM_CMD && item_s1.cmd.op == CMD_READ &&
-      item_s1.cmd.table_id inside {TBL_FILTER, TBL_SGATE, TBL_SGATE_GCL, TBL_METER};
+      item_s1.cmd.table_id inside {TBL_FILTER, TBL_SGATE, TBL_SGATE_GCL};
+  assign meter_read_s1 = meter_item_s1.kind == ITEM_CMD && meter_item_s1.cmd.op == CMD_READ &&
+      meter_item_s1.cmd.table_id == TBL_METER;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_s2_q <= 1'b0;
+      meter_read_s2_q <= 1'b0;
       psfp_csr_rsp <= '0;
     end else begin
       read_s2_q <= read_s1;
-      psfp_csr_rsp.valid <= read_s2_q;
-      psfp_csr_rsp.data <= read_s2_q ? filter_rsp_s2 | gate_rsp_s2 | meter_rsp_s2 : '0;
+      meter_read_s2_q <= meter_read_s1;
+      psfp_csr_rsp.valid <= read_s2_q || meter_read_s2_q;
+      psfp_csr_rsp.data <= (read_s2_q ? filter_rsp_s2 | gate_rsp_s2 : '0) |
+          (meter_read_s2_q ? meter_rsp_s2 : '0);
     end
   end
 

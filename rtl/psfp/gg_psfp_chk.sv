@@ -39,7 +39,7 @@ module gg_psfp_chk
     input logic [10:0] meter_s5
 );
 
-  localparam int LATENCY = 5;
+  localparam int LATENCY = 5 + FRER_LAT;
   localparam int SWEEP_GAP_MAX = 8;
 
   logic [3:0] sweep_gap_q;
