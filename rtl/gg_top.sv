@@ -7,7 +7,8 @@ module gg_top
     parameter int NUM_CELLS = 4096,
     parameter bit EN_SGATE = 1'b1,
     parameter bit EN_CBS = 1'b1,
-    parameter bit EN_TAS = 1'b1
+    parameter bit EN_TAS = 1'b1,
+    parameter bit EN_FRER = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,7 +55,7 @@ module gg_top
     output logic irq
 );
 
-  localparam int NUM_RSP = 5 + 2 * NUM_PORTS;
+  localparam int NUM_RSP = 6 + 2 * NUM_PORTS;
 
   logic rst_n_sync;
 
@@ -62,6 +63,8 @@ module gg_top
   gg_time_t tb_now;
   logic [EPOCH_W-1:0] tb_epoch;
   gg_ptp_time_t tb_ptp_now;
+  logic [MS_W-1:0] tb_ms_count;
+  gg_time_t tb_ms_time;
   gg_cfg_t csr_cfg;
   logic csr_tb_ptp_step_valid;
   logic signed [PTP_TIME_W-1:0] csr_tb_ptp_step;
@@ -91,6 +94,7 @@ module gg_top
   logic bm_init_done;
   logic qm_init_done;
   logic csr_init_done;
+  logic frer_init_done;
   logic init_done;
 
   // Receive to buffer and merge
@@ -113,6 +117,8 @@ module gg_top
   gg_item_t psfp_lkp_item;
   gg_item_t lkp_psfp_item;
   gg_item_t psfp_ats_item;
+  gg_psfp_pkg::psfp_stage_t psfp_frer_stage;
+  gg_psfp_pkg::psfp_stage_t frer_psfp_stage;
   gg_item_t ats_qm_item;
   logic qm_psfp_credit;
   logic lkp_csr_learn_fail;
@@ -161,6 +167,9 @@ module gg_top
   gg_len_t [NUM_PORTS-1:0] tx_csr_evt_len;
   logic [NUM_PORTS-1:0] tx_csr_drop_valid;
   gg_len_t [NUM_PORTS-1:0] tx_csr_drop_len;
+  logic frer_csr_evt_valid;
+  gg_frer_evt_t frer_csr_evt;
+  logic frer_csr_latent;
 
   // Reset synchronizer
   gg_rst_sync u_rst_sync (
@@ -171,7 +180,7 @@ module gg_top
 
   // Initialization done
   assign init_done = lkp_init_done & psfp_init_done & ats_init_done & bm_init_done &
-      qm_init_done & csr_init_done;
+      qm_init_done & csr_init_done & frer_init_done;
 
   // Time base
   gg_tb #(
@@ -197,7 +206,9 @@ module gg_top
       .tb_csr_ts_overflow  (tb_csr_ts_overflow),
       .tb_now              (tb_now),
       .tb_epoch            (tb_epoch),
-      .tb_ptp_now          (tb_ptp_now)
+      .tb_ptp_now          (tb_ptp_now),
+      .tb_ms_count         (tb_ms_count),
+      .tb_ms_time          (tb_ms_time)
   );
 
   // Registers, commits and counters
@@ -328,8 +339,28 @@ module gg_top
       .lkp_psfp_item     (lkp_psfp_item),
       .psfp_ats_item     (psfp_ats_item),
       .qm_psfp_credit    (qm_psfp_credit),
+      .psfp_frer_stage   (psfp_frer_stage),
+      .frer_psfp_stage   (frer_psfp_stage),
       .psfp_csr_rsp      (unit_csr_rsp[0])
   );
+
+  // Stage record delay in place of replication and elimination
+  gg_psfp_pkg::psfp_stage_t [FRER_LAT-1:0] frer_delay_q;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      frer_delay_q <= '0;
+    end else begin
+      frer_delay_q <= {frer_delay_q[FRER_LAT-2:0], psfp_frer_stage};
+    end
+  end
+
+  assign frer_psfp_stage = frer_delay_q[FRER_LAT-1];
+  assign frer_init_done = 1'b1;
+  assign frer_csr_evt_valid = 1'b0;
+  assign frer_csr_evt = '0;
+  assign frer_csr_latent = 1'b0;
+  assign unit_csr_rsp[5+2*NUM_PORTS] = '0;
 
   // Stream identification, forwarding and learning
   gg_lkp #(
