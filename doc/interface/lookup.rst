@@ -103,8 +103,9 @@ Learning
 
 A frame learns when all of the following hold: it arrived with DROP_NONE, its
 port has learning enabled, the SA is unicast (bit 0 of the first octet clear),
-the frame is not a direct frame, and it was not dropped by ingress filtering.
-Frames that end with DROP_NO_DEST still learn. The SA is looked up with the
+the frame is not a direct frame, it was not dropped by ingress filtering, and
+the stream entry it was identified by (if any) has no_learn clear. Frames that
+end with DROP_NO_DEST still learn. The SA is looked up with the
 classified VID in the set given by the FDB hash.
 
 =============================================  ===========================================
@@ -118,6 +119,17 @@ Not found, the set has an invalid way          The lowest invalid way gets a lea
                                                entry with the hit bit set
 Not found, all four ways valid                 ``lkp_csr_learn_fail`` pulses
 =============================================  ===========================================
+
+A frame that does not learn leaves the FDB exactly as it was. It makes no
+entry, moves no station and does not set the hit bit of its SA's entry. Its
+DA lookup and destination mask are the same as for a frame that learns.
+
+The no_learn flag is meant for the member streams of a compound stream (see
+Frame replication and elimination). Their frames carry one SA on two or more
+ingress ports, so learning from them would move the SA from port to port. The
+flag belongs to the entry that identified the frame, so a hashed hit uses the
+flag of the matching way and a ternary hit that of the matching ternary entry.
+A frame that matches no stream entry learns as usual.
 
 A learn is seen by the very next item. For example, frame A from port 2 with
 SA 02-00-00-00-10-01 arrives in cycle T, and frame B from port 5 with that
@@ -182,6 +194,7 @@ Bits        Field        Meaning
 62:60       pcp          Priority
 63          valid        Entry in use
 74:64       handle       Stream handle
+75          no_learn     Frames identified by this entry never learn
 175:128     da_mask      Ternary only. DA bits that must match
 187:176     vid_mask     Ternary only. VID bits that must match
 190:188     pcp_mask     Ternary only. Priority bits that must match
@@ -258,9 +271,9 @@ Implementation
 RAM                         Words × bits                       Kind
 ==========================  =================================  =============
 FDB sets, two copies        2 × 2,048 × 316                    1R1W
-Stream ways                 4 × 256 × 75                       1R1W
+Stream ways                 4 × 256 × 76                       1R1W
 VLAN entries                4,096 × 32                         1R1W
-Ternary entries             32 × 138                           flops
+Ternary entries             32 × 139                           flops
 Port entries                NUM_PORTS × 17                     flops
 ==========================  =================================  =============
 

@@ -195,6 +195,7 @@ module gg_lkp
   end
 
   // Stream identification
+  logic stream_no_learn_s4;
   logic stream_hit_s5;
   gg_inst_t stream_handle_s5;
   gg_rsp_t stream_rsp_s5;
@@ -211,6 +212,7 @@ module gg_lkp
       .cmd_s2      (item_s2.cmd),
       .key_s2      (stream_key_s2),
       .set_s2      (stream_set_s2),
+      .no_learn_s4 (stream_no_learn_s4),
       .hit_s5      (stream_hit_s5),
       .handle_s5   (stream_handle_s5),
       .rsp_s5      (stream_rsp_s5)
@@ -307,6 +309,7 @@ module gg_lkp
       .sa_set_s2    (sa_set_s2),
       .learn_s2     (learn_s2 && !direct_s2),
       .filtered_s4  (filtered_s4),
+      .no_learn_s4  (stream_no_learn_s4),
       .da_hit_s5    (da_hit_s5),
       .da_mask_s5   (da_mask_s5),
       .learn_fail_s5(learn_fail_s5),

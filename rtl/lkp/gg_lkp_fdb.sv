@@ -27,6 +27,7 @@ module gg_lkp_fdb
     input  logic      [FDB_SET_W-1:0] sa_set_s2,
     input  logic                      learn_s2,
     input  logic                      filtered_s4,
+    input  logic                      no_learn_s4,
     output logic                      da_hit_s5,
     output gg_pmask_t                 da_mask_s5,
     output logic                      learn_fail_s5,
@@ -335,7 +336,7 @@ module gg_lkp_fdb
       OP_FRAME: begin
         write_set_s4 = set_b_s4;
         write_row_s4 = row_b_s4;
-        if (learn_s4 && !filtered_s4) begin
+        if (learn_s4 && !filtered_s4 && !no_learn_s4) begin
           if (sa_hit_s4) begin
             if (!sa_static_s4 && (!sa_fresh_s4 || sa_dest_s4 != gg_pmask_t'(in_port_s4))) begin
               write_en_s4 = 1'b1;

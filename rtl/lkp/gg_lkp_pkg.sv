@@ -21,6 +21,7 @@ package gg_lkp_pkg;
   typedef struct packed {
     logic valid;
     stream_key_t key;
+    logic no_learn;
     gg_inst_t handle;
   } stream_entry_t;
 
@@ -28,6 +29,7 @@ package gg_lkp_pkg;
     logic valid;
     stream_key_t value;
     stream_key_t mask;
+    logic no_learn;
     gg_inst_t handle;
   } tcam_entry_t;
 
@@ -60,6 +62,7 @@ package gg_lkp_pkg;
   localparam int CMD_VID_LSB = 48;
   localparam int CMD_VALID_BIT = 63;
   localparam int CMD_HANDLE_LSB = 64;
+  localparam int CMD_NO_LEARN_BIT = 75;
   localparam int CMD_MASK_LSB = 128;
   localparam int CMD_FDB_VALID_BIT = 60;
   localparam int CMD_FDB_STATIC_BIT = 61;

@@ -17,6 +17,7 @@ module gg_lkp_stream
     input  gg_cmd_t                        cmd_s2,
     input  stream_key_t                    key_s2,
     input  logic        [STREAM_SET_W-1:0] set_s2,
+    output logic                           no_learn_s4,
     output logic                           hit_s5,
     output gg_inst_t                       handle_s5,
     output gg_rsp_t                        rsp_s5
@@ -29,6 +30,7 @@ module gg_lkp_stream
     stream_entry_t entry;
     entry.valid = data[CMD_VALID_BIT];
     entry.key = data[KEY_W-1:0];
+    entry.no_learn = data[CMD_NO_LEARN_BIT];
     entry.handle = data[CMD_HANDLE_LSB+:INST_W];
     return entry;
   endfunction
@@ -99,9 +101,10 @@ module gg_lkp_stream
       end else if (init_busy) begin
         tcam_q[e] <= '0;
       end else if (tcam_write_s2 && cmd_s2.index[TCAM_W-1:0] == TCAM_W'(e)) begin
-        tcam_q[e].valid  <= cmd_s2.data[CMD_VALID_BIT];
-        tcam_q[e].value  <= cmd_s2.data[KEY_W-1:0];
-        tcam_q[e].mask   <= cmd_s2.data[CMD_MASK_LSB+:KEY_W];
+        tcam_q[e].valid <= cmd_s2.data[CMD_VALID_BIT];
+        tcam_q[e].value <= cmd_s2.data[KEY_W-1:0];
+        tcam_q[e].mask <= cmd_s2.data[CMD_MASK_LSB+:KEY_W];
+        tcam_q[e].no_learn <= cmd_s2.data[CMD_NO_LEARN_BIT];
         tcam_q[e].handle <= cmd_s2.data[CMD_HANDLE_LSB+:INST_W];
       end
     end
@@ -119,16 +122,20 @@ module gg_lkp_stream
   // Lowest matching ternary entry
   logic tcam_hit_s3;
   gg_inst_t tcam_handle_s3;
+  logic tcam_no_learn_s3;
   logic tcam_hit_s4;
   gg_inst_t tcam_handle_s4;
+  logic tcam_no_learn_s4;
 
   always_comb begin
     tcam_hit_s3 = 1'b0;
     tcam_handle_s3 = '0;
+    tcam_no_learn_s3 = 1'b0;
     for (int e = STREAM_TCAM - 1; e >= 0; e--) begin
       if (tcam_match_s3[e]) begin
         tcam_hit_s3 = 1'b1;
         tcam_handle_s3 = tcam_q[e].handle;
+        tcam_no_learn_s3 = tcam_q[e].no_learn;
       end
     end
   end
@@ -136,6 +143,7 @@ module gg_lkp_stream
   always_ff @(posedge clk) begin
     tcam_hit_s4 <= tcam_hit_s3;
     tcam_handle_s4 <= tcam_handle_s3;
+    tcam_no_learn_s4 <= tcam_no_learn_s3;
   end
 
   // Key and read-back through the stages
@@ -176,16 +184,19 @@ module gg_lkp_stream
   // Stage 4: way compare, hashed hit first
   logic hash_hit_s4;
   gg_inst_t hash_handle_s4;
+  logic hash_no_learn_s4;
   stream_entry_t read_way_s4;
   gg_rsp_t rsp_s4;
 
   always_comb begin
     hash_hit_s4 = 1'b0;
     hash_handle_s4 = '0;
+    hash_no_learn_s4 = 1'b0;
     for (int w = STREAM_WAYS - 1; w >= 0; w--) begin
       if (way_s4[w].valid && way_s4[w].key == key_s4) begin
         hash_hit_s4 = 1'b1;
         hash_handle_s4 = way_s4[w].handle;
+        hash_no_learn_s4 = way_s4[w].no_learn;
       end
     end
 
@@ -197,6 +208,7 @@ module gg_lkp_stream
         rsp_s4.data[KEY_W-1:0] = read_way_s4.key;
         rsp_s4.data[CMD_VALID_BIT] = read_way_s4.valid;
         rsp_s4.data[CMD_HANDLE_LSB+:INST_W] = read_way_s4.handle;
+        rsp_s4.data[CMD_NO_LEARN_BIT] = read_way_s4.no_learn;
       end
     end else if (tcam_read_s4) begin
       rsp_s4.valid = 1'b1;
@@ -204,6 +216,7 @@ module gg_lkp_stream
         rsp_s4.data[KEY_W-1:0] = tcam_entry_s4.value;
         rsp_s4.data[CMD_VALID_BIT] = tcam_entry_s4.valid;
         rsp_s4.data[CMD_HANDLE_LSB+:INST_W] = tcam_entry_s4.handle;
+        rsp_s4.data[CMD_NO_LEARN_BIT] = tcam_entry_s4.no_learn;
         rsp_s4.data[CMD_MASK_LSB+:KEY_W] = tcam_entry_s4.mask;
       end
     end
@@ -216,6 +229,9 @@ module gg_lkp_stream
       rsp_s5 <= rsp_s4;
     end
   end
+
+  // The flag goes to the FDB, which makes its learning decision in stage 4
+  assign no_learn_s4 = hash_hit_s4 ? hash_no_learn_s4 : tcam_hit_s4 && tcam_no_learn_s4;
 
   always_ff @(posedge clk) begin
     hit_s5 <= hash_hit_s4 || tcam_hit_s4;

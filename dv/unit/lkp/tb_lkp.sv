@@ -58,6 +58,7 @@ module tb_lkp;
     bit valid;
     bit [62:0] key;
     bit [62:0] mask;
+    bit no_learn;
     bit [10:0] handle;
   } stream_t;
 
@@ -92,6 +93,7 @@ module tb_lkp;
   int learned;
   int moves;
   int fails;
+  int unlearned;
   int aged;
   int filtered;
   int stream_hits;
@@ -155,10 +157,12 @@ module tb_lkp;
           shash[idx].valid = cmd.data[63];
           shash[idx].key = cmd.data[62:0];
           shash[idx].handle = cmd.data[74:64];
+          shash[idx].no_learn = cmd.data[75];
         end else begin
           r.data[62:0] = shash[idx].key;
           r.data[63] = shash[idx].valid;
           r.data[74:64] = shash[idx].handle;
+          r.data[75] = shash[idx].no_learn;
         end
       end
       TBL_STREAM_TCAM:
@@ -167,11 +171,13 @@ module tb_lkp;
           tcam[idx].valid = cmd.data[63];
           tcam[idx].key = cmd.data[62:0];
           tcam[idx].handle = cmd.data[74:64];
+          tcam[idx].no_learn = cmd.data[75];
           tcam[idx].mask = cmd.data[190:128];
         end else begin
           r.data[62:0] = tcam[idx].key;
           r.data[63] = tcam[idx].valid;
           r.data[74:64] = tcam[idx].handle;
+          r.data[75] = tcam[idx].no_learn;
           r.data[190:128] = tcam[idx].mask;
         end
       end
@@ -255,6 +261,7 @@ module tb_lkp;
     bit [2:0] prio = h.vlan_tagged ? h.pcp : def_prio[port];
     bit [62:0] key = {prio, vid, h.da};
     bit shit = 0;
+    bit no_learn = 0;
     bit [10:0] handle = 0;
     bit [7:0] sset = stream_set(key);
     bit direct = it.eof.direct && port == HOST;
@@ -274,6 +281,7 @@ module tb_lkp;
       if (s.valid && s.key == key) begin
         shit = 1;
         handle = s.handle;
+        no_learn = s.no_learn;
       end
     end
     if (!shit) begin
@@ -281,6 +289,7 @@ module tb_lkp;
         if (tcam[e].valid && ((key ^ tcam[e].key) & tcam[e].mask) == 0) begin
           shit = 1;
           handle = tcam[e].handle;
+          no_learn = tcam[e].no_learn;
         end
       end
       if (shit) tcam_hits++;
@@ -294,7 +303,10 @@ module tb_lkp;
       end
     end
 
-    if (!direct && learn_en[port] && it.eof.drop == DROP_NONE && !h.sa[40] && !filt) begin
+    if (!direct && learn_en[port] && it.eof.drop == DROP_NONE && !h.sa[40] && !filt &&
+        no_learn) begin
+      unlearned++;
+    end else if (!direct && learn_en[port] && it.eof.drop == DROP_NONE && !h.sa[40] && !filt) begin
       int hw = -1;
       int fw = -1;
       for (int w = 3; w >= 0; w--) begin
@@ -465,11 +477,12 @@ module tb_lkp;
 
   function automatic bit [255:0] stream_data(bit [47:0] da, bit [11:0] vid, bit [2:0] pcp,
                                              bit valid, bit [10:0] handle,
-                                             bit [62:0] mask = '0);
+                                             bit [62:0] mask = '0, bit no_learn = 0);
     bit [255:0] d = '0;
     d[62:0] = {pcp, vid, da};
     d[63] = valid;
     d[74:64] = handle;
+    d[75] = no_learn;
     d[190:128] = mask;
     return d;
   endfunction
@@ -489,6 +502,7 @@ module tb_lkp;
     bit [47:0] b = 48'h0200_0000_2002;
     bit [47:0] c = 48'h0200_0000_3003;
     bit [47:0] s = 48'h0200_0000_5005;
+    bit [47:0] m = 48'h0200_0000_6006;
     bit [47:0] bcast = 48'hffff_ffff_ffff;
     bit [47:0] mcast = 48'h0100_5e00_0001;
 
@@ -567,6 +581,21 @@ module tb_lkp;
     push(cmd(CMD_READ, TBL_VLAN, 10));
     push(cmd(CMD_READ, TBL_PORT_IN, 3));
     push(cmd(CMD_READ, TBL_PORT_IN, NUM_PORTS));
+
+    // Member streams that must not learn: no new entry, no move, no refresh
+    push(cmd(CMD_WRITE, TBL_STREAM_HASH, 4 * int'(stream_set({3'd0, 12'd1, c})) + 1,
+             stream_data(c, 1, 0, 1, 11'd90, '0, 1)));
+    push_frame(frame(5, c, m));
+    push_frame(frame(6, c, a));
+    push_frame(frame(1, m, a));
+    push_frame(frame(2, a, c));
+    push(cmd(CMD_READ, TBL_STREAM_HASH, 4 * int'(stream_set({3'd0, 12'd1, c})) + 1));
+    push(cmd(CMD_WRITE, TBL_STREAM_TCAM, 7, stream_data(48'h0200_0000_6000, 0, 0, 1, 11'd91,
+                                                         {3'b0, 12'b0, 48'hffff_ffff_f000}, 1)));
+    push_frame(frame(7, 48'h0200_0000_6001, 48'h0200_0000_6106));
+    push_frame(frame(1, 48'h0200_0000_6106, c));
+    push(cmd(CMD_READ, TBL_STREAM_TCAM, 7));
+    push(cmd(CMD_READ, TBL_FDB, 4 * int'(fdb_set(a, 1))));
     for (int i = 0; i < 8; i++) push(nop());
   endtask
 
@@ -624,14 +653,16 @@ module tb_lkp;
         bit [2:0] pcp = 3'($urandom_range(0, 1));
         int index = 4 * int'(stream_set({pcp, vid, mac})) + $urandom_range(0, 3);
         push(cmd($urandom_range(0, 2) == 0 ? CMD_READ : CMD_WRITE, TBL_STREAM_HASH, index,
-                 stream_data(mac, vid, pcp, $urandom_range(0, 3) != 0, 11'($urandom))));
+                 stream_data(mac, vid, pcp, $urandom_range(0, 3) != 0, 11'($urandom), '0,
+                             $urandom_range(0, 3) == 0)));
       end else if (r < 87) begin
         bit [62:0] mask = {3'($urandom), 12'($urandom_range(0, 1) ? 12'hfff : 12'h0), 48'hffff_ff00_0000};
         push(cmd($urandom_range(0, 2) == 0 ? CMD_READ : CMD_WRITE, TBL_STREAM_TCAM,
                  $urandom_range(0, 33), stream_data(macs[$urandom_range(0, macs.size() - 1)],
                                                      $urandom_range(0, 1) ? 12'd7 : 12'd1,
                                                      3'($urandom), $urandom_range(0, 1),
-                                                     11'($urandom), mask)));
+                                                     11'($urandom), mask,
+                                                     $urandom_range(0, 3) == 0)));
       end else if (r < 91) begin
         int vid = $urandom_range(0, 1) ? 1 : 7;
         if ($urandom_range(0, 1)) push(cmd(CMD_READ, TBL_VLAN, vid));
@@ -787,6 +818,7 @@ module tb_lkp;
 
     $display("items %0d frames %0d unicast %0d floods %0d learned %0d moves %0d fails %0d",
              checks, frames, unicast, floods, learned, moves, fails);
+    $display("not learned for their stream %0d", unlearned);
     $display("filtered %0d stream hits %0d ternary hits %0d reads %0d aged %0d dependent %0d",
              filtered, stream_hits, tcam_hits, reads, aged, dependent);
     foreach (exp_item[c]) begin
@@ -796,11 +828,12 @@ module tb_lkp;
       end
     end
     if (do_directed && (dependent < 20 || fails == 0 || moves == 0 || filtered == 0 || tcam_hits == 0 ||
-                        stream_hits == 0 || unicast == 0)) begin
+                        stream_hits == 0 || unicast == 0 || unlearned < 4)) begin
       errors++;
       $error("directed scenario did not reach every case");
     end
-    if (do_random && (dependent == 0 || fails == 0 || moves == 0 || reads == 0)) begin
+    if (do_random && (dependent == 0 || fails == 0 || moves == 0 || reads == 0 ||
+                      unlearned == 0)) begin
       errors++;
       $error("random run did not reach every case");
     end
