@@ -14,7 +14,9 @@ A frame goes through four steps:
 1. It waits in the input queue (``QM_IN_CREDITS`` entries). When the queue is
    empty and the decode stage is free, the frame skips it.
 2. The decode stage looks up the egress class of every port, the shaped queue
-   and the epoch-extended E.
+   and the epoch-extended E. The shaped queue is ``TBL_SQ_MAP`` of the ingress
+   port and ``fwd.rx_prio``, or ``fwd.sq`` when ``fwd.sq_en`` is set (see
+   Shaped queue of a recovery function).
 3. The admission stage checks all destination ports at once and sends the
    frame either to the replicator or to the discard walker of gg_bm. The
    descriptor with the copy count is written in the next cycle.
@@ -174,6 +176,30 @@ goes into the queue, and heads are never extended again. A head that waits
 longer than 2^39 time units (8.39 ms) behind other traffic therefore keeps its
 place among the shaped queues for up to 2^47 units (2.1 s).
 
+The descriptor also carries the replication and elimination fields that gg_tx
+needs for the R-TAG edit of each copy:
+
+===============  =====================================================
+Field            Source
+===============  =====================================================
+frer_en          ``fwd.frer_en``
+rtag_stored      ``eof.hdr.rtag``, the stored frame carries an R-TAG
+seq_valid        ``fwd.seq_valid``
+seq              ``fwd.seq``
+encode_mask      ``fwd.encode_mask``
+===============  =====================================================
+
+Shaped queue of a recovery function
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame passed by a recovery function with sq_en set arrives with
+``fwd.sq_en`` = 1 and ``fwd.sq`` naming the function's shaped queue. gg_qm then
+uses ``fwd.sq`` in place of the ``TBL_SQ_MAP`` entry, on every egress port of
+the frame. The choice matters only for a copy whose class is an ATS class, as
+for every shaped queue. The descriptor and the admission counts keep the real
+ingress port. The rules that software must keep for these queues are given in
+the replication and elimination section (Queues and groups).
+
 Heads
 ~~~~~
 
@@ -189,10 +215,19 @@ lower queue index.
 Field            Meaning
 ===============  ====================================================================
 valid            The class has a head that can be dequeued.
-len              Frame length of the head.
+len              Head length L of the copy: the stored frame length, plus 6 when
+                 the copy gains an R-TAG (see below).
 elig             Extended E of the head.
 shaped_queue     Winning shaped queue (ATS classes). Zero for FIFO classes.
 ===============  ====================================================================
+
+A copy gains an R-TAG when its frame has ``fwd.frer_en`` and ``fwd.seq_valid``
+set, the stored frame has no R-TAG and the copy's port is in
+``fwd.encode_mask``. Only such a copy is queued with a length other than the
+stored one, so the selector's bound of L + 4 bytes covers every sent copy
+(transmit section, Frame time). For example, an untagged 100-byte frame that
+gains an R-TAG on port 2 and leaves port 2 tagged is queued there with
+L = 106 and sent with 110 bytes.
 
 A copy queued into an empty queue is seen in ``qm_txsel_head`` three cycles
 after its enqueue. The copies of one frame are enqueued one per cycle in
@@ -261,11 +296,11 @@ Storage
 =================  ==========================  =====================================
 Storage            Size                        Kind
 =================  ==========================  =====================================
-descriptors        NUM_CELLS x 130 bits        1R1W RAM
+descriptors        NUM_CELLS x 165 bits        1R1W RAM
 link words         2 * NUM_CELLS x 91 bits     1R1W RAM
 entry free list    2 * NUM_CELLS x             1R1W RAM, with a two-entry prefetch
                    log2(2 * NUM_CELLS) bits
-input queue        32 x 163 bits               flops
+input queue        32 x 203 bits               flops
 queue heads        38 per port, 107 bits each  flops (head record, valid, tail)
 =================  ==========================  =====================================
 

@@ -114,6 +114,8 @@ module gg_qm
   gg_class_t [NUM_PORTS-1:0] r_class_q;
   logic [SQ_W-1:0] r_sq_q;
   qm_rec_t r_rec_q;
+  logic [NUM_PORTS-1:0] r_grow_q;
+  qm_rec_t r_enq_rec;
   logic [NUM_PORTS-1:0] r_pick;
   logic [PORT_IDX_W-1:0] r_pick_index;
   gg_class_t r_pick_class;
@@ -177,6 +179,13 @@ module gg_qm
     in_frame.prio = ats_qm_item.fwd.prio;
     in_frame.color = ats_qm_item.fwd.color;
     in_frame.elig = ats_qm_item.fwd.elig;
+    in_frame.frer_en = ats_qm_item.fwd.frer_en;
+    in_frame.rtag_stored = ats_qm_item.eof.hdr.rtag;
+    in_frame.seq_valid = ats_qm_item.fwd.seq_valid;
+    in_frame.seq = ats_qm_item.fwd.seq;
+    in_frame.encode_mask = ats_qm_item.fwd.encode_mask;
+    in_frame.sq_en = ats_qm_item.fwd.sq_en;
+    in_frame.sq = ats_qm_item.fwd.sq;
   end
 
   // Input queue, bypassed when empty
@@ -223,13 +232,17 @@ module gg_qm
   assign inq_head = qm_frame_t'(inq_pop_data);
 
   // Shaped queue of the ingress port and received priority, selected by
-  // compare because the port field can pass NUM_PORTS
+  // compare because the port field can pass NUM_PORTS. A recovery function's
+  // own queue replaces the map's choice.
   always_comb begin
     s1_src_sq = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (s1_src.in_port == gg_port_t'(p)) begin
         s1_src_sq = cfg_sq_map[p*NUM_CLASSES+int'(s1_src.rx_prio)];
       end
+    end
+    if (s1_src.sq_en) begin
+      s1_src_sq = s1_src.sq;
     end
   end
 
@@ -293,7 +306,6 @@ module gg_qm
 
   // Descriptor
   always_comb begin
-    s1_desc = '0;
     s1_desc.tail_cell = s1_frame_q.tail_cell;
     s1_desc.cell_cnt = s1_frame_q.cell_cnt;
     s1_desc.len = s1_frame_q.len;
@@ -306,6 +318,11 @@ module gg_qm
     s1_desc.vlan_tagged = s1_frame_q.vlan_tagged;
     s1_desc.color = s1_frame_q.color;
     s1_desc.untag_mask = s1_frame_q.untag_mask;
+    s1_desc.frer_en = s1_frame_q.frer_en;
+    s1_desc.rtag_stored = s1_frame_q.rtag_stored;
+    s1_desc.seq_valid = s1_frame_q.seq_valid;
+    s1_desc.seq = s1_frame_q.seq;
+    s1_desc.encode_mask = s1_frame_q.encode_mask;
   end
 
   // Write the descriptor one cycle after admission. The copy count is the
@@ -416,6 +433,17 @@ module gg_qm
       r_rec_q.cell_index <= s1_frame_q.head_cell;
       r_rec_q.elig <= s1_elig_q;
       r_rec_q.len <= s1_frame_q.len;
+      r_grow_q <= (s1_frame_q.frer_en && s1_frame_q.seq_valid && !s1_frame_q.rtag_stored) ?
+          s1_frame_q.encode_mask[NUM_PORTS-1:0] : '0;
+    end
+  end
+
+  // A copy that gains an R-TAG is queued with its length plus the tag, so
+  // the selector's frame time and maximum SDU see the grown frame.
+  always_comb begin
+    r_enq_rec = r_rec_q;
+    if ((r_pick & r_grow_q) != '0) begin
+      r_enq_rec.len = r_rec_q.len + LEN_W'(RTAG_BYTES);
     end
   end
 
@@ -442,7 +470,7 @@ module gg_qm
       .enq_port          (gg_port_t'(r_pick_index)),
       .enq_qid           (qm_qid(r_pick_class, r_sq_q)),
       .enq_entry         (alloc_entry),
-      .enq_rec           (r_rec_q),
+      .enq_rec           (r_enq_rec),
       .txsel_qm_deq_valid(txsel_qm_deq_valid),
       .txsel_qm_deq      (txsel_qm_deq),
       .qm_txsel_head     (qm_txsel_head),

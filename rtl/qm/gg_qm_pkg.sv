@@ -55,6 +55,13 @@ package gg_qm_pkg;
     logic [PCP_W-1:0] prio;
     gg_color_e color;
     gg_time_t elig;
+    logic frer_en;
+    logic rtag_stored;
+    logic seq_valid;
+    logic [SEQ_W-1:0] seq;
+    gg_pmask_t encode_mask;
+    logic sq_en;
+    logic [SQ_W-1:0] sq;
   } qm_frame_t;
 
   // Queue of a class and shaped queue within one port
