@@ -133,6 +133,15 @@ module gg_tx
   logic setup_push;
   logic rx_tagged;
   logic out_tagged;
+  logic rtag_strip;
+  logic rtag_send;
+  logic rtag_out;
+  logic [2:0] skip_units;
+  logic [2:0] tag_units;
+  logic [3:0] edit_one;
+  logic [3:0] edit_two;
+  logic [3:0] short_one;
+  logic [3:0] short_two;
   gg_len_t out_len;
   gg_edit_t setup_edit;
   gg_tx_frame_t setup_frame;
@@ -146,22 +155,54 @@ module gg_tx
   assign rx_tagged = setup_q.desc.vlan_tagged;
   assign out_tagged = !setup_q.desc.untag_mask[PORT_ID];
 
+  // The R-TAG is edited only for frames with FRER. A stored tag is always
+  // removed and a fresh one sent where the copy carries a number, which
+  // covers both insert and rewrite.
+  assign rtag_strip = setup_q.desc.frer_en && setup_q.desc.rtag_stored;
+  assign rtag_send = setup_q.desc.frer_en && setup_q.desc.seq_valid &&
+      setup_q.desc.encode_mask[PORT_ID];
+  assign rtag_out = rtag_send || (!setup_q.desc.frer_en && setup_q.desc.rtag_stored);
+
   always_comb begin
     setup_edit.pcp = pcp_remap_q[setup_q.desc.prio*PCP_W+:PCP_W];
     setup_edit.yellow = setup_q.desc.color == COLOR_YELLOW;
     setup_edit.vid = setup_q.desc.vid;
-    out_len = setup_q.desc.len;
+    setup_edit.rtag_send = rtag_send;
+    setup_edit.seq = setup_q.desc.seq;
     if (out_tagged && rx_tagged) begin
       setup_edit.mode = EDIT_REWRITE;
     end else if (out_tagged) begin
       setup_edit.mode = EDIT_INSERT;
-      out_len = setup_q.desc.len + LEN_W'(4);
     end else if (rx_tagged) begin
       setup_edit.mode = EDIT_STRIP;
-      out_len = setup_q.desc.len - LEN_W'(4);
     end else begin
       setup_edit.mode = EDIT_NONE;
     end
+    setup_edit.skip = skip_units;
+    setup_edit.need_one = UNIT_CNT_W'(4'd4 + short_one);
+    setup_edit.need_two = UNIT_CNT_W'(4'd4 + short_two);
+  end
+
+  assign skip_units = (rx_tagged ? 3'd2 : 3'd0) + (rtag_strip ? 3'd3 : 3'd0);
+  assign tag_units = (out_tagged ? 3'd2 : 3'd0) + (rtag_send ? 3'd3 : 3'd0);
+  assign out_len = setup_q.desc.len + LEN_W'({tag_units, 1'b0}) - LEN_W'({skip_units, 1'b0});
+
+  // Units pushed by source beats 1 and 2 of a frame that is not short, and the
+  // units that must be queued when the first beat goes. With one source beat
+  // pushed that is 4 plus the worst shortfall of the next two pushes against
+  // the four units each output beat takes, and with two pushed the shortfall
+  // of the next push.
+  always_comb begin
+    edit_one = 4'd2 + 4'(tag_units) + ((skip_units < 3'd2) ? 4'(3'd2 - skip_units) : 4'd0);
+    edit_two = 4'd4 - ((skip_units > 3'd2) ? 4'(skip_units - 3'd2) : 4'd0);
+    short_one = '0;
+    if (edit_one < 4'd4) begin
+      short_one = 4'd4 - edit_one;
+    end
+    if (edit_one + edit_two < 4'd8 && 4'd8 - edit_one - edit_two > short_one) begin
+      short_one = 4'd8 - edit_one - edit_two;
+    end
+    short_two = 4'd4 - edit_two;
   end
 
   assign wire_bytes = ((out_len < LEN_W'(MIN_WIRE_BYTES)) ? (LEN_W + 1)'(MIN_WIRE_BYTES) :
@@ -173,7 +214,7 @@ module gg_tx
     setup_frame.len = setup_q.desc.len;
     setup_frame.out_len = out_len;
     setup_frame.last_keep = (out_len[2:0] == 3'd0) ? '1 : KEEP_W'((1 << out_len[2:0]) - 1);
-    setup_frame.out_tagged = out_tagged;
+    setup_frame.etype_pos = 5'd12 + (out_tagged ? 5'd4 : 5'd0) + (rtag_out ? 5'd6 : 5'd0);
     setup_frame.in_port = setup_q.desc.in_port;
     setup_frame.duration = TIME_W'(wire_bytes * txsel_tx_tpb);
   end
@@ -350,10 +391,9 @@ module gg_tx
   logic beat_valid;
   logic beat_ready;
   logic [BEAT_W-1:0] beat_data;
-  logic beat_first;
-  logic beat_edit;
+  logic [1:0] beat_index;
   logic beat_last;
-  logic beat_two_halves;
+  logic [2:0] beat_units;
   logic start_ok;
   logic start_release;
   logic out_first;
@@ -378,10 +418,9 @@ module gg_tx
       .beat_valid     (beat_valid),
       .beat_ready     (beat_ready),
       .beat_data      (beat_data),
-      .beat_first     (beat_first),
-      .beat_edit      (beat_edit),
+      .beat_index     (beat_index),
       .beat_last      (beat_last),
-      .beat_two_halves(beat_two_halves)
+      .beat_units     (beat_units)
   );
 
   gg_tx_vlan u_vlan (
@@ -390,10 +429,9 @@ module gg_tx
       .beat_valid     (beat_valid),
       .beat_ready     (beat_ready),
       .beat_data      (beat_data),
-      .beat_first     (beat_first),
-      .beat_edit      (beat_edit),
+      .beat_index     (beat_index),
       .beat_last      (beat_last),
-      .beat_two_halves(beat_two_halves),
+      .beat_units     (beat_units),
       .edit_valid     (!edit_empty),
       .edit           (edit_head),
       .edit_pop       (edit_pop),
@@ -533,27 +571,29 @@ module gg_tx
     end
   end
 
+  // The EtherType sits behind the sent tags, at byte 12, 16, 18 or 22. The
+  // messageType byte follows it and the sequenceId is 32 bytes further on.
+  logic [5:0] msg_pos;
+  logic [5:0] seq_pos;
+
+  assign msg_pos = 6'(frame_head.etype_pos) + 6'd2;
+  assign seq_pos = 6'(frame_head.etype_pos) + 6'd32;
+
   always_ff @(posedge clk) begin
     if (first_accept) begin
       ts_q <= tb_ptp_now;
     end
     if (accept) begin
-      if (frame_head.out_tagged) begin
-        if (out_beat_q == BEAT_IDX_W'(2)) begin
-          etype_q    <= {m_tdata[7:0], m_tdata[15:8]};
-          msg_type_q <= m_tdata[19:16];
-        end
-        if (out_beat_q == BEAT_IDX_W'(6)) begin
-          seq_id_q <= {m_tdata[7:0], m_tdata[15:8]};
-        end
-      end else begin
-        if (out_beat_q == BEAT_IDX_W'(1)) begin
-          etype_q    <= {m_tdata[39:32], m_tdata[47:40]};
-          msg_type_q <= m_tdata[51:48];
-        end
-        if (out_beat_q == BEAT_IDX_W'(5)) begin
-          seq_id_q <= {m_tdata[39:32], m_tdata[47:40]};
-        end
+      if (out_beat_q == BEAT_IDX_W'(frame_head.etype_pos[4:3])) begin
+        etype_q <= {
+          m_tdata[frame_head.etype_pos[2:0]*8+:8], m_tdata[(frame_head.etype_pos[2:0]+3'd1)*8+:8]
+        };
+      end
+      if (out_beat_q == BEAT_IDX_W'(msg_pos[5:3])) begin
+        msg_type_q <= m_tdata[msg_pos[2:0]*8+:4];
+      end
+      if (out_beat_q == BEAT_IDX_W'(seq_pos[5:3])) begin
+        seq_id_q <= {m_tdata[seq_pos[2:0]*8+:8], m_tdata[(seq_pos[2:0]+3'd1)*8+:8]};
       end
     end
   end

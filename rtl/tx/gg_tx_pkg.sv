@@ -9,9 +9,22 @@ package gg_tx_pkg;
     EDIT_REWRITE = 2'd3
   } gg_edit_e;
 
-  // Tag edit of one frame
+  // The tag edit works on 2-byte units
+  localparam int UNIT_W = 16;
+  localparam int UNITS_PER_BEAT = BEAT_W / UNIT_W;
+  localparam int UNIT_CNT_W = 4;
+
+  // Tag edit of one frame. The VLAN mode and the R-TAG flags give the units
+  // removed behind the SA (skip) and the units sent there (tags). The need
+  // counts are the units that must be queued before the first beat goes, with
+  // one or two source beats pushed, so that the frame runs without a gap.
   typedef struct packed {
     gg_edit_e mode;
+    logic rtag_send;
+    logic [SEQ_W-1:0] seq;
+    logic [2:0] skip;
+    logic [UNIT_CNT_W-1:0] need_one;
+    logic [UNIT_CNT_W-1:0] need_two;
     logic [PCP_W-1:0] pcp;
     logic yellow;
     logic [VID_W-1:0] vid;
@@ -24,7 +37,7 @@ package gg_tx_pkg;
     gg_len_t len;
     gg_len_t out_len;
     logic [KEEP_W-1:0] last_keep;
-    logic out_tagged;
+    logic [4:0] etype_pos;
     gg_port_t in_port;
     gg_time_t duration;
   } gg_tx_frame_t;

@@ -16,10 +16,9 @@ module gg_tx_unpack
     output logic              beat_valid,
     input  logic              beat_ready,
     output logic [BEAT_W-1:0] beat_data,
-    output logic              beat_first,
-    output logic              beat_edit,
+    output logic        [1:0] beat_index,
     output logic              beat_last,
-    output logic              beat_two_halves
+    output logic        [2:0] beat_units
 );
 
   localparam int BEAT_IDX_W = LEN_W - 3;
@@ -27,6 +26,7 @@ module gg_tx_unpack
   logic [BEAT_IDX_W-1:0] beat_idx_q;
   logic [BEAT_IDX_W-1:0] beat_total;
   logic [1:0] lane;
+  logic [2:0] last_bytes;
   logic src_last;
   logic src_valid;
   logic take;
@@ -34,6 +34,7 @@ module gg_tx_unpack
   assign beat_total = BEAT_IDX_W'((frame_len + LEN_W'(7)) >> 3);
   assign lane = beat_idx_q[1:0];
   assign src_last = beat_idx_q == beat_total - 1'b1;
+  assign last_bytes = frame_len[2:0];
   assign src_valid = word_valid && frame_valid;
   assign take = src_valid && (!beat_valid || beat_ready);
 
@@ -61,10 +62,9 @@ module gg_tx_unpack
   always_ff @(posedge clk) begin
     if (take) begin
       beat_data       <= word_data[lane*BEAT_W+:BEAT_W];
-      beat_first      <= beat_idx_q == '0;
-      beat_edit       <= beat_idx_q == BEAT_IDX_W'(1);
-      beat_last       <= src_last;
-      beat_two_halves <= !src_last || (frame_len[2:0] == 3'd0) || (frame_len[2:0] > 3'd4);
+      beat_index <= (beat_idx_q > BEAT_IDX_W'(3)) ? 2'd3 : beat_idx_q[1:0];
+      beat_last  <= src_last;
+      beat_units <= (!src_last || last_bytes == '0) ? 3'd4 : 3'((4'(last_bytes) + 4'd1) >> 1);
     end
   end
 
