@@ -1,4 +1,5 @@
 rtl/csr/gg_csr_axil.sv
+rtl/csr/gg_csr_cnt_set.sv
 rtl/csr/gg_csr_cnt.sv
 rtl/csr/gg_csr.sv
 rtl/csr/gg_csr_chk.sv

@@ -70,7 +70,11 @@ module gg_csr
     input logic       [NUM_PORTS-1:0] tx_csr_evt_valid,
     input gg_len_t    [NUM_PORTS-1:0] tx_csr_evt_len,
     input logic       [NUM_PORTS-1:0] tx_csr_drop_valid,
-    input gg_len_t    [NUM_PORTS-1:0] tx_csr_drop_len
+    input gg_len_t    [NUM_PORTS-1:0] tx_csr_drop_len,
+
+    input logic         frer_csr_evt_valid,
+    input gg_frer_evt_t frer_csr_evt,
+    input logic         frer_csr_latent
 );
 
   // Register offsets
@@ -100,11 +104,11 @@ module gg_csr
   localparam logic [CSR_ADDR_W-1:0] ADDR_TS_IN = 16'h0140;
   localparam logic [CSR_ADDR_W-1:0] ADDR_TS_OUT = 16'h0150;
 
-  localparam logic [CSR_DATA_W-1:0] ID_VALUE = 32'h4747_0100;
+  localparam logic [CSR_DATA_W-1:0] ID_VALUE = 32'h4747_0101;
   localparam logic [LEN_W-1:0] MAX_FRAME_LEN_RESET = LEN_W'(1518);
   localparam logic [INCR_W-1:0] INCR_RESET = 32'h0320_0000;
   localparam int STAGE_WORDS = CMD_DATA_W / CSR_DATA_W;
-  localparam int IRQ_W = 7;
+  localparam int IRQ_W = 8;
   localparam int IRQ_CMD_DONE = 0;
   localparam int IRQ_SNAP_DONE = 1;
   localparam int IRQ_TS_IN_AVAIL = 2;
@@ -112,6 +116,7 @@ module gg_csr
   localparam int IRQ_TS_IN_OVF = 4;
   localparam int IRQ_TS_OUT_OVF = 5;
   localparam int IRQ_LEARN_FAIL = 6;
+  localparam int IRQ_FRER_LATENT = 7;
   localparam int INIT_CYCLES = gg_init_cycles(NUM_CELLS);
   localparam int INIT_W = $clog2(INIT_CYCLES + 1);
 
@@ -295,6 +300,14 @@ module gg_csr
   localparam int PORT_GROUP_LSB = 0;
   localparam int PORT_GROUP_EN = 16;
   localparam int NUM_GROUPS = NUM_INST / 2;
+  localparam int FRER_RECOV_FUNC_LSB = 0;
+  localparam int FRER_RECOV_EN = 15;
+  localparam int FRER_GEN_FUNC_LSB = 16;
+  localparam int FRER_GEN_EN = 31;
+  localparam int FRER_HISTORY_LSB = 8;
+  localparam int FRER_HISTORY_W = 6;
+  localparam int FRER_HISTORY_MIN = 2;
+  localparam int FRER_HISTORY_MAX = 32;
 
   // Staging and table commands
   logic       [STAGE_WORDS-1:0][CSR_DATA_W-1:0] stage_q;
@@ -332,10 +345,12 @@ module gg_csr
       5'(TBL_STREAM_TCAM): index_ok = index < CMD_INDEX_W'(STREAM_TCAM);
       5'(TBL_FDB): index_ok = index < CMD_INDEX_W'(FDB_SETS * FDB_WAYS);
       5'(TBL_VLAN): index_ok = index < CMD_INDEX_W'(NUM_VLANS);
-      5'(TBL_FILTER), 5'(TBL_METER), 5'(TBL_ATS_INST): index_ok = index < CMD_INDEX_W'(NUM_INST);
+      5'(TBL_FILTER), 5'(TBL_METER), 5'(TBL_ATS_INST), 5'(TBL_FRER_STREAM):
+      index_ok = index < CMD_INDEX_W'(NUM_INST);
       5'(TBL_SGATE): index_ok = index < CMD_INDEX_W'(NUM_SGATES);
       5'(TBL_SGATE_GCL): index_ok = index < CMD_INDEX_W'(NUM_SGATES * SGATE_LIST);
-      5'(TBL_ATS_GROUP): index_ok = index < CMD_INDEX_W'(NUM_GROUPS);
+      5'(TBL_ATS_GROUP), 5'(TBL_FRER_GEN), 5'(TBL_FRER_RECOV):
+      index_ok = index < CMD_INDEX_W'(NUM_GROUPS);
       5'(TBL_PORT_IN), 5'(TBL_PORT_OUT), 5'(TBL_TAS), 5'(TBL_BM_ADMIT), 5'(TBL_QM_ADMIT):
       index_ok = index < CMD_INDEX_W'(NUM_PORTS);
       5'(TBL_ATS_PORT_GROUP), 5'(TBL_SQ_MAP), 5'(TBL_CBS), 5'(TBL_TAS_MAXSDU):
@@ -360,6 +375,15 @@ module gg_csr
       5'(TBL_ATS_INST): entry_ok = 32'(staged[ATS_INST_GROUP_LSB+:GROUP_W]) < NUM_GROUPS;
       5'(TBL_ATS_PORT_GROUP): begin
         entry_ok = !staged[PORT_GROUP_EN] || 32'(staged[PORT_GROUP_LSB+:GROUP_W]) < NUM_GROUPS;
+      end
+      5'(TBL_FRER_STREAM): begin
+        entry_ok = (!staged[FRER_RECOV_EN] ||
+                    32'(staged[FRER_RECOV_FUNC_LSB+:FRER_FUNC_W]) < NUM_GROUPS) &&
+            (!staged[FRER_GEN_EN] || 32'(staged[FRER_GEN_FUNC_LSB+:FRER_FUNC_W]) < NUM_GROUPS);
+      end
+      5'(TBL_FRER_RECOV): begin
+        entry_ok = 32'(staged[FRER_HISTORY_LSB+:FRER_HISTORY_W]) >= FRER_HISTORY_MIN &&
+            32'(staged[FRER_HISTORY_LSB+:FRER_HISTORY_W]) <= FRER_HISTORY_MAX;
       end
       default: entry_ok = 1'b1;
     endcase
@@ -440,6 +464,7 @@ module gg_csr
   logic                   snap_busy;
   logic                   snap_done;
   logic                   cnt_sel_stream_q;
+  logic                   cnt_sel_frer_q;
   logic [CMD_INDEX_W-1:0] cnt_sel_index_q;
   logic                   cnt_rd_en;
   logic [ CSR_DATA_W-1:0] cnt_rd_data;
@@ -448,6 +473,7 @@ module gg_csr
     if (!rst_n) begin
       snap_start_q     <= 1'b0;
       cnt_sel_stream_q <= 1'b0;
+      cnt_sel_frer_q   <= 1'b0;
       cnt_sel_index_q  <= '0;
     end else begin
       snap_start_q <= wr_to(
@@ -455,6 +481,7 @@ module gg_csr
       ) && wr_data[0] && !snap_busy && !snap_start_q;
       if (wr_to(wr_en, wr_addr, ADDR_CNT_SEL)) begin
         cnt_sel_stream_q <= wr_data[31];
+        cnt_sel_frer_q   <= wr_data[30];
         cnt_sel_index_q  <= wr_data[CMD_INDEX_W-1:0];
       end
     end
@@ -474,6 +501,7 @@ module gg_csr
       .snap_done      (snap_done),
       .rd_en          (cnt_rd_en),
       .rd_stream      (cnt_sel_stream_q),
+      .rd_frer        (cnt_sel_frer_q && !cnt_sel_stream_q),
       .rd_index       (cnt_sel_index_q),
       .rd_word        (rd_addr[5:2]),
       .rd_data        (cnt_rd_data),
@@ -484,7 +512,9 @@ module gg_csr
       .tx_valid       (tx_csr_evt_valid),
       .tx_len         (tx_csr_evt_len),
       .gate_drop_valid(tx_csr_drop_valid),
-      .gate_drop_len  (tx_csr_drop_len)
+      .gate_drop_len  (tx_csr_drop_len),
+      .frer_evt_valid (frer_csr_evt_valid),
+      .frer_evt       (frer_csr_evt)
   );
 
   // Interrupt
@@ -502,6 +532,7 @@ module gg_csr
     irq_set[IRQ_TS_IN_OVF] = tb_csr_ts_overflow[0];
     irq_set[IRQ_TS_OUT_OVF] = tb_csr_ts_overflow[1];
     irq_set[IRQ_LEARN_FAIL] = lkp_csr_learn_fail;
+    irq_set[IRQ_FRER_LATENT] = frer_csr_latent;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -604,7 +635,7 @@ module gg_csr
       ):
       reg_rdata = {cmd_busy_q, cmd_error_q, 5'h00, cmd_op_q, 3'h0, cmd_table_q, cmd_index_q};
       word_of(ADDR_CNT_CTRL): reg_rdata = 32'(snap_busy || snap_start_q);
-      word_of(ADDR_CNT_SEL): reg_rdata = {cnt_sel_stream_q, 15'h0, cnt_sel_index_q};
+      word_of(ADDR_CNT_SEL): reg_rdata = {cnt_sel_stream_q, cnt_sel_frer_q, 14'h0, cnt_sel_index_q};
       word_of(
           ADDR_TS_IN
       ):

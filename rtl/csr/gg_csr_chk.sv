@@ -50,7 +50,15 @@ module gg_csr_chk
     input logic                           evt_full,
     input gg_drop_evt_t [3*NUM_PORTS-1:0] acc,
     input logic                           snap_busy,
-    input logic                           snap_start
+    input logic                           snap_start,
+
+    input logic         frer_csr_evt_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the function index is range-checked.
+    input gg_frer_evt_t frer_csr_evt,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic         frer_push,
+    input logic         frer_full
 );
 
   localparam int INIT_CYCLES = gg_init_cycles(NUM_CELLS);
@@ -119,7 +127,7 @@ module gg_csr_chk
   a_in_evt_fields :
   assert property (qm_csr_in_evt_valid |->
                    32'(qm_csr_in_evt.in_port) < NUM_PORTS &&
-                   qm_csr_in_evt.drop <= DROP_RESIDENCE && qm_csr_in_evt.color != 2'd3 &&
+                   qm_csr_in_evt.drop <= DROP_FRER_NOSEQ && qm_csr_in_evt.color != 2'd3 &&
                    (!qm_csr_in_evt.stream_hit || 32'(qm_csr_in_evt.stream) < NUM_INST));
   a_evt_queue :
   assert property (evt_push |-> !evt_full);
@@ -127,6 +135,10 @@ module gg_csr_chk
     a_acc_frames :
     assert property (acc[i].frames != '1);
   end
+  a_frer_evt_func :
+  assert property (frer_csr_evt_valid |-> 32'(frer_csr_evt.func) < NUM_INST / 2);
+  a_frer_evt_queue :
+  assert property (frer_push |-> !frer_full);
   a_snap_start_idle :
   assert property (snap_start |-> !snap_busy);
 
@@ -179,5 +191,9 @@ bind gg_csr gg_csr_chk #(
     .evt_full           (u_cnt.evt_full),
     .acc                (u_cnt.acc_q),
     .snap_busy          (u_cnt.snap_busy_q),
-    .snap_start         (snap_start_q)
+    .snap_start         (snap_start_q),
+    .frer_csr_evt_valid (frer_csr_evt_valid),
+    .frer_csr_evt       (frer_csr_evt),
+    .frer_push          (u_cnt.frer_evt_valid_q),
+    .frer_full          (u_cnt.frer_full)
 );

@@ -1,9 +1,10 @@
-// Per-port and per-stream 64-bit counters in RAM with an atomic snapshot.
-// Each set has a three-stage read-modify-write pipeline with bypasses, fed by
-// ingress events and by per-port accumulators of transmitted, refused and
-// gate-dropped copies that are drained in turn. A snapshot flips a phase bit,
-// after which the first update of each entry, or a sweep, copies its old value
-// to the snapshot bank.
+// Per-port, per-stream and per-recovery-function 64-bit counters in RAM with
+// an atomic snapshot. Each set has a three-stage read-modify-write pipeline
+// with bypasses. The port and stream sets are fed by ingress events, the port
+// set also by per-port accumulators of transmitted, refused and gate-dropped
+// copies that are drained in turn, and the FRER set by recovery events. A
+// snapshot flips a phase bit, after which the first update of each entry, or a
+// sweep, copies its old value to the snapshot bank.
 module gg_csr_cnt
   import gg_pkg::*;
 #(
@@ -20,6 +21,7 @@ module gg_csr_cnt
 
     input  logic                   rd_en,
     input  logic                   rd_stream,
+    input  logic                   rd_frer,
     input  logic [CMD_INDEX_W-1:0] rd_index,
     input  logic [            3:0] rd_word,
     output logic [ CSR_DATA_W-1:0] rd_data,
@@ -31,7 +33,10 @@ module gg_csr_cnt
     input logic       [NUM_PORTS-1:0] tx_valid,
     input gg_len_t    [NUM_PORTS-1:0] tx_len,
     input logic       [NUM_PORTS-1:0] gate_drop_valid,
-    input gg_len_t    [NUM_PORTS-1:0] gate_drop_len
+    input gg_len_t    [NUM_PORTS-1:0] gate_drop_len,
+
+    input logic         frer_evt_valid,
+    input gg_frer_evt_t frer_evt
 );
 
   localparam int CNT_W = 64;
@@ -39,10 +44,15 @@ module gg_csr_cnt
   localparam int KIND_TX = 12;
   localparam int KIND_REFUSED = 13;
   localparam int KIND_GATE_DROP = 14;
+  localparam int KIND_FRER_DROP = 15;
   localparam int PORT_DEPTH = NUM_PORTS * KINDS;
   localparam int PORT_ADDR_W = $clog2(PORT_DEPTH);
   localparam int STREAM_ADDR_W = (NUM_INST > 1) ? $clog2(NUM_INST) : 1;
   localparam int STREAM_CNTS = 8;
+  localparam int NUM_FUNCS = NUM_INST / 2;
+  localparam int FRER_ADDR_W = (NUM_FUNCS > 1) ? $clog2(NUM_FUNCS) : 1;
+  localparam int FRER_CNTS = 8;
+  localparam int FRER_CNT_LOST = 4;
   localparam int ACC_KINDS = 3;
   localparam int NUM_ACC = ACC_KINDS * NUM_PORTS;
   localparam int ACC_IDX_W = $clog2(NUM_ACC);
@@ -67,6 +77,8 @@ module gg_csr_cnt
     logic [ACC_OCTETS_W-1:0] octets;
   } port_op_t;
 
+  typedef logic [FRER_CNTS-1:0][CNT_W-1:0] frer_entry_t;
+
   typedef struct packed {
     logic                     valid;
     logic                     phase;
@@ -75,9 +87,21 @@ module gg_csr_cnt
   } stream_op_t;
 
   typedef struct packed {
+    logic                                  valid;
+    logic                                  phase;
+    logic [FRER_ADDR_W-1:0]                addr;
+    logic [FRER_CNTS-1:0][FRER_LOST_W-1:0] add;
+  } frer_op_t;
+
+  typedef struct packed {
     logic       phase;
     gg_in_evt_t evt;
   } evt_entry_t;
+
+  typedef struct packed {
+    logic         phase;
+    gg_frer_evt_t evt;
+  } frer_entry_evt_t;
 
   // Reset clear of both banks
   logic               clear_q;
@@ -98,14 +122,16 @@ module gg_csr_cnt
   assign cnt_clear_done = !clear_q;
 
   // Event input registers
-  logic                       in_evt_valid_q;
-  gg_in_evt_t                 in_evt_q;
-  logic       [NUM_PORTS-1:0] drop_valid_q;
-  gg_len_t                    drop_len_q;
-  logic       [NUM_PORTS-1:0] tx_valid_q;
-  gg_len_t    [NUM_PORTS-1:0] tx_len_q;
-  logic       [NUM_PORTS-1:0] gate_drop_valid_q;
-  gg_len_t    [NUM_PORTS-1:0] gate_drop_len_q;
+  logic                         in_evt_valid_q;
+  gg_in_evt_t                   in_evt_q;
+  logic         [NUM_PORTS-1:0] drop_valid_q;
+  gg_len_t                      drop_len_q;
+  logic         [NUM_PORTS-1:0] tx_valid_q;
+  gg_len_t      [NUM_PORTS-1:0] tx_len_q;
+  logic         [NUM_PORTS-1:0] gate_drop_valid_q;
+  gg_len_t      [NUM_PORTS-1:0] gate_drop_len_q;
+  logic                         frer_evt_valid_q;
+  gg_frer_evt_t                 frer_evt_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,17 +139,22 @@ module gg_csr_cnt
       drop_valid_q      <= '0;
       tx_valid_q        <= '0;
       gate_drop_valid_q <= '0;
+      frer_evt_valid_q  <= 1'b0;
     end else begin
       in_evt_valid_q    <= in_evt_valid;
       drop_valid_q      <= drop_valid;
       tx_valid_q        <= tx_valid;
       gate_drop_valid_q <= gate_drop_valid;
+      frer_evt_valid_q  <= frer_evt_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_evt_valid) begin
       in_evt_q <= in_evt;
+    end
+    if (frer_evt_valid) begin
+      frer_evt_q <= frer_evt;
     end
     if (drop_valid != '0) begin
       drop_len_q <= drop_len;
@@ -143,8 +174,10 @@ module gg_csr_cnt
   logic                                      snap_busy_q;
   logic                                      port_sweep_q;
   logic                                      stream_sweep_q;
+  logic                                      frer_sweep_q;
   logic       [             PORT_ADDR_W-1:0] port_sweep_addr_q;
   logic       [           STREAM_ADDR_W-1:0] stream_sweep_addr_q;
+  logic       [             FRER_ADDR_W-1:0] frer_sweep_addr_q;
 
   // Ingress event queue. Both pipelines pop it together, ahead of everything
   // else, so a sweep op never overtakes an event that came before it.
@@ -173,6 +206,33 @@ module gg_csr_cnt
   );
 
   assign evt_pop = !evt_empty && !clear_q;
+
+  // Recovery event queue, popped ahead of the FRER sweep for the same reason
+  frer_entry_evt_t                                frer_head;
+  logic                                           frer_empty;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read only by the bound checker, which checks that the queue never overflows.
+  logic                                           frer_full;
+  logic            [$clog2(EVT_FIFO_DEPTH+1)-1:0] frer_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                           frer_pop;
+
+  gg_fifo #(
+      .WIDTH($bits(frer_entry_evt_t)),
+      .DEPTH(EVT_FIFO_DEPTH)
+  ) u_frer_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (frer_evt_valid_q),
+      .push_data({phase_q, frer_evt_q}),
+      .full     (frer_full),
+      .pop      (frer_pop),
+      .pop_data (frer_head),
+      .empty    (frer_empty),
+      .count    (frer_count)
+  );
+
+  assign frer_pop = !frer_empty && !clear_q;
 
   // Copy accumulators, one bank per kind: transmitted, refused, gate-dropped
   gg_drop_evt_t [NUM_ACC-1:0] acc_q;
@@ -269,6 +329,15 @@ module gg_csr_cnt
     return PORT_ADDR_W'(port) * PORT_ADDR_W'(KINDS) + PORT_ADDR_W'(kind);
   endfunction
 
+  // The three drop codes of recovery share kind 15, because 12 to 14 are taken
+  // by the egress kinds.
+  function automatic logic [3:0] in_kind(gg_drop_e drop);
+    case (drop)
+      DROP_FRER_DUP, DROP_FRER_ROGUE, DROP_FRER_NOSEQ: return 4'(KIND_FRER_DROP);
+      default: return 4'(drop);
+    endcase
+  endfunction
+
   assign port_sweep_take = !clear_q && evt_empty && port_sweep_q && (sweep_turn_q || !drain_any);
   assign drain_take = !clear_q && evt_empty && drain_any && !port_sweep_take;
   assign drain_addr = acc_addr(drain_index);
@@ -280,7 +349,7 @@ module gg_csr_cnt
       port_s0.valid = 1'b1;
       port_s0.phase = evt_head.phase;
       port_s0.addr = PORT_ADDR_W'(evt_head.evt.in_port) * PORT_ADDR_W'(KINDS) +
-          PORT_ADDR_W'(evt_head.evt.drop);
+          PORT_ADDR_W'(in_kind(evt_head.evt.drop));
       port_s0.frames = ACC_FRAMES_W'(1);
       port_s0.octets = ACC_OCTETS_W'(evt_head.evt.len);
     end else if (port_sweep_take) begin
@@ -296,8 +365,6 @@ module gg_csr_cnt
 
   // Stream pipeline issue, events first
   stream_op_t stream_s0;
-  stream_op_t stream_s1_q;
-  stream_op_t stream_s2_q;
   logic stream_sweep_take;
 
   assign stream_sweep_take = !clear_q && evt_empty && stream_sweep_q;
@@ -323,14 +390,43 @@ module gg_csr_cnt
     end
   end
 
+  // FRER pipeline issue, events first
+  frer_op_t frer_s0;
+  logic frer_sweep_take;
+
+  assign frer_sweep_take = !clear_q && frer_empty && frer_sweep_q;
+
+  always_comb begin
+    frer_s0 = '0;
+    frer_s0.phase = phase_q;
+    if (frer_pop) begin
+      frer_s0.valid = 1'b1;
+      frer_s0.phase = frer_head.phase;
+      frer_s0.addr = FRER_ADDR_W'(frer_head.evt.func);
+      frer_s0.add[0] = FRER_LOST_W'(frer_head.evt.passed);
+      frer_s0.add[1] = FRER_LOST_W'(frer_head.evt.discarded);
+      frer_s0.add[2] = FRER_LOST_W'(frer_head.evt.out_of_order);
+      frer_s0.add[3] = FRER_LOST_W'(frer_head.evt.rogue);
+      frer_s0.add[FRER_CNT_LOST] = frer_head.evt.lost;
+      frer_s0.add[5] = FRER_LOST_W'(frer_head.evt.tagless);
+      frer_s0.add[6] = FRER_LOST_W'(frer_head.evt.reset);
+      frer_s0.add[7] = FRER_LOST_W'(frer_head.evt.latent_reset);
+    end else if (frer_sweep_take) begin
+      frer_s0.valid = 1'b1;
+      frer_s0.addr  = frer_sweep_addr_q;
+    end
+  end
+
   // Snapshot control
   logic port_sweep_last;
   logic stream_sweep_last;
+  logic frer_sweep_last;
   logic sweep_in_flight;
   logic [1:0] sweep_flight_q;
 
   assign port_sweep_last   = port_sweep_addr_q == PORT_ADDR_W'(PORT_DEPTH - 1);
   assign stream_sweep_last = stream_sweep_addr_q == STREAM_ADDR_W'(NUM_INST - 1);
+  assign frer_sweep_last   = frer_sweep_addr_q == FRER_ADDR_W'(NUM_FUNCS - 1);
   assign sweep_in_flight   = sweep_flight_q != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -340,21 +436,28 @@ module gg_csr_cnt
       snap_done           <= 1'b0;
       port_sweep_q        <= 1'b0;
       stream_sweep_q      <= 1'b0;
+      frer_sweep_q        <= 1'b0;
       port_sweep_addr_q   <= '0;
       stream_sweep_addr_q <= '0;
+      frer_sweep_addr_q   <= '0;
       sweep_turn_q        <= 1'b0;
       sweep_flight_q      <= '0;
     end else begin
-      snap_done      <= 1'b0;
-      sweep_flight_q <= {sweep_flight_q[0], port_sweep_take || stream_sweep_take};
+      snap_done <= 1'b0;
+      sweep_flight_q <= {
+        sweep_flight_q[0], port_sweep_take || stream_sweep_take || frer_sweep_take
+      };
       if (snap_start && !snap_busy_q) begin
         phase_q             <= !phase_q;
         snap_busy_q         <= 1'b1;
         port_sweep_q        <= 1'b1;
         stream_sweep_q      <= 1'b1;
+        frer_sweep_q        <= 1'b1;
         port_sweep_addr_q   <= '0;
         stream_sweep_addr_q <= '0;
-      end else if (snap_busy_q && !port_sweep_q && !stream_sweep_q && !sweep_in_flight) begin
+        frer_sweep_addr_q   <= '0;
+      end else if (snap_busy_q && !port_sweep_q && !stream_sweep_q && !frer_sweep_q &&
+                   !sweep_in_flight) begin
         snap_busy_q <= 1'b0;
         snap_done   <= 1'b1;
       end
@@ -368,6 +471,12 @@ module gg_csr_cnt
         stream_sweep_addr_q <= stream_sweep_addr_q + 1'b1;
         if (stream_sweep_last) begin
           stream_sweep_q <= 1'b0;
+        end
+      end
+      if (frer_sweep_take) begin
+        frer_sweep_addr_q <= frer_sweep_addr_q + 1'b1;
+        if (frer_sweep_last) begin
+          frer_sweep_q <= 1'b0;
         end
       end
       if (port_sweep_take || drain_take) begin
@@ -497,7 +606,7 @@ module gg_csr_cnt
       .WIDTH($bits(port_entry_t))
   ) u_port_snap (
       .clk    (clk),
-      .rd_en  (rd_en && !rd_stream),
+      .rd_en  (rd_en && !rd_stream && !rd_frer),
       .rd_addr(PORT_ADDR_W'(rd_index)),
       .rd_data(port_snap_rd_data),
       .wr_en  (clear_q || port_copy),
@@ -505,117 +614,88 @@ module gg_csr_cnt
       .wr_data(clear_q ? '0 : port_copy_data)
   );
 
-  // Stream set read-modify-write
-  stream_entry_t stream_rd_data;
-  stream_entry_t stream_value_q;
-  stream_entry_t stream_new;
-  stream_entry_t stream_last_q;
-  logic [STREAM_ADDR_W-1:0] stream_last_addr_q;
-  logic stream_last_valid_q;
-  logic [2**STREAM_ADDR_W-1:0] stream_copied_q;
-  logic stream_copy;
+  // Stream and FRER sets
+  stream_entry_t stream_snap_rd_data;
+  frer_entry_t   frer_snap_rd_data;
 
-  gg_ram_1r1w #(
-      .DEPTH(NUM_INST),
-      .WIDTH($bits(stream_entry_t))
-  ) u_stream_live (
-      .clk    (clk),
-      .rd_en  (stream_s0.valid),
-      .rd_addr(stream_s0.addr),
-      .rd_data(stream_rd_data),
-      .wr_en  (clear_q || stream_s2_q.valid),
-      .wr_addr(clear_q ? STREAM_ADDR_W'(clear_addr_q) : stream_s2_q.addr),
-      .wr_data(clear_q ? '0 : stream_new)
+  gg_csr_cnt_set #(
+      .DEPTH   (NUM_INST),
+      .COUNTERS(STREAM_CNTS),
+      .ADD_W   (1)
+  ) u_stream (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear_q),
+      .clear_addr(STREAM_ADDR_W'(clear_addr_q)),
+      .phase     (phase_q),
+      .op_valid  (stream_s0.valid),
+      .op_phase  (stream_s0.phase),
+      .op_addr   (stream_s0.addr),
+      .op_add    (stream_s0.incr),
+      .rd_en     (rd_en && rd_stream),
+      .rd_addr   (STREAM_ADDR_W'(rd_index)),
+      .rd_data   (stream_snap_rd_data)
   );
 
-  always_comb begin
-    for (int c = 0; c < STREAM_CNTS; c++) begin
-      stream_new[c] = stream_value_q[c] + CNT_W'(stream_s2_q.incr[c]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stream_s1_q         <= '0;
-      stream_s2_q         <= '0;
-      stream_last_valid_q <= 1'b0;
-    end else begin
-      stream_s1_q         <= stream_s0;
-      stream_s2_q         <= stream_s1_q;
-      stream_last_valid_q <= stream_s2_q.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stream_s1_q.valid) begin
-      if (stream_s2_q.valid && stream_s2_q.addr == stream_s1_q.addr) begin
-        stream_value_q <= stream_new;
-      end else if (stream_last_valid_q && stream_last_addr_q == stream_s1_q.addr) begin
-        stream_value_q <= stream_last_q;
-      end else begin
-        stream_value_q <= stream_rd_data;
-      end
-    end
-    if (stream_s2_q.valid) begin
-      stream_last_q      <= stream_new;
-      stream_last_addr_q <= stream_s2_q.addr;
-    end
-  end
-
-  assign stream_copy = stream_s2_q.valid && stream_s2_q.phase == phase_q &&
-      stream_copied_q[stream_s2_q.addr] != phase_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stream_copied_q <= '0;
-    end else if (stream_copy) begin
-      stream_copied_q[stream_s2_q.addr] <= phase_q;
-    end
-  end
-
-  stream_entry_t stream_snap_rd_data;
-
-  gg_ram_1r1w #(
-      .DEPTH(NUM_INST),
-      .WIDTH($bits(stream_entry_t))
-  ) u_stream_snap (
-      .clk    (clk),
-      .rd_en  (rd_en && rd_stream),
-      .rd_addr(STREAM_ADDR_W'(rd_index)),
-      .rd_data(stream_snap_rd_data),
-      .wr_en  (clear_q || stream_copy),
-      .wr_addr(clear_q ? STREAM_ADDR_W'(clear_addr_q) : stream_s2_q.addr),
-      .wr_data(clear_q ? '0 : stream_value_q)
+  gg_csr_cnt_set #(
+      .DEPTH   (NUM_FUNCS),
+      .COUNTERS(FRER_CNTS),
+      .ADD_W   (FRER_LOST_W)
+  ) u_frer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear_q),
+      .clear_addr(FRER_ADDR_W'(clear_addr_q)),
+      .phase     (phase_q),
+      .op_valid  (frer_s0.valid),
+      .op_phase  (frer_s0.phase),
+      .op_addr   (frer_s0.addr),
+      .op_add    (frer_s0.add),
+      .rd_en     (rd_en && rd_frer),
+      .rd_addr   (FRER_ADDR_W'(rd_index)),
+      .rd_data   (frer_snap_rd_data)
   );
 
   // Window read
   logic                         rd_stream_q;
+  logic                         rd_frer_q;
   logic                         rd_in_range_q;
   logic [                  3:0] rd_word_q;
   logic [          2*CNT_W-1:0] port_words;
   logic [STREAM_CNTS*CNT_W-1:0] stream_words;
+  logic [  FRER_CNTS*CNT_W-1:0] frer_words;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_stream_q   <= 1'b0;
+      rd_frer_q     <= 1'b0;
       rd_in_range_q <= 1'b0;
       rd_word_q     <= '0;
     end else if (rd_en) begin
       rd_stream_q <= rd_stream;
-      rd_in_range_q <= rd_stream ? (rd_index < CMD_INDEX_W'(NUM_INST)) :
-          (rd_index < CMD_INDEX_W'(PORT_DEPTH));
+      rd_frer_q   <= rd_frer;
+      if (rd_stream) begin
+        rd_in_range_q <= rd_index < CMD_INDEX_W'(NUM_INST);
+      end else if (rd_frer) begin
+        rd_in_range_q <= rd_index < CMD_INDEX_W'(NUM_FUNCS);
+      end else begin
+        rd_in_range_q <= rd_index < CMD_INDEX_W'(PORT_DEPTH);
+      end
       rd_word_q <= rd_word;
     end
   end
 
   assign port_words   = {port_snap_rd_data.octets, port_snap_rd_data.frames};
   assign stream_words = stream_snap_rd_data;
+  assign frer_words   = frer_snap_rd_data;
 
   always_comb begin
     rd_data = '0;
     if (rd_in_range_q) begin
       if (rd_stream_q) begin
         rd_data = stream_words[rd_word_q*CSR_DATA_W+:CSR_DATA_W];
+      end else if (rd_frer_q) begin
+        rd_data = frer_words[rd_word_q*CSR_DATA_W+:CSR_DATA_W];
       end else if (rd_word_q < 4'd4) begin
         rd_data = port_words[rd_word_q[1:0]*CSR_DATA_W+:CSR_DATA_W];
       end

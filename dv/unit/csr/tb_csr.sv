@@ -8,6 +8,7 @@ module tb_csr;
   parameter int NUM_CELLS = 4096;
   localparam int INIT_CYCLES = gg_init_cycles(NUM_CELLS);
   localparam int KINDS = 16;
+  localparam int NUM_FUNCS = NUM_INST / 2;
 
   localparam logic [15:0] A_ID = 16'h0000, A_BUILD = 16'h0004, A_STATUS = 16'h000c;
   localparam logic [15:0] A_IRQS = 16'h0010, A_IRQE = 16'h0014, A_MFL = 16'h0020;
@@ -56,6 +57,9 @@ module tb_csr;
   logic [NUM_PORTS-1:0] rx_ts_valid = '0, tx_ts_valid = '0;
   gg_ts_evt_t [NUM_PORTS-1:0] rx_ts = '0, tx_ts = '0;
   logic csr_init_done;
+  logic frer_evt_valid = 0;
+  gg_frer_evt_t frer_evt = '0;
+  logic frer_latent = 0;
 
   gg_rst_sync u_sync (
       .clk(clk),
@@ -147,7 +151,10 @@ module tb_csr;
       .tx_csr_evt_valid(tx_valid),
       .tx_csr_evt_len(tx_len),
       .tx_csr_drop_valid(gate_valid),
-      .tx_csr_drop_len(gate_len)
+      .tx_csr_drop_len(gate_len),
+      .frer_csr_evt_valid(frer_evt_valid),
+      .frer_csr_evt(frer_evt),
+      .frer_csr_latent(frer_latent)
   );
 
   task automatic check(input bit ok, input string what);
@@ -225,7 +232,7 @@ module tb_csr;
   function automatic logic [31:0] register_mask(logic [15:0] addr);
     case (addr & 16'hfffc)
       A_MFL: return 32'h3fff;
-      A_IRQE: return 32'h7f;
+      A_IRQE: return 32'hff;
       16'h0024: return 32'hffff_ffff;
       default: return (held_by_command(addr) && (addr >> 2) != (A_CMD >> 2)) ? 32'hffff_ffff : 0;
     endcase
@@ -602,10 +609,10 @@ module tb_csr;
       2: return 8192;
       3: return 4096;
       4, 16, 19, 21, 22: return NUM_PORTS;
-      5, 8, 9: return NUM_INST;
+      5, 8, 9, 12: return NUM_INST;
       6: return 32;
       7: return 512;
-      10: return NUM_INST / 2;
+      10, 13, 14: return NUM_INST / 2;
       11, 17, 18, 23: return NUM_PORTS * 8;
       20: return NUM_PORTS * 64;
       default: return 0;
@@ -619,6 +626,8 @@ module tb_csr;
       5: return (!entry[22] || entry[33:23] < NUM_INST) && (!entry[34] || entry[45:35] < NUM_INST);
       9: return entry[73:64] < NUM_INST / 2;
       11: return !entry[16] || entry[9:0] < NUM_INST / 2;
+      12: return (!entry[15] || entry[9:0] < NUM_INST / 2) && (!entry[31] || entry[25:16] < NUM_INST / 2);
+      14: return entry[13:8] >= 2 && entry[13:8] <= 32;
       default: return 1;
     endcase
   endfunction
@@ -724,7 +733,17 @@ module tb_csr;
   longint unsigned snap_port_frames[NUM_PORTS][KINDS];
   longint unsigned snap_port_octets[NUM_PORTS][KINDS];
   longint unsigned snap_stream_cnt[NUM_INST][8];
+  longint unsigned frer_cnt[NUM_FUNCS][8];
+  longint unsigned snap_frer_cnt[NUM_FUNCS][8];
   int traffic_mode;  // 0 off, 1 random, 2 worst case
+  int frer_mode;  // 0 off, 1 random, 2 every cycle, 3 three cycles in four
+  int unsigned frer_events;
+  int snap_extra;
+
+  // Ingress drop codes of recovery all count in port kind 15
+  function automatic int port_kind(gg_drop_e drop);
+    return (drop >= DROP_FRER_DUP) ? 15 : int'(drop);
+  endfunction
   int refused_total;
   int gate_drops_total;
 
@@ -739,7 +758,7 @@ module tb_csr;
       in_evt_valid = !in_evt_valid && (traffic_mode == 2 || $urandom_range(0, 1));
       in_evt.in_port = PORT_W'($urandom_range(0, NUM_PORTS - 1));
       in_evt.len = LEN_W'($urandom_range(0, 1) ? $urandom_range(60, 70) : $urandom_range(1, 16383));
-      in_evt.drop = gg_drop_e'($urandom_range(0, 11));
+      in_evt.drop = gg_drop_e'($urandom_range(0, 14));
       in_evt.stream_hit = $urandom_range(0, 3) != 0;
       in_evt.stream = INST_W
           '($urandom_range(0, 3) == 0 ? $urandom_range(0, NUM_INST - 1) : $urandom_range(0, 7));
@@ -752,6 +771,25 @@ module tb_csr;
         gate_len[p] = LEN_W'($urandom_range(1, 16383));
       end
       drop_len = LEN_W'($urandom_range(1, 16383));
+    end
+  end
+
+  // Recovery events
+  always @(posedge clk) begin
+    #0.1;
+    if (frer_mode == 0 || !rst_n_sync || !csr_init_done) begin
+      frer_evt_valid = 0;
+    end else begin
+      case (frer_mode)
+        1: frer_evt_valid = $urandom_range(0, 1);
+        2: frer_evt_valid = 1;
+        default: frer_evt_valid = (cyc % 4) != 0;
+      endcase
+      frer_evt.func = FRER_FUNC_W
+          '($urandom_range(0, 3) == 0 ? $urandom_range(0, NUM_FUNCS - 1) : $urandom_range(0, 7));
+      {frer_evt.passed, frer_evt.discarded, frer_evt.out_of_order, frer_evt.rogue,
+       frer_evt.tagless, frer_evt.reset, frer_evt.latent_reset} = 7'($urandom);
+      frer_evt.lost = FRER_LOST_W'($urandom);
     end
   end
 
@@ -768,7 +806,7 @@ module tb_csr;
       if (cyc - snap_write_cycle > snap_longest) snap_longest = cyc - snap_write_cycle;
       check(
           cyc - snap_write_cycle <= ((2 * NUM_INST > 64 * NUM_PORTS) ? 2 * NUM_INST :
-                                       64 * NUM_PORTS) + 8,
+                                       64 * NUM_PORTS) + 8 + snap_extra,
           "snapshot took too long");
     end
   end
@@ -785,12 +823,28 @@ module tb_csr;
         stream_cnt[s][c] = 0;
         snap_stream_cnt[s][c] = 0;
       end
+      foreach (frer_cnt[f, c]) begin
+        frer_cnt[f][c] = 0;
+        snap_frer_cnt[f][c] = 0;
+      end
     end else begin
+      check(!frer_evt_valid || csr_init_done, "recovery event before init");
+      if (frer_evt_valid) begin
+        frer_events++;
+        frer_cnt[frer_evt.func][0] += frer_evt.passed;
+        frer_cnt[frer_evt.func][1] += frer_evt.discarded;
+        frer_cnt[frer_evt.func][2] += frer_evt.out_of_order;
+        frer_cnt[frer_evt.func][3] += frer_evt.rogue;
+        frer_cnt[frer_evt.func][4] += frer_evt.lost;
+        frer_cnt[frer_evt.func][5] += frer_evt.tagless;
+        frer_cnt[frer_evt.func][6] += frer_evt.reset;
+        frer_cnt[frer_evt.func][7] += frer_evt.latent_reset;
+      end
       check(!(in_evt_valid || drop_valid != 0 || tx_valid != 0 || gate_valid != 0) || csr_init_done,
             "event before init");
       if (in_evt_valid) begin
-        port_frames[in_evt.in_port][in_evt.drop]++;
-        port_octets[in_evt.in_port][in_evt.drop] += in_evt.len;
+        port_frames[in_evt.in_port][port_kind(in_evt.drop)]++;
+        port_octets[in_evt.in_port][port_kind(in_evt.drop)] += in_evt.len;
         if (in_evt.stream_hit) begin
           stream_cnt[in_evt.stream][0]++;
           case (in_evt.drop)
@@ -825,6 +879,7 @@ module tb_csr;
         snap_port_frames = port_frames;
         snap_port_octets = port_octets;
         snap_stream_cnt  = stream_cnt;
+        snap_frer_cnt    = frer_cnt;
       end
     end
   end
@@ -840,6 +895,49 @@ module tb_csr;
         return;
       end
     end while (value & mask);
+  endtask
+
+  task automatic check_frer_snapshot(input int funcs_to_read);
+    logic [31:0] lo, hi;
+    for (int i = 0; i < funcs_to_read; i++) begin
+      int f = (i < 8) ? i : $urandom_range(0, NUM_FUNCS - 1);
+      wr(A_CNTS, 32'h4000_0000 | f);
+      for (int c = 0; c < 8; c++) begin
+        rd(A_CNTD + 8 * c, lo);
+        rd(A_CNTD + 8 * c + 4, hi);
+        check({hi, lo} == snap_frer_cnt[f][c], $sformatf(
+              "function %0d counter %0d is %0d, expected %0d", f, c, {hi, lo}, snap_frer_cnt[f][c]
+              ));
+      end
+    end
+    // past the set, and bit 31 over bit 30
+    wr(A_CNTS, 32'h4000_0000 | NUM_FUNCS);
+    rd(A_CNTD, lo);
+    rd(A_CNTD + 4, hi);
+    check(lo == 0 && hi == 0, "FRER entry past the set not zero");
+    wr(A_CNTS, 32'hc000_0000 | 1);
+    rd(A_CNTS, lo);
+    check(lo == 32'hc000_0001, "CNT_SEL read back");
+    for (int c = 0; c < 8; c++) begin
+      rd(A_CNTD + 8 * c, lo);
+      check(lo == snap_stream_cnt[1][c][31:0], "CNT_SEL bit 31 does not win over bit 30");
+    end
+  endtask
+
+  // Preload one live FRER counter through the register file model, with no
+  // counter traffic, so the counts past 2^32 are reached in a short run.
+  task automatic preload_frer(input int func, input int counter, input longint unsigned count);
+    case (counter)
+      0: u_csr.u_cnt.u_frer.u_live.g_macros.g_row[0].g_col[0].u_macro.mem[func] = count;
+      1: u_csr.u_cnt.u_frer.u_live.g_macros.g_row[0].g_col[1].u_macro.mem[func] = count;
+      2: u_csr.u_cnt.u_frer.u_live.g_macros.g_row[0].g_col[2].u_macro.mem[func] = count;
+      3: u_csr.u_cnt.u_frer.u_live.g_macros.g_row[0].g_col[3].u_macro.mem[func] = count;
+      4: u_csr.u_cnt.u_frer.u_live.g_macros.g_row[0].g_col[4].u_macro.mem[func] = count;
+      5: u_csr.u_cnt.u_frer.u_live.g_macros.g_row[0].g_col[5].u_macro.mem[func] = count;
+      6: u_csr.u_cnt.u_frer.u_live.g_macros.g_row[0].g_col[6].u_macro.mem[func] = count;
+      default: u_csr.u_cnt.u_frer.u_live.g_macros.g_row[0].g_col[7].u_macro.mem[func] = count;
+    endcase
+    frer_cnt[func][counter] = count;
   endtask
 
   task automatic check_snapshot(input int streams_to_read);
@@ -1001,7 +1099,7 @@ module tb_csr;
     $display("cycle %0d: %s", cyc, "Identification");
     // Identification, reset values, unmapped addresses
     rd(A_ID, value);
-    check(value == 32'h4747_0100, "ID");
+    check(value == 32'h4747_0101, "ID");
     rd(A_BUILD, value);
     check(value == {16'(NUM_INST), 8'd0, 8'(NUM_PORTS)}, "BUILD");
     rd(A_MFL, value);
@@ -1015,7 +1113,7 @@ module tb_csr;
     axi_write(A_ID, 32'h1234, resp, hs);
     check(resp == 2'b00, "read-only write");
     rd(A_ID, value);
-    check(value == 32'h4747_0100, "ID after write");
+    check(value == 32'h4747_0101, "ID after write");
     check(csr_cfg.max_frame_len == 1518, "cfg max_frame_len");
 
     $display("cycle %0d: %s", cyc, "Read and write together");
@@ -1099,13 +1197,13 @@ module tb_csr;
 
     $display("cycle %0d: %s", cyc, "Table commands");
     // Table commands
-    wr(A_IRQS, 32'h7f);
+    wr(A_IRQS, 32'hff);
     for (int i = 0; i < 60; i++) begin
       int table_id;
       int index;
       logic [255:0] entry;
       logic [31:0] got;
-      table_id = ($urandom_range(0, 1)) ? $urandom_range(0, 11) : $urandom_range(16, 23);
+      table_id = ($urandom_range(0, 1)) ? $urandom_range(0, 14) : $urandom_range(16, 23);
       index = $urandom_range(0, (table_size(table_id) < 16) ? table_size(table_id) - 1 : 15);
       do
       entry = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
@@ -1145,7 +1243,7 @@ module tb_csr;
     end
     rd(A_IRQS, value);
     check(value[0], "CMD_DONE not set");
-    wr(A_CMD, (13 << 16) | 1);
+    wr(A_CMD, (15 << 16) | 1);
     wait_status_clear(32'h2, 20);
     rd(A_STATUS, value);
     check(value[3], "unknown table did not set the error");
@@ -1259,6 +1357,72 @@ module tb_csr;
       $display("field cases refused: %0d of 14", cases);
     end
 
+    $display("cycle %0d: %s", cyc, "FRER range checks");
+    // History lengths around 2 to 32 and function indices at NUM_INST / 2.
+    // The expected refusals are written out here, not taken from entry_fits.
+    begin
+      typedef struct {
+        int table_id;
+        int op;
+        int history;
+        bit recov_en;
+        int recov_func;
+        bit gen_en;
+        int gen_func;
+        bit refused;
+      } frer_case_t;
+      // A 10-bit function field cannot reach NUM_INST / 2 in the largest build
+      automatic int past = (NUM_FUNCS > 1023) ? 1023 : NUM_FUNCS;
+      automatic bit past_refused = past >= NUM_FUNCS;
+      automatic frer_case_t cases[$] = '{
+          '{14, 0, 0, 0, 0, 0, 0, 1},
+          '{14, 0, 1, 0, 0, 0, 0, 1},
+          '{14, 0, 33, 0, 0, 0, 0, 1},
+          '{14, 0, 63, 0, 0, 0, 0, 1},
+          '{14, 0, 2, 0, 0, 0, 0, 0},
+          '{14, 0, 32, 0, 0, 0, 0, 0},
+          '{14, 0, 17, 0, 0, 0, 0, 0},
+          '{14, 1, 0, 0, 0, 0, 0, 0},
+          '{14, 1, 33, 0, 0, 0, 0, 0},
+          '{12, 0, 0, 1, past, 0, 0, past_refused},
+          '{12, 0, 0, 0, past, 0, 0, 0},
+          '{12, 0, 0, 1, NUM_FUNCS - 1, 0, 0, 0},
+          '{12, 0, 0, 0, 0, 1, past, past_refused},
+          '{12, 0, 0, 0, 0, 1, 1023, NUM_FUNCS <= 1023},
+          '{12, 0, 0, 0, 0, 0, 1023, 0},
+          '{12, 0, 0, 1, NUM_FUNCS - 1, 1, NUM_FUNCS - 1, 0},
+          '{12, 0, 0, 1, 1023, 1, 0, NUM_FUNCS <= 1023},
+          '{12, 1, 0, 1, 1023, 1, 1023, 0},
+          '{13, 0, 0, 0, 0, 0, 0, 0}
+      };
+      automatic int refused_before = cmd_refused_count;
+      automatic int expected_refusals = 0;
+      foreach (cases[i]) begin
+        logic [255:0] entry;
+        entry = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        if (cases[i].table_id == 14) begin
+          entry[13:8] = 6'(cases[i].history);
+        end else if (cases[i].table_id == 12) begin
+          entry[9:0] = 10'(cases[i].recov_func);
+          entry[15] = cases[i].recov_en;
+          entry[25:16] = 10'(cases[i].gen_func);
+          entry[31] = cases[i].gen_en;
+        end
+        for (int k = 0; k < 8; k++) wr(A_STAGE + 4 * k, entry[32*k+:32]);
+        command(cases[i].op, cases[i].table_id, NUM_FUNCS - 1);
+        rd(A_STATUS, value);
+        check(value[3] == cases[i].refused, $sformatf(
+              "FRER case %0d (table %0d): error %0d, expected %0d", i, cases[i].table_id,
+              value[3], cases[i].refused));
+        if (cases[i].op == 0 && !cases[i].refused)
+          check(entry_of(cases[i].table_id, NUM_FUNCS - 1) == entry, $sformatf(
+                "FRER case %0d: accepted entry did not arrive", i));
+        if (cases[i].refused) expected_refusals++;
+      end
+      check(cmd_refused_count - refused_before == expected_refusals, "FRER field refusals");
+      $display("FRER cases refused: %0d of %0d", expected_refusals, cases.size());
+    end
+
     $display("cycle %0d: %s", cyc, "Late READ answers");
     // An answer 3,000 cycles late still completes its own READ, and the next
     // READ gets its own answer.
@@ -1293,7 +1457,7 @@ module tb_csr;
 
     $display("cycle %0d: %s", cyc, "Interrupt");
     // Interrupt
-    wr(A_IRQS, 32'h7f);
+    wr(A_IRQS, 32'hff);
     wr(A_IRQE, 32'h01);
     rd(A_IRQS, value);
     check(value[0] == 0, "CMD_DONE cleared");
@@ -1305,6 +1469,25 @@ module tb_csr;
     wr(A_IRQS, 32'h01);
     repeat (2) @(posedge clk);
     check(!irq, "irq after clear");
+    // FRER_LATENT from a one-cycle pulse, sticky until cleared
+    wr(A_IRQE, 32'h80);
+    rd(A_IRQS, value);
+    check(value[7] == 0, "FRER_LATENT set with no pulse");
+    step_in();
+    frer_latent = 1;
+    step_in();
+    frer_latent = 0;
+    repeat (2) @(posedge clk);
+    check(irq, "irq for FRER_LATENT");
+    repeat (20) @(posedge clk);
+    rd(A_IRQS, value);
+    check(value[7], "FRER_LATENT not sticky");
+    wr(A_IRQS, 32'h80);
+    rd(A_IRQS, value);
+    check(value[7] == 0, "FRER_LATENT not cleared");
+    repeat (2) @(posedge clk);
+    check(!irq, "irq after FRER_LATENT clear");
+    wr(A_IRQE, 32'h00);
 
     $display("cycle %0d: %s", cyc, "Timestamp FIFO with");
     // Timestamp FIFO with random reports and software pops
@@ -1344,6 +1527,66 @@ module tb_csr;
     rd(A_IRQS, value);
     check(value[1], "SNAP_DONE not set");
 
+    $display("cycle %0d: %s", cyc, "FRER counters");
+    // Recovery events at random, one per cycle and three in four, with the
+    // ingress events at their worst case
+    frer_mode = 1;
+    traffic_mode = 1;
+    repeat (400) @(posedge clk);
+    take_snapshot();
+    check_frer_snapshot(12);
+    check_snapshot(4);
+    frer_mode = 3;
+    traffic_mode = 2;
+    repeat (300) @(posedge clk);
+    take_snapshot();
+    check_frer_snapshot(12);
+    frer_mode = 2;
+    traffic_mode = 0;
+    repeat (600) @(posedge clk);
+    frer_mode = 0;
+    repeat (20) @(posedge clk);
+    take_snapshot();
+    check_frer_snapshot(16);
+    // A snapshot taken during a burst of one event per cycle finishes after it
+    begin
+      int unsigned start;
+      frer_mode = 2;
+      snap_extra = 300;
+      repeat (50) @(posedge clk);
+      start = cyc;
+      fork
+        begin
+          wr(A_CNTC, 1);
+        end
+        begin
+          repeat (300) @(posedge clk);
+          frer_mode = 3;
+        end
+      join
+      wait_status_clear(32'h4, 2000);
+      frer_mode = 0;
+      snap_extra = 0;
+      check(cyc - start > 300, "snapshot finished inside the burst");
+      check_frer_snapshot(16);
+    end
+    check(frer_events > 2000, $sformatf("only %0d recovery events", frer_events));
+    // Counts across 2^32 and the wrap at 2^64
+    repeat (20) @(posedge clk);
+    preload_frer(3, 0, 64'h0000_0000_ffff_fffe);
+    preload_frer(3, 4, 64'h0000_0000_ffff_ff00);
+    preload_frer(2, 7, 64'hffff_ffff_ffff_fffe);
+    preload_frer(5, 2, 64'h0000_0001_ffff_fffe);
+    frer_mode = 2;
+    repeat (400) @(posedge clk);
+    frer_mode = 0;
+    repeat (20) @(posedge clk);
+    take_snapshot();
+    check_frer_snapshot(8);
+    check(frer_cnt[3][0] > 64'hffff_ffff && frer_cnt[3][4] > 64'hffff_ffff,
+          "counts did not pass 2^32");
+    check(frer_cnt[2][7] < 64'h100, "count did not wrap at 2^64");
+
     // Epoch wrap with the fast increment
     while (epoch_model == 0) @(negedge clk);
     @(negedge clk);
@@ -1352,6 +1595,7 @@ module tb_csr;
     // Reset in mid-traffic, access in the first cycle after it
     $display("cycle %0d: reset in mid-traffic", cyc);
     traffic_mode = 2;
+    frer_mode    = 3;
     ts_traffic   = 1;
     repeat (100) @(posedge clk);
     #0.7 rst_n = 0;
@@ -1377,9 +1621,11 @@ module tb_csr;
     ts_traffic = 0;
     repeat (100) @(posedge clk);
     traffic_mode = 0;
+    frer_mode = 0;
     repeat (50) @(posedge clk);
     take_snapshot();
     check_snapshot(8);
+    check_frer_snapshot(8);
 
     $display("refused copies %0d, timestamp drops %0d, longest snapshot %0d, checks %0d",
              refused_total, ts_drops, snap_longest, checks);
