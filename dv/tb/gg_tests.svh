@@ -427,9 +427,9 @@ task automatic test_registers();
   end
 
   // an unknown table fails at once
-  axil.write(REG_CMD, 32'h000c_0000, resp);
+  axil.write(REG_CMD, 32'h000f_0000, resp);
   regs.read(REG_STATUS, low);
-  check(low[3], "command to table 12 does not set cmd_error");
+  check(low[3], "command to table 15 does not set cmd_error");
 endtask
 
 // Host frames sent straight to one port, and link-local frames to the host
