@@ -40,7 +40,7 @@
 #define GG_TS_OUT_TIME2     0x015Cu
 
 /* Reset values */
-#define GG_ID_VALUE             0x47470100u
+#define GG_ID_VALUE             0x47470101u
 #define GG_MAX_FRAME_LEN_RESET  1518u
 #define GG_TIME_INCR_RESET      0x03200000u
 #define GG_PTP_INCR_RESET       0x03200000u
@@ -65,7 +65,8 @@
 #define GG_IRQ_TS_IN_OVF        (1u << 4)
 #define GG_IRQ_TS_OUT_OVF       (1u << 5)
 #define GG_IRQ_LEARN_FAIL       (1u << 6)
-#define GG_IRQ_ALL              0x0000007Fu
+#define GG_IRQ_FRER_LATENT      (1u << 7)
+#define GG_IRQ_ALL              0x000000FFu
 
 /* MAX_FRAME_LEN */
 #define GG_MAX_FRAME_LEN_MASK   0x00003FFFu
@@ -104,6 +105,9 @@
 #define GG_TBL_ATS_INST         9u
 #define GG_TBL_ATS_GROUP        10u
 #define GG_TBL_ATS_PORT_GROUP   11u
+#define GG_TBL_FRER_STREAM      12u
+#define GG_TBL_FRER_GEN         13u
+#define GG_TBL_FRER_RECOV       14u
 #define GG_TBL_PORT_OUT         16u
 #define GG_TBL_SQ_MAP           17u
 #define GG_TBL_CBS              18u
@@ -120,9 +124,11 @@
 /* CNT_SEL */
 #define GG_CNT_SEL_INDEX_MASK   0x0000FFFFu
 #define GG_CNT_SEL_STREAM       (1u << 31)
+#define GG_CNT_SEL_FRER         (1u << 30)
 #define GG_CNT_PORT_INDEX(port, kind) ((uint32_t)(port) * 16u + (uint32_t)(kind))
 
-/* Port counter kinds (RX_DROP kinds equal the drop reason) */
+/* Port counter kinds (RX_DROP kinds equal the drop reason, and the three
+   recovery drop reasons share RX_FRER_DROP) */
 #define GG_CNT_RX_GOOD          0u
 #define GG_CNT_DROP_RX_ERROR    1u
 #define GG_CNT_DROP_RX_OVERSIZE 2u
@@ -138,6 +144,7 @@
 #define GG_CNT_TX               12u
 #define GG_CNT_REFUSED          13u
 #define GG_CNT_TX_GATE_DROP     14u
+#define GG_CNT_RX_FRER_DROP     15u
 #define GG_CNT_PORT_KINDS       16u
 
 /* Port entry words in the window */
@@ -155,6 +162,61 @@
 #define GG_CNT_STR_DROP_RED     5u
 #define GG_CNT_STR_DROP_RESIDENCE 6u
 #define GG_CNT_STR_YELLOW       7u
+
+/* FRER counters, one entry per recovery function, counter c at words 2c
+   and 2c + 1 */
+#define GG_CNT_FRER_PASSED        0u
+#define GG_CNT_FRER_DISCARDED     1u
+#define GG_CNT_FRER_OUT_OF_ORDER  2u
+#define GG_CNT_FRER_ROGUE         3u
+#define GG_CNT_FRER_LOST          4u
+#define GG_CNT_FRER_TAGLESS       5u
+#define GG_CNT_FRER_RESETS        6u
+#define GG_CNT_FRER_LATENT_RESETS 7u
+
+/* TBL_FRER_STREAM, STAGE0 and STAGE1 */
+#define GG_FRER_STREAM_RECOV_FUNC_SHIFT  0
+#define GG_FRER_STREAM_RECOV_FUNC_MASK   0x000003FFu
+#define GG_FRER_STREAM_RECOV_EN          (1u << 15)
+#define GG_FRER_STREAM_GEN_FUNC_SHIFT    16
+#define GG_FRER_STREAM_GEN_FUNC_MASK     0x03FF0000u
+#define GG_FRER_STREAM_GEN_EN            (1u << 31)
+#define GG_FRER_STREAM_ENCODE_MASK_WORD  1u
+#define GG_FRER_STREAM_ENCODE_MASK_MASK  0x0000FFFFu
+
+/* TBL_FRER_GEN, STAGE0 */
+#define GG_FRER_GEN_SEQ_MASK             0x0000FFFFu
+
+/* TBL_FRER_RECOV configuration, STAGE0 to STAGE3 */
+#define GG_FRER_RECOV_MATCH_ALG          (1u << 0)
+#define GG_FRER_RECOV_TAKE_NO_SEQ        (1u << 1)
+#define GG_FRER_RECOV_LATENT_EN          (1u << 2)
+#define GG_FRER_RECOV_SQ_EN              (1u << 3)
+#define GG_FRER_RECOV_SQ_SHIFT           4
+#define GG_FRER_RECOV_SQ_MASK            0x000000F0u
+#define GG_FRER_RECOV_HISTORY_LEN_SHIFT  8
+#define GG_FRER_RECOV_HISTORY_LEN_MASK   0x00003F00u
+#define GG_FRER_RECOV_HISTORY_LEN_MIN    2u
+#define GG_FRER_RECOV_HISTORY_LEN_MAX    32u
+#define GG_FRER_RECOV_RESET_TIMEOUT_SHIFT 16
+#define GG_FRER_RECOV_RESET_TIMEOUT_MASK 0xFFFF0000u
+#define GG_FRER_RECOV_PATHS_WORD         1u
+#define GG_FRER_RECOV_PATHS_MASK         0x000000FFu
+#define GG_FRER_RECOV_THRESHOLD_WORD     2u
+#define GG_FRER_RECOV_PERIODS_WORD       3u
+#define GG_FRER_RECOV_TEST_PERIOD_SHIFT  0
+#define GG_FRER_RECOV_TEST_PERIOD_MASK   0x0000FFFFu
+#define GG_FRER_RECOV_RESET_PERIOD_SHIFT 16
+#define GG_FRER_RECOV_RESET_PERIOD_MASK  0xFFFF0000u
+
+/* TBL_FRER_RECOV state as read back, STAGE4 to STAGE7 */
+#define GG_FRER_RECOV_STATE_WORD         4u
+#define GG_FRER_RECOV_SEQ_MASK           0x0000FFFFu
+#define GG_FRER_RECOV_TAKE_ANY           (1u << 16)
+#define GG_FRER_RECOV_LATENT_ERROR       (1u << 17)
+#define GG_FRER_RECOV_HISTORY_WORD       5u
+#define GG_FRER_RECOV_LAST_PASS_MS_WORD  6u
+#define GG_FRER_RECOV_LATENT_DIFF_WORD   7u
 
 /* TS_IN_INFO and TS_OUT_INFO */
 #define GG_TS_INFO_SEQ_MASK     0x0000FFFFu
