@@ -78,7 +78,7 @@ Register map
 ==========  ==============  ======  ============  ==========================================
 Offset      Name            Access  Reset         Contents
 ==========  ==============  ======  ============  ==========================================
-0x0000      ID              RO      0x4747_0100   Core identifier and version 1.0
+0x0000      ID              RO      0x4747_0101   Core identifier and version 1.1
 0x0004      BUILD           RO      build         NUM_PORTS and NUM_INST
 0x0008      BUILD_CELLS     RO      build         NUM_CELLS
 0x000C      STATUS          RO      0x0000_0001   Initialization and busy flags
@@ -120,7 +120,7 @@ Identification and status
 Register        Bits    Field
 ==============  ======  ===============================================================
 ID              31:16   0x4747
-ID              15:0    Version, 0x0100
+ID              15:0    Version, 0x0101 (1.1, the release with FRER)
 BUILD           7:0     NUM_PORTS
 BUILD           31:16   NUM_INST
 BUILD_CELLS     31:0    NUM_CELLS
@@ -195,6 +195,7 @@ Bit   Name            Set when
 4     TS_IN_OVF       an ingress timestamp was dropped because the FIFO was full
 5     TS_OUT_OVF      an egress timestamp was dropped because the FIFO was full
 6     LEARN_FAIL      the lookup reports a failed learn (``lkp_csr_learn_fail``)
+7     FRER_LATENT     a latent error test finds an error (``frer_csr_latent``)
 ====  ==============  ==============================================================
 
 Table commands
@@ -234,6 +235,9 @@ Id    Table                 Kind     Entries                              Owner
 9     TBL_ATS_INST          ordered  NUM_INST (512)                       shaper
 10    TBL_ATS_GROUP         ordered  NUM_INST / 2 (256)                   shaper
 11    TBL_ATS_PORT_GROUP    ordered  NUM_PORTS × 8 (104)                  shaper
+12    TBL_FRER_STREAM       ordered  NUM_INST (512)                       replication
+13    TBL_FRER_GEN          ordered  NUM_INST / 2 (256)                   replication
+14    TBL_FRER_RECOV        ordered  NUM_INST / 2 (256)                   replication
 16    TBL_PORT_OUT          direct   NUM_PORTS (13)                       gg_qm
 17    TBL_SQ_MAP            direct   NUM_PORTS × 8 (104)                  gg_qm
 18    TBL_CBS               direct   NUM_PORTS × 8 (104)                  gg_txsel
@@ -244,7 +248,7 @@ Id    Table                 Kind     Entries                              Owner
 23    TBL_TAS_MAXSDU        direct   NUM_PORTS × 8 (104)                  transmit
 ====  ====================  =======  ===================================  ===============
 
-Ids 12 to 15 and 24 to 31 are unknown.
+Ids 15 and 24 to 31 are unknown.
 
 Let the CMD write cycle be H. The command is checked in cycle H against the
 CMD value and the staging registers as they stand in that cycle. It is refused
@@ -253,7 +257,8 @@ when any of these holds:
 * the table id is unknown,
 * the index is equal to or above the table's size,
 * it is a WRITE and the staged entry names a stream handle, ATS instance,
-  meter, scheduler group or port that the build does not have (next table).
+  meter, scheduler group, recovery or generation function or port that the
+  build does not have, or a history length outside 2 to 32 (next table).
 
 A refused command is not issued. It completes in cycle H + 1 with error set,
 no table changes, and the staging registers keep their values. An accepted
@@ -273,16 +278,24 @@ TBL_FILTER            ats_inst       45:35       ats_en (bit 34) is set and ats_
 TBL_ATS_INST          group          73:64       group >= NUM_INST / 2
 TBL_ATS_PORT_GROUP    group          9:0         enable (bit 16) is set and
                                                  group >= NUM_INST / 2
+TBL_FRER_STREAM       recov_func     9:0         recov_en (bit 15) is set and
+                                                 recov_func >= NUM_INST / 2
+TBL_FRER_STREAM       gen_func       25:16       gen_en (bit 31) is set and
+                                                 gen_func >= NUM_INST / 2
+TBL_FRER_RECOV        history_len    13:8        history_len < 2 or history_len > 32
 ====================  =============  ==========  ==============================================
 
 Port masks (FDB, VLAN) are not checked, because their bits at and above
 NUM_PORTS are stored as zero. The 5-bit gate id of a filter and the 4-bit
 shaped queue of TBL_SQ_MAP cannot name a gate or queue that is missing. For
 example, in the default build a WRITE to TBL_ATS_INST with index 600 is
-refused, and so is a WRITE to index 5 whose staged group is 300.
+refused, and so is a WRITE to index 5 whose staged group is 300. A WRITE to
+TBL_FRER_RECOV with history_len 1 is refused, while a READ with the same
+staged bits is not. In the largest build (NUM_INST = 2,048) every 10-bit
+function index exists, so the function checks never refuse.
 
-A build without stream gates, shaper or time-aware gate keeps the tables of
-the missing feature with their full size. A command to them passes the same
+A build without stream gates, shaper, time-aware gate or FRER keeps the tables
+of the missing feature with their full size. A command to them passes the same
 checks and is issued as usual. The owner ignores a WRITE and answers a READ
 with zero data.
 
@@ -346,15 +359,17 @@ STAGE7.
 Counters
 ~~~~~~~~
 
-Counters are 64 bits and wrap at 2^64. They are kept in two sets. Every port
-counter entry holds a frame count and an octet count, and every stream entry
-holds eight frame counts. An event adds one frame and its length to its entry.
+Counters are 64 bits and wrap at 2^64. They are kept in three sets. Every port
+counter entry holds a frame count and an octet count, every stream entry
+holds eight frame counts, and every FRER entry holds the eight counts of one
+recovery function. An ingress or egress event adds one frame and its length to
+its entry.
 The length is L (no FCS) for the receive kinds, REFUSED and TX_GATE_DROP
 (``tx_csr_drop_len``), and the length that the transmit port reports for TX.
 
 Every event is counted, at any rate the units can produce it: one ingress event
-every two cycles, and a transmitted, a refused and a gate-dropped copy on every
-port in every cycle. Copies of these three kinds are first summed per port in
+every two cycles, a transmitted, a refused and a gate-dropped copy on every
+port in every cycle, and one recovery event in every cycle. Copies of these three kinds are first summed per port in
 flops and reach the counter RAM a few cycles later, which software never sees
 because the snapshot includes those sums.
 
@@ -369,14 +384,16 @@ Kind   Name            Counts
 12     TX              frames transmitted (``tx_csr_evt_valid``)
 13     REFUSED         egress copies refused at replication (``qm_csr_drop_valid``)
 14     TX_GATE_DROP    copies dropped at transmission by the time-aware gate (``tx_csr_drop_valid``)
-15     \-              always zero
+15     RX_FRER_DROP    frames dropped by recovery, ``qm_csr_in_evt`` with drop DROP_FRER_DUP,
+                       DROP_FRER_ROGUE or DROP_FRER_NOSEQ
 =====  ==============  ====================================================================
 
 The receive kinds are counted on the ingress port of the event, TX, REFUSED
-and TX_GATE_DROP on the egress port. The drop reasons are DROP_RX_ERROR (1),
-DROP_RX_OVERSIZE,
-DROP_RX_RUNT, DROP_RX_NOBUF, DROP_VLAN_INGRESS, DROP_NO_DEST, DROP_SDU,
-DROP_BLOCKED, DROP_GATE, DROP_RED and DROP_RESIDENCE (11).
+and TX_GATE_DROP on the egress port. The drop reasons of kinds 1 to 11 are
+DROP_RX_ERROR (1), DROP_RX_OVERSIZE, DROP_RX_RUNT, DROP_RX_NOBUF,
+DROP_VLAN_INGRESS, DROP_NO_DEST, DROP_SDU, DROP_BLOCKED, DROP_GATE, DROP_RED
+and DROP_RESIDENCE (11). The three recovery drop reasons (12 to 14) share kind
+15, because kinds 12 to 14 count egress copies.
 
 Stream counters, one entry per stream handle (0 to NUM_INST - 1). They count
 ``qm_csr_in_evt`` events with stream_hit set.
@@ -394,6 +411,15 @@ Counter  Name             Counts
 7        YELLOW           events with color COLOR_YELLOW, whatever their drop
 =======  ===============  ===============================================================
 
+An event that recovery dropped counts in MATCHED only (and in YELLOW if it
+was yellow).
+
+FRER counters, one entry per recovery function (0 to NUM_INST / 2 - 1). The
+eight counters and what each counts are listed in the counters table of the
+frame replication and elimination section. They count the ``frer_csr_evt``
+events, at most one per cycle. An event names its function, adds one to each
+counter whose flag it carries and adds its lost count to LOST.
+
 Software reads counters only from a snapshot. A write of 1 to CNT_CTRL bit 0
 starts a snapshot. If the write cycle is H, the snapshot holds exactly the
 counter events seen at the unit's inputs in cycles H and earlier, for every
@@ -404,24 +430,35 @@ the copy is taken. A snapshot takes at most max(2 × NUM_INST, 64 × NUM_PORTS)
 + 8 cycles (1,032 in the default build). A start written while a snapshot is
 running is ignored. The snapshot bank is zero after reset.
 
+The FRER set is copied in the cycles that bring no recovery event, and it
+needs NUM_INST / 2 of them. gg_frer reports at most one event per frame or
+sweep op, and the merge issues a frame at most every other cycle and a sweep
+op at most every fourth cycle, so at least one cycle in four is free and the
+bound above holds. A longer run of events in consecutive cycles delays the
+snapshot by up to its length.
+
 CNT_SEL picks the entry shown in the window at CNT_DATA0 to CNT_DATA15.
 
 ====  ======  ===============================================================
 Bits  Field   Meaning
 ====  ======  ===============================================================
-15:0  index   Entry index (port × 16 + kind, or stream handle)
-31    set     0 port counters, 1 stream counters
+15:0  index   Entry index (port × 16 + kind, stream handle or recovery function)
+30    frer    With bit 31 clear, 1 selects the FRER counters
+31    set     0 port or FRER counters, 1 stream counters
 ====  ======  ===============================================================
 
 A port entry shows its frame count in CNT_DATA0 (low) and CNT_DATA1 (high) and
 its octet count in CNT_DATA2 and CNT_DATA3. Words 4 to 15 read zero. A stream
-entry shows counter c in CNT_DATA(2c) (low) and CNT_DATA(2c + 1) (high). An
-index beyond the set reads zero with OKAY. The window reads the snapshot bank
+or FRER entry shows counter c in CNT_DATA(2c) (low) and CNT_DATA(2c + 1)
+(high). An index beyond the set reads zero with OKAY. CNT_SEL reads back bits
+31, 30 and 15:0 as written. The window reads the snapshot bank
 at each access, so the two halves of a count always agree. Reads during a
 snapshot return a mix of old and new values.
 
 For example, the octets received without error on port 2 are read by writing
-0x0000_0020 to CNT_SEL and reading CNT_DATA2 and CNT_DATA3.
+0x0000_0020 to CNT_SEL and reading CNT_DATA2 and CNT_DATA3. The duplicates
+that recovery function 5 discarded are read by writing 0x4000_0005 to CNT_SEL
+and reading CNT_DATA2 and CNT_DATA3.
 
 Timestamp FIFOs
 ~~~~~~~~~~~~~~~
