@@ -174,12 +174,25 @@ table commands              Random entries of every table, with the merge stalle
                             staging writes are held.
 range checks                The last index, one past it and 0xFFFF of every table id, with
                             WRITE and READ, and 14 entries at the edges of the checked
-                            fields.
+                            fields. Then 19 FRER entries whose outcome is written out in
+                            the test: history lengths 0, 1, 33 and 63 refused, 2, 17 and
+                            32 accepted, recovery and generation functions at NUM_INST / 2
+                            and 1,023 with and without their enables, and READs with the
+                            same bad fields, which are never refused.
 late answers                A direct and an ordered READ answered 3,000 cycles late, each
                             followed by a READ of another entry. Then an answer with no READ
                             waiting, which must change nothing.
 counters                    Random and worst-case events, including a gate-dropped copy on
-                            every port in every cycle, with snapshots.
+                            every port in every cycle, with snapshots. Ingress events
+                            carry every drop code, so the recovery codes reach kind 15.
+FRER counters               Recovery events at random, in three cycles of four and in
+                            every cycle, most of them on eight functions so that adjacent
+                            events meet on one entry. One snapshot is started inside a
+                            300-cycle run of events in every cycle. Four live counters are
+                            preloaded through the register file model to just below 2^32,
+                            2^33 and 2^64, so the counts carry into the high word and wrap.
+interrupt                   CMD_DONE, and a one-cycle pulse of ``frer_csr_latent``, which
+                            must set FRER_LATENT and ``irq`` until software clears it.
 reset in mid-traffic        Reset under full event load, a read offered in the first cycle.
 ==========================  ================================================================
 
@@ -187,7 +200,8 @@ The suite runs as ``make test TESTS=csr`` in four builds: the default
 (csr_default), from a random start state (csr_randinit), at 4 ports and 64
 instances (csr_small) and at 16 ports and 2,048 instances (csr_large). All four
 pass. In csr_large no checked field is wide enough to name a missing port,
-handle, meter, instance or group, so only the index checks refuse there.
+handle, meter, instance, group or function, so only the index and history
+length checks refuse there.
 
 Stream gates
 ------------
