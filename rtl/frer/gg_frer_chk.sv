@@ -115,11 +115,6 @@ module gg_frer_chk
     frer_init_done && kind_frame_s4 && drop_in_s4 != DROP_NONE
       |-> !state_wr_en && !gen_wr_en && !evt_valid_next_s4);
 
-  a_dropped_frame_no_number :
-  assert property (@(posedge clk) disable iff (!active)
-    out.kind == ITEM_FRAME && out.eof.drop != DROP_NONE && out.fwd.seq_valid
-      |-> out.eof.hdr.rtag && out.fwd.seq == out.eof.hdr.rtag_seq);
-
   // FRER fields
   if (EN_FRER) begin : g_fields
     a_fields_other_items :
@@ -131,16 +126,21 @@ module gg_frer_chk
     assert property (@(posedge clk) disable iff (!active)
       out.kind == ITEM_FRAME && !out.fwd.frer_en |-> !out.fwd.seq_valid &&
         out.fwd.seq == '0 && out.fwd.encode_mask == '0 && !out.fwd.sq_en && out.fwd.sq == '0);
+
+    a_dropped_frame_no_number :
+    assert property (@(posedge clk) disable iff (!active)
+      out.kind == ITEM_FRAME && out.eof.drop != DROP_NONE && out.fwd.seq_valid
+        |-> out.eof.hdr.rtag && out.fwd.seq == out.eof.hdr.rtag_seq);
+
+    a_queue_passed_only :
+    assert property (@(posedge clk) disable iff (!active)
+      out.kind == ITEM_FRAME && out.fwd.sq_en |-> out.eof.drop == DROP_NONE && frer_csr_evt_valid &&
+        frer_csr_evt.passed);
   end else begin : g_quiet
     a_no_frer_quiet :
     assert property (@(posedge clk) disable iff (!active)
       !frer_csr_evt_valid && !frer_csr_latent && frer_csr_rsp.data == '0);
   end
-
-  a_queue_passed_only :
-  assert property (@(posedge clk) disable iff (!active)
-    out.kind == ITEM_FRAME && out.fwd.sq_en |-> out.eof.drop == DROP_NONE && frer_csr_evt_valid &&
-      frer_csr_evt.passed);
 
   a_own_drop_counted :
   assert property (@(posedge clk) disable iff (!active)

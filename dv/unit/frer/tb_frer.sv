@@ -398,6 +398,7 @@ module tb_frer;
 
   task automatic start();
     int init_cycles;
+    nop();
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     model.reset();

@@ -1,0 +1,2 @@
+rtl/psfp/gg_psfp_pkg.sv
+-f rtl/frer/frer.f
