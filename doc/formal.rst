@@ -23,6 +23,9 @@ queue order           gg_qm     copies leave each queue in order,    formal/queu
                                 is served within its bound
 shaper conformance    gg_ats    E of one instance follows the        formal/ats_conformance
                                 eligibility rule
+frer recovery         gg_frer   no number passes twice while it      formal/frer_recovery
+                                stays in the history window, and a
+                                dropped frame changes no state
 ====================  ========  ===================================  ========================
 
 Running
@@ -351,6 +354,63 @@ units per cycle, and every arrival lies 0 to 255 units before ``item.now``.
 Sweeps come in any order, which is more than the merge issues. The simulation
 run uses wider values: lengths to 255 bytes, tpb to 1,023, CBS to 255 bytes and
 sweeps in the specified order.
+
+Frame replication and elimination
+---------------------------------
+
+The harness builds gg_frer with NUM_INST = 8, so four recovery functions and
+generation counters. That is below the smallest build of the switch and keeps
+every table in flops, and the unit does not depend on the size otherwise. The
+harness offers free items on ``lkp_psfp_item`` and the same items two cycles
+later on ``psfp_frer_stage`` with a free drop code, as the filter and gate
+may drop any frame. ``tb_ms_count`` and ``tb_ms_time`` are free inputs in every
+cycle, because neither property depends on the millisecond count being right.
+The solver picks one function f and one sequence number s and holds them.
+
+The shadow watches the items and events that leave the unit. It keeps f's
+algorithm and history length from its last commit, whether a frame passed
+since f's last reset (a commit, or an event with ``reset`` set), the newest
+number passed since then, and whether s passed and is still in the window,
+which it leaves once the newest number passed is HL or more ahead of it. A
+reset counted with a frame clears the shadow before that frame is judged.
+
+=====================  ====================================================================
+Property               Holds that
+=====================  ====================================================================
+p_pass_once            With the vector algorithm, a frame of f with number s does not pass
+                       while an earlier pass of s since the last reset of f is still in
+                       the history window.
+p_drop_no_update       A frame marked drop on input is no update of any function's state
+                       in the update stage, so no later item is forwarded its result.
+p_drop_no_write        Such a frame writes neither the recovery state nor a generation
+                       counter and makes no counter event.
+=====================  ====================================================================
+
+======================  ===================================================================
+Cover                   Reached when
+======================  ===================================================================
+c_pass                  s passes f with the vector algorithm.
+c_duplicate             A copy of s is dropped as a duplicate while s is in the window.
+c_pass_after_reset      s passes again after a reset of f, or after it left the window.
+c_adjacent              Frames of f leave in two adjacent cycles.
+c_out_of_order          A frame of f passes out of order.
+c_dropped               A frame of a stream with recovery reaches the write-back stage
+                        marked drop.
+======================  ===================================================================
+
+Frames name a stream in range, stream entries name functions in range and a
+commit of a recovery function has a history length of 2 to 4, which keeps the
+windows short for the solver. Every other field is free, sweep ops come in any
+order and at any rate, and commits of every table may come between any two
+frames. The simulation run (``formal_frer_recovery``) uses history lengths up
+to 32 and steers the frame numbers around s so that the covers are hit.
+
+Both tasks run smtbmc with yices to depth 12. An item leaves five cycles after
+it enters, so depth 12 checks what leaves for the items of the first seven
+cycles. The covers are reached at steps 5 to 8. On the loaded machine the
+``prove`` task took 118 s and the ``cover`` task 52 s. With the forwarding from
+the update result just ahead cut in a copy of the unit outside the tree, the
+``prove`` task failed at step 8.
 
 Results
 -------

@@ -1,8 +1,9 @@
 Unit testbenches
 ================
 
-The shaper, the cell buffer, the register block, the stream gates and the
-transmit path each have a testbench of their own, because their corner cases
+The shaper, the cell buffer, the register block, the stream gates, the
+transmit path and the replication and elimination unit each have a testbench
+of their own, because their corner cases
 are hard to reach through the whole switch. Each testbench
 drives the unit's ports directly and checks every output, cycle by cycle,
 against a model written from the interface specification alone. Expected
@@ -294,3 +295,75 @@ tx_reset_mid_frame                reset during a frame, a read right after it   
 ================================  ==================================================  ==========
 
 ``make test TESTS=tx`` runs the suite in a few seconds.
+
+Frame replication and elimination
+---------------------------------
+
+The testbench (``dv/unit/frer``) plays the lookup, the filter and the
+millisecond count around gg_frer. Each cycle it offers one item on
+``lkp_psfp_item`` and the same item two cycles later on ``psfp_frer_stage``,
+where the filter and gate may have marked a frame dropped. Local time advances
+by a random step of up to 1/16 ms per cycle, so a millisecond passes about
+every 32 cycles, and ``tb_ms_count`` and ``tb_ms_time`` follow it as gg_tb
+keeps them. A frame's ``t_eof`` lies up to 1/4 ms before ``now``. The model
+(``frer_model.sv``) is written from the specification alone. It takes each
+item in the cycle it reaches the unit, computes ms(f) by dividing the unwrapped
+time by 1 ms, and predicts the item, the counter event, the latent pulse and
+the READ answer that leave three cycles later. Every item except a NOP is
+compared bit for bit, and so are the event and the answer in every cycle.
+
+Four compound streams have two member streams each, one per ingress port, and
+one recovery function. One of them also numbers its frames afresh, two more
+streams only number theirs, and one stream has FRER off. Each stream starts at
+a random number, and one starts at 65,520 so that it wraps early. The functions
+include 0 and NUM_INST / 2 - 1, and so do the stream handles.
+
+==========================  ================================================================
+Case                        Stimulus
+==========================  ================================================================
+two paths                   Each number is sent on both member streams. A copy is lost one
+                            time in 20, and a quarter of the frames are taken from a random
+                            place among the copies waiting to be sent.
+loss, jumps and rogues      The talker skips 1 to 6 numbers (4 %) or jumps by 40 to 60,000
+                            (2 %), and about 3 % of the frames carry no R-TAG.
+upstream drops              One frame in 25 is errored at the lookup, and two in 25 are
+                            dropped by the filter or gate two cycles later.
+timer                       A compound stream pauses for 100 to 600 cycles (3 to 19 ms)
+                            about every 300 cycles, past reset timeouts of 1 to 8 ms.
+latent errors               Every function has random paths, threshold and periods of a
+                            few milliseconds, and one path of a compound stream is cut or
+                            restored about every 1,000 cycles.
+commits in flight           Rewrites of every table, up to 15 % of them a recovery commit
+                            right behind a frame of the same function, random and wrapping
+                            generation values, and WRITEs past the end of each table.
+sweep                       A sweep op at least every seventh cycle, half of them at a used
+                            function, the rest walking all NUM_INST indexes.
+read-back                   READs of the used entries and of indexes up to three past the
+                            end of each table.
+reset in mid-traffic        A reset halfway through, then initialization, fresh
+                            configuration and traffic (``+midreset``).
+==========================  ================================================================
+
+================================  ==================================================  ==========
+Test                              Contents                                            Result
+================================  ==================================================  ==========
+frer_random, _seed2               60,000 random items each                            pass
+frer_random_seed3                 60,000 random items with a reset in mid-traffic     pass
+frer_inst64                       40,000 random items at NUM_INST = 64                pass
+frer_inst2048                     40,000 random items at NUM_INST = 2,048             pass
+frer_disabled                     10,000 items at EN_FRER = 0, a plain delay with     pass
+                                  zero READ answers
+frer_randinit                     20,000 items from a random start state              pass
+================================  ==================================================  ==========
+
+Each test with FRER counts passed, duplicate, rogue, out-of-order and tagless
+frames (passed and dropped), lost-frame events, resets by a frame and by the
+sweep, latent errors and latent resets, generated numbers and their wrap,
+upstream drops, frames of one function in adjacent cycles and recovery commits
+right behind a frame of their function. It fails when one of them is zero. The
+init check requires ``frer_init_done`` to rise at the 4,096th edge after the
+reset is released. ``make test TESTS=unit_frer`` runs the suite in a few
+seconds. We cut each forwarding path in turn (from the update result just
+ahead, from the one before it, and of the generation counter) and made a
+latent test wait one millisecond past its deadline, and frer_random failed
+each time.
