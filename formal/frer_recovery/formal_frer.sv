@@ -7,14 +7,14 @@ module formal_frer
     parameter int HISTORY_MAX = 4,
     localparam int FUNC_AW = $clog2(NUM_INST / 2)
 ) (
-    input logic                clk,
-    input gg_item_e            kind,
-    input gg_item_t            item_free,
-    input gg_drop_e            stage_drop,
-    input logic [    MS_W-1:0] ms_count,
-    input gg_time_t            ms_time,
-    input logic [ FUNC_AW-1:0] func,
-    input logic [   SEQ_W-1:0] seq
+    input logic                   clk,
+    input gg_item_e               kind,
+    input gg_item_t               item_free,
+    input gg_drop_e               stage_drop,
+    input logic     [   MS_W-1:0] ms_count,
+    input gg_time_t               ms_time,
+    input logic     [FUNC_AW-1:0] func,
+    input logic     [  SEQ_W-1:0] seq
 );
 
   localparam int NUM_FUNCS = NUM_INST / 2;
@@ -132,7 +132,8 @@ module formal_frer
     end
   end
 `else
-  a_env: assert property (@(posedge clk) disable iff (!frer_init_done)
+  a_env :
+  assert property (@(posedge clk) disable iff (!frer_init_done)
     env_frame && env_stream && env_recov);
 `endif
 

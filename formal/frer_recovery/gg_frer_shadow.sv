@@ -70,7 +70,7 @@ module gg_frer_shadow
 
   always_comb begin
     newest_next = newest_q;
-    held_next = held_now;
+    held_next   = held_now;
     if (pass) begin
       if (!valid_now || (ahead != '0 && !ahead[SEQ_W-1])) begin
         newest_next = out_seq;
@@ -96,10 +96,10 @@ module gg_frer_shadow
         vector_q <= !out.cmd.data[0];
         history_len_q <= out.cmd.data[13:8];
       end
-      valid_q <= valid_now || pass;
+      valid_q  <= valid_now || pass;
       newest_q <= newest_next;
       // A number leaves the window once HL newer numbers have passed
-      held_q <= held_next && held_age < SEQ_W'(history_len_q);
+      held_q   <= held_next && held_age < SEQ_W'(history_len_q);
       if (pass && out_seq == seq) begin
         passed_once_q <= 1'b1;
       end
@@ -117,8 +117,7 @@ module gg_frer_shadow
 
   assign scenario_pass = pass && out_seq == seq && vector_q;
   assign scenario_duplicate = own_event && evt.discarded && out_seq == seq && held_now && vector_q;
-  assign scenario_pass_after_reset = pass && out_seq == seq && passed_once_q && vector_q &&
-      !held_q;
+  assign scenario_pass_after_reset = pass && out_seq == seq && passed_once_q && vector_q && !held_q;
   assign scenario_adjacent = own_event && out.kind == ITEM_FRAME && own_frame_q;
   assign scenario_out_of_order = pass && evt.out_of_order && vector_q;
   assign scenario_dropped = live && frame_s4 && recov_en_s4 && drop_in_s4 != DROP_NONE;
@@ -139,20 +138,23 @@ module gg_frer_shadow
       assert (p_pass_once);
       assert (p_drop_no_update);
       assert (p_drop_no_write);
-      c_pass: cover (scenario_pass);
-      c_duplicate: cover (scenario_duplicate);
-      c_pass_after_reset: cover (scenario_pass_after_reset);
-      c_adjacent: cover (scenario_adjacent);
-      c_out_of_order: cover (scenario_out_of_order);
-      c_dropped: cover (scenario_dropped);
+      c_pass : cover (scenario_pass);
+      c_duplicate : cover (scenario_duplicate);
+      c_pass_after_reset : cover (scenario_pass_after_reset);
+      c_adjacent : cover (scenario_adjacent);
+      c_out_of_order : cover (scenario_out_of_order);
+      c_dropped : cover (scenario_dropped);
     end
   end
 `else
-  a_pass_once: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pass_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
     pass && vector_q && out_seq == seq |-> !held_now);
-  a_drop_no_update: assert property (@(posedge clk) disable iff (!rst_n)
+  a_drop_no_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
     live && frame_s3 && drop_in_s3 != DROP_NONE |-> !touch_s3);
-  a_drop_no_write: assert property (@(posedge clk) disable iff (!rst_n)
+  a_drop_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
     live && frame_s4 && drop_in_s4 != DROP_NONE |->
       !state_wr_en && !gen_wr_en && !evt_valid_next_s4);
 
@@ -164,19 +166,19 @@ module gg_frer_shadow
   int unsigned c_out_of_order_hits = 0;
   int unsigned c_dropped_hits = 0;
 
-  c_pass_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_pass)
-    c_pass_hits++;
-  c_duplicate_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_duplicate)
-    c_duplicate_hits++;
-  c_pass_after_reset_sva: cover property (@(posedge clk) disable iff (!rst_n)
-    scenario_pass_after_reset)
+  c_pass_sva :
+  cover property (@(posedge clk) disable iff (!rst_n) scenario_pass) c_pass_hits++;
+  c_duplicate_sva :
+  cover property (@(posedge clk) disable iff (!rst_n) scenario_duplicate) c_duplicate_hits++;
+  c_pass_after_reset_sva :
+  cover property (@(posedge clk) disable iff (!rst_n) scenario_pass_after_reset)
     c_pass_after_reset_hits++;
-  c_adjacent_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_adjacent)
-    c_adjacent_hits++;
-  c_out_of_order_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_out_of_order)
-    c_out_of_order_hits++;
-  c_dropped_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_dropped)
-    c_dropped_hits++;
+  c_adjacent_sva :
+  cover property (@(posedge clk) disable iff (!rst_n) scenario_adjacent) c_adjacent_hits++;
+  c_out_of_order_sva :
+  cover property (@(posedge clk) disable iff (!rst_n) scenario_out_of_order) c_out_of_order_hits++;
+  c_dropped_sva :
+  cover property (@(posedge clk) disable iff (!rst_n) scenario_dropped) c_dropped_hits++;
 
   function automatic int report_covers();
     int missed = 0;

@@ -43,7 +43,7 @@ module tb_frer_recovery;
     stage_drop = $urandom_range(9) == 0 ? DROP_GATE : DROP_NONE;
     if ($urandom_range(31) == 0) begin
       ms_count = ms_count + 1'b1;
-      ms_time = ms_time + MS_TIME;
+      ms_time  = ms_time + MS_TIME;
     end
     item_free.now = ms_time + TIME_W'($urandom_range(1 << 20));
     item_free.eof.t_eof = ms_time + TIME_W'($urandom_range(1 << 20)) - TIME_W'(1 << 19);
@@ -63,7 +63,9 @@ module tb_frer_recovery;
     end else if (roll < 70) begin
       kind = ITEM_CMD;
       item_free.cmd.op = $urandom_range(3) == 0 ? CMD_READ : CMD_WRITE;
-      case ($urandom_range(5))
+      case ($urandom_range(
+          5
+      ))
         0: begin
           item_free.cmd.table_id = TBL_FRER_STREAM;
           item_free.cmd.index = CMD_INDEX_W'($urandom_range(NUM_INST - 1));
@@ -77,15 +79,17 @@ module tb_frer_recovery;
         end
         default: begin
           item_free.cmd.table_id = TBL_FRER_RECOV;
-          item_free.cmd.index = CMD_INDEX_W'($urandom_range(3) == 0 ? tracked :
-                                             $urandom_range(NUM_FUNCS + 1));
+          item_free.cmd.index =
+              CMD_INDEX_W'($urandom_range(3) == 0 ? tracked : $urandom_range(NUM_FUNCS + 1));
           item_free.cmd.data[13:8] = 6'($urandom_range(HISTORY_MAX, 2));
           item_free.cmd.data[0] = $urandom_range(4) == 0;
           item_free.cmd.data[31:16] = 16'($urandom_range(4));
         end
       endcase
-      if ($urandom_range(99) != 0 && item_free.cmd.index != CMD_INDEX_W'(tracked) &&
-          item_free.cmd.table_id == TBL_FRER_RECOV) begin
+      if ($urandom_range(
+              99
+          ) != 0 && item_free.cmd.index != CMD_INDEX_W'(tracked) &&
+              item_free.cmd.table_id == TBL_FRER_RECOV) begin
         item_free.cmd.op = CMD_READ;
       end
     end else if (roll < 85) begin

@@ -12,24 +12,24 @@ module gg_frer
     parameter int NUM_INST = 512,
     parameter bit EN_FRER  = 1'b1
 ) (
-    input  logic            clk,
+    input  logic                    clk,
     // The bound checker samples the reset for disable iff
     /* verilator lint_off SYNCASYNCNET */
-    input  logic            rst_n,
+    input  logic                    rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    output logic            frer_init_done,
-    input  logic [MS_W-1:0] tb_ms_count,
-    input  gg_time_t        tb_ms_time,
+    output logic                    frer_init_done,
+    input  logic         [MS_W-1:0] tb_ms_count,
+    input  gg_time_t                tb_ms_time,
     // Only the kind, stream handle, command and sweep index are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gg_item_t        lkp_psfp_item,
+    input  gg_item_t                lkp_psfp_item,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  psfp_stage_t     psfp_frer_stage,
-    output psfp_stage_t     frer_psfp_stage,
-    output logic            frer_csr_evt_valid,
-    output gg_frer_evt_t    frer_csr_evt,
-    output logic            frer_csr_latent,
-    output gg_rsp_t         frer_csr_rsp
+    input  psfp_stage_t             psfp_frer_stage,
+    output psfp_stage_t             frer_psfp_stage,
+    output logic                    frer_csr_evt_valid,
+    output gg_frer_evt_t            frer_csr_evt,
+    output logic                    frer_csr_latent,
+    output gg_rsp_t                 frer_csr_rsp
 );
 
   localparam int NUM_FUNCS = NUM_INST / 2;
@@ -236,7 +236,7 @@ module gg_frer
   end
 
   // Recovery configuration read, addressed from the stream entry just read
-  assign cfg_rd_en = (frame_s1 && entry_rd_s1.recov_en) || sweep_s1 || recov_read_s1;
+  assign cfg_rd_en   = (frame_s1 && entry_rd_s1.recov_en) || sweep_s1 || recov_read_s1;
   assign cfg_rd_addr = frame_s1 ? entry_rd_s1.recov_func[FUNC_AW-1:0] : index_s1;
 
   if (EN_FRER) begin : g_tables
@@ -277,7 +277,7 @@ module gg_frer
   end
 
   // Function read
-  assign item_s2 = psfp_frer_stage.item;
+  assign item_s2  = psfp_frer_stage.item;
   assign valid_s2 = item_s2.kind != ITEM_NOP;
 
   always_comb begin

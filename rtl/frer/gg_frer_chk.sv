@@ -84,7 +84,9 @@ module gg_frer_chk
   // Inputs
   a_stage_follows_lookup :
   assert property (@(posedge clk) disable iff (!active)
-    settled |-> psfp_frer_stage.item.kind == $past(lkp_psfp_item.kind, 2));
+    settled |-> psfp_frer_stage.item.kind == $past(
+      lkp_psfp_item.kind, 2
+  ));
 
   a_busy_before_init :
   assert property (@(posedge clk) disable iff (!active)
@@ -92,22 +94,28 @@ module gg_frer_chk
 
   // Items leave in order, unchanged but for the FRER fields and the drop code
   a_order_kind :
-  assert property (@(posedge clk) disable iff (!active)
-    settled |-> out.kind == $past(psfp_frer_stage.item.kind, LATENCY));
+  assert property (@(posedge clk) disable iff (!active) settled |-> out.kind == $past(
+      psfp_frer_stage.item.kind, LATENCY
+  ));
 
   a_order_item :
   assert property (@(posedge clk) disable iff (!active)
-    settled && out.kind != ITEM_NOP |-> kept_out == $past(kept_in, LATENCY));
+    settled && out.kind != ITEM_NOP |-> kept_out == $past(
+      kept_in, LATENCY
+  ));
 
   a_upstream_drop :
-  assert property (@(posedge clk) disable iff (!active)
-    settled && out.kind == ITEM_FRAME && $past(psfp_frer_stage.item.eof.drop, LATENCY) != DROP_NONE
-      |-> out.eof.drop == $past(psfp_frer_stage.item.eof.drop, LATENCY));
+  assert property (@(posedge clk) disable iff (!active) settled && out.kind == ITEM_FRAME && $past(
+      psfp_frer_stage.item.eof.drop, LATENCY
+  ) != DROP_NONE |-> out.eof.drop == $past(
+      psfp_frer_stage.item.eof.drop, LATENCY
+  ));
 
   a_own_drop :
-  assert property (@(posedge clk) disable iff (!active)
-    settled && out.kind == ITEM_FRAME && $past(psfp_frer_stage.item.eof.drop, LATENCY) == DROP_NONE
-      |-> out.eof.drop inside {DROP_NONE, DROP_FRER_DUP, DROP_FRER_ROGUE, DROP_FRER_NOSEQ});
+  assert property (@(posedge clk) disable iff (!active) settled && out.kind == ITEM_FRAME && $past(
+      psfp_frer_stage.item.eof.drop, LATENCY
+  ) == DROP_NONE |->
+      out.eof.drop inside {DROP_NONE, DROP_FRER_DUP, DROP_FRER_ROGUE, DROP_FRER_NOSEQ});
 
   // A frame dropped upstream writes no state and counts nothing
   a_dropped_frame_no_state :
@@ -146,22 +154,28 @@ module gg_frer_chk
   assert property (@(posedge clk) disable iff (!active)
     settled && out.kind == ITEM_FRAME &&
       out.eof.drop inside {DROP_FRER_DUP, DROP_FRER_ROGUE, DROP_FRER_NOSEQ} &&
-      $past(psfp_frer_stage.item.eof.drop, LATENCY) == DROP_NONE
-      |-> frer_csr_evt_valid && !frer_csr_evt.passed &&
+      $past(
+      psfp_frer_stage.item.eof.drop, LATENCY
+  ) == DROP_NONE |-> frer_csr_evt_valid && !frer_csr_evt.passed &&
       (out.eof.drop != DROP_FRER_DUP || frer_csr_evt.discarded) &&
       (out.eof.drop != DROP_FRER_ROGUE || frer_csr_evt.rogue) &&
       (out.eof.drop != DROP_FRER_NOSEQ || frer_csr_evt.tagless));
 
   // Events
   a_evt_idle_zero :
-  assert property (@(posedge clk) disable iff (!active)
-    !frer_csr_evt_valid |-> frer_csr_evt == '0);
+  assert property (@(posedge clk) disable iff (!active) !frer_csr_evt_valid |-> frer_csr_evt == '0);
 
   a_evt_one_outcome :
   assert property (@(posedge clk) disable iff (!active)
     frer_csr_evt_valid && out.kind == ITEM_FRAME |->
-      $onehot({frer_csr_evt.passed, frer_csr_evt.discarded, frer_csr_evt.rogue,
-               frer_csr_evt.tagless && !frer_csr_evt.passed}));
+      $onehot(
+      {
+        frer_csr_evt.passed,
+        frer_csr_evt.discarded,
+        frer_csr_evt.rogue,
+        frer_csr_evt.tagless && !frer_csr_evt.passed
+      }
+  ));
 
   a_evt_item :
   assert property (@(posedge clk) disable iff (!active)
@@ -169,8 +183,7 @@ module gg_frer_chk
       {1'b0, frer_csr_evt.func} < (FRER_FUNC_W + 1)'(NUM_FUNCS));
 
   a_latent_from_sweep :
-  assert property (@(posedge clk) disable iff (!active)
-    frer_csr_latent |-> out.kind == ITEM_SWEEP);
+  assert property (@(posedge clk) disable iff (!active) frer_csr_latent |-> out.kind == ITEM_SWEEP);
 
   // Read-back
   a_rsp_idle_zero :
@@ -178,8 +191,9 @@ module gg_frer_chk
     !frer_csr_rsp.valid |-> frer_csr_rsp.data == '0);
 
   a_rsp_cycle :
-  assert property (@(posedge clk) disable iff (!active)
-    settled |-> frer_csr_rsp.valid == $past(frer_read(psfp_frer_stage.item), LATENCY));
+  assert property (@(posedge clk) disable iff (!active) settled |-> frer_csr_rsp.valid == $past(
+      frer_read(psfp_frer_stage.item), LATENCY
+  ));
 
   // Shadow of the numbers each vector function passed since its last reset,
   // bit k standing for the newest number passed minus k
@@ -228,7 +242,10 @@ module gg_frer_chk
       end
     end else begin
       if (commit_out) begin
-        shadow_q[out.cmd.index[$clog2(NUM_FUNCS)-1:0]] <= '{
+        shadow_q[out.cmd.index[$clog2(
+            NUM_FUNCS
+        )-1:0]] <=
+        '{
             valid: 1'b0,
             match_alg: out.cmd.data[0],
             history_len: out.cmd.data[13:8],
@@ -239,7 +256,7 @@ module gg_frer_chk
         shadow_q[shadow_func] <= shadow_cur;
         if (frer_csr_evt.passed && !frer_csr_evt.tagless && out.kind == ITEM_FRAME) begin
           if (!shadow_cur.valid) begin
-            shadow_q[shadow_func].valid <= 1'b1;
+            shadow_q[shadow_func].valid  <= 1'b1;
             shadow_q[shadow_func].newest <= pass_seq;
             shadow_q[shadow_func].passed <= FRER_HIST_W'(1);
           end else if (!pass_ahead[SEQ_W-1] && pass_ahead != '0) begin
@@ -289,8 +306,13 @@ module gg_frer_chk
     frer_csr_evt_valid && frer_csr_evt.latent_reset);
   c_adjacent_frames :
   cover property (@(posedge clk) disable iff (!active)
-    frer_csr_evt_valid && out.kind == ITEM_FRAME && $past(frer_csr_evt_valid) &&
-      $past(out.kind) == ITEM_FRAME && $past(frer_csr_evt.func) == frer_csr_evt.func);
+    frer_csr_evt_valid && out.kind == ITEM_FRAME && $past(
+      frer_csr_evt_valid
+  ) && $past(
+      out.kind
+  ) == ITEM_FRAME && $past(
+      frer_csr_evt.func
+  ) == frer_csr_evt.func);
   c_repeat_checked :
   cover property (@(posedge clk) disable iff (!active)
     pass_check && !pass_ahead[SEQ_W-1] && pass_ahead != '0);

@@ -18,18 +18,18 @@ module gg_frer_recov
     input logic [FUNC_AW-1:0] init_index,
 
     // Read stage
-    input logic               item_valid_s2,
-    input frer_op_t           op_s2,
-    input logic [FUNC_AW-1:0] func_s2,
-    input frer_terms_t        terms_s2,
+    input logic                      item_valid_s2,
+    input frer_op_t                  op_s2,
+    input logic        [FUNC_AW-1:0] func_s2,
+    input frer_terms_t               terms_s2,
 
     // Update results, one cycle behind the update stage
-    output frer_op_t                 op_s4,
-    output logic     [  FUNC_AW-1:0] func_s4,
-    output frer_state_t              state_s4,
-    output frer_result_t             result_s4,
-    output logic     [FRER_LOST_W-1:0] lost_s4,
-    output logic                     state_wr_en
+    output frer_op_t                       op_s4,
+    output logic         [    FUNC_AW-1:0] func_s4,
+    output frer_state_t                    state_s4,
+    output frer_result_t                   result_s4,
+    output logic         [FRER_LOST_W-1:0] lost_s4,
+    output logic                           state_wr_en
 );
 
   logic touch_s2;

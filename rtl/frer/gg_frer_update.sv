@@ -33,7 +33,7 @@ module gg_frer_update
   logic latent_found;
 
   // Distances from RecovSeqNum, both ways
-  assign ahead  = terms.seq - state.recov_seq;
+  assign ahead = terms.seq - state.recov_seq;
   assign behind = state.recov_seq - terms.seq;
 
   assign forward = ahead != '0 && ahead[SEQ_W-1:HIST_LEN_W] == '0 &&
@@ -85,7 +85,7 @@ module gg_frer_update
     end else if (op.frame) begin
       result.rogue = 1'b1;
     end
-    result.latent_set = test_due && latent_found;
+    result.latent_set   = test_due && latent_found;
     result.latent_reset = reset_due;
   end
 
@@ -107,7 +107,7 @@ module gg_frer_update
         end else if (result.shifted) begin
           state_next.history = history_shifted;
         end else if (!terms.match_alg) begin
-          state_next.history = history_marked;
+          state_next.history   = history_marked;
           state_next.recov_seq = state.recov_seq;
         end
       end

@@ -85,7 +85,7 @@ package frer_model_pkg;
     // Items of every kind, in order. ref_time is t_eof of a frame and now of
     // any other item, without the 40-bit wrap.
     function expect_t step(psfp_stage_t stage, longint unsigned ref_time);
-      expect_t e;
+      expect_t  e;
       gg_item_t item;
       item = stage.item;
       e = '{stage: stage, evt_valid: 0, evt: '0, latent: 0, rsp: '0};
@@ -122,7 +122,7 @@ package frer_model_pkg;
       int hl;
       int delta;
       bit [31:0] ms;
-      item = e.stage.item;
+      item  = e.stage.item;
       entry = item.fwd.stream_hit ? gg_frer_stream_t'(stream[item.fwd.stream]) : '0;
       if (!entry.recov_en && !entry.gen_en) return;
       e.stage.item.fwd.frer_en = 1'b1;
@@ -135,7 +135,7 @@ package frer_model_pkg;
         upstream_drops++;
         return;
       end
-      ms = ms_of(ref_time);
+      ms   = ms_of(ref_time);
       drop = 0;
       if (entry.recov_en) begin
         r = int'(entry.recov_func);
@@ -145,8 +145,9 @@ package frer_model_pkg;
         e.evt.func = FRER_FUNC_W'(r);
 
         // Timer
-        if (!state[r].take_any && c.reset_timeout != 0 &&
-            reached(ms, state[r].last_pass_ms + 32'(c.reset_timeout))) begin
+        if (!state[r].take_any && c.reset_timeout != 0 && reached(
+                ms, state[r].last_pass_ms + 32'(c.reset_timeout)
+            )) begin
           state[r].take_any = 1'b1;
           state[r].history = '0;
           e.evt.reset = 1'b1;
@@ -237,7 +238,7 @@ package frer_model_pkg;
       gg_frer_recov_cfg_t c;
       gg_frer_recov_state_t rb;
       int index;
-      cmd = e.stage.item.cmd;
+      cmd   = e.stage.item.cmd;
       index = int'(cmd.index);
       if (!(cmd.table_id inside {TBL_FRER_STREAM, TBL_FRER_GEN, TBL_FRER_RECOV})) return;
       if (cmd.op == CMD_READ) begin
@@ -285,8 +286,9 @@ package frer_model_pkg;
       c = gg_frer_recov_cfg_t'(cfg[r]);
       n = ms_of(ref_time);
       e.evt.func = FRER_FUNC_W'(r);
-      if (!state[r].take_any && c.reset_timeout != 0 &&
-          reached(n, state[r].last_pass_ms + 32'(c.reset_timeout) + 2)) begin
+      if (!state[r].take_any && c.reset_timeout != 0 && reached(
+              n, state[r].last_pass_ms + 32'(c.reset_timeout) + 2
+          )) begin
         state[r].take_any = 1'b1;
         state[r].history = '0;
         e.evt.reset = 1'b1;
@@ -295,7 +297,7 @@ package frer_model_pkg;
       if (c.latent_en) begin
         bit test_due;
         bit reset_due;
-        test_due = reached(n, state[r].test_deadline);
+        test_due  = reached(n, state[r].test_deadline);
         reset_due = reached(n, state[r].reset_deadline);
         if (test_due) begin
           state[r].latent_error = $signed(state[r].latent_diff) > $signed(c.latent_threshold);

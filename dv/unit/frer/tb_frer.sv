@@ -70,7 +70,7 @@ module tb_frer;
       ms_count_u = ms_count_u + 1;
     end
     tb_ms_count <= MS_W'(ms_count_u);
-    tb_ms_time <= TIME_W'(ms_count_u * MS_UNITS);
+    tb_ms_time  <= TIME_W'(ms_count_u * MS_UNITS);
   end
 
   // Compound streams: two member streams each, one recovery function
@@ -119,7 +119,7 @@ module tb_frer;
       item[w+:32] = $urandom;
     end
     item.kind = kind;
-    item.now = TIME_W'(now_u);
+    item.now  = TIME_W'(now_u);
     return item;
   endfunction
 
@@ -138,7 +138,7 @@ module tb_frer;
     item = blank_item(ITEM_CMD);
     item.cmd = '{op: op, table_id: table_id, index: CMD_INDEX_W'(index), data: data};
     if (op == CMD_READ) begin
-      reads[table_id - TBL_FRER_STREAM]++;
+      reads[table_id-TBL_FRER_STREAM]++;
     end
     drive(item, DROP_NONE, now_u);
   endtask
@@ -148,12 +148,14 @@ module tb_frer;
     longint unsigned lag;
     gg_drop_e late_drop;
     item = blank_item(ITEM_FRAME);
-    lag = longint'($urandom_range(int'(MS_UNITS / 4)));
+    lag  = longint'($urandom_range(int'(MS_UNITS / 4)));
     if (lag > now_u) lag = now_u;
     item.eof.t_eof = TIME_W'(now_u - lag);
     item.eof.drop = DROP_NONE;
     late_drop = DROP_NONE;
-    case ($urandom_range(24))
+    case ($urandom_range(
+        24
+    ))
       0: item.eof.drop = DROP_RX_ERROR;
       1: late_drop = DROP_GATE;
       2: late_drop = DROP_SDU;
@@ -184,15 +186,15 @@ module tb_frer;
     entry.recov_en = 1'b0;
     entry.gen_en = 1'b0;
     if (s < 2 * COMPOUNDS) begin
-      entry.recov_en = 1'b1;
-      entry.recov_func = FRER_FUNC_W'(recov_func[s / 2]);
+      entry.recov_en   = 1'b1;
+      entry.recov_func = FRER_FUNC_W'(recov_func[s/2]);
       if (s / 2 == 1) begin
-        entry.gen_en = 1'b1;
+        entry.gen_en   = 1'b1;
         entry.gen_func = FRER_FUNC_W'(gen_func[0]);
       end
     end else if (s < 2 * COMPOUNDS + 2) begin
-      entry.gen_en = 1'b1;
-      entry.gen_func = FRER_FUNC_W'(gen_func[s - 2 * COMPOUNDS + 1]);
+      entry.gen_en   = 1'b1;
+      entry.gen_func = FRER_FUNC_W'(gen_func[s-2*COMPOUNDS+1]);
     end
     return 48'(entry);
   endfunction
@@ -266,29 +268,35 @@ module tb_frer;
     end else if (roll < 30) begin
       command(CMD_WRITE, TBL_FRER_RECOV, recov_func[c], {128'($urandom), random_cfg()});
     end else if (roll < 40) begin
-      command(CMD_WRITE, TBL_FRER_GEN, gen_func[$urandom_range(GENS - 1)],
-              {240'($urandom), $urandom_range(3) == 0 ? 16'hfffe : 16'($urandom)});
+      command(CMD_WRITE, TBL_FRER_GEN, gen_func[$urandom_range(GENS-1)], {
+              240'($urandom), $urandom_range(3) == 0 ? 16'hfffe : 16'($urandom)});
     end else if (roll < 48) begin
       int s;
       s = $urandom_range(STREAMS - 1);
       command(CMD_WRITE, TBL_FRER_STREAM, stream_id[s], 256'(stream_entry(s)));
     end else if (roll < 52) begin
       // Past the end of each table
-      case ($urandom_range(2))
+      case ($urandom_range(
+          2
+      ))
         0: command(CMD_WRITE, TBL_FRER_STREAM, NUM_INST + $urandom_range(7), 256'($urandom));
         1: command(CMD_WRITE, TBL_FRER_GEN, NUM_FUNCS + $urandom_range(7), 256'($urandom));
         default: command(CMD_WRITE, TBL_FRER_RECOV, NUM_FUNCS + $urandom_range(7), 256'($urandom));
       endcase
     end else if (roll < 60) begin
-      case ($urandom_range(2))
+      case ($urandom_range(
+          2
+      ))
         0: command(CMD_READ, TBL_FRER_STREAM, $urandom_range(NUM_INST + 3), '0);
         1: command(CMD_READ, TBL_FRER_GEN, $urandom_range(NUM_FUNCS + 3), '0);
         default: command(CMD_READ, TBL_FRER_RECOV, $urandom_range(NUM_FUNCS + 3), '0);
       endcase
     end else begin
-      case ($urandom_range(2))
-        0: command(CMD_READ, TBL_FRER_STREAM, stream_id[$urandom_range(STREAMS - 1)], '0);
-        1: command(CMD_READ, TBL_FRER_GEN, gen_func[$urandom_range(GENS - 1)], '0);
+      case ($urandom_range(
+          2
+      ))
+        0: command(CMD_READ, TBL_FRER_STREAM, stream_id[$urandom_range(STREAMS-1)], '0);
+        1: command(CMD_READ, TBL_FRER_GEN, gen_func[$urandom_range(GENS-1)], '0);
         default: command(CMD_READ, TBL_FRER_RECOV, recov_func[c], '0);
       endcase
     end
@@ -301,7 +309,7 @@ module tb_frer;
     roll = $urandom_range(99);
     if (since_sweep >= SWEEP_GAP || roll < 8) begin
       if ($urandom_range(1)) begin
-        sweep_op(recov_func[$urandom_range(COMPOUNDS - 1)]);
+        sweep_op(recov_func[$urandom_range(COMPOUNDS-1)]);
       end else begin
         sweep_op(sweep_next);
         sweep_next = (sweep_next + 1) % NUM_INST;
@@ -359,11 +367,12 @@ module tb_frer;
         (e.stage.item.kind != ITEM_NOP && out_stage !== e.stage)) begin
       errors++;
       if (errors < 10) begin
-        $error("cycle %0d: item kind %0d differs: drop %0d/%0d seq_valid %0d/%0d seq %0d/%0d sq_en %0d/%0d frer_en %0d/%0d",
-               cycle, e.stage.item.kind, out_stage.item.eof.drop, e.stage.item.eof.drop,
-               out_stage.item.fwd.seq_valid, e.stage.item.fwd.seq_valid,
-               out_stage.item.fwd.seq, e.stage.item.fwd.seq, out_stage.item.fwd.sq_en,
-               e.stage.item.fwd.sq_en, out_stage.item.fwd.frer_en, e.stage.item.fwd.frer_en);
+        $error(
+            "cycle %0d: item kind %0d differs: drop %0d/%0d seq_valid %0d/%0d seq %0d/%0d sq_en %0d/%0d frer_en %0d/%0d",
+            cycle, e.stage.item.kind, out_stage.item.eof.drop, e.stage.item.eof.drop,
+            out_stage.item.fwd.seq_valid, e.stage.item.fwd.seq_valid, out_stage.item.fwd.seq,
+            e.stage.item.fwd.seq, out_stage.item.fwd.sq_en, e.stage.item.fwd.sq_en,
+            out_stage.item.fwd.frer_en, e.stage.item.fwd.frer_en);
       end
     end
     if (evt_valid !== e.evt_valid || (e.evt_valid && evt !== e.evt)) begin
@@ -431,7 +440,8 @@ module tb_frer;
     recov_func[0] = 0;
     recov_func[1] = NUM_FUNCS - 1;
     for (int c = 2; c < COMPOUNDS; c++) begin
-      do recov_func[c] = $urandom_range(NUM_FUNCS - 1);
+      do
+      recov_func[c] = $urandom_range(NUM_FUNCS - 1);
       while (recov_func[c] == 0 || recov_func[c] == NUM_FUNCS - 1 ||
              (c == 3 && recov_func[c] == recov_func[2]));
     end
@@ -443,8 +453,7 @@ module tb_frer;
     used[0] = 1;
     used[NUM_INST-1] = 1;
     for (int s = 2; s < STREAMS; s++) begin
-      do stream_id[s] = $urandom_range(NUM_INST - 1);
-      while (used.exists(stream_id[s]));
+      do stream_id[s] = $urandom_range(NUM_INST - 1); while (used.exists(stream_id[s]));
       used[stream_id[s]] = 1;
     end
   endfunction
@@ -491,8 +500,8 @@ module tb_frer;
       @(negedge clk);
       nop();
     end
-    $display("checked %0d items: %0d passed, %0d duplicates, %0d rogue, %0d out of order",
-             checked, model.passed, model.discarded, model.rogue, model.out_of_order);
+    $display("checked %0d items: %0d passed, %0d duplicates, %0d rogue, %0d out of order", checked,
+             model.passed, model.discarded, model.rogue, model.out_of_order);
     $display("lost events %0d, tagless %0d passed %0d dropped, resets %0d by frames %0d by sweep",
              model.lost_events, model.tagless_passed, model.tagless_dropped, model.frame_resets,
              model.sweep_resets);
