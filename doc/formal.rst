@@ -409,7 +409,7 @@ Both tasks run smtbmc with yices to depth 12. An item leaves five cycles after
 it enters, so depth 12 checks what leaves for the items of the first seven
 cycles. The covers are reached at steps 5 to 8. On the loaded machine the
 ``prove`` task took 118 s and the ``cover`` task 52 s. Depth 15 is out of
-reach: step 13 alone took four minutes. With the forwarding from
+reach: step 12 alone took the solver four minutes. With the forwarding from
 the update result just ahead cut in a copy of the unit outside the tree, the
 ``prove`` task failed at step 8.
 
