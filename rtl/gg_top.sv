@@ -344,23 +344,24 @@ module gg_top
       .psfp_csr_rsp      (unit_csr_rsp[0])
   );
 
-  // Stage record delay in place of replication and elimination
-  gg_psfp_pkg::psfp_stage_t [FRER_LAT-1:0] frer_delay_q;
-
-  always_ff @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
-      frer_delay_q <= '0;
-    end else begin
-      frer_delay_q <= {frer_delay_q[FRER_LAT-2:0], psfp_frer_stage};
-    end
-  end
-
-  assign frer_psfp_stage = frer_delay_q[FRER_LAT-1];
-  assign frer_init_done = 1'b1;
-  assign frer_csr_evt_valid = 1'b0;
-  assign frer_csr_evt = '0;
-  assign frer_csr_latent = 1'b0;
-  assign unit_csr_rsp[5+2*NUM_PORTS] = '0;
+  // Frame replication and elimination, between the stream gate and the meter
+  gg_frer #(
+      .NUM_INST(NUM_INST),
+      .EN_FRER (EN_FRER)
+  ) u_frer (
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .frer_init_done    (frer_init_done),
+      .tb_ms_count       (tb_ms_count),
+      .tb_ms_time        (tb_ms_time),
+      .lkp_psfp_item     (lkp_psfp_item),
+      .psfp_frer_stage   (psfp_frer_stage),
+      .frer_psfp_stage   (frer_psfp_stage),
+      .frer_csr_evt_valid(frer_csr_evt_valid),
+      .frer_csr_evt      (frer_csr_evt),
+      .frer_csr_latent   (frer_csr_latent),
+      .frer_csr_rsp      (unit_csr_rsp[5+2*NUM_PORTS])
+  );
 
   // Stream identification, forwarding and learning
   gg_lkp #(

@@ -52,7 +52,10 @@ module gg_psfp
   logic init_busy;
   logic init_done_q;
 
+  // Without stream gates only the command and sweep fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
   gg_item_t item_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic meter_rd_s1;
   gg_inst_t meter_id_s1;
   // Left open in the build without stream gates

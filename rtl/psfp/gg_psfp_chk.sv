@@ -106,14 +106,15 @@ module gg_psfp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     lkp_psfp_item.kind == ITEM_FRAME |=> lkp_psfp_item.kind != ITEM_FRAME);
 
+  // A NOP carries only its kind, and gg_frer does not pass the rest of it on
   a_item_order :
   assert property (@(posedge clk) disable iff (!rst_n) started_q && $past(
       started_q, LATENCY
   ) |-> psfp_ats_item.kind == $past(
       lkp_psfp_item.kind, LATENCY
-  ) && psfp_ats_item.eof.t_eof == $past(
+  ) && (psfp_ats_item.kind == ITEM_NOP || psfp_ats_item.eof.t_eof == $past(
       lkp_psfp_item.eof.t_eof, LATENCY
-  ));
+  )));
 
   a_drop_kept :
   assert property (@(posedge clk) disable iff (!rst_n) started_q && $past(
