@@ -12,7 +12,7 @@ NPROC := $(shell nproc)
 BUILD ?= build
 FILELIST := rtl/gg.f
 TOP := gg_top
-MIN_PARAMS := EN_SGATE=0 EN_CBS=0 EN_TAS=0
+MIN_PARAMS := EN_SGATE=0 EN_CBS=0 EN_TAS=0 EN_FRER=0
 BUILDS := full min
 params_full :=
 params_min := $(MIN_PARAMS)
@@ -80,13 +80,13 @@ synth-run:
 
 # Reduced build: the whole top is synthesized and run at gate level. It is far
 # past what one layout run takes, so each unit is laid out and proved alone.
-PNR_PARAMS := NUM_PORTS=4 NUM_INST=64 NUM_CELLS=1024 EN_SGATE=0 EN_CBS=0 EN_TAS=0
+PNR_PARAMS := NUM_PORTS=4 NUM_INST=64 NUM_CELLS=1024 EN_SGATE=0 EN_CBS=0 EN_TAS=0 EN_FRER=0
 PNR_DIR = $(BUILD)/pnr
 PNR_NETLIST = $(CURDIR)/$(PNR_DIR)/synth/$(TOP).v
 PNR_KEEP_NETS := rst_n_sync ats_qm_item*
 GATE_SIM_OPTS = $(foreach p,$(PNR_PARAMS),$(SIM_PARAM_OPT)$(p)) $(GATE_SIM_FLAGS)
 
-PNR_UNITS := gg_qm gg_psfp gg_lkp gg_txsel gg_bm gg_ats gg_csr gg_tb gg_tx gg_rx
+PNR_UNITS := gg_qm gg_psfp gg_lkp gg_txsel gg_bm gg_ats gg_csr gg_frer gg_tb gg_tx gg_rx
 unit_params_gg_rx := PORT_ID=0
 unit_params_gg_tx := PORT_ID=0
 unit_params_gg_txsel := PORT_ID=0 EN_CBS=1 EN_TAS=1
@@ -96,6 +96,7 @@ unit_params_gg_csr := NUM_PORTS=4 NUM_INST=64 NUM_CELLS=1024
 unit_params_gg_ats := NUM_PORTS=4 NUM_INST=64
 unit_params_gg_lkp := NUM_PORTS=4 NUM_INST=64
 unit_params_gg_psfp := NUM_PORTS=4 NUM_INST=64 EN_SGATE=1
+unit_params_gg_frer := NUM_INST=64 EN_FRER=1
 unit_params_gg_qm := NUM_PORTS=4 NUM_CELLS=1024
 
 UNIT ?= gg_bm

@@ -7,7 +7,8 @@ module gg_top
     parameter int NUM_CELLS = 4096,
     parameter bit EN_SGATE = 1'b1,
     parameter bit EN_CBS = 1'b1,
-    parameter bit EN_TAS = 1'b1
+    parameter bit EN_TAS = 1'b1,
+    parameter bit EN_FRER = 1'b1
 ) (
     input logic clk,
     input logic rst_n,

@@ -9,7 +9,8 @@ module tb_gate_reset
     parameter int NUM_CELLS = 1024,
     parameter bit EN_SGATE = 1'b0,
     parameter bit EN_CBS = 1'b0,
-    parameter bit EN_TAS = 1'b0
+    parameter bit EN_TAS = 1'b0,
+    parameter bit EN_FRER = 1'b0
 );
 
   localparam int RESET_CYCLES = 8;
@@ -60,7 +61,8 @@ module tb_gate_reset
       .NUM_CELLS(NUM_CELLS),
       .EN_SGATE (EN_SGATE),
       .EN_CBS   (EN_CBS),
-      .EN_TAS   (EN_TAS)
+      .EN_TAS   (EN_TAS),
+      .EN_FRER  (EN_FRER)
   ) u_dut (
       .*
   );
