@@ -278,7 +278,10 @@ module gg_top
       .tx_csr_evt_valid    (tx_csr_evt_valid),
       .tx_csr_evt_len      (tx_csr_evt_len),
       .tx_csr_drop_valid   (tx_csr_drop_valid),
-      .tx_csr_drop_len     (tx_csr_drop_len)
+      .tx_csr_drop_len     (tx_csr_drop_len),
+      .frer_csr_evt_valid  (frer_csr_evt_valid),
+      .frer_csr_evt        (frer_csr_evt),
+      .frer_csr_latent     (frer_csr_latent)
   );
 
   // Receive ports
