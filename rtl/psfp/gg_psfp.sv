@@ -184,10 +184,12 @@ module gg_psfp
 
   assign meter_item_s1 = meter_rd_q[FRER_LAT-1].item;
 
-  // A frame that gg_frer has dropped is not metered
+  // A frame that gg_frer has dropped is not metered. The kind is checked as
+  // well, because gg_frer leaves the other fields of a NOP undefined.
   always_comb begin
     meter_stage_s2 = frer_psfp_stage;
-    meter_stage_s2.metered = frer_psfp_stage.metered && frer_psfp_stage.item.eof.drop == DROP_NONE;
+    meter_stage_s2.metered = frer_psfp_stage.metered &&
+        frer_psfp_stage.item.kind == ITEM_FRAME && frer_psfp_stage.item.eof.drop == DROP_NONE;
   end
 
   gg_psfp_meter #(
