@@ -3,11 +3,12 @@ Stream filters, gates and meters
 
 The back half of gg_psfp takes the items coming back from the lookup on
 ``lkp_psfp_item`` and passes each one on to the shaper on ``psfp_ats_item``
-exactly five cycles later, in the same order and without stalling. For a frame
-it reads the stream filter named by ``fwd.stream``, checks the frame against
-the blocked state, the maximum SDU, the stream gate and the flow meter in that
-order, and fills in ``fwd.prio``, ``fwd.ats_en``, ``fwd.ats_inst`` and, for a
-metered frame, ``fwd.color``. The first check that fails sets ``eof.drop``.
+exactly eight cycles later, in the same order and without stalling. For a
+frame it reads the stream filter named by ``fwd.stream``, checks the frame
+against the blocked state, the maximum SDU and the stream gate, lets gg_frer
+run recovery and generation on it, and then meters it, in that order. It fills
+in ``fwd.prio``, ``fwd.ats_en``, ``fwd.ats_inst`` and, for a metered frame,
+``fwd.color``. The first check that fails sets ``eof.drop``.
 Commits to TBL_FILTER, TBL_SGATE, TBL_SGATE_GCL and TBL_METER take effect in
 item order, and sweep ops keep the gates and meters fresh.
 
@@ -18,18 +19,22 @@ changes no blocked, gate or meter state.
 Ports
 ~~~~~
 
-==============  =========  =============  ===================================================
-Signal          Direction  Type           Meaning
-==============  =========  =============  ===================================================
-lkp_psfp_item   in         gg_item_t      Item from the lookup, every cycle. Frames are at
-                                          least two cycles apart.
-psfp_ats_item   out        gg_item_t      The same item five cycles later, from a register.
-psfp_csr_rsp    out        gg_rsp_t       Read-back, valid for one cycle, data zero otherwise.
-tb_now          in         gg_time_t      Local time.
-tb_ptp_now      in         gg_ptp_time_t  gPTP time, read by the stream gates only.
-psfp_init_done  out        1 bit          High from cycle 4,096 after reset (below) until
-                                          the next reset.
-==============  =========  =============  ===================================================
+===============  =========  =============  ===================================================
+Signal           Direction  Type           Meaning
+===============  =========  =============  ===================================================
+lkp_psfp_item    in         gg_item_t      Item from the lookup, every cycle. Frames are at
+                                           least two cycles apart.
+psfp_ats_item    out        gg_item_t      The same item eight cycles later, from a register.
+psfp_frer_stage  out        psfp_stage_t   Filter and gate result of the item two cycles after
+                                           it arrived, to gg_frer.
+frer_psfp_stage  in         psfp_stage_t   The same record back from gg_frer, three cycles
+                                           later.
+psfp_csr_rsp     out        gg_rsp_t       Read-back, valid for one cycle, data zero otherwise.
+tb_now           in         gg_time_t      Local time.
+tb_ptp_now       in         gg_ptp_time_t  gPTP time, read by the stream gates only.
+psfp_init_done   out        1 bit          High from cycle 4,096 after reset (below) until
+                                           the next reset.
+===============  =========  =============  ===================================================
 
 During the 4,096 cycles after reset every filter, gate list, gate parameter and
 meter entry is cleared to zero. Cycles are numbered as in the reset section.
@@ -199,6 +204,27 @@ Entry fetch                     within 192 cycles of a change, even when all    
                                 cycles (1.4 us) before the end of a 2 us entry.
 ==============================  ================================================  ========================
 
+Replication and elimination
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Between the stream gate and the meter every item leaves the unit for gg_frer
+and comes back. An item that arrives on ``lkp_psfp_item`` in cycle T leaves on
+``psfp_frer_stage`` in cycle T + 2 as a ``psfp_stage_t`` record. The record
+holds the item with the filter and gate results, ``metered`` (the filter asks
+for metering and the frame is not marked drop) and ``meter_id``. gg_frer
+returns every record on ``frer_psfp_stage`` in cycle T + 5, in order, with
+``metered`` and ``meter_id`` unchanged and only the fields that the
+replication and elimination section names filled in. The item then leaves on
+``psfp_ats_item`` in cycle T + 8.
+
+The meter reads its RAMs one cycle before the record comes back, in cycle
+T + 4. We delay that read by the same three cycles as the record, so the
+meter's stages, and the bypass between frames of one meter, see the items
+spaced exactly as they would be right behind the gate. A frame is metered only
+when it comes back of kind FRAME with ``metered`` set and ``eof.drop`` still
+DROP_NONE. A duplicate, rogue or tagless frame that gg_frer drops therefore
+changes no meter state and keeps its own drop code.
+
 Flow meters
 ~~~~~~~~~~~
 
@@ -257,6 +283,7 @@ It only keeps dt below 2^39 units, where local time would wrap.
 Read-back
 ~~~~~~~~~
 
-A READ of any of the four tables answers on ``psfp_csr_rsp`` three cycles
-after the item appears on ``lkp_psfp_item``. A READ of an index past the table
-is answered with zero data.
+A READ of TBL_FILTER, TBL_SGATE or TBL_SGATE_GCL answers on ``psfp_csr_rsp``
+three cycles after the item appears on ``lkp_psfp_item``. A READ of TBL_METER
+is answered six cycles after it, because the meter sits behind gg_frer. A READ
+of an index past the table is answered with zero data.
