@@ -1,5 +1,6 @@
 // Transaction-level reference model of the Gongga-ATS switch
 #include "gg_model.h"
+#include "gg_model_frer.h"
 
 #include <stdio.h>
 #include <stdlib.h>
@@ -42,6 +43,7 @@ typedef struct {
   uint64_t da_mask;
   int vid_mask;
   int pcp_mask;
+  int no_learn;
 } stream_entry_t;
 
 typedef struct {
@@ -258,6 +260,9 @@ typedef struct {
   uint64_t gate_drops[GG_MAX_PORTS];
   uint64_t gate_drop_octets[GG_MAX_PORTS];
   uint64_t learn_fails;
+  uint64_t elig_disorder;
+  uint64_t last_elig[GG_MAX_PORTS][GG_QUEUES_PER_PORT];
+  int last_elig_valid[GG_MAX_PORTS][GG_QUEUES_PER_PORT];
   uint64_t frames_in;
   uint64_t copies_out;
 } gg_model_t;
@@ -307,6 +312,7 @@ void gg_model_set_incr(long long cycle, int incr, int incr_frac) {
   model.incr = (uint32_t)incr;
   model.incr_frac = incr_frac;
   update_rate_dev();
+  frer_set_time_step((uint64_t)model.incr >> (model.incr_frac - TIME_FRAC));
 }
 
 // Hashes
@@ -346,6 +352,7 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
   model.host_port = num_ports - 1;
   model.incr_frac = 24;
   model.max_frame_len = 1518;
+  frer_init(num_inst);
   for (int inst = 0; inst < MAX_INST; inst++) model.inst[inst].bucket_empty = -SWEEP_HORIZON;
   for (int group = 0; group < MAX_GROUPS; group++) model.group[group].elig = -SWEEP_HORIZON;
   for (int port = 0; port < GG_MAX_PORTS; port++) {
@@ -397,6 +404,7 @@ void gg_model_reset(long long zero_cycle, int incr) {
   model.base_acc = 0;
   model.incr = (uint32_t)incr;
   model.last_step = -(1ll << 40);
+  frer_set_time_step((uint64_t)model.incr >> (model.incr_frac - TIME_FRAC));
 }
 
 void gg_model_set_max_frame_len(int len) { model.max_frame_len = len; }
@@ -406,6 +414,15 @@ void gg_model_set_features(int en_sgate, int en_cbs, int en_tas) {
   model.en_cbs = en_cbs;
   model.en_tas = en_tas;
 }
+
+void gg_model_set_frer(int en_frer) { frer_set_enable(en_frer); }
+
+// Sweep resets and latent tests that have surely run by a cycle. Returns the
+// number of recovery functions whose timer reset may still be pending.
+int gg_model_frer_settle(long long cycle) { return frer_settle_time(time_at(cycle)); }
+
+// Shaped queues in which a later copy had an earlier E than the one before
+long long gg_model_elig_disorder(void) { return (long long)model.elig_disorder; }
 
 // gPTP time in picoseconds, through every PTP_INCR write and step
 #define PTP_INCR_RESET 0x03200000ll
@@ -559,6 +576,7 @@ void gg_model_commit(long long cycle, int table, int index, const uint32_t *data
       entry->pcp = (int)field(data, 60, 3);
       entry->valid = (int)field(data, 63, 1);
       entry->handle = (int)field(data, 64, 11);
+      entry->no_learn = (int)field(data, 75, 1);
       entry->da_mask = field(data, 128, 48);
       entry->vid_mask = (int)field(data, 176, 12);
       entry->pcp_mask = (int)field(data, 188, 3);
@@ -671,6 +689,11 @@ void gg_model_commit(long long cycle, int table, int index, const uint32_t *data
       if (index >= model.num_ports || !model.en_tas) break;
       tas_commit(&model.tas[index], cycle, data);
       break;
+    case GG_TBL_FRER_STREAM:
+    case GG_TBL_FRER_GEN:
+    case GG_TBL_FRER_RECOV:
+      frer_commit(cycle, (uint64_t)now, table, index, data);
+      break;
     default:
       break;
   }
@@ -686,6 +709,10 @@ typedef struct {
   int dei;
   int etype;
   int header_len;
+  int rtag;
+  int rtag_seq;
+  int rtag_at;
+  int min_len;
 } header_t;
 
 static uint64_t mac_at(const uint8_t *bytes) {
@@ -709,6 +736,21 @@ static void parse(const uint8_t *bytes, int len, header_t *header) {
     header->vid = tci & 0xfff;
     header->etype = (bytes[16] << 8) | bytes[17];
     header->header_len = 18;
+  }
+  header->min_len = header->header_len;
+  if (header->etype == 0x8100 && !header->tagged) header->min_len = 18;
+
+  // one R-TAG, directly after the SA or the one VLAN tag
+  if (header->etype == GG_RTAG_ETYPE) {
+    int at = header->header_len - 2;
+    header->min_len = header->header_len + GG_RTAG_BYTES;
+    if (len >= at + GG_RTAG_BYTES + 2) {
+      header->rtag = 1;
+      header->rtag_at = at;
+      header->rtag_seq = (bytes[at + 4] << 8) | bytes[at + 5];
+      header->etype = (bytes[at + 6] << 8) | bytes[at + 7];
+      header->header_len = at + GG_RTAG_BYTES + 2;
+    }
   }
 }
 
@@ -750,12 +792,13 @@ static void fdb_learn(uint64_t mac, int vid, int port) {
 }
 
 // Stream identification
-static int stream_lookup(uint64_t da, int vid, int pcp, int *handle) {
+static int stream_lookup(uint64_t da, int vid, int pcp, int *handle, int *no_learn) {
   int set = stream_hash_set(da, vid, pcp);
   for (int way = 0; way < STREAM_WAYS; way++) {
     stream_entry_t *entry = &model.stream_hash[set * STREAM_WAYS + way];
     if (entry->valid && entry->da == da && entry->vid == vid && entry->pcp == pcp) {
       *handle = entry->handle;
+      *no_learn = entry->no_learn;
       return 1;
     }
   }
@@ -764,6 +807,7 @@ static int stream_lookup(uint64_t da, int vid, int pcp, int *handle) {
     if (entry->valid && ((entry->da ^ da) & entry->da_mask) == 0 &&
         ((entry->vid ^ vid) & entry->vid_mask) == 0 && ((entry->pcp ^ pcp) & entry->pcp_mask) == 0) {
       *handle = entry->handle;
+      *no_learn = entry->no_learn;
       return 1;
     }
   }
@@ -811,10 +855,10 @@ static void ats_shape(gg_decision_t *decision, int port) {
 
 // Egress edit
 static uint8_t *edit_frame(const uint8_t *bytes, int len, const header_t *header, const gg_decision_t *decision,
-                           int port, int *out_len) {
+                           const gg_frer_fwd_t *frer_fwd, int port, int *out_len) {
   int untag = (decision->untag_mask >> port) & 1;
   int body = len - header->header_len;
-  uint8_t *out = malloc((size_t)len + 8);
+  uint8_t *out = malloc((size_t)len + 16);
   int pos = 12;
   memcpy(out, bytes, 12);
   if (!untag) {
@@ -825,6 +869,20 @@ static uint8_t *edit_frame(const uint8_t *bytes, int len, const header_t *header
     out[pos++] = 0x00;
     out[pos++] = (uint8_t)(tci >> 8);
     out[pos++] = (uint8_t)tci;
+  }
+
+  // R-TAG after the VLAN tag as edited: kept as stored without FRER, and
+  // with FRER sent on the encode ports of a numbered frame only
+  if (!frer_fwd->frer_en && header->rtag) {
+    memcpy(out + pos, bytes + header->rtag_at, GG_RTAG_BYTES);
+    pos += GG_RTAG_BYTES;
+  } else if (frer_fwd->frer_en && frer_fwd->seq_valid && ((frer_fwd->encode_mask >> port) & 1)) {
+    out[pos++] = (uint8_t)(GG_RTAG_ETYPE >> 8);
+    out[pos++] = (uint8_t)GG_RTAG_ETYPE;
+    out[pos++] = 0;
+    out[pos++] = 0;
+    out[pos++] = (uint8_t)(frer_fwd->seq >> 8);
+    out[pos++] = (uint8_t)frer_fwd->seq;
   }
   out[pos++] = (uint8_t)(header->etype >> 8);
   out[pos++] = (uint8_t)header->etype;
@@ -888,7 +946,8 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
   int len = model.rx_len[port];
   header_t header;
   gg_decision_t decision;
-  int handle = 0;
+  gg_frer_fwd_t frer_fwd;
+  int handle = 0, no_learn = 0;
   uint32_t all_ports = (1u << model.num_ports) - 1;
 
   model.rx_len[port] = 0;
@@ -905,7 +964,7 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
   // receive errors
   if (tuser) decision.drop = GG_DROP_RX_ERROR;
   else if (len > model.max_frame_len) decision.drop = GG_DROP_RX_OVERSIZE;
-  else if (len < 14 || (header.tagged == 0 && ((bytes[12] << 8) | bytes[13]) == 0x8100))
+  else if (len < 14 || len < header.min_len)
     decision.drop = GG_DROP_RX_RUNT;
 
   // classification
@@ -921,7 +980,7 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
     fdb_entry_t *da_entry;
 
     decision.untag_mask = vlan->untag;
-    decision.stream_hit = stream_lookup(header.da, decision.vid, decision.rx_prio, &handle);
+    decision.stream_hit = stream_lookup(header.da, decision.vid, decision.rx_prio, &handle, &no_learn);
     decision.stream = decision.stream_hit ? handle : 0;
 
     if (direct) {
@@ -940,7 +999,8 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
     if (decision.drop == GG_DROP_NONE && decision.dst_mask == 0) decision.drop = GG_DROP_NO_DEST;
 
     // learning after the DA lookup; frames with no destination still learn
-    if (model.port_in[port].learn_en && !direct && !filtered && !((header.sa >> 40) & 1))
+    if (model.port_in[port].learn_en && !direct && !filtered && !((header.sa >> 40) & 1) &&
+        !(decision.stream_hit && no_learn))
       fdb_learn(header.sa, decision.vid, port);
   }
 
@@ -965,9 +1025,15 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
         if (!(state & 1)) decision.drop = GG_DROP_GATE;
         else if (state & 2) decision.prio = (state >> 2) & 7;
       }
-      if (decision.drop == GG_DROP_NONE && filter->meter_en && filter->meter < model.num_inst)
-        meter_frame(&model.meter[filter->meter], &decision, header.dei);
     }
+
+    // recovery and generation between the gate and the meter
+    frer_frame(decision.serial, decision.stream_hit, decision.stream, header.rtag, header.rtag_seq, decision.t_eof,
+               &decision.drop, &frer_fwd);
+    if (decision.drop == GG_DROP_NONE && filter->meter_en && filter->meter < model.num_inst)
+      meter_frame(&model.meter[filter->meter], &decision, header.dei);
+  } else {
+    frer_frame(decision.serial, 0, 0, header.rtag, header.rtag_seq, decision.t_eof, &decision.drop, &frer_fwd);
   }
   if (decision.drop == GG_DROP_NONE) ats_shape(&decision, port);
 
@@ -978,7 +1044,7 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
       gg_expect_t *entry = calloc(1, sizeof(*entry));
       int tclass = model.port_out[out_port].prio_to_class[decision.prio];
       int shaped = 0;
-      if (tclass == 5 || tclass == 6) shaped = model.sq_map[port * 8 + decision.rx_prio];
+      if (tclass == 5 || tclass == 6) shaped = frer_fwd.sq_en ? frer_fwd.sq : model.sq_map[port * 8 + decision.rx_prio];
       entry->serial = decision.serial;
       entry->in_port = port;
       entry->in_len = len & 0x3fff;
@@ -988,7 +1054,13 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
       entry->seen_late = NOT_SEEN;
       entry->passed_by = -1;
       entry->oversize = model.tas[out_port].max_sdu[tclass] != 0 && entry->in_len > model.tas[out_port].max_sdu[tclass];
-      entry->data = edit_frame(bytes, len, &header, &decision, out_port, &entry->len);
+      entry->data = edit_frame(bytes, len, &header, &decision, &frer_fwd, out_port, &entry->len);
+      if (tclass == 5 || tclass == 6) {
+        if (model.last_elig_valid[out_port][entry->queue] && entry->elig < model.last_elig[out_port][entry->queue])
+          model.elig_disorder++;
+        model.last_elig[out_port][entry->queue] = entry->elig;
+        model.last_elig_valid[out_port][entry->queue] = 1;
+      }
       expect_push(out_port, entry->queue, entry);
       model.copies_out++;
     }

@@ -6,3 +6,4 @@ dv/tb/gg_ats_mon.sv
 dv/tb/gg_tas_mon.sv
 dv/tb/tb_top.sv
 dv/model/gg_model.c
+dv/model/gg_model_frer.c
