@@ -16,6 +16,7 @@ module gg_ats_mon
       longint serial, arrival, elig;
       int port, len, drop, dst_mask, ats_en, ats_inst, color;
       int stream_hit, stream, vid, rx_prio, prio, untag_mask;
+      int frer_en, seq_valid, seq, encode_mask, sq_en, sq;
       gg_time_t elig_low;
       frames++;
       if (gg_tb_pkg::gg_model_next_decision(serial, port, len, arrival, drop, elig, dst_mask, ats_en,
@@ -60,6 +61,17 @@ module gg_ats_mon
           gg_tb_pkg::check(int'(ats_qm_item.fwd.color) == color,
                            $sformatf("shaper: serial %0d color %0d, seen %0d", serial, color,
                                      ats_qm_item.fwd.color));
+          if (gg_tb_pkg::gg_model_frer_fwd(serial, frer_en, seq_valid, seq, encode_mask, sq_en, sq) != 0)
+            gg_tb_pkg::check(int'(ats_qm_item.fwd.frer_en) == frer_en &&
+                             int'(ats_qm_item.fwd.seq_valid) == seq_valid &&
+                             (seq_valid == 0 || int'(ats_qm_item.fwd.seq) == seq) &&
+                             int'(ats_qm_item.fwd.encode_mask) == encode_mask &&
+                             int'(ats_qm_item.fwd.sq_en) == sq_en && (sq_en == 0 || int'(ats_qm_item.fwd.sq) == sq),
+                             $sformatf({"shaper: serial %0d FRER %0d, number %0d/%0d, encode %04h, queue %0d/%0d; ",
+                                        "seen %0d, %0d/%0d, %04h, %0d/%0d"}, serial, frer_en, seq_valid, seq,
+                                       encode_mask, sq_en, sq, ats_qm_item.fwd.frer_en, ats_qm_item.fwd.seq_valid,
+                                       ats_qm_item.fwd.seq, ats_qm_item.fwd.encode_mask, ats_qm_item.fwd.sq_en,
+                                       ats_qm_item.fwd.sq));
           if (ats_en != 0) shaped++;
           gg_tb_pkg::gg_model_qm_item(serial, gg_tb_pkg::cycle);
         end

@@ -30,6 +30,8 @@ module gg_tas_mon
 );
 
   localparam int ENTRIES = 64;
+  // DA, SA, VLAN tag and R-TAG ahead of the payload tag
+  localparam int HEAD_BYTES = 32;
   localparam longint NEVER = 64'h3fff_ffff_ffff_ffff;
   localparam longint INCR_RESET = 64'h0320_0000;
   localparam real UNITS_PER_NS = 16777216.0;
@@ -460,9 +462,9 @@ module gg_tas_mon
   // Frame judgement
 
   // Beats of the frames in progress
-  byte unsigned rx_head[NUM_PORTS][24];
+  byte unsigned rx_head[NUM_PORTS][HEAD_BYTES];
   int rx_len[NUM_PORTS];
-  byte unsigned tx_head[NUM_PORTS][24];
+  byte unsigned tx_head[NUM_PORTS][HEAD_BYTES];
   int tx_len[NUM_PORTS];
   bit tx_offered[NUM_PORTS];
   longint tx_offer_cycle[NUM_PORTS];
@@ -475,17 +477,18 @@ module gg_tas_mon
     return count;
   endfunction
 
-  function automatic int payload_tag(byte unsigned head[24], output bit vlan_tagged,
+  function automatic int payload_tag(byte unsigned head[HEAD_BYTES], output bit vlan_tagged,
                                      output int pcp);
     int at, tag = 0;
     vlan_tagged = head[12] == 8'h81 && head[13] == 8'h00;
     pcp = vlan_tagged ? int'(head[14] >> 5) : 0;
     at = vlan_tagged ? 18 : 14;
+    if (head[at-2] == 8'hf1 && head[at-1] == 8'hc1) at += 6;
     for (int i = 0; i < 4; i++) tag = (tag << 8) | int'(head[at+i]);
     return tag;
   endfunction
 
-  function automatic int class_of(int port, byte unsigned head[24]);
+  function automatic int class_of(int port, byte unsigned head[HEAD_BYTES]);
     bit vlan_tagged;
     int pcp, tag = payload_tag(head, vlan_tagged, pcp);
     if (test_class.exists(tag)) return test_class[tag];
@@ -532,7 +535,7 @@ module gg_tas_mon
   // commit, so we accept the frame when some cycle from the earliest commit
   // after the frame before to eight cycles before the offer allows it.
   function automatic void frame_sent(int port, longint offer_cycle, longint first_cycle, int len,
-                                     byte unsigned head[24]);
+                                     byte unsigned head[HEAD_BYTES]);
     int  tclass = class_of(port, head);
     real frame_time = frame_ns(port, len);
     real offer_local = local_line.ns(offer_cycle), first_local = local_line.ns(first_cycle);
@@ -770,7 +773,7 @@ module gg_tas_mon
         if (rx_tvalid[p] && rx_tready[p] === 1'b1) begin
           automatic int count = beat_bytes(rx_tkeep[p], rx_tlast[p]);
           for (int i = 0; i < count; i++)
-          if (rx_len[p] + i < 24) rx_head[p][rx_len[p]+i] = rx_tdata[p][8*i+:8];
+          if (rx_len[p] + i < HEAD_BYTES) rx_head[p][rx_len[p]+i] = rx_tdata[p][8*i+:8];
           rx_len[p] += count;
           if (rx_tlast[p]) begin
             bit vlan_tagged;
@@ -788,7 +791,7 @@ module gg_tas_mon
           automatic int count = beat_bytes(tx_tkeep[p], tx_tlast[p]);
           if (tx_len[p] == 0) tx_first_cycle[p] = cycle;
           for (int i = 0; i < count; i++)
-          if (tx_len[p] + i < 24) tx_head[p][tx_len[p]+i] = tx_tdata[p][8*i+:8];
+          if (tx_len[p] + i < HEAD_BYTES) tx_head[p][tx_len[p]+i] = tx_tdata[p][8*i+:8];
           tx_len[p] += count;
           if (tx_tlast[p]) begin
             if (EN_TAS) frame_sent(p, tx_offer_cycle[p], tx_first_cycle[p], tx_len[p], tx_head[p]);

@@ -54,6 +54,17 @@ package gg_tb_pkg;
   import "DPI-C" function void gg_model_set_input_wait_slack(int cycles);
   import "DPI-C" function void gg_model_ptp_incr(longint write_cycle, int incr);
   import "DPI-C" function void gg_model_ptp_step(longint write_cycle, longint step);
+  import "DPI-C" function void gg_model_set_frer(int en_frer);
+  import "DPI-C" function int gg_model_frer_settle(longint settle_cycle);
+  import "DPI-C" function longint gg_model_elig_disorder();
+  import "DPI-C" function int gg_model_frer_fwd(longint serial, output int frer_en, output int seq_valid,
+                                                output int seq, output int encode_mask, output int sq_en,
+                                                output int sq);
+  import "DPI-C" function longint gg_model_frer_counter(int func, int counter);
+  import "DPI-C" function int gg_model_frer_resets_unsure(int func);
+  import "DPI-C" function int gg_model_frer_read(int table_id, int index, output bit [255:0] data);
+  import "DPI-C" function longint gg_model_frer_latent_irqs(output int maybe);
+  import "DPI-C" function int gg_model_frer_latent_error(int func);
 
   // Register map
   localparam logic [15:0] REG_ID = 16'h0000;

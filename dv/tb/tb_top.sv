@@ -10,7 +10,8 @@ module tb_top
     parameter int NUM_CELLS = 4096,
     parameter bit EN_SGATE = 1'b1,
     parameter bit EN_CBS = 1'b1,
-    parameter bit EN_TAS = 1'b1
+    parameter bit EN_TAS = 1'b1,
+    parameter bit EN_FRER = 1'b1
 );
 
   localparam int HOST = NUM_PORTS - 1;
@@ -78,7 +79,8 @@ module tb_top
       .NUM_CELLS(NUM_CELLS),
       .EN_SGATE (EN_SGATE),
       .EN_CBS   (EN_CBS),
-      .EN_TAS   (EN_TAS)
+      .EN_TAS   (EN_TAS),
+      .EN_FRER  (EN_FRER)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -269,6 +271,7 @@ module tb_top
   `include "gg_tests_regbus.svh"
   `include "gg_tests_tas.svh"
   `include "gg_tests_release.svh"
+  `include "gg_tests_frer.svh"
 
   initial begin
     string name;
@@ -278,6 +281,7 @@ module tb_top
     #1;
     gg_model_init(NUM_PORTS, NUM_INST, NUM_CELLS);
     gg_model_set_features(int'(EN_SGATE), int'(EN_CBS), int'(EN_TAS));
+    gg_model_set_frer(int'(EN_FRER));
     scoreboard = new(NUM_PORTS);
     axil = new(axil_if);
     regs = new(axil);
@@ -295,13 +299,14 @@ module tb_top
     end
     if ($value$plusargs("watchdog=%d", limit)) watchdog_cycles = limit;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
-    $display("test %s: %0d ports, %0d instances, %0d cells, gates %0d, shaper %0d, time-aware gate %0d", name,
-             NUM_PORTS, NUM_INST, NUM_CELLS, EN_SGATE, EN_CBS, EN_TAS);
+    $display("test %s: %0d ports, %0d instances, %0d cells, gates %0d, shaper %0d, time-aware gate %0d, FRER %0d",
+             name, NUM_PORTS, NUM_INST, NUM_CELLS, EN_SGATE, EN_CBS, EN_TAS, EN_FRER);
     if (is_mutant_test(name)) run_mutant_test(name);
     else if (is_feature_test(name)) run_feature_test(name);
     else if (is_regbus_test(name)) run_regbus_test(name);
     else if (is_tas_test(name)) run_tas_test(name);
     else if (is_release_test(name)) run_release_test(name);
+    else if (is_frer_test(name)) run_frer_test(name);
     else run_test(name);
     finish_test();
   end
