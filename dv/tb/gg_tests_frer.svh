@@ -281,13 +281,13 @@ task automatic test_frer_compound(bit match_alg);
   frer_stream(9, da, 1, 2, (1 << frer_out_a) | (1 << frer_out_b), 5, -1, 1 << frer_out_a);
   path_numbers(16'hffff - frames / 2, frames, 8, 4, 10, match_alg ? 0 : 2, numbers_a);
   path_numbers(16'hffff - frames / 2, frames, 8, 4, 10, match_alg ? 0 : 2, numbers_b);
-  send_paths(numbers_a, numbers_b, da, -1, 2, 600, 1);
+  send_paths(numbers_a, numbers_b, da, 1, 2, 600, 1);
 
   // a second burst after a long loss on both paths
   drain();
   path_numbers(100, 60, 5, 5, 20, 0, numbers_a);
   path_numbers(100, 60, 5, 5, 20, 0, numbers_b);
-  send_paths(numbers_a, numbers_b, da, -1, 2, 300, 2);
+  send_paths(numbers_a, numbers_b, da, 1, 2, 300, 2);
   frer_finish();
   $display("%0d duplicates and %0d rogue frames eliminated", model_drops_all(DROP_FRER_DUP),
            model_drops_all(DROP_FRER_ROGUE));
@@ -315,8 +315,8 @@ task automatic test_frer_generation();
   // untagged, VLAN-tagged, and with a stale R-TAG that generation renumbers
   for (int n = 0; n < 60; n++) begin
     int kind = n % 4;
-    int tagged = kind == 1 || kind == 3;
-    gg_frame frame = rtag_frame(da, frer_talker, tagged ? vid : -1, 6, 64 + 23 * n, kind >= 2 ? 1000 + n : -1,
+    int with_vlan = kind == 1 || kind == 3;
+    gg_frame frame = rtag_frame(da, frer_talker, with_vlan ? vid : -1, 6, 64 + 23 * n, kind >= 2 ? 1000 + n : -1,
                                 next_tag++, kind == 3 ? 16'h1234 : 0);
     frame.gap = $urandom_range(30);
     send(frer_path_a, frame);
