@@ -353,7 +353,7 @@ int gg_model_frer_fwd(long long serial, int *frer_en, int *seq_valid, int *seq, 
 
 // Sweep resets and latent tests that have surely run by local time now.
 // Returns the number of functions whose timer reset may or may not have
-// run yet.
+// run by the time the testbench compares.
 int frer_settle_time(uint64_t now) {
   uint32_t ms = (uint32_t)frer_ms_of(now);
   int unsure = 0;
@@ -364,7 +364,8 @@ int frer_settle_time(uint64_t now) {
     if (recov->take_any || recov->reset_timeout == 0) continue;
     if (at_or_past(ms, recov->last_pass_ms + recov->reset_timeout + 3)) {
       recov_reset_timer(recov);
-    } else if (at_or_past(ms, recov->last_pass_ms + recov->reset_timeout + 2)) {
+    } else if (at_or_past(ms, recov->last_pass_ms + recov->reset_timeout + 1)) {
+      // a compare a little later may already see the sweep's reset
       recov->resets_unsure = 1;
       unsure++;
     }
