@@ -598,16 +598,17 @@ top_frer_generation          Generation for one talker split to three ports, two
                              generation entry is rewritten in mid-stream.
 top_frer_relay               Recovery followed by generation on one stream, so both egress
                              ports see the tags rewritten with fresh numbers.
-top_frer_timer               A 3 ms reset timeout with local time at three quarters of its
-                             fastest bound (96 ns per cycle in the default build). A number far ahead arrives on both paths with its
-                             last beats between 14 cycles before and 10 after the tick that
-                             ends the timeout, and near the tick two later when the sweep may
-                             reset the function while the frames are in flight. The function
-                             is then rewritten eight times with frames of it in flight.
+top_frer_timer               A 2 ms reset timeout with local time at three quarters of its
+                             fastest bound (96 ns per cycle in the default build). A number far
+                             ahead arrives on both paths with its last beats from a few cycles
+                             before to a few after the tick that ends the timeout, and near the
+                             tick two later, when the sweep may reset the function while the
+                             frames are in flight (four rounds each). The function is then
+                             rewritten eight times with frames of it in flight.
 top_frer_errored             An errored copy of each number ends first or in the same cycle on
                              the lower port. The good copy must pass.
 top_frer_latent              Two paths with latent detection (threshold 3, test period 4 ms,
-                             reset period 11 ms): no error while both deliver, an error with
+                             reset period 7 ms): no error while both deliver, an error with
                              FRER_LATENT and ``irq`` once one path is cut, and the flag clear
                              again after the path is back and a latent reset has run.
 top_frer_latent_standard     The standard's periods (2,000 ms test, 30,000 ms reset) at

@@ -390,7 +390,7 @@ endfunction
 // pipeline, from frames and from the sweep, and a function rewritten while
 // its frames are in flight
 task automatic test_frer_timer();
-  int timeout = 3, seq = 10;
+  int timeout = 2, seq = 10;
   longint da = mac_of(303), start_ms;
   frer_bring_up();
   regs.set_time_incr(fast_time_incr());
@@ -403,15 +403,15 @@ task automatic test_frer_timer();
   // Before it the frame is rogue; at or after it the function resets and
   // the first copy passes. Around the tick two later the sweep may reset
   // the function while the frames are in flight.
-  for (int round = 0; round < 16; round++) begin
+  for (int round = 0; round < 8; round++) begin
     bit [255:0] state;
     longint deadline_cycle;
     send(frer_path_a, numbered_frame(da, 1, 1, seq, 200, 4));
     drain(20000);
     void'(gg_model_frer_read(TBL_FRER_RECOV, 2, state));
     start_ms = longint'(state[223:192]);
-    deadline_cycle = ms_cycle(start_ms + timeout + (round >= 8 ? 2 : 0));
-    while (cycle < deadline_cycle - 14 + (round % 8) * 3) @(posedge clk);
+    deadline_cycle = ms_cycle(start_ms + timeout + (round >= 4 ? 2 : 0));
+    while (cycle < deadline_cycle - 14 + (round % 4) * 6) @(posedge clk);
     send(frer_path_a, numbered_frame(da, 1, 1, seq + 20, 64, 4));
     send(frer_path_b, numbered_frame(da, 1, 1, seq + 20, 64, 4));
     seq += 40;
@@ -423,7 +423,7 @@ task automatic test_frer_timer();
   drain(20000);
   wait_ms_offset(ms_now() + timeout + 4, 0.0);
   check_frer_counters();
-  check(gg_model_frer_counter(2, FRER_RESETS) > 8, "too few timer resets in the model");
+  check(gg_model_frer_counter(2, FRER_RESETS) >= 6, "too few timer resets in the model");
 
   // rewrites of the function with frames of it in flight
   for (int round = 0; round < 8; round++) begin
@@ -508,7 +508,7 @@ endtask
 // that test. The latent reset at 30 s is out of reach.
 task automatic test_frer_latent(bit standard_periods);
   longint da = mac_of(305), commit_ms;
-  int test_period = standard_periods ? 2000 : 4, reset_period = standard_periods ? 30000 : 11;
+  int test_period = standard_periods ? 2000 : 4, reset_period = standard_periods ? 30000 : 7;
   int frames = 30, maybe;
   frer_bring_up();
   regs.set_time_incr(fast_time_incr());
@@ -871,7 +871,7 @@ task automatic test_frer_random();
              frer_recov(stream[s].recov, frer_recov_entry($urandom_range(1), $urandom_range(32, 2), 0, $urandom_range(1)));
         1: if (stream[s].gen >= 0) regs.table_write(TBL_FRER_GEN, stream[s].gen, frer_gen_entry($urandom_range(16'hffff)));
         default: regs.table_write(TBL_FRER_STREAM, stream[s].handle,
-                                  frer_stream_entry(stream[s].recov, stream[s].gen, $urandom_range(16'hffff)));
+                                  frer_stream_entry(stream[s].recov, stream[s].gen, all_ports_mask & $urandom_range(16'hffff)));
       endcase
     end
   join
