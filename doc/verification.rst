@@ -626,7 +626,8 @@ top_frer_meter               FR-2. A talker sends 1,000-byte frames at 800 Mb/s 
                              are dropped red. A burst of the bucket's size then passes whole.
 top_frer_tagless             FR-4. Tagless frames passed by take-no-sequence leave two encoding
                              ports without an R-TAG, next to numbered frames that get one. A
-                             second stream without take-no-sequence drops them as NOSEQ.
+                             second stream without take-no-sequence drops them as NOSEQ. R-TAG
+                             frames shorter than 20 bytes, or 24 behind a VLAN tag, are runts.
 top_frer_history             FR-5. WRITEs with history length 0, 1 and 33 are refused with the
                              CMD error bit and leave the entry as it was. Lengths 2 and 32 then
                              carry reordered traffic with rogue numbers. Stream entries naming a

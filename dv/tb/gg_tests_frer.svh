@@ -629,6 +629,7 @@ endtask
 // port without an R-TAG, next to numbered frames that get one
 task automatic test_frer_tagless();
   longint da = mac_of(309), da_strict = mac_of(310);
+  int runt_lens[6] = '{15, 18, 19, 20, 22, 23};
   frer_bring_up();
   frer_recov(3, frer_recov_entry(1'b0, 4, 0, 1'b1));
   frer_recov(4, frer_recov_entry(1'b1, 4, 0, 1'b0));
@@ -641,8 +642,16 @@ task automatic test_frer_tagless();
     frame.gap = $urandom_range(20);
     send(n % 2 ? frer_path_a : frer_path_b, frame);
   end
+
+  // frames too short for their R-TAG and the EtherType behind it are runts
+  foreach (runt_lens[i]) begin
+    gg_frame frame = rtag_frame(da, frer_talker, i < 3 ? -1 : 1, 0, runt_lens[i], 77, next_tag++);
+    frame.gap = 20;
+    send(frer_path_a, frame);
+  end
   frer_finish();
   check(model_drops_all(DROP_FRER_NOSEQ) > 0, "no tagless frame was dropped in the model");
+  check(gg_model_drops(frer_path_a, 3) == 6, "the model did not take the short R-TAG frames as runts");
 endtask
 
 // (j) FR-5: history lengths 0, 1 and 33 are refused, 2 and 32 carry traffic
