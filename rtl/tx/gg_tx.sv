@@ -193,8 +193,8 @@ module gg_tx
   // the four units each output beat takes, and with two pushed the shortfall
   // of the next push.
   always_comb begin
-    edit_one = 4'd2 + 4'(tag_units) + ((skip_units < 3'd2) ? 4'(3'd2 - skip_units) : 4'd0);
-    edit_two = 4'd4 - ((skip_units > 3'd2) ? 4'(skip_units - 3'd2) : 4'd0);
+    edit_one  = 4'd2 + 4'(tag_units) + ((skip_units < 3'd2) ? 4'(3'd2 - skip_units) : 4'd0);
+    edit_two  = 4'd4 - ((skip_units > 3'd2) ? 4'(skip_units - 3'd2) : 4'd0);
     short_one = '0;
     if (edit_one < 4'd4) begin
       short_one = 4'd4 - edit_one;
@@ -211,7 +211,8 @@ module gg_tx
   always_comb begin
     setup_frame.tclass = setup_q.tclass;
     setup_frame.cell_cnt = setup_q.desc.cell_cnt;
-    setup_frame.len = setup_q.desc.len;
+    setup_frame.len = setup_q.desc.len +
+        ((rtag_send && !setup_q.desc.rtag_stored) ? LEN_W'(RTAG_BYTES) : '0);
     setup_frame.out_len = out_len;
     setup_frame.last_keep = (out_len[2:0] == 3'd0) ? '1 : KEEP_W'((1 << out_len[2:0]) - 1);
     setup_frame.etype_pos = 5'd12 + (out_tagged ? 5'd4 : 5'd0) + (rtag_out ? 5'd6 : 5'd0);
@@ -407,43 +408,43 @@ module gg_tx
   assign out_ready = m_tready || drain_q;
 
   gg_tx_unpack u_unpack (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .word_valid     (!word_empty),
-      .word_data      (word_head),
-      .word_pop       (word_pop),
-      .frame_valid    (!len_empty),
-      .frame_len      (len_head),
-      .frame_pop      (len_pop),
-      .beat_valid     (beat_valid),
-      .beat_ready     (beat_ready),
-      .beat_data      (beat_data),
-      .beat_index     (beat_index),
-      .beat_last      (beat_last),
-      .beat_units     (beat_units)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .word_valid (!word_empty),
+      .word_data  (word_head),
+      .word_pop   (word_pop),
+      .frame_valid(!len_empty),
+      .frame_len  (len_head),
+      .frame_pop  (len_pop),
+      .beat_valid (beat_valid),
+      .beat_ready (beat_ready),
+      .beat_data  (beat_data),
+      .beat_index (beat_index),
+      .beat_last  (beat_last),
+      .beat_units (beat_units)
   );
 
   gg_tx_vlan u_vlan (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .beat_valid     (beat_valid),
-      .beat_ready     (beat_ready),
-      .beat_data      (beat_data),
-      .beat_index     (beat_index),
-      .beat_last      (beat_last),
-      .beat_units     (beat_units),
-      .edit_valid     (!edit_empty),
-      .edit           (edit_head),
-      .edit_pop       (edit_pop),
-      .start_ok       (start_ok),
-      .last_keep      (frame_head.last_keep),
-      .start_release  (start_release),
-      .m_tvalid       (out_valid),
-      .m_tready       (out_ready),
-      .m_tdata        (m_tdata),
-      .m_tkeep        (m_tkeep),
-      .m_tlast        (m_tlast),
-      .out_first      (out_first)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_valid   (beat_valid),
+      .beat_ready   (beat_ready),
+      .beat_data    (beat_data),
+      .beat_index   (beat_index),
+      .beat_last    (beat_last),
+      .beat_units   (beat_units),
+      .edit_valid   (!edit_empty),
+      .edit         (edit_head),
+      .edit_pop     (edit_pop),
+      .start_ok     (start_ok),
+      .last_keep    (frame_head.last_keep),
+      .start_release(start_release),
+      .m_tvalid     (out_valid),
+      .m_tready     (out_ready),
+      .m_tdata      (m_tdata),
+      .m_tkeep      (m_tkeep),
+      .m_tlast      (m_tlast),
+      .out_first    (out_first)
   );
 
   assign m_tid = frame_head.in_port;

@@ -16,9 +16,9 @@ module gg_tx_unpack
     output logic              beat_valid,
     input  logic              beat_ready,
     output logic [BEAT_W-1:0] beat_data,
-    output logic        [1:0] beat_index,
+    output logic [       1:0] beat_index,
     output logic              beat_last,
-    output logic        [2:0] beat_units
+    output logic [       2:0] beat_units
 );
 
   localparam int BEAT_IDX_W = LEN_W - 3;
@@ -61,7 +61,7 @@ module gg_tx_unpack
 
   always_ff @(posedge clk) begin
     if (take) begin
-      beat_data       <= word_data[lane*BEAT_W+:BEAT_W];
+      beat_data  <= word_data[lane*BEAT_W+:BEAT_W];
       beat_index <= (beat_idx_q > BEAT_IDX_W'(3)) ? 2'd3 : beat_idx_q[1:0];
       beat_last  <= src_last;
       beat_units <= (!src_last || last_bytes == '0) ? 3'd4 : 3'((4'(last_bytes) + 4'd1) >> 1);

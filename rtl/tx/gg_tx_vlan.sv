@@ -212,8 +212,8 @@ module gg_tx_vlan
       for (int i = 0; i < UNITS_PER_BEAT; i++) begin
         m_tdata[i*UNIT_W+:UNIT_W] <= (3'(i) < pop_cnt) ? queue_q[i].data : '0;
       end
-      m_tlast <= end_in_beat;
-      m_tkeep <= end_in_beat ? last_keep : '1;
+      m_tlast   <= end_in_beat;
+      m_tkeep   <= end_in_beat ? last_keep : '1;
       out_first <= queue_q[0].first;
     end
   end
@@ -237,7 +237,7 @@ module gg_tx_vlan
         if (src < (CNT_W + 1)'(count_q)) begin
           queue_q[i] <= queue_q[src[IDX_W-1:0]];
         end else if (push && slot < (CNT_W + 1)'(push_cnt)) begin
-          queue_q[i] <= list[(split_q ? PUSH_MAX : 0)+int'(slot[2:0])];
+          queue_q[i] <= list[(split_q?PUSH_MAX : 0)+int'(slot[2:0])];
         end
       end
     end

@@ -164,7 +164,7 @@ module tb_tx #(
     int id;
     int cls;
     int len;
-    byte data[];
+    byte data[$];
     bit vtag;
     bit untag;
     int vid;
@@ -178,6 +178,12 @@ module tb_tx #(
     bit ptp;
     int msg;
     int seq;
+    bit rtag;
+    bit frer;
+    bit seq_valid;
+    bit encode;
+    int rtag_seq;
+    longint copy_cycle;
     longint start_units;
     longint start_cycle;
     longint start_ptp_ns;
@@ -207,18 +213,51 @@ module tb_tx #(
     f.elig = elig;
     f.avail_cycle = 0;
     f.in_port = $urandom_range(0, 12);
-    f.data = new[len];
-    foreach (f.data[i]) f.data[i] = byte'($urandom);
+    f.data = {};
+    for (int i = 0; i < len; i++) f.data.push_back(byte'($urandom));
     if (vtag) begin
       f.data[12] = 8'h81;
       f.data[13] = 8'h00;
     end
     f.ptp = 0;
+    f.rtag = 0;
+    f.frer = 0;
+    f.seq_valid = 0;
+    f.encode = 0;
+    f.rtag_seq = 0;
     return f;
   endfunction
 
+  // Stored R-TAG behind the SA or the VLAN tag, with random reserved bits
+  // that a sent tag must not copy. Then the FRER fields of the descriptor.
+  function automatic void add_rtag(frame_c f, int seq);
+    int pos = f.vtag ? 16 : 12;
+    byte tag[6];
+    tag = '{8'hf1, 8'hc1, byte'($urandom), byte'($urandom), byte'(seq >> 8), byte'(seq)};
+    for (int i = 0; i < 6; i++) f.data.insert(pos + i, tag[i]);
+    f.len += 6;
+    f.rtag = 1;
+  endfunction
+
+  function automatic void set_frer(frame_c f, bit frer, bit seq_valid, bit encode, int seq);
+    f.frer = frer;
+    f.seq_valid = seq_valid;
+    f.encode = encode;
+    f.rtag_seq = seq;
+  endfunction
+
+  // The copy gains a tag only when its frame has FRER, a number, no stored
+  // tag and the port in the encode mask
+  function automatic bit rtag_sent(frame_c f);
+    return f.frer && f.seq_valid && f.encode;
+  endfunction
+
+  function automatic int head_len(frame_c f);
+    return f.len + ((rtag_sent(f) && !f.rtag) ? 6 : 0);
+  endfunction
+
   function automatic void make_ptp(frame_c f);
-    int base = f.vtag ? 16 : 12;
+    int base = (f.vtag ? 16 : 12) + (f.rtag ? 6 : 0);
     f.ptp = 1;
     f.msg = $urandom_range(0, 15);
     f.seq = $urandom_range(0, 65535);
@@ -257,7 +296,7 @@ module tb_tx #(
 
   function automatic void edited(frame_c f, ref byte out[$]);
     bit out_tagged = !f.untag;
-    int body = f.vtag ? 16 : 12;
+    int body = (f.vtag ? 16 : 12) + ((f.frer && f.rtag) ? 6 : 0);
     bit dei = f.yellow || (f.vtag && f.data[14][4]);
     out = {};
     for (int i = 0; i < 12; i++) out.push_back(f.data[i]);
@@ -267,7 +306,21 @@ module tb_tx #(
       out.push_back(byte'({pcp_remap[f.prio], dei, 4'(f.vid >> 8)}));
       out.push_back(byte'(f.vid));
     end
+    if (rtag_sent(f)) begin
+      out.push_back(8'hf1);
+      out.push_back(8'hc1);
+      out.push_back(8'h00);
+      out.push_back(8'h00);
+      out.push_back(byte'(f.rtag_seq >> 8));
+      out.push_back(byte'(f.rtag_seq));
+    end
     for (int i = body; i < f.len; i++) out.push_back(f.data[i]);
+  endfunction
+
+  function automatic int sent_len(frame_c f);
+    byte out[$];
+    edited(f, out);
+    return out.size();
   endfunction
 
   // Queue model: heads registered from the class queues
@@ -275,7 +328,7 @@ module tb_tx #(
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (queue_q[c].size() > 0 && queue_q[c][0].avail_cycle <= cycle) begin
         qm_head[c].valid <= 1'b1;
-        qm_head[c].len <= LEN_W'(queue_q[c][0].len);
+        qm_head[c].len <= LEN_W'(head_len(queue_q[c][0]));
         qm_head[c].elig <= ETIME_W'(queue_q[c][0].elig);
         qm_head[c].shaped_queue <= '0;
       end else begin
@@ -318,6 +371,7 @@ module tb_tx #(
     end else if (copy_due.size() > 0 && copy_due[0] <= cycle) begin
       automatic frame_c f = copy_pipe.pop_front();
       void'(copy_due.pop_front());
+      f.copy_cycle = cycle;
       copy_valid <= 1'b1;
       copy <= '0;
       copy.head_cell <= CELL_W'(f.head_cell);
@@ -332,6 +386,11 @@ module tb_tx #(
       copy.desc.vlan_tagged <= f.vtag;
       copy.desc.color <= f.yellow ? COLOR_YELLOW : COLOR_GREEN;
       copy.desc.untag_mask <= f.untag ? MAX_PORTS'(1 << PORT) : MAX_PORTS'(16'h0001);
+      copy.desc.frer_en <= f.frer;
+      copy.desc.rtag_stored <= f.rtag;
+      copy.desc.seq_valid <= f.seq_valid;
+      copy.desc.seq <= SEQ_W'(f.rtag_seq);
+      copy.desc.encode_mask <= f.encode ? MAX_PORTS'(16'h0a04) : MAX_PORTS'(16'h0a00);
     end
   end
 
@@ -493,8 +552,8 @@ module tb_tx #(
         errors++;
       end else begin
         automatic frame_c f = drained_q.pop_front();
-        if (int'(drop_len) != f.len) begin
-          $error("drop length %0d for frame %0d of %0d bytes", drop_len, f.id, f.len);
+        if (int'(drop_len) != head_len(f)) begin
+          $error("drop length %0d for frame %0d of %0d bytes", drop_len, f.id, head_len(f));
           errors++;
         end
         dropped_q.push_back(f);
@@ -518,7 +577,7 @@ module tb_tx #(
     end
     if (evt_valid && init_done) begin
       automatic frame_c f = sent_q[sent_q.size()-1];
-      automatic int exp_len = f.len + (f.untag ? (f.vtag ? -4 : 0) : (f.vtag ? 0 : 4));
+      automatic int exp_len = sent_len(f);
       if (int'(evt_len) != exp_len) begin
         $error("event length %0d expected %0d", evt_len, exp_len);
         errors++;
@@ -1012,7 +1071,7 @@ module tb_tx #(
 
   // Frame time in ns on the wire, from the sent length
   function automatic longint sent_ns(frame_c f);
-    int sent = f.len + (f.untag ? (f.vtag ? -4 : 0) : (f.vtag ? 0 : 4));
+    int sent = sent_len(f);
     return longint'(((sent < 60) ? 60 : sent) + 24) * 8000 / rate_mbps;
   endfunction
 
@@ -1287,7 +1346,7 @@ module tb_tx #(
     before_ns = ptp_ns_now();
     ptp_step(106000);
     step_cycle = cycle;
-    after_ns = ptp_ns_now();
+    after_ns   = ptp_ns_now();
 
     // The engine sees the step two cycles on and catches up at one entry per
     // five cycles. The walk of the entry it lands in takes list_len + 4
@@ -1566,6 +1625,133 @@ module tb_tx #(
              spanning.start_ptp_ns - swap_ns, after_swap);
   endtask
 
+  // R-TAG edit cases, as (stored tag, FRER, number, port encodes)
+  localparam int RTAG_CASES = 7;
+  localparam string RTAG_CASE_NAME[RTAG_CASES] = '{
+      "none",
+      "kept",
+      "inserted",
+      "rewritten",
+      "stripped",
+      "stripped without number",
+      "tagless passed"
+  };
+
+  function automatic frame_c make_rtag_frame(int cls, int len, bit vtag, bit untag, int rtag_case);
+    frame_c f;
+    int seq = $urandom_range(0, 65535);
+    f = make_frame(cls, len, vtag, untag, 0);
+    case (rtag_case)
+      1: add_rtag(f, seq);
+      2: set_frer(f, 1, 1, 1, $urandom_range(0, 65535));
+      3: begin
+        add_rtag(f, seq);
+        set_frer(f, 1, 1, 1, $urandom_range(0, 65535));
+      end
+      4: begin
+        add_rtag(f, seq);
+        set_frer(f, 1, 1, 0, seq);
+      end
+      5: begin
+        add_rtag(f, seq);
+        set_frer(f, 1, 0, 1, 0);
+      end
+      6: set_frer(f, 1, 0, 1, 0);
+      default: begin
+      end
+    endcase
+    return f;
+  endfunction
+
+  // Random R-TAG and VLAN edits on short and long frames, all queued at once
+  // so they leave back to back
+  task automatic test_rtag(int n);
+    set_port(10000);
+    for (int i = 0; i < n; i++) begin
+      int rtag_case;
+      int len;
+      bit vtag;
+      bit untag;
+      frame_c f;
+      rtag_case = $urandom_range(0, RTAG_CASES - 1);
+      vtag = $urandom_range(0, 1);
+      untag = $urandom_range(0, 1);
+      len = (14 + (vtag ? 4 : 0)) + (i % 3 == 0 ? $urandom_range(0, 60) : $urandom_range(0, 1500));
+      f = make_rtag_frame(i % 8, len, vtag, untag, rtag_case);
+      if (f.len > 80 && $urandom_range(0, 3) == 0) make_ptp(f);
+      enqueue(f);
+    end
+    wait_done(n, 800000);
+    repeat (2) @(negedge clk);
+    if (ts_seen != ts_expected) begin
+      $error("%0d timestamp events, expected %0d", ts_seen, ts_expected);
+      errors++;
+    end
+    checks++;
+  endtask
+
+  // Every VLAN and R-TAG case at every end alignment of a short frame and at
+  // a few long lengths, back to back in one class
+  task automatic test_rtag_all();
+    int n = 0;
+    int lens  [$];
+    set_port(10000);
+    for (int extra = 0; extra < 20; extra++) lens.push_back(extra);
+    lens.push_back(50);
+    lens.push_back(1504);
+    for (int rtag_case = 0; rtag_case < RTAG_CASES; rtag_case++) begin
+      for (int vlan = 0; vlan < 4; vlan++) begin
+        foreach (lens[i]) begin
+          bit vtag = vlan[0];
+          frame_c f;
+          f = make_rtag_frame(0, 14 + (vtag ? 4 : 0) + lens[i], vtag, vlan[1], rtag_case);
+          if (f.len > 80) make_ptp(f);
+          enqueue(f);
+          n++;
+        end
+      end
+    end
+    wait_done(n, 200000);
+    repeat (2) @(negedge clk);
+    if (ts_seen != ts_expected) begin
+      $error("%0d timestamp events, expected %0d", ts_seen, ts_expected);
+      errors++;
+    end
+    checks++;
+    $display("rtag_all: %0d frames, %0d timestamp events", n, ts_seen);
+  endtask
+
+  // On an idle port, the cycles from the copy to its first beat. The R-TAG
+  // edit may add at most one cycle to the same frame with its tag untouched.
+  task automatic test_rtag_latency();
+    int base[4];
+    set_port(10000);
+    repeat (100) @(negedge clk);
+    for (int rtag_case = 0; rtag_case < RTAG_CASES; rtag_case++) begin
+      string line;
+      line = "";
+      for (int vlan = 0; vlan < 4; vlan++) begin
+        frame_c f;
+        int latency;
+        f = make_rtag_frame(0, 200, vlan[0], vlan[1], rtag_case);
+        enqueue(f);
+        wait_done(frames_done + drops_done + 1, 10000);
+        repeat (200) @(negedge clk);
+        latency = int'(f.start_cycle - f.copy_cycle);
+        if (rtag_case == 0) base[vlan] = latency;
+        else if (latency > base[vlan] + 1) begin
+          $error("%s R-TAG, VLAN case %0d: %0d cycles, %0d with the tag untouched",
+                 RTAG_CASE_NAME[rtag_case], vlan, latency, base[vlan]);
+          errors++;
+        end
+        checks++;
+        line = {line, $sformatf(" %0d", latency)};
+      end
+      $display("rtag_latency: %s, copy to first beat%s cycles %s", RTAG_CASE_NAME[rtag_case], line,
+               "with the VLAN tag inserted, rewritten, left off and stripped");
+    end
+  endtask
+
   // Reset in mid-frame: every frame held is dropped, and a read in the first
   // cycle after reset and later frames behave as after power-up
   task automatic test_reset();
@@ -1633,6 +1819,9 @@ module tb_tx #(
       "tas_swap_waiting": test_tas_swap_waiting();
       "tas_wire": test_tas_wire();
       "free_start": test_free_start();
+      "rtag": test_rtag(600);
+      "rtag_all": test_rtag_all();
+      "rtag_latency": test_rtag_latency();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
