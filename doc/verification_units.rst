@@ -247,7 +247,8 @@ Transmit path
 queue model (the copy 4 cycles after the dequeue), a buffer model (the first
 word 3 cycles after the grant, the link 2 cycles after it) and a MAC model
 with random or held tready. The MAC model checks every frame byte for byte
-against the VLAN edit of the specification, and that no frame starts before
+against the VLAN and R-TAG edits of the specification, that tvalid never falls
+inside a frame, and that no frame starts before
 its E. Every dropped copy must be the oldest frame not yet started, must be
 counted with its L, and every sent or dropped copy must be released once, in
 order. The gate tests check each sent frame against the gate list in gPTP
@@ -291,6 +292,14 @@ tx_tas_wire                       95-byte class 1 frames back to back at 1 Gb/s 
                                   the MAC taking every beat at once; on the wire each
                                   frame follows the one ahead and ends in its window
 tx_reset_mid_frame                reset during a frame, a read right after it         pass
+tx_rtag_edit and backpressure     600 frames back to back, every R-TAG case (kept,    pass
+                                  inserted, rewritten, stripped, stripped for lack
+                                  of a number, tagless) with every VLAN edit, a
+                                  third of them short, some PTP event frames
+tx_rtag_edit_all and              each R-TAG case and VLAN edit at 20 short lengths   pass
+backpressure                      (every end alignment) and two long ones
+tx_rtag_latency                   copy to first beat on an idle port, the R-TAG edit  pass
+                                  at most one cycle over the same VLAN edit
 ================================  ==================================================  ==========
 
 ``make test TESTS=tx`` runs the suite in a few seconds.

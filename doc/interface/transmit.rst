@@ -4,8 +4,8 @@ Transmission selection and transmit path
 Each egress port has its own selector (gg_txsel) and transmit path (gg_tx).
 The selector watches the eight class heads that gg_qm offers, picks the next
 frame and dequeues it. gg_qm then hands the copy to gg_tx, which reads the
-frame's cells from the buffer, edits the VLAN tag and sends the frame to the
-MAC. The selector also tells gg_tx the window in which the frame may start,
+frame's cells from the buffer, edits the VLAN tag and the R-TAG and sends the
+frame to the MAC. The selector also tells gg_tx the window in which the frame may start,
 and gg_tx holds the first beat until that window opens.
 
 Selection
@@ -195,11 +195,18 @@ starts a serial division of 8,000 × 2^16 by the rate, rounded up, which takes
 31 cycles. After reset the selector assumes 10,000 Mb/s (0.8 ns per byte), so
 software must write TBL_PORT_OUT for every port before traffic. Rates below
 2 Mb/s saturate the time per byte. For the guard band the selector uses the
-received length plus 4 bytes, because a tag may be added, and the time per
+head length L plus 4 bytes, because a VLAN tag may be added, and the time per
 byte rounded up to 8 fraction bits, which keeps the multiplier short and adds
 at most 6 ns to a 1,522-byte frame. A time per byte that would round up past
 the largest such value (saturated rates) takes it, 2^32 - 2^8 units. gg_tx
 uses the exact sent length and time per byte for the estimated end.
+
+The head length L is the stored frame length, plus 6 bytes for a copy that
+gains an R-TAG (queues section, Heads). A copy can grow by 10 bytes only when it
+gains both tags, and then L + 4 is exactly its sent length, so L + 4 bounds
+every sent copy. L is also the length that the maximum SDU limits and that a
+dropped copy counts. The credit-based shaper needs no length, because it
+counts the cycles in which its class sends.
 
 Credit-based shaper
 -------------------
@@ -613,8 +620,13 @@ copy's head cell, or the link returned with the previous cell) and the FIFO
 has room for its words after all words still in flight. The first cell is
 requested with first set. Links of a frame's last cell are dropped.
 
-Words are cut into 64-bit beats and the beats into 4-byte halves, which pass
-a queue of eight halves. The tag edit works on the half at bytes 12 to 15.
+Words are cut into 64-bit beats and the beats into 2-byte units, which pass a
+queue of 16 units. Every output beat takes four units. The tag edit works on
+the units behind the SA: the stored VLAN tag and, for a frame with FRER, the
+stored R-TAG are skipped, and the sent tags are pushed in their place. Because
+every tag is a whole number of units, any combination of edits is a shift by an
+even number of bytes and costs no extra pass. A source beat that gains more
+than seven units (both tags sent, neither stored) is pushed in two cycles.
 
 .. list-table:: VLAN edit
    :header-rows: 1
@@ -641,10 +653,77 @@ the received DEI (0 when a tag is inserted). The host port follows the same
 rule as every other port, and m_tid carries desc.in_port on every beat of every
 port. m_tuser is always 0.
 
+The R-TAG edit of a copy on port p follows the descriptor (replication and
+elimination section, Transmit):
+
+.. list-table:: R-TAG edit
+   :header-rows: 1
+
+   * - desc.frer_en
+     - desc.rtag_stored
+     - seq_valid and p in encode_mask
+     - Sent
+   * - 0
+     - either
+     - either
+     - unchanged, a stored R-TAG is sent as stored
+   * - 1
+     - 0
+     - yes
+     - R-TAG inserted, length + 6
+   * - 1
+     - 1
+     - yes
+     - R-TAG rewritten
+   * - 1
+     - 1
+     - no
+     - R-TAG removed, length − 6
+   * - 1
+     - 0
+     - no
+     - unchanged
+
+A sent R-TAG is 0xF1C1, two zero bytes and desc.seq, most significant byte
+first, and it follows the sent VLAN tag, or the SA when the copy leaves
+untagged. A stored R-TAG that is sent unchanged stays behind the VLAN tag as
+edited. The sent length is the stored length plus the VLAN change of 0 or ±4
+bytes and the R-TAG change of 0 or ±6 bytes. For example, a 100-byte frame
+stored with a VLAN tag and an R-TAG that leaves a port untagged and outside
+encode_mask is sent with 90 bytes, and the EtherType that followed the R-TAG
+comes directly after the SA.
+
 The first beat of a frame is released when its window is open, at least 8
-words of the frame have been granted (or all of them), and at least three
-halves are queued (two when the frame keeps or gains its tag), or the frame's
-last half is queued. tvalid then stays high to the end of the frame as long as
+words of the frame have been granted (or all of them), and either the frame's
+last unit is queued or enough units are queued that the frame runs to its end
+without a gap while one source beat arrives per cycle. With only source beat 0
+pushed, that is 4 units plus the largest shortfall of the next one or two
+pushes against four units each. With beats 0 and 1 pushed, it is 4 units plus
+the shortfall of the push of beat 2, and after that 4 units. Beat 1 pushes
+2 units, the sent tags and whatever of bytes 12 to 15 is not skipped. Beat 2
+pushes 4 units less the skipped units that reach past byte 15.
+
+.. list-table:: Release examples, with one source beat pushed per cycle
+   :header-rows: 1
+
+   * - Edit
+     - Released with
+     - Cycles after an unedited frame
+   * - none, or only tags inserted or rewritten
+     - beat 0 pushed, 4 units
+     - 0
+   * - VLAN tag stripped, R-TAG kept or rewritten
+     - beats 0 and 1 pushed, 6 or 9 units
+     - 1
+   * - R-TAG stripped, copy sent untagged or tagged
+     - beats 0 and 1 pushed, 6 or 8 units
+     - 1
+   * - VLAN tag and R-TAG stripped
+     - beats 0 to 2 pushed, 7 units
+     - 2
+
+So the R-TAG edit adds at most one cycle to the same copy's VLAN edit, and only
+when it strips a tag. tvalid then stays high to the end of the frame as long as
 every later read op is granted in time. With 5 cycles from grant to first word
 and 2 cycles from grant to link, at the full interface rate of one beat per
 cycle this holds when the third cell of a frame is granted within 25 cycles of
@@ -655,16 +734,17 @@ On the first accepted beat gg_tx takes tb_ptp_now as the egress timestamp and
 sets the frame's estimated end (tx_txsel_busy_end) to now plus its frame time.
 One cycle after the last accepted beat it pulses tx_qm_release_valid with the
 class and cell count, and tx_csr_evt_valid with the sent length. In the same
-cycle it pulses tx_tb_ts_valid for a PTP event frame: the sent EtherType
-(bytes 12 and 13, or 16 and 17 when tagged) is 0x88F7, the messageType in the
-low nibble of the next byte is below 8, and the frame has at least six beats.
-The sequenceId is taken from bytes 30 and 31 of the PTP header, which are
-frame bytes 44 and 45, or 48 and 49 when tagged. It is defined only when both
-bytes are sent, so from 46 bytes untagged and 50 bytes tagged. A shorter event
-frame (41 to 45 bytes untagged, 41 to 49 tagged) is still reported with its
-timestamp and messageType, but its sequenceId is undefined. As an example, a
-tagged event frame of 44 bytes has no seventh beat, and the event repeats the
-sequenceId parsed from an earlier frame of the port.
+cycle it pulses tx_tb_ts_valid for a PTP event frame: the sent EtherType is
+0x88F7, the messageType in the low nibble of the next byte is below 8, and the
+frame has at least six beats. The sent EtherType is at byte P = 12, plus 4
+when a VLAN tag is sent, plus 6 when an R-TAG is sent (inserted, rewritten or
+kept as stored). The sequenceId is taken from bytes 30 and 31 of the PTP
+header, which are frame bytes P + 32 and P + 33. It is defined only when both
+bytes are sent, so from P + 34 bytes. A shorter event frame of at least six
+beats is still reported with its timestamp and messageType, but its sequenceId
+is undefined. As an example, a tagged event frame of 44 bytes (P = 16) has no
+seventh beat, and the event repeats the sequenceId parsed from an earlier frame
+of the port.
 
 Until init_done, m_tvalid and tx_txsel_ready stay low.
 
@@ -749,6 +829,10 @@ The figures below come from ``make test`` on the tx group.
    * - head valid to first beat, idle port
      - 2 + 3 + 8 cycles in the latency budget
      - 16 cycles (2 selector, 4 queue model, 10 transmit path with 3 in the buffer model)
+   * - copy to first beat, 200-byte frame, idle port, by R-TAG case
+     - R-TAG edit at most 1 cycle over the same VLAN edit
+     - 10 to 11 cycles with the R-TAG inserted, rewritten or kept, 11 to 12
+       when it is stripped (tx_rtag_latency)
    * - preselected head, E to first beat
      - 3 cycles
      - at most 3 cycles
