@@ -218,27 +218,48 @@ module gg_tx_vlan
     end
   end
 
-  // Unit queue
+  // Unit queue. Both next states are formed ahead of tready, which then only
+  // picks one of them, to keep the MAC input off the long shift path.
+  unit_t queue_pop[DEPTH];
+  unit_t queue_hold[DEPTH];
+  logic [CNT_W-1:0] count_pop;
+  logic [CNT_W-1:0] count_hold;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      logic [CNT_W:0] src;
+      logic [CNT_W:0] slot;
+      logic [CNT_W:0] slot_pop;
+      queue_hold[i] = queue_q[i];
+      slot = (CNT_W + 1)'(i) - (CNT_W + 1)'(count_q);
+      if (push && slot < (CNT_W + 1)'(push_cnt)) begin
+        queue_hold[i] = list[(split_q?PUSH_MAX : 0)+int'(slot[2:0])];
+      end
+      queue_pop[i] = queue_q[i];
+      src = (CNT_W + 1)'(i) + (CNT_W + 1)'(pop_cnt);
+      slot_pop = (CNT_W + 1)'(i) + (CNT_W + 1)'(pop_cnt) - (CNT_W + 1)'(count_q);
+      if (src < (CNT_W + 1)'(count_q)) begin
+        queue_pop[i] = queue_q[src[IDX_W-1:0]];
+      end else if (push && slot_pop < (CNT_W + 1)'(push_cnt)) begin
+        queue_pop[i] = list[(split_q?PUSH_MAX : 0)+int'(slot_pop[2:0])];
+      end
+    end
+    count_pop  = count_q - CNT_W'(pop_cnt) + (push ? CNT_W'(push_cnt) : '0);
+    count_hold = count_q + (push ? CNT_W'(push_cnt) : '0);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
     end else if (push || pop) begin
-      count_q <= count_q - (pop ? CNT_W'(pop_cnt) : '0) + (push ? CNT_W'(push_cnt) : '0);
+      count_q <= pop ? count_pop : count_hold;
     end
   end
 
   always_ff @(posedge clk) begin
     if (push || pop) begin
       for (int i = 0; i < DEPTH; i++) begin
-        logic [CNT_W:0] src;
-        logic [CNT_W:0] slot;
-        src  = (CNT_W + 1)'(i) + (pop ? (CNT_W + 1)'(pop_cnt) : '0);
-        slot = (CNT_W + 1)'(i) - ((CNT_W + 1)'(count_q) - (pop ? (CNT_W + 1)'(pop_cnt) : '0));
-        if (src < (CNT_W + 1)'(count_q)) begin
-          queue_q[i] <= queue_q[src[IDX_W-1:0]];
-        end else if (push && slot < (CNT_W + 1)'(push_cnt)) begin
-          queue_q[i] <= list[(split_q?PUSH_MAX : 0)+int'(slot[2:0])];
-        end
+        queue_q[i] <= pop ? queue_pop[i] : queue_hold[i];
       end
     end
   end
