@@ -7,5 +7,6 @@ rtl/tx/gg_txsel_walk.sv
 rtl/tx/gg_txsel_tas.sv
 rtl/tx/gg_txsel.sv
 rtl/tx/gg_tx_chk.sv
+rtl/tx/gg_tx_vlan_chk.sv
 rtl/tx/gg_txsel_chk.sv
 rtl/tx/gg_txsel_tas_chk.sv
