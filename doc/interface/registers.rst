@@ -338,11 +338,12 @@ own. A direct READ is answered in the cycle that its owner's section gives:
 H + 2 for the tables of gg_qm and gg_txsel, and H + 3 for TBL_BM_ADMIT. An
 ordered READ is answered a fixed time after the merge issues it on
 ``psfp_lkp_item`` in cycle I: in cycle I + 6 for the lookup tables, I + 9 for
-the policing tables and I + 16 for the shaper tables. The merge issues it in
-cycle A + 2 at the earliest. It is later only while the merge issues the
-frames ahead of it (at most 6 × NUM_PORTS, two cycles each) and one sweep op,
-and while those frames wait for their records or for credits from gg_qm (merge
-section). Under heavy traffic a READ can therefore take long, but it always
+TBL_FILTER, TBL_SGATE and TBL_SGATE_GCL, I + 11 for the FRER tables, I + 12 for
+TBL_METER (which sits behind gg_frer) and I + 19 for the shaper tables. The
+merge issues it in cycle A + 2 at the earliest. It is later only while the
+merge issues the frames ahead of it (at most 6 × NUM_PORTS, two cycles each)
+and one sweep op, and while those frames wait for their records or for credits
+from gg_qm (merge section). Under heavy traffic a READ can therefore take long, but it always
 completes with its own answer.
 
 While busy is set, a write to STAGE0 to STAGE7 or to CMD is held. It is
