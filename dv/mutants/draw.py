@@ -65,6 +65,18 @@ def candidates(files):
     return rows
 
 
+def changed_lines(files, rev):
+    """Line numbers of the working tree that a diff against rev adds or changes."""
+    lines = set()
+    for path in files:
+        diff = subprocess.run(["git", "diff", "-U0", rev, "--", path], text=True,
+                              stdout=subprocess.PIPE, check=True).stdout
+        for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+            start, count = int(match.group(1)), int(match.group(2) or "1")
+            lines.update((path, number) for number in range(start, start + count))
+    return lines
+
+
 def shuffle(items, seed):
     source = f"/tmp/gg_mutant_seed_{seed}"
     with open(source, "wb") as handle:
@@ -81,6 +93,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--files", nargs="*", help="draw only from these RTL files")
+    parser.add_argument("--changed-since", metavar="REV",
+                        help="draw only from lines added or changed since this revision")
     args = parser.parse_args()
 
     files = sorted(f for f in glob.glob("rtl/*/gg_*.sv")
@@ -90,6 +104,9 @@ def main():
         if len(files) != len(set(args.files)):
             sys.exit("a named file is not a unit RTL file")
     pool = candidates(files)
+    if args.changed_since:
+        changed = changed_lines(files, args.changed_since)
+        pool = [row for row in pool if (row[0], row[1]) in changed]
     existing = []
     if os.path.exists(args.table):
         with open(args.table) as handle:
