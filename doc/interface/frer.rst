@@ -133,7 +133,7 @@ A frame that is already marked drop (errored, no destination, oversize, blocked
 or gate closed) changes no FRER state and counts nothing here, so it never uses
 up a sequence number or eliminates its twin.
 
-First the timer. When TakeAny is clear, reset_timeout is not zero and ms(f) is
+First the timer, for every such frame, tagless or not. When TakeAny is clear, reset_timeout is not zero and ms(f) is
 at or past last_pass_ms + reset_timeout, the function is reset before the frame
 is judged: TakeAny is set, SequenceHistory is cleared and one reset is counted.
 
@@ -170,8 +170,8 @@ Match algorithm (match_alg = 1): with TakeAny set the frame passes, TakeAny is
 cleared and RecovSeqNum = seq. Otherwise a frame with delta = 0 is a duplicate
 and is dropped with DROP_FRER_DUP and counted discarded. Every other frame
 passes, sets RecovSeqNum = seq and is counted out of order when delta is not 1.
-The match algorithm counts no rogue or lost frames and does not use
-SequenceHistory.
+The match algorithm counts no rogue or lost frames. It neither reads nor
+changes SequenceHistory, which only a reset clears.
 
 Every passed frame, tagless ones included, is counted passed. A frame that
 passes with an R-TAG sets last_pass_ms = ms(f), which restarts the reset timer.
@@ -254,9 +254,10 @@ latent_diff and each frame counted discarded subtracts one, so latent_diff is
 delivers every frame it stays near zero. When a path is cut it grows by P - 1
 for every number that reaches the function over the other paths.
 
-A test sets the latent error flag when latent_diff, as a signed number, is
-above latent_threshold, and clears it otherwise. A test that sets the flag
-also asserts ``frer_csr_latent``, which sets the sticky status bit FRER_LATENT
+latent_diff is kept whether latent_en is set or not, and only a latent reset
+or a WRITE of the function clears it. A test sets the latent error flag when latent_diff, as a signed number, is
+above latent_threshold, and clears it otherwise. Every test that finds
+latent_diff above the threshold asserts ``frer_csr_latent`` for one cycle, which sets the sticky status bit FRER_LATENT
 (IRQ_STATUS bit 7). The test deadline then becomes n + latent_test_period. A
 latent reset sets latent_diff to zero, counts one latent reset and sets the
 reset deadline to n + latent_reset_period.
