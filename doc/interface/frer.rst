@@ -255,12 +255,13 @@ delivers every frame it stays near zero. When a path is cut it grows by P - 1
 for every number that reaches the function over the other paths.
 
 latent_diff is kept whether latent_en is set or not, and only a latent reset
-or a WRITE of the function clears it. A test sets the latent error flag when latent_diff, as a signed number, is
-above latent_threshold, and clears it otherwise. Every test that finds
-latent_diff above the threshold asserts ``frer_csr_latent`` for one cycle, which sets the sticky status bit FRER_LATENT
-(IRQ_STATUS bit 7). The test deadline then becomes n + latent_test_period. A
-latent reset sets latent_diff to zero, counts one latent reset and sets the
-reset deadline to n + latent_reset_period.
+or a WRITE of the function clears it. A test sets the latent error flag when
+latent_diff, as a signed number, is above latent_threshold, and clears it
+otherwise. Every test that finds latent_diff above the threshold asserts
+``frer_csr_latent`` for one cycle, which sets the sticky status bit
+FRER_LATENT (IRQ_STATUS bit 7). The test deadline then becomes
+n + latent_test_period. A latent reset sets latent_diff to zero, counts one
+latent reset and sets the reset deadline to n + latent_reset_period.
 
 A test or reset that is due runs at the first visit of its function after the
 deadline, which comes within one sweep period S of the millisecond tick that
