@@ -321,6 +321,9 @@ include 0 and NUM_INST / 2 - 1, and so do the stream handles.
 ==========================  ================================================================
 Case                        Stimulus
 ==========================  ================================================================
+worked cases                With ``+directed``, 33 items before the random traffic whose
+                            results we worked out by hand and check besides the model, with
+                            local time held at chosen milliseconds (below).
 two paths                   Each number is sent on both member streams. A copy is lost one
                             time in 20, and a quarter of the frames are taken from a random
                             place among the copies waiting to be sent.
@@ -344,12 +347,29 @@ reset in mid-traffic        A reset halfway through, then initialization, fresh
                             configuration and traffic (``+midreset``).
 ==========================  ================================================================
 
+The worked cases run one vector function with HL = 4, a 3 ms timeout, two
+paths, threshold 1 and latent periods of 2 and 5 ms. Its frames 100, 100, 102,
+101, 101, 106, 105, 98 give pass, duplicate, pass with two lost, pass out of
+order, duplicate, rogue, pass with one lost and rogue. A tagless frame is
+dropped, and two copies of 106 dropped upstream, one marked errored on arrival
+and one dropped by the gate, leave the number free for a third copy. The latent test at the deadline finds
+3 and raises the pulse. At the millisecond the timer runs out, the first of two
+adjacent copies resets the function and passes and the second is a duplicate.
+A sweep op one millisecond before last pass + timeout + 2 only runs the latent
+test and reset, which are both due, and the next one resets the function. A
+commit follows a frame directly and a frame follows the commit. A match
+function then passes 7, 9, 8, a tagless frame, 10 and 11 and drops the copies of
+7 and 8. A generation counter set to 65,535 numbers 65,535 and 0 around a
+frame dropped upstream, and takes a new value written right before a frame.
+
 ================================  ==================================================  ==========
 Test                              Contents                                            Result
 ================================  ==================================================  ==========
-frer_random, _seed2               60,000 random items each                            pass
+frer_random                       worked cases, then 60,000 random items              pass
+frer_random_seed2                 60,000 random items                                 pass
 frer_random_seed3                 60,000 random items with a reset in mid-traffic     pass
-frer_inst64                       40,000 random items at NUM_INST = 64                pass
+frer_inst64                       worked cases, then 40,000 random items at           pass
+                                  NUM_INST = 64
 frer_inst2048                     40,000 random items at NUM_INST = 2,048             pass
 frer_disabled                     10,000 items at EN_FRER = 0, a plain delay with     pass
                                   zero READ answers

@@ -60,11 +60,38 @@ module tb_frer;
   longint unsigned ref_s1;
   longint unsigned ref_s2;
 
+  // Results worked out by hand for the directed items, carried beside them
+  typedef struct packed {
+    logic valid;
+    gg_drop_e drop;
+    logic evt_valid;
+    logic passed;
+    logic discarded;
+    logic out_of_order;
+    logic rogue;
+    logic tagless;
+    logic reset;
+    logic latent_reset;
+    logic [FRER_LOST_W-1:0] lost;
+    logic latent;
+    logic seq_check;
+    logic [SEQ_W-1:0] seq;
+  } hand_t;
+
+  hand_t hand_next;
+  hand_t hand_drive;
+  hand_t hand_s1;
+  hand_t hand_s2;
+  bit exact_frames;
+  int hand_checked;
+
   always @(posedge clk) begin
     stage_s1 <= stage_drive;
     stage_s2 <= stage_s1;
     ref_s1 <= ref_drive;
     ref_s2 <= ref_s1;
+    hand_s1 <= hand_drive;
+    hand_s2 <= hand_s1;
     now_u <= now_u + longint'($urandom_range(int'(step_max)));
     while ((ms_count_u + 1) * MS_UNITS <= now_u) begin
       ms_count_u = ms_count_u + 1;
@@ -130,7 +157,9 @@ module tb_frer;
     if (item.kind == ITEM_FRAME && late_drop != DROP_NONE) begin
       stage_drive.item.eof.drop = late_drop;
     end
-    ref_drive = ref_time;
+    ref_drive  = ref_time;
+    hand_drive = hand_next;
+    hand_next  = '0;
   endtask
 
   task automatic command(gg_cmd_op_e op, gg_table_e table_id, int index, logic [255:0] data);
@@ -148,12 +177,12 @@ module tb_frer;
     longint unsigned lag;
     gg_drop_e late_drop;
     item = blank_item(ITEM_FRAME);
-    lag  = longint'($urandom_range(int'(MS_UNITS / 4)));
+    lag  = exact_frames ? 0 : longint'($urandom_range(int'(MS_UNITS / 4)));
     if (lag > now_u) lag = now_u;
     item.eof.t_eof = TIME_W'(now_u - lag);
     item.eof.drop = DROP_NONE;
     late_drop = DROP_NONE;
-    case ($urandom_range(
+    case (exact_frames ? 99 : $urandom_range(
         24
     ))
       0: item.eof.drop = DROP_RX_ERROR;
@@ -357,11 +386,39 @@ module tb_frer;
 
   // Output check, three cycles after the model took the item
   expect_t expected[$];
+  hand_t hand_expected[$];
+
+  task automatic check_hand(hand_t h);
+    bit ok;
+    if (!h.valid) return;
+    hand_checked++;
+    ok = evt_valid == h.evt_valid && latent == h.latent;
+    if (out_stage.item.kind == ITEM_FRAME) begin
+      ok &= out_stage.item.eof.drop == h.drop;
+    end
+    if (h.evt_valid) begin
+      ok &= evt.passed == h.passed && evt.discarded == h.discarded &&
+          evt.out_of_order == h.out_of_order && evt.rogue == h.rogue &&
+          evt.tagless == h.tagless && evt.reset == h.reset &&
+          evt.latent_reset == h.latent_reset && evt.lost == h.lost;
+    end
+    if (h.seq_check) begin
+      ok &= out_stage.item.fwd.seq_valid && out_stage.item.fwd.seq == h.seq;
+    end
+    if (!ok) begin
+      errors++;
+      $error(
+          "cycle %0d: directed item differs from the worked result: drop %0d/%0d event %0d %h latent %0d/%0d seq %0d/%0d",
+          cycle, out_stage.item.eof.drop, h.drop, evt_valid, evt, latent, h.latent,
+          out_stage.item.fwd.seq, h.seq);
+    end
+  endtask
 
   task automatic check_output();
     expect_t e;
     if (expected.size() < FRER_LAT) return;
     e = expected.pop_front();
+    check_hand(hand_expected.pop_front());
     checked++;
     if (out_stage.item.kind != e.stage.item.kind ||
         (e.stage.item.kind != ITEM_NOP && out_stage !== e.stage)) begin
@@ -400,8 +457,10 @@ module tb_frer;
     if (rst_n) begin
       check_output();
       expected.push_back(model.step(stage_s2, ref_s2));
+      hand_expected.push_back(hand_s2);
     end else begin
       expected.delete();
+      hand_expected.delete();
     end
   end
 
@@ -458,6 +517,201 @@ module tb_frer;
     end
   endfunction
 
+  // Directed cases with results worked out by hand
+  function automatic void expect_frame(gg_drop_e drop, bit passed = 0, bit discarded = 0,
+                                       bit out_of_order = 0, bit rogue = 0, bit tagless = 0,
+                                       bit reset = 0, int lost = 0);
+    hand_next = '0;
+    hand_next.valid = 1'b1;
+    hand_next.drop = drop;
+    hand_next.evt_valid = passed || discarded || rogue || tagless;
+    hand_next.passed = passed;
+    hand_next.discarded = discarded;
+    hand_next.out_of_order = out_of_order;
+    hand_next.rogue = rogue;
+    hand_next.tagless = tagless;
+    hand_next.reset = reset;
+    hand_next.lost = FRER_LOST_W'(lost);
+  endfunction
+
+  function automatic void expect_sweep(bit reset, bit latent_reset, bit latent);
+    hand_next = '0;
+    hand_next.valid = 1'b1;
+    hand_next.evt_valid = reset || latent_reset;
+    hand_next.reset = reset;
+    hand_next.latent_reset = latent_reset;
+    hand_next.latent = latent;
+  endfunction
+
+  function automatic void expect_number(gg_drop_e drop, bit [15:0] seq);
+    hand_next = '0;
+    hand_next.valid = 1'b1;
+    hand_next.drop = drop;
+    hand_next.seq_check = 1'b1;
+    hand_next.seq = seq;
+  endfunction
+
+  task automatic idle(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      nop();
+    end
+  endtask
+
+  // Local time stands still at the start of millisecond ms
+  task automatic set_ms(longint unsigned ms);
+    idle(FRER_LAT + 3);
+    now_u = ms * MS_UNITS;
+    idle(2);
+  endtask
+
+  task automatic dframe(int s, bit has_tag, int seq, gg_drop_e early = DROP_NONE,
+                        gg_drop_e late = DROP_NONE);
+    gg_item_t item;
+    @(negedge clk);
+    item = blank_item(ITEM_FRAME);
+    item.eof.t_eof = TIME_W'(now_u);
+    item.eof.drop = early;
+    item.fwd.stream_hit = 1'b1;
+    item.fwd.stream = INST_W'(stream_id[s]);
+    item.eof.hdr.rtag = has_tag;
+    item.eof.hdr.rtag_seq = 16'(seq);
+    drive(item, late, now_u);
+  endtask
+
+  task automatic dcommand(gg_cmd_op_e op, gg_table_e table_id, int index, logic [255:0] data);
+    @(negedge clk);
+    command(op, table_id, index, data);
+  endtask
+
+  task automatic dsweep(int index);
+    @(negedge clk);
+    sweep_op(index);
+  endtask
+
+  task automatic directed();
+    gg_frer_recov_cfg_t c;
+    longint unsigned m0;
+    int f;
+    int f2;
+    f = recov_func[0];
+    f2 = recov_func[2];
+    step_max = 0;
+    exact_frames = 1'b1;
+    m0 = ms_count_u + 2;
+    set_ms(m0);
+
+    // Vector recovery, HL = 4, two paths, threshold 1, timeout 3 ms
+    c = '0;
+    c.history_len = 6'd4;
+    c.reset_timeout = 16'd3;
+    c.latent_en = 1'b1;
+    c.latent_paths = 8'd2;
+    c.latent_threshold = 32'd1;
+    c.latent_test_period = 16'd2;
+    c.latent_reset_period = 16'd5;
+    c.sq_en = 1'b1;
+    c.sq = 4'd5;
+    dcommand(CMD_WRITE, TBL_FRER_RECOV, f, 256'(c));
+    expect_frame(DROP_NONE, .passed(1));
+    dframe(0, 1, 100);
+    expect_frame(DROP_FRER_DUP, .discarded(1));
+    dframe(1, 1, 100);
+    expect_frame(DROP_NONE, .passed(1), .out_of_order(1), .lost(2));
+    dframe(0, 1, 102);
+    expect_frame(DROP_NONE, .passed(1), .out_of_order(1));
+    dframe(1, 1, 101);
+    expect_frame(DROP_FRER_DUP, .discarded(1));
+    dframe(0, 1, 101);
+    expect_frame(DROP_FRER_ROGUE, .rogue(1));
+    dframe(0, 1, 106);
+    expect_frame(DROP_NONE, .passed(1), .out_of_order(1), .lost(1));
+    dframe(1, 1, 105);
+    expect_frame(DROP_FRER_ROGUE, .rogue(1));
+    dframe(0, 1, 98);
+    expect_frame(DROP_FRER_NOSEQ, .tagless(1));
+    dframe(0, 0, 0);
+    expect_frame(DROP_RX_ERROR);
+    dframe(0, 1, 106, DROP_RX_ERROR);
+    expect_frame(DROP_GATE);
+    dframe(1, 1, 106, DROP_NONE, DROP_GATE);
+    expect_frame(DROP_NONE, .passed(1));
+    dframe(1, 1, 106);
+    dcommand(CMD_READ, TBL_FRER_RECOV, f, '0);
+
+    // Latent difference 5 - 2 = 3 is above 1 at the test deadline m0 + 2
+    set_ms(m0 + 2);
+    expect_sweep(0, 0, 1);
+    dsweep(f);
+
+    // The timer runs out at m0 + 3 for the first copy, the second is a duplicate
+    set_ms(m0 + 3);
+    expect_frame(DROP_NONE, .passed(1), .reset(1));
+    dframe(0, 1, 107);
+    expect_frame(DROP_FRER_DUP, .discarded(1));
+    dframe(1, 1, 107);
+
+    // The sweep resets at last pass + timeout + 2, not a millisecond earlier;
+    // at m0 + 7 both latent deadlines have passed and the test comes first
+    set_ms(m0 + 7);
+    expect_sweep(0, 1, 1);
+    dsweep(f);
+    set_ms(m0 + 8);
+    expect_sweep(1, 0, 0);
+    dsweep(f);
+    expect_frame(DROP_NONE, .passed(1));
+    dframe(0, 1, 50);
+
+    // A commit right behind a frame, and a frame right behind the commit
+    expect_frame(DROP_NONE, .passed(1), .out_of_order(1), .lost(2));
+    dframe(1, 1, 52);
+    dcommand(CMD_WRITE, TBL_FRER_RECOV, f, 256'(c));
+    expect_frame(DROP_NONE, .passed(1));
+    dframe(0, 1, 52);
+    expect_frame(DROP_FRER_DUP, .discarded(1));
+    dframe(1, 1, 52);
+
+    // Match recovery with tagless frames passed
+    c = '0;
+    c.match_alg = 1'b1;
+    c.take_no_seq = 1'b1;
+    c.history_len = 6'd2;
+    dcommand(CMD_WRITE, TBL_FRER_RECOV, f2, 256'(c));
+    expect_frame(DROP_NONE, .passed(1));
+    dframe(4, 1, 7);
+    expect_frame(DROP_FRER_DUP, .discarded(1));
+    dframe(5, 1, 7);
+    expect_frame(DROP_NONE, .passed(1), .out_of_order(1));
+    dframe(4, 1, 9);
+    expect_frame(DROP_NONE, .passed(1), .out_of_order(1));
+    dframe(5, 1, 8);
+    expect_frame(DROP_FRER_DUP, .discarded(1));
+    dframe(4, 1, 8);
+    expect_frame(DROP_NONE, .passed(1), .tagless(1));
+    dframe(5, 0, 0);
+    expect_frame(DROP_NONE, .passed(1), .out_of_order(1));
+    dframe(4, 1, 10);
+    expect_frame(DROP_NONE, .passed(1));
+    dframe(5, 1, 11);
+
+    // Generation wraps, skips dropped frames and takes a new value at once
+    dcommand(CMD_WRITE, TBL_FRER_GEN, gen_func[1], 256'(16'hffff));
+    expect_number(DROP_NONE, 16'hffff);
+    dframe(2 * COMPOUNDS, 0, 0);
+    expect_frame(DROP_RX_ERROR);
+    dframe(2 * COMPOUNDS, 0, 0, DROP_RX_ERROR);
+    expect_number(DROP_NONE, 16'h0000);
+    dframe(2 * COMPOUNDS, 0, 0);
+    dcommand(CMD_WRITE, TBL_FRER_GEN, gen_func[1], 256'(16'd5));
+    expect_number(DROP_NONE, 16'd5);
+    dframe(2 * COMPOUNDS, 1, 900);
+    dcommand(CMD_READ, TBL_FRER_GEN, gen_func[1], '0);
+
+    idle(FRER_LAT + 3);
+    exact_frames = 1'b0;
+    step_max = MS_UNITS / 16;
+  endtask
+
   function automatic void require(string name, int count);
     if (count == 0) begin
       errors++;
@@ -478,6 +732,10 @@ module tb_frer;
     tb_ms_time = '0;
     errors = 0;
     checked = 0;
+    hand_checked = 0;
+    hand_next = '0;
+    hand_drive = '0;
+    exact_frames = 1'b0;
     cycle = 0;
     since_sweep = 0;
     sweep_next = 0;
@@ -487,6 +745,13 @@ module tb_frer;
     stage_drive = '0;
     ref_drive = 0;
     start();
+    if ($test$plusargs("directed") && EN_FRER) begin
+      directed();
+      if (hand_checked != 33) begin
+        errors++;
+        $error("%0d directed results checked", hand_checked);
+      end
+    end
     while (cycle < items) begin
       @(negedge clk);
       cycle++;
@@ -510,6 +775,7 @@ module tb_frer;
              model.upstream_drops);
     $display("adjacent frames of one function %0d, commits next to a frame %0d, reads %0d %0d %0d",
              adjacent_same_func, commit_next_to_frame, reads[0], reads[1], reads[2]);
+    $display("directed results checked by hand %0d", hand_checked);
     if (EN_FRER) begin
       require("passed", model.passed);
       require("duplicate", model.discarded);
