@@ -403,7 +403,8 @@ commit of a recovery function has a history length of 2 to 4, which keeps the
 windows short for the solver. Every other field is free, sweep ops come in any
 order and at any rate, and commits of every table may come between any two
 frames. The simulation run (``formal_frer_recovery``) uses history lengths up
-to 32 and steers the frame numbers around s so that the covers are hit.
+to 32 and steers the frame numbers around s so that the covers are hit. It
+passes under both simulators, and so does the unit testbench.
 
 Both tasks run smtbmc with yices to depth 12. An item leaves five cycles after
 it enters, so depth 12 checks what leaves for the items of the first seven
