@@ -509,10 +509,16 @@ top_release_flood_all        Every port sends broadcasts and unicasts of every p
                              rate with 20 % backpressure on every egress port, so frames lose
                              their tail for want of a cell. At least one frame must find no
                              cell, every counter must match, and the capacity check must pass
-                             afterwards. The model lets a frame wait up to 4,000 cycles in the
-                             input queue of gg_qm, because a wait behind the discard walker has
-                             no bound, so only the order within each queue stays exact. Also at
-                             1,024 cells.
+                             afterwards. The model lets a frame wait in the input queue of gg_qm
+                             for up to the walker bound of the buffer specification (3,168 cycles
+                             for frames of 12 cells) plus its usual 16 cycles, so only the order
+                             within each queue stays exact. Also at 1,024 cells.
+top_release_flood_ops        Every port sends 129-byte broadcasts and unicasts, two cells each,
+                             at line rate with 20 % backpressure, the worst cell op load. At least
+                             one frame must find no cell, the discard walker must have claimed a
+                             slot after its full wait at least once, every frame must reach its
+                             queue within the walker bound for two cells (528 cycles) plus 16,
+                             every counter must match, and the capacity check must pass.
 top_release_reset            Five resets in mid-traffic: with most ports receiving, with
                              stalled MACs holding frames half sent, one cycle after an ordered
                              table command, during a counter snapshot, and with read data

@@ -106,9 +106,11 @@ and checks read data word by word, links, ``bm_qm_free_cells``, init timing
 and table read-back.
 
 Cells come from the never-used counter in ascending order and then from the
-free list in the order they were freed. The walker's op timing is not
-specified beyond its spacing, so a cell that a walker op may free is
-undecided until the walker is idle again. Until then the model accepts F in a
+free list in the order they were freed. The model predicts every walker
+grant, including the slots the walker claims after its full wait, and checks
+that ready rises in the cycle after the last one and within 8 cycles per
+cell. It still treats a cell that a walker op may free as undecided until the
+walker is idle again. Until then the model accepts F in a
 range, accepts either admission decision where the two extremes differ, and
 lets such a cell be handed out at any point of the free-list order. All other
 cells must come out in exact order.

@@ -84,13 +84,21 @@ A request is eligible when it is high, ``bm_init_done`` is high and its port is
 outside the spacing window above. In every cycle the op slot goes to the first
 class in this list that has an eligible request:
 
-1. read ops with ``first`` = 1,
-2. write ops and read ops with ``first`` = 0, alternately,
-3. the discard walker.
+1. the discard walker, once its request has waited W = 6 cycles,
+2. read ops with ``first`` = 1,
+3. write ops and read ops with ``first`` = 0, alternately,
+4. the discard walker.
+
+The walker's wait count starts at zero when its request rises and grows by one
+in every cycle in which the request is not granted. We give the walker this
+guaranteed share because it would otherwise wait for as long as the other
+classes fill every slot. The share costs no line rate: a busy walker takes at
+most one slot in W + 2 = 8 while the other classes need at most 0.61 of the
+slots, and a walker op that goes ahead delays any other request by one cycle.
 
 Alternation uses one turn flag, which starts with writes. A write grant passes
 the turn to reads and a grant of a read with ``first`` = 0 passes it to writes.
-When both classes of step 2 have an eligible request, the one holding the turn
+When both classes of step 3 have an eligible request, the one holding the turn
 wins. When only one has, it wins and takes the turn as above.
 
 Within first reads, other reads and writes, three separate round-robin pointers
@@ -127,10 +135,25 @@ The walker takes a discard request (``head_cell``, ``cell_cnt``, ``copies``,
 ``cell_cnt`` = 0 is taken and changes nothing. Otherwise the walker issues one
 op per cell, starting at ``head_cell`` and following the links, and each op
 counts like a read op with the request's ``copies`` and ``in_port``. Walker ops
-touch no data bank. The walker has the lowest priority and issues at most one
-op every two cycles, because the link of a cell leaves the link RAM two cycles
-after the cell's grant. Ready rises again in the cycle after the grant of its
-last op.
+touch no data bank. Ready rises again in the cycle after the grant of its last
+op.
+
+The walker requests its first op in the cycle after it takes a request, and
+each further op two cycles after the grant of the one before, because the link
+of a cell leaves the link RAM two cycles after the cell's grant. With the
+arbitration above, each op waits at most W = 6 cycles for its grant, so a
+request of n cells taken in cycle A has its last op granted by cycle
+A + 8n − 1 and ready is high again by cycle A + 8n. A request of 12 cells, the
+most that a frame of 1,518 bytes holds, keeps the walker busy for at most 96
+cycles.
+
+On its way into the queues, a frame can find up to 34 discards ahead of it
+(one in the walker, one waiting at its input, and 32 in the input queue and
+decode stage of gg_qm). It leaves the decode stage in the cycle the last of
+them is taken, so it waits for at most 33 walks, which is 33 × 8 × c cycles,
+where c is the most cells a frame can hold
+(ceil(``max_frame_len`` / 128)). That is 3,168 cycles at the default
+``max_frame_len`` of 1,518 bytes and 528 cycles for frames of two cells.
 
 Allocation
 ~~~~~~~~~~
@@ -267,6 +290,7 @@ a_port_counts                The use counts of all ports add up to the held cell
 a_unused_reserve             V equals its definition over all ports.
 a_share_limit                L(p) equals its definition over last cycle's values.
 a_one_op                     At most one op is granted per cycle.
+a_walker_bound               A walker request of n cells is done within 8n cycles.
 a_one_word_per_port          No port gets two read words in one cycle.
 ===========================  =======================================================
 

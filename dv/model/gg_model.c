@@ -1213,9 +1213,9 @@ void gg_model_flush(void) {
 #define ATS_CLASS_LOW 5
 #define ATS_CLASS_HIGH 6
 
-// The input queue of gg_qm waits behind the discard walker, and the
-// specification gives no bound for that wait. Tests whose buffer runs full
-// widen the slack, so only the order inside each queue stays exact.
+// The input queue of gg_qm waits behind the discard walker. Tests whose
+// buffer runs full widen the slack by the walker bound of the specification,
+// so only the order inside each queue stays exact.
 static long long input_wait_slack = INPUT_WAIT_SLACK;
 
 void gg_model_set_input_wait_slack(int cycles) { input_wait_slack = cycles; }

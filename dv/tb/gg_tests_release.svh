@@ -268,6 +268,12 @@ task automatic test_release_drop_leak();
   check_cell_capacity("after every kind of drop");
 endtask
 
+// Longest wait of a frame behind the discard walker on its way into the
+// queues, with 33 discards of up to cells cells each ahead of it
+function automatic int walker_wait_bound(int cells);
+  return (QM_IN_CREDITS + 1) * 8 * cells;
+endfunction
+
 // Every port floods broadcasts and unicasts at line rate with random
 // backpressure on every egress port, so the buffer fills and frames lose
 // their tail for want of a cell. Afterwards every cell must be free again.
@@ -285,10 +291,8 @@ task automatic test_release_flood_all();
   end
   tolerate_nobuf = 1'b1;
 
-  // A frame may wait in the input queue of gg_qm for as long as the discard
-  // walker is busy, and the specification gives no bound. We allow 4,000
-  // cycles, five times the walker time of 32 frames of 12 cells each.
-  gg_model_set_input_wait_slack(4000);
+  // Frames of up to 1,518 bytes hold at most 12 cells
+  gg_model_set_input_wait_slack(16 + walker_wait_bound(12));
 
   for (int n = 0; n < frames_fast; n++)
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -306,6 +310,63 @@ task automatic test_release_flood_all();
   check(nobuf > 0, "the buffer never ran out of cells");
   for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].backpressure = 0;
   check_counters();
+  for (int p = 0; p < NUM_PORTS; p++) set_tolerant(p, 1'b0);
+  tolerate_nobuf = 1'b0;
+  check_cell_capacity("after the flood");
+endtask
+
+// Every port floods 129-byte frames, two cells each, at line rate, which is
+// the worst cell op load. Most are unicasts, because a broadcast of this size
+// from every port is more than the replicator can take. Tight egress limits
+// and backpressure refuse copies, so discards keep the walker busy. The walker must
+// claim its share of slots, and every frame must reach its queue within the
+// walker bound.
+task automatic test_release_flood_ops();
+  int frames_fast = 400, frames_slow = 40;
+  longint cycles = 0, ops = 0, walker_ops = 0, walker_claims = 0, discards = 0;
+  bit watching = 1'b1;
+  void'($value$plusargs("frames=%d", frames_fast));
+  bring_up();
+  for (int p = 0; p < NUM_PORTS; p++) config_port_out(p, class_identity, class_identity, 10000);
+  learn_stations();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    set_tolerant(p, 1'b1);
+    tx_mon[p].backpressure = 20;
+  end
+  tolerate_nobuf = 1'b1;
+  for (int p = 0; p < NUM_PORTS; p++) regs.table_write(TBL_QM_ADMIT, p, qm_admit_entry(16, 1, 16, 6));
+  gg_model_set_input_wait_slack(16 + walker_wait_bound(2));
+
+  // op slot use
+  fork
+    while (watching) begin
+      @(posedge clk);
+      cycles++;
+      if (u_dut.u_bm.u_sched.sel_write || u_dut.u_bm.u_sched.sel_read || u_dut.u_bm.u_sched.sel_disc) ops++;
+      if (u_dut.u_bm.u_sched.sel_disc) walker_ops++;
+      if (u_dut.u_bm.u_sched.walker_due) walker_claims++;
+      if (u_dut.u_bm.qm_bm_disc_valid && u_dut.u_bm.bm_qm_disc_ready) discards++;
+    end
+  join_none
+
+  for (int n = 0; n < frames_fast; n++)
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_gbps(p) == 1 && n >= frames_slow) continue;
+      if ($urandom_range(5) == 0) send(p, frame_to(p, 48'hff_ff_ff_ff_ff_ff, 129, $urandom_range(1) ? 1 : -1, $urandom_range(7)));
+      else send(p, frame_to(p, mac_of((p + 1 + $urandom_range(NUM_PORTS - 2)) % NUM_PORTS), 129,
+                            $urandom_range(1) ? 1 : -1, $urandom_range(7)));
+    end
+  drain();
+  watching = 1'b0;
+  gg_model_set_input_wait_slack(16);
+
+  $display("cycles %0d, cell ops %0d, discards %0d, walker ops %0d, of them claimed after the full wait %0d",
+           cycles, ops, discards, walker_ops, walker_claims);
+  check(discards > 0, "no frame went to the discard walker");
+  check(walker_claims > 0, "the walker never had to claim a slot");
+  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].backpressure = 0;
+  check_counters();
+  for (int p = 0; p < NUM_PORTS; p++) regs.table_write(TBL_QM_ADMIT, p, qm_admit_entry(16, 1, 32, 1));
   for (int p = 0; p < NUM_PORTS; p++) set_tolerant(p, 1'b0);
   tolerate_nobuf = 1'b0;
   check_cell_capacity("after the flood");
@@ -586,7 +647,7 @@ task automatic test_release_ingress_share();
 endtask
 
 function automatic bit is_release_test(string name);
-  return name inside {"release_drop_leak", "release_flood_all", "release_reset", "release_table_churn",
+  return name inside {"release_drop_leak", "release_flood_all", "release_flood_ops", "release_reset", "release_table_churn",
                        "release_learn_fail", "release_ingress_share"};
 endfunction
 
@@ -594,6 +655,7 @@ task automatic run_release_test(string name);
   case (name)
     "release_drop_leak": test_release_drop_leak();
     "release_flood_all": test_release_flood_all();
+    "release_flood_ops": test_release_flood_ops();
     "release_reset": test_release_reset();
     "release_table_churn": test_release_table_churn();
     "release_learn_fail": test_release_learn_fail();

@@ -44,6 +44,7 @@ module gg_bm
   localparam int CNT_W = CELL_W + 1;
   localparam int UNUSED_W = CNT_W + PORT_W;
   localparam int SHIFT_W = 4;
+  localparam int WALKER_WAIT = 6;
   localparam int READY_DEPTH = 4;
   localparam int READY_CNT_W = $clog2(READY_DEPTH + 1);
   localparam int INIT_CYCLES = gg_init_cycles(NUM_CELLS);
@@ -395,7 +396,8 @@ module gg_bm
   assign unused_first = read_sel.first;
 
   gg_bm_sched #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS  (NUM_PORTS),
+      .WALKER_WAIT(WALKER_WAIT)
   ) u_sched (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -4,6 +4,7 @@ module gg_bm_chk
 #(
     parameter int NUM_PORTS = 13,
     parameter int NUM_CELLS = 4096,
+    parameter int WALKER_WAIT = 6,
     localparam int CIDX_W = $clog2(NUM_CELLS),
     localparam int PIDX_W = $clog2(NUM_PORTS),
     localparam int CNT_W = CELL_W + 1
@@ -20,6 +21,8 @@ module gg_bm_chk
     input logic [NUM_PORTS-1:0] bm_tx_rd_gnt,
     input logic [NUM_BANKS-1:0] word_valid_q,
     input logic [NUM_BANKS-1:0][PIDX_W-1:0] word_port_q,
+    input logic qm_bm_disc_valid,
+    input logic [CELL_CNT_W-1:0] disc_cells,
     input logic bm_qm_disc_ready,
     input logic sel_disc,
 
@@ -170,6 +173,34 @@ module gg_bm_chk
   a_free_port_used :
   assert property (@(posedge clk) disable iff (!active_q) free_s3 |-> used_q[free_port_s3] != '0);
 
+  // Walker time
+  localparam int WALKER_TIME_W = CELL_CNT_W + $clog2(WALKER_WAIT + 3);
+
+  logic walker_busy_q;
+  logic [WALKER_TIME_W-1:0] walker_elapsed_q;
+  logic [WALKER_TIME_W-1:0] walker_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walker_busy_q <= 1'b0;
+      walker_elapsed_q <= '0;
+      walker_limit_q <= '0;
+    end else if (qm_bm_disc_valid && bm_qm_disc_ready && disc_cells != '0) begin
+      walker_busy_q <= 1'b1;
+      walker_elapsed_q <= WALKER_TIME_W'(1);
+      walker_limit_q <= WALKER_TIME_W'(WALKER_WAIT + 2) * WALKER_TIME_W'(disc_cells);
+    end else if (bm_qm_disc_ready) begin
+      walker_busy_q <= 1'b0;
+    end else if (walker_busy_q) begin
+      walker_elapsed_q <= walker_elapsed_q + 1'b1;
+    end
+  end
+
+  // A request of n cells is done within (WALKER_WAIT + 2) x n cycles of its acceptance
+  a_walker_bound :
+  assert property (@(posedge clk) disable iff (!active_q)
+      walker_busy_q && !bm_qm_disc_ready |-> walker_elapsed_q < walker_limit_q);
+
   // Op spacing keeps every reader at one word per cycle
   for (genvar j = 0; j < NUM_BANKS; j++) begin : g_word_j
     for (genvar k = j + 1; k < NUM_BANKS; k++) begin : g_word_k
@@ -182,8 +213,9 @@ module gg_bm_chk
 endmodule
 
 bind gg_bm gg_bm_chk #(
-    .NUM_PORTS(NUM_PORTS),
-    .NUM_CELLS(NUM_CELLS)
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_CELLS  (NUM_CELLS),
+    .WALKER_WAIT(WALKER_WAIT)
 ) u_gg_bm_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -196,6 +228,8 @@ bind gg_bm gg_bm_chk #(
     .bm_tx_rd_gnt    (bm_tx_rd_gnt),
     .word_valid_q    (word_valid_q),
     .word_port_q     (word_port_q),
+    .qm_bm_disc_valid(qm_bm_disc_valid),
+    .disc_cells      (qm_bm_disc.cell_cnt),
     .bm_qm_disc_ready(bm_qm_disc_ready),
     .sel_disc        (sel_disc),
     .alloc_ok        (alloc_ok),

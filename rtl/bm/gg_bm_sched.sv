@@ -1,8 +1,9 @@
-// Cell op scheduler: request eligibility, class priority and round-robin
+// Cell op scheduler: request eligibility, walker share, class priority and round-robin
 module gg_bm_sched
   import gg_pkg::*;
 #(
     parameter int NUM_PORTS = 13,
+    parameter int WALKER_WAIT = 6,
     localparam int PIDX_W = $clog2(NUM_PORTS)
 ) (
     input  logic                       clk,
@@ -42,6 +43,9 @@ module gg_bm_sched
   logic sel_first;
   logic sel_other;
   logic turn_write_q;
+  logic [$clog2(WALKER_WAIT+1)-1:0] walker_age_q;
+  logic walker_due;
+  logic slot_open;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -87,12 +91,28 @@ module gg_bm_sched
       .gnt_valid(write_any)
   );
 
+  // Walker share
+  // A walker request that has waited WALKER_WAIT cycles takes the next slot ahead of every
+  // class. Cell ops need at most 0.61 of the slots, so this share costs no port its line rate.
+  assign walker_due = walker_req && walker_age_q == ($clog2(WALKER_WAIT + 1))'(WALKER_WAIT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walker_age_q <= '0;
+    end else if (sel_disc) begin
+      walker_age_q <= '0;
+    end else if (walker_req) begin
+      walker_age_q <= walker_age_q + 1'b1;
+    end
+  end
+
   // Class priority
+  assign slot_open = !walker_due;
   assign sel_read = sel_first || sel_other;
-  assign sel_first = first_any;
-  assign sel_write = !first_any && write_any && (!other_any || turn_write_q);
-  assign sel_other = !first_any && other_any && (!write_any || !turn_write_q);
-  assign sel_disc = !first_any && !write_any && !other_any && walker_req;
+  assign sel_first = slot_open && first_any;
+  assign sel_write = slot_open && !first_any && write_any && (!other_any || turn_write_q);
+  assign sel_other = slot_open && !first_any && other_any && (!write_any || !turn_write_q);
+  assign sel_disc = walker_due || (!first_any && !write_any && !other_any && walker_req);
 
   assign bm_rx_wr_gnt = sel_write ? write_gnt : '0;
   assign bm_tx_rd_gnt = sel_first ? first_gnt : (sel_other ? other_gnt : '0);

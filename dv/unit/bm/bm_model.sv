@@ -3,6 +3,7 @@ package bm_model_pkg;
   import gg_pkg::*;
 
   localparam int MAXP = MAX_PORTS;
+  localparam int WALKER_WAIT = 6;
 
   // What the testbench drove and what the buffer answered in one cycle
   typedef struct {
@@ -90,6 +91,11 @@ package bm_model_pkg;
     bit walker_busy;
     longint walker_accept;
     int walker_count;
+    int walker_left;
+    longint walker_req_at;
+    longint walker_last_grant;
+    int walker_age;
+    int walker_due_grants;
     int walker_cells[$];
     int walker_gens[$];
     bit ready_seen;
@@ -176,6 +182,8 @@ package bm_model_pkg;
       ptr_read = num_ports - 1;
       turn_read = 0;
       walker_busy = 0;
+      walker_left = 0;
+      walker_age = 0;
       ready_seen = 0;
       update_limits();
     endfunction
@@ -348,6 +356,8 @@ package bm_model_pkg;
       bit give_min;
       bit give_max;
       bit op_ready;
+      bit walker_req;
+      bit walker_gnt;
 
       // Counters as they stand at the start of this cycle
       if (due_alloc.exists(cycle)) begin
@@ -423,7 +433,12 @@ package bm_model_pkg;
       exp_wr = '0;
       exp_rd = '0;
       op_ready = init_expected;
-      if (op_ready && first_mask != 0) begin
+      walker_req = walker_busy && walker_left > 0 && cycle >= walker_req_at;
+      walker_gnt = 0;
+      if (op_ready && walker_req && walker_age == WALKER_WAIT) begin
+        walker_gnt = 1;
+        if (first_mask != 0 || write_mask != 0 || read_mask != 0) walker_due_grants++;
+      end else if (op_ready && first_mask != 0) begin
         exp_rd[pick(first_mask, ptr_first)] = 1'b1;
         if (write_mask != 0 || read_mask != 0) priority_cases++;
       end else if (op_ready && write_mask != 0 && (read_mask == 0 || !turn_read)) begin
@@ -432,6 +447,16 @@ package bm_model_pkg;
       end else if (op_ready && read_mask != 0) begin
         exp_rd[pick(read_mask, ptr_read)] = 1'b1;
         if (write_mask != 0) priority_cases++;
+      end else if (op_ready && walker_req) begin
+        walker_gnt = 1;
+      end
+      if (walker_gnt) begin
+        walker_left--;
+        walker_req_at = cycle + 2;
+        walker_last_grant = cycle;
+        walker_age = 0;
+      end else if (walker_req) begin
+        walker_age++;
       end
       if (out.wr_gnt !== exp_wr || out.rd_gnt !== exp_rd)
         fail($sformatf("cycle %0d: write grants %b read grants %b, expected %b and %b", cycle,
@@ -510,11 +535,15 @@ package bm_model_pkg;
       // Walker
       if (!init_expected && out.disc_ready !== 1'b0)
         fail($sformatf("cycle %0d: discard ready before init", cycle));
-      if (walker_busy && out.disc_ready === 1'b1) begin
-        if (cycle < walker_accept + 1 + 2 * (walker_count - 1))
-          fail($sformatf("cycle %0d: walker ready after %0d cycles for %0d cells", cycle,
+      if (walker_busy) begin
+        bit done = walker_left == 0 && cycle > walker_last_grant;
+        if (out.disc_ready !== done)
+          fail($sformatf("cycle %0d: walker ready %b after %0d cycles for %0d cells, expected %b",
+                         cycle, out.disc_ready, cycle - walker_accept, walker_count, done));
+        if (cycle - walker_accept > (WALKER_WAIT + 2) * walker_count)
+          fail($sformatf("cycle %0d: walker busy %0d cycles for %0d cells", cycle,
                          cycle - walker_accept, walker_count));
-        walker_finished(cycle);
+        if (done) walker_finished(cycle);
       end
       if (in.disc_valid && out.disc_ready === 1'b1) begin
         walker_requests++;
@@ -523,6 +552,9 @@ package bm_model_pkg;
           walker_busy = 1;
           walker_accept = cycle;
           walker_count = int'(in.disc.cell_cnt);
+          walker_left = walker_count;
+          walker_req_at = cycle + 1;
+          walker_age = 0;
           walker_cells.delete();
           walker_gens.delete();
           for (int i = 0; i < walker_count; i++) begin

@@ -642,10 +642,10 @@ module tb_bm;
     $display("write ops %0d, read ops %0d, frees %0d, discards %0d, adjacent reads %0d",
              model.writes, model.reads, model.frees, model.walker_requests,
              model.adjacent_reads);
-    $display("priority cases %0d, ambiguous admissions %0d, checks %0d", model.priority_cases,
-             model.ambiguous, model.checks);
+    $display("priority cases %0d, walker ops ahead of a request %0d, ambiguous admissions %0d, checks %0d",
+             model.priority_cases, model.walker_due_grants, model.ambiguous, model.checks);
     if (model.reads == 0 || model.writes == 0 || model.walker_requests == 0 ||
-        model.refusals == 0 || model.priority_cases == 0) begin
+        model.refusals == 0 || model.priority_cases == 0 || model.walker_due_grants == 0) begin
       errors++;
       $error("scenario exercised too little");
     end
