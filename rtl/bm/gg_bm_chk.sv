@@ -233,7 +233,7 @@ bind gg_bm gg_bm_chk #(
     .bm_qm_disc_ready(bm_qm_disc_ready),
     .sel_disc        (sel_disc),
     .alloc_ok        (alloc_ok),
-    .alloc_port      (alloc_port),
+    .alloc_port      (u_admit.alloc_port),
     .free_onehot_s3  (free_onehot_s3),
     .ready_cell      (ready_cell),
     .free_s3         (free_s3),
@@ -248,10 +248,10 @@ bind gg_bm gg_bm_chk #(
     .ready_full      (ready_full),
     .fresh_push      (fresh_push),
     .fetch_pending_q (fetch_pending_q),
-    .free_count_q    (free_count_q),
-    .used_q          (used_q),
-    .reserve_q       (reserve_q),
-    .unused_q        (unused_q),
-    .limit_q         (limit_q),
-    .shift_q         (shift_q)
+    .free_count_q    (u_admit.free_count_q),
+    .used_q          (u_admit.used_q),
+    .reserve_q       (u_admit.reserve_q),
+    .unused_q        (u_admit.unused_q),
+    .limit_q         (u_admit.limit_q),
+    .shift_q         (u_admit.shift_q)
 );
