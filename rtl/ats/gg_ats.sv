@@ -41,7 +41,6 @@ module gg_ats
 
   typedef logic [INST_AW-1:0] inst_addr_t;
   typedef logic [GROUP_AW-1:0] group_addr_t;
-  typedef logic [PORT_GROUP_AW-1:0] port_group_addr_t;
 
   typedef struct packed {
     group_addr_t group;
@@ -121,8 +120,6 @@ module gg_ats
   logic port_group_write_s1;
   inst_addr_t inst_s1;
   inst_cfg_t inst_cfg_s1;
-  port_group_t port_group_q[PORT_GROUPS];
-  port_group_addr_t port_group_addr_s1;
   port_group_t port_group_s1;
   group_addr_t group_s1;
   logic grouped_s1;
@@ -182,15 +179,6 @@ module gg_ats
   logic discard_s4;
   inst_state_t inst_state_next_s4;
   gg_time_t group_time_next_s4;
-  inst_state_t inst_state_older_s4;
-  gg_time_t elig_ahead_s4;
-  gg_time_t elig_older_s4;
-  logic discard_ahead_s4;
-  logic discard_older_s4;
-  inst_state_t inst_state_next_ahead_s4;
-  inst_state_t inst_state_next_older_s4;
-  gg_time_t group_time_next_ahead_s4;
-  gg_time_t group_time_next_older_s4;
   gg_eof_t eof_next_s4;
   gg_fwd_t fwd_next_s4;
   gg_rsp_t rsp_next_s4;
@@ -341,28 +329,22 @@ module gg_ats
   end
 
   // Port default groups
-  always_comb begin
-    if (kind_s1 == ITEM_CMD) begin
-      port_group_addr_s1 = item_s1.cmd.index[PORT_GROUP_AW-1:0];
-    end else begin
-      port_group_addr_s1 = PORT_GROUP_AW'({item_s1.eof.port, item_s1.fwd.rx_prio});
-    end
-    port_group_s1 = '0;
-    if ({1'b0, port_group_addr_s1} < (PORT_GROUP_AW + 1)'(PORT_GROUPS)) begin
-      port_group_s1 = port_group_q[port_group_addr_s1];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < PORT_GROUPS; i++) begin
-        port_group_q[i] <= '0;
-      end
-    end else if (port_group_write_s1) begin
-      port_group_q[port_group_addr_s1].enable <= item_s1.cmd.data[PORT_GROUP_EN_BIT];
-      port_group_q[port_group_addr_s1].group  <= item_s1.cmd.data[PORT_GROUP_LSB+:GROUP_AW];
-    end
-  end
+  gg_ats_port_group #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_INST (NUM_INST)
+  ) u_port_group (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd         (kind_s1 == ITEM_CMD),
+      .cmd_addr    (item_s1.cmd.index[PORT_GROUP_AW-1:0]),
+      .port        (item_s1.eof.port),
+      .rx_prio     (item_s1.fwd.rx_prio),
+      .write       (port_group_write_s1),
+      .write_enable(item_s1.cmd.data[PORT_GROUP_EN_BIT]),
+      .write_group (item_s1.cmd.data[PORT_GROUP_LSB+:GROUP_AW]),
+      .enable      (port_group_s1.enable),
+      .group       (port_group_s1.group)
+  );
 
   // Group of the item
   assign grouped_s1 = op_s1.shaped || (op_s1.frame && port_group_s1.enable);
@@ -441,11 +423,7 @@ module gg_ats
 
   always_ff @(posedge clk) begin
     if (kind_s1 != ITEM_NOP) begin
-      item_s2.now <= item_s1.now;
-      item_s2.eof <= item_s1.eof;
-      item_s2.fwd <= item_s1.fwd;
-      item_s2.cmd <= item_s1.cmd;
-      item_s2.sweep_index <= item_s1.sweep_index;
+      item_s2 <= item_s1;
       inst_s2 <= inst_s1;
       group_s2 <= group_s1;
       inst_cfg_s2 <= inst_cfg_s1;
@@ -466,11 +444,7 @@ module gg_ats
 
   always_ff @(posedge clk) begin
     if (kind_s2 != ITEM_NOP) begin
-      item_s3.now <= item_s2.now;
-      item_s3.eof <= item_s2.eof;
-      item_s3.fwd <= item_s2.fwd;
-      item_s3.cmd <= item_s2.cmd;
-      item_s3.sweep_index <= item_s2.sweep_index;
+      item_s3 <= item_s2;
       inst_s3 <= inst_s2;
       group_s3 <= group_s2;
       inst_cfg_s3 <= inst_cfg_s2;
@@ -546,11 +520,7 @@ module gg_ats
 
   always_ff @(posedge clk) begin
     if (kind_s3 != ITEM_NOP) begin
-      item_s4.now <= item_s3.now;
-      item_s4.eof <= item_s3.eof;
-      item_s4.fwd <= item_s3.fwd;
-      item_s4.cmd <= item_s3.cmd;
-      item_s4.sweep_index <= item_s3.sweep_index;
+      item_s4 <= item_s3;
       inst_s4 <= inst_s3;
       group_s4 <= group_s3;
       inst_cfg_s4 <= inst_cfg_s3;
@@ -560,23 +530,8 @@ module gg_ats
     end
   end
 
-  // Current state, newest first
-  always_comb begin
-    inst_state_older_s4 = hit_inst_old_s4 ? inst_state_s6 : inst_state_ram_s4;
-    inst_state_s4 = hit_inst_new_s4 ? inst_state_s5 : inst_state_older_s4;
-    if (hit_group_new_s4) begin
-      group_time_s4 = group_time_s5;
-    end else if (hit_group_old_s4) begin
-      group_time_s4 = group_time_s6;
-    end else begin
-      group_time_s4 = group_time_ram_s4;
-    end
-  end
-
-  // The update runs twice, on the state forwarded from the frame just ahead and on the older
-  // state, and the forward hit picks a result. Its select then drives a few muxes at the end of
-  // the stage instead of the inputs of every adder.
-  gg_ats_update u_update_ahead (
+  // Update
+  gg_ats_step u_step (
       .frame_shaped    (op_s4.shaped),
       .frame_grouped   (op_s4.grouped),
       .inst_write      (op_s4.inst_write),
@@ -585,9 +540,19 @@ module gg_ats
       .group_reset     (op_s4.group_reset),
       .sweep_inst      (op_s4.sweep_inst),
       .sweep_group     (op_s4.sweep_group),
-      .bucket          (inst_state_s5.bucket),
-      .burst           (inst_state_s5.burst),
-      .group_time      (group_time_s4),
+      .hit_inst_new    (hit_inst_new_s4),
+      .hit_inst_old    (hit_inst_old_s4),
+      .hit_group_new   (hit_group_new_s4),
+      .hit_group_old   (hit_group_old_s4),
+      .bucket_ram      (inst_state_ram_s4.bucket),
+      .burst_ram       (inst_state_ram_s4.burst),
+      .group_time_ram  (group_time_ram_s4),
+      .bucket_new      (inst_state_s5.bucket),
+      .burst_new       (inst_state_s5.burst),
+      .group_time_new  (group_time_s5),
+      .bucket_old      (inst_state_s6.bucket),
+      .burst_old       (inst_state_s6.burst),
+      .group_time_old  (group_time_s6),
       .arrival         (terms_s4.arrival),
       .neg_arrival     (terms_s4.neg_arrival),
       .lc              (terms_s4.lc),
@@ -597,54 +562,15 @@ module gg_ats
       .arrival_plus_lc (terms_s4.arrival_plus_lc),
       .horizon         (terms_s4.horizon),
       .neg_horizon     (terms_s4.neg_horizon),
-      .elig            (elig_ahead_s4),
-      .discard         (discard_ahead_s4),
-      .bucket_next     (inst_state_next_ahead_s4.bucket),
-      .burst_next      (inst_state_next_ahead_s4.burst),
-      .group_next      (group_time_next_ahead_s4)
-  );
-
-  gg_ats_update u_update_older (
-      .frame_shaped    (op_s4.shaped),
-      .frame_grouped   (op_s4.grouped),
-      .inst_write      (op_s4.inst_write),
-      .inst_reset      (op_s4.inst_reset),
-      .group_write     (op_s4.group_write),
-      .group_reset     (op_s4.group_reset),
-      .sweep_inst      (op_s4.sweep_inst),
-      .sweep_group     (op_s4.sweep_group),
-      .bucket          (inst_state_older_s4.bucket),
-      .burst           (inst_state_older_s4.burst),
+      .bucket          (inst_state_s4.bucket),
+      .burst           (inst_state_s4.burst),
       .group_time      (group_time_s4),
-      .arrival         (terms_s4.arrival),
-      .neg_arrival     (terms_s4.neg_arrival),
-      .lc              (terms_s4.lc),
-      .lc_minus_arrival(terms_s4.lc_minus_arrival),
-      .lc_past_deadline(terms_s4.lc_past_deadline),
-      .not_deadline    (terms_s4.not_deadline),
-      .arrival_plus_lc (terms_s4.arrival_plus_lc),
-      .horizon         (terms_s4.horizon),
-      .neg_horizon     (terms_s4.neg_horizon),
-      .elig            (elig_older_s4),
-      .discard         (discard_older_s4),
-      .bucket_next     (inst_state_next_older_s4.bucket),
-      .burst_next      (inst_state_next_older_s4.burst),
-      .group_next      (group_time_next_older_s4)
+      .elig            (elig_s4),
+      .discard         (discard_s4),
+      .bucket_next     (inst_state_next_s4.bucket),
+      .burst_next      (inst_state_next_s4.burst),
+      .group_next      (group_time_next_s4)
   );
-
-  always_comb begin
-    if (hit_inst_new_s4) begin
-      elig_s4 = elig_ahead_s4;
-      discard_s4 = discard_ahead_s4;
-      inst_state_next_s4 = inst_state_next_ahead_s4;
-      group_time_next_s4 = group_time_next_ahead_s4;
-    end else begin
-      elig_s4 = elig_older_s4;
-      discard_s4 = discard_older_s4;
-      inst_state_next_s4 = inst_state_next_older_s4;
-      group_time_next_s4 = group_time_next_older_s4;
-    end
-  end
 
   // Outgoing item
   always_comb begin
