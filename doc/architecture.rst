@@ -103,7 +103,9 @@ streams its words on consecutive cycles. Cells are freed by counting reads: a
 read op carries the number of copies of its frame, and the op that brings the
 cell's count to that number frees the cell. Dropped frames and flushed copies
 go through a discard walker that follows the cell links like a reader but skips
-the data banks.
+the data banks. The walker has the lowest op priority until it has waited six
+cycles, and then it takes the next slot, so it gets at least one slot in eight
+and the frames behind a discard wait a bounded time.
 
 Admission is done twice. At every cell allocation, an ingress port may use its
 reserve and then a power-of-two share of the free shared cells. When a frame is

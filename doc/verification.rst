@@ -513,12 +513,13 @@ top_release_flood_all        Every port sends broadcasts and unicasts of every p
                              for up to the walker bound of the buffer specification (3,168 cycles
                              for frames of 12 cells) plus its usual 16 cycles, so only the order
                              within each queue stays exact. Also at 1,024 cells.
-top_release_flood_ops        Every port sends 129-byte broadcasts and unicasts, two cells each,
-                             at line rate with 20 % backpressure, the worst cell op load. At least
-                             one frame must find no cell, the discard walker must have claimed a
-                             slot after its full wait at least once, every frame must reach its
-                             queue within the walker bound for two cells (528 cycles) plus 16,
-                             every counter must match, and the capacity check must pass.
+top_release_flood_ops        Every port sends 129-byte frames, two cells each and one in six a
+                             broadcast, at line rate with 20 % backpressure and tight TBL_QM_ADMIT
+                             limits on every port, the worst cell op load. Refused frames must
+                             reach the discard walker, the walker must claim a slot after its full
+                             wait, every frame must reach its queue within the walker bound for
+                             two cells (528 cycles) plus 16, every counter must match, and the
+                             capacity check must pass.
 top_release_reset            Five resets in mid-traffic: with most ports receiving, with
                              stalled MACs holding frames half sent, one cycle after an ordered
                              table command, during a counter snapshot, and with read data
@@ -569,6 +570,7 @@ egress copy refused by admission                        top_flood_oversubscribed
 short frame to a new station within three cycles        top_learn_in_flight
 shaped queues of one ATS class compete                  top_random_classes_c1024
 frame waits for a closed gate                           top_random_classes_c1024
+walker claims an op slot after its full wait            top_release_flood_ops
 class waits for shaper credit                           top_random_classes_c1024
 first access in the first cycle after reset             every test (bring-up)
 always-open class frame across entry and cycle ends     top_tas_long_open_span
