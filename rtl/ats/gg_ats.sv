@@ -58,7 +58,7 @@ module gg_ats
     group_addr_t group;
   } port_group_t;
 
-  // What an item does here. Frames count only when not dropped upstream.
+  // What an item does here
   typedef struct packed {
     logic frame;
     logic shaped;
@@ -222,50 +222,39 @@ module gg_ats
   assign init_group_write = !init_done_q && init_count < INIT_W'(NUM_GROUPS);
 
   // Entry decode
-  always_comb begin
-    logic cmd_live;
-    logic write;
-    op_in = '0;
-    port_group_write_in = 1'b0;
-    cmd_live = init_done_q && psfp_ats_item.kind == ITEM_CMD;
-    write = psfp_ats_item.cmd.op == CMD_WRITE;
-    op_in.frame = init_done_q && psfp_ats_item.kind == ITEM_FRAME &&
-        psfp_ats_item.eof.drop == DROP_NONE;
-    op_in.shaped = op_in.frame && psfp_ats_item.fwd.ats_en;
-    op_in.sweep_inst = init_done_q && psfp_ats_item.kind == ITEM_SWEEP &&
-        psfp_ats_item.sweep_index < CMD_INDEX_W'(NUM_INST);
-    op_in.sweep_group = init_done_q && psfp_ats_item.kind == ITEM_SWEEP &&
-        psfp_ats_item.sweep_index < CMD_INDEX_W'(NUM_GROUPS);
-    if (cmd_live) begin
-      unique case (psfp_ats_item.cmd.table_id)
-        TBL_ATS_INST: begin
-          op_in.read = !write;
-          if (psfp_ats_item.cmd.index < CMD_INDEX_W'(NUM_INST)) begin
-            op_in.inst_write = write;
-            op_in.inst_reset = write && psfp_ats_item.cmd.data[INST_RESET_BIT];
-            op_in.inst_read  = !write;
-          end
-        end
-        TBL_ATS_GROUP: begin
-          op_in.read = !write;
-          if (psfp_ats_item.cmd.index < CMD_INDEX_W'(NUM_GROUPS)) begin
-            op_in.group_write = write;
-            op_in.group_reset = write && psfp_ats_item.cmd.data[GROUP_RESET_BIT];
-            op_in.group_read  = !write;
-          end
-        end
-        TBL_ATS_PORT_GROUP: begin
-          op_in.read = !write;
-          if (psfp_ats_item.cmd.index < CMD_INDEX_W'(PORT_GROUPS)) begin
-            port_group_write_in   = write;
-            op_in.port_group_read = !write;
-          end
-        end
-        default: ;
-      endcase
-    end
-    op_in.inst_touch = op_in.shaped | op_in.inst_write | op_in.sweep_inst;
-  end
+  gg_ats_decode #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_INST (NUM_INST)
+  ) u_decode (
+      .init_done       (init_done_q),
+      .kind            (psfp_ats_item.kind),
+      .drop            (psfp_ats_item.eof.drop),
+      .ats_en          (psfp_ats_item.fwd.ats_en),
+      .sweep_index     (psfp_ats_item.sweep_index),
+      .cmd_op          (psfp_ats_item.cmd.op),
+      .table_id        (psfp_ats_item.cmd.table_id),
+      .index           (psfp_ats_item.cmd.index),
+      .inst_reset_flag (psfp_ats_item.cmd.data[INST_RESET_BIT]),
+      .group_reset_flag(psfp_ats_item.cmd.data[GROUP_RESET_BIT]),
+      .frame           (op_in.frame),
+      .shaped          (op_in.shaped),
+      .sweep_inst      (op_in.sweep_inst),
+      .sweep_group     (op_in.sweep_group),
+      .read            (op_in.read),
+      .inst_write      (op_in.inst_write),
+      .inst_reset      (op_in.inst_reset),
+      .inst_read       (op_in.inst_read),
+      .group_write     (op_in.group_write),
+      .group_reset     (op_in.group_reset),
+      .group_read      (op_in.group_read),
+      .port_group_write(port_group_write_in),
+      .port_group_read (op_in.port_group_read)
+  );
+
+  // Set in stage 2
+  assign op_in.grouped = 1'b0;
+  assign op_in.group_touch = 1'b0;
+  assign op_in.inst_touch = op_in.shaped | op_in.inst_write | op_in.sweep_inst;
 
   always_comb begin
     unique case (psfp_ats_item.kind)
