@@ -1,6 +1,7 @@
 // Merge and policing assertions, bound into gg_psfp
 module gg_psfp_chk
   import gg_pkg::*;
+  import gg_psfp_pkg::*;
 #(
     parameter int NUM_PORTS = 13,
     parameter int NUM_INST  = 512
@@ -20,8 +21,10 @@ module gg_psfp_chk
     input gg_item_t psfp_lkp_item,
     input gg_item_t lkp_psfp_item,
     input gg_item_t psfp_ats_item,
+    input psfp_stage_t psfp_frer_stage,
+    input psfp_stage_t frer_psfp_stage,
     /* verilator lint_on UNUSEDSIGNAL */
-    input gg_rsp_t  psfp_csr_rsp,
+    input gg_rsp_t psfp_csr_rsp,
 
     input logic                 order_push,
     input logic                 order_full,
@@ -116,6 +119,25 @@ module gg_psfp_chk
       lkp_psfp_item.eof.t_eof, LATENCY
   )));
 
+  // gg_frer returns every record in order and leaves the meter fields alone
+  a_frer_order :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && $past(
+      started_q, FRER_LAT
+  ) |-> frer_psfp_stage.item.kind == $past(
+      psfp_frer_stage.item.kind, FRER_LAT
+  ));
+
+  a_frer_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && $past(
+      started_q, FRER_LAT
+  ) && frer_psfp_stage.item.kind == ITEM_FRAME |-> frer_psfp_stage.item.eof.t_eof == $past(
+      psfp_frer_stage.item.eof.t_eof, FRER_LAT
+  ) && frer_psfp_stage.metered == $past(
+      psfp_frer_stage.metered, FRER_LAT
+  ) && frer_psfp_stage.meter_id == $past(
+      psfp_frer_stage.meter_id, FRER_LAT
+  ));
+
   a_drop_kept :
   assert property (@(posedge clk) disable iff (!rst_n) started_q && $past(
       started_q, LATENCY
@@ -163,6 +185,8 @@ bind gg_psfp gg_psfp_chk #(
     .psfp_lkp_item     (psfp_lkp_item),
     .lkp_psfp_item     (lkp_psfp_item),
     .psfp_ats_item     (psfp_ats_item),
+    .psfp_frer_stage   (psfp_frer_stage),
+    .frer_psfp_stage   (frer_psfp_stage),
     .psfp_csr_rsp      (psfp_csr_rsp),
     .order_push        (u_merge.order_push),
     .order_full        (u_merge.order_full),
