@@ -153,6 +153,7 @@ NUM_CELLS      1,024
 EN_SGATE       0
 EN_CBS         0
 EN_TAS         0
+EN_FRER        0
 =============  ======
 
 This build still has 435,735 cells and 282 macros, ten times what one layout
@@ -165,9 +166,10 @@ ports then carry the same 40% budgets as the top, which is stricter than the
 top itself for a grant that answers a request in the same cycle.
 
 Each unit is laid out with its optional features on, at the reduced sizes. The
-reduced top leaves the credit-based shaper, the time-aware gate and the stream
-gates out, and a layout of that build alone would never place them. So gg_txsel
-is laid out with ``EN_CBS=1 EN_TAS=1`` and gg_psfp with ``EN_SGATE=1``.
+reduced top leaves the credit-based shaper, the time-aware gate, the stream
+gates and FRER out, and a layout of that build alone would never place them. So
+gg_txsel is laid out with ``EN_CBS=1 EN_TAS=1``, gg_psfp with ``EN_SGATE=1``
+and gg_frer with ``EN_FRER=1``.
 
 ==========  ====================================
 Unit        Parameters
@@ -181,6 +183,7 @@ gg_csr      NUM_PORTS=4, NUM_INST=64, NUM_CELLS=1024
 gg_ats      NUM_PORTS=4, NUM_INST=64
 gg_lkp      NUM_PORTS=4, NUM_INST=64
 gg_psfp     NUM_PORTS=4, NUM_INST=64, EN_SGATE=1
+gg_frer     NUM_INST=64, EN_FRER=1
 gg_qm       NUM_PORTS=4, NUM_CELLS=1024
 ==========  ====================================
 

@@ -19,10 +19,12 @@ NUM_CELLS     4,096    1,024 to      128-byte buffer cells (a power of two).
 EN_SGATE      1        0 or 1        Stream gates (32 gates, 16-entry lists).
 EN_CBS        1        0 or 1        Credit-based shaper on every port and class.
 EN_TAS        1        0 or 1        Time-aware gate on every port.
+EN_FRER       1        0 or 1        Frame replication and elimination (gg_frer).
 ============  =======  ============  ==================================================
 
 A feature left out by its enable is not generated. Its tables read as zero and
-it behaves as always open (gates) or always eligible (shaper credit).
+it behaves as always open (gates) or always eligible (shaper credit). Without
+FRER every frame passes gg_frer unchanged.
 
 Clock and reset
 ~~~~~~~~~~~~~~~
