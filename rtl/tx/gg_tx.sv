@@ -576,9 +576,13 @@ module gg_tx
   // messageType byte follows it and the sequenceId is 32 bytes further on.
   logic [5:0] msg_pos;
   logic [5:0] seq_pos;
+  logic [2:0] etype_next;
+  logic [2:0] seq_next;
 
   assign msg_pos = 6'(frame_head.etype_pos) + 6'd2;
   assign seq_pos = 6'(frame_head.etype_pos) + 6'd32;
+  assign etype_next = frame_head.etype_pos[2:0] + 3'd1;
+  assign seq_next = seq_pos[2:0] + 3'd1;
 
   always_ff @(posedge clk) begin
     if (first_accept) begin
@@ -586,15 +590,13 @@ module gg_tx
     end
     if (accept) begin
       if (out_beat_q == BEAT_IDX_W'(frame_head.etype_pos[4:3])) begin
-        etype_q <= {
-          m_tdata[frame_head.etype_pos[2:0]*8+:8], m_tdata[(frame_head.etype_pos[2:0]+3'd1)*8+:8]
-        };
+        etype_q <= {m_tdata[{frame_head.etype_pos[2:0], 3'd0}+:8], m_tdata[{etype_next, 3'd0}+:8]};
       end
       if (out_beat_q == BEAT_IDX_W'(msg_pos[5:3])) begin
-        msg_type_q <= m_tdata[msg_pos[2:0]*8+:4];
+        msg_type_q <= m_tdata[{msg_pos[2:0], 3'd0}+:4];
       end
       if (out_beat_q == BEAT_IDX_W'(seq_pos[5:3])) begin
-        seq_id_q <= {m_tdata[seq_pos[2:0]*8+:8], m_tdata[(seq_pos[2:0]+3'd1)*8+:8]};
+        seq_id_q <= {m_tdata[{seq_pos[2:0], 3'd0}+:8], m_tdata[{seq_next, 3'd0}+:8]};
       end
     end
   end

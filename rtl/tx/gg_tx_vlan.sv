@@ -37,8 +37,9 @@ module gg_tx_vlan
 
   localparam int DEPTH = 16;
   localparam int PUSH_MAX = 7;
-  // A beat gives at most nine units. The list is sized for both pushes.
-  localparam int LIST_MAX = 2 * PUSH_MAX;
+  // A beat gives at most nine units. The list is sized for both pushes and
+  // rounded up so that every index the second push can form is in range.
+  localparam int LIST_MAX = 16;
   localparam int TAG_UNITS = 5;
   localparam int CNT_W = $clog2(DEPTH + 1);
   localparam int IDX_W = $clog2(DEPTH);
