@@ -262,8 +262,7 @@ queue model (the copy 4 cycles after the dequeue), a buffer model (the first
 word 3 cycles after the grant, the link 2 cycles after it) and a MAC model
 with random or held tready. The MAC model checks every frame byte for byte
 against the VLAN and R-TAG edits of the specification, that tvalid never falls
-inside a frame, and that no frame starts before
-its E. Every dropped copy must be the oldest frame not yet started, must be
+inside a frame, and that no frame starts before its E. Every dropped copy must be the oldest frame not yet started, must be
 counted with its L, and every sent or dropped copy must be released once, in
 order. The gate tests check each sent frame against the gate list in gPTP
 time: its class must be open at the start and stay open, through later

@@ -5,8 +5,8 @@ Each egress port has its own selector (gg_txsel) and transmit path (gg_tx).
 The selector watches the eight class heads that gg_qm offers, picks the next
 frame and dequeues it. gg_qm then hands the copy to gg_tx, which reads the
 frame's cells from the buffer, edits the VLAN tag and the R-TAG and sends the
-frame to the MAC. The selector also tells gg_tx the window in which the frame may start,
-and gg_tx holds the first beat until that window opens.
+frame to the MAC. The selector also tells gg_tx the window in which the frame
+may start, and gg_tx holds the first beat until that window opens.
 
 Selection
 ---------
@@ -661,7 +661,7 @@ elimination section, Transmit):
 
    * - desc.frer_en
      - desc.rtag_stored
-     - seq_valid and p in encode_mask
+     - desc.seq_valid, and p in desc.encode_mask
      - Sent
    * - 0
      - either
