@@ -416,7 +416,14 @@ module tb_frer;
 
   task automatic check_output();
     expect_t e;
-    if (expected.size() < FRER_LAT) return;
+    // Nothing can be answered or reported before the first item comes out
+    if (expected.size() < FRER_LAT) begin
+      if (rsp.valid !== 1'b0 || evt_valid !== 1'b0 || latent !== 1'b0) begin
+        errors++;
+        $error("cycle %0d: output valid before any item came out", cycle);
+      end
+      return;
+    end
     e = expected.pop_front();
     check_hand(hand_expected.pop_front());
     checked++;
