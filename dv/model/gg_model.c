@@ -193,6 +193,24 @@ typedef struct {
   int64_t wire_end;
 } select_port_t;
 
+// Stream counter set, and the stream events of recent frames so that a frame
+// the buffer refuses later can be taken back
+enum {
+  STREAM_MATCHED = 0,
+  STREAM_PASSED = 1,
+  STREAM_YELLOW = 7,
+  STREAM_COUNTERS = 8,
+  STREAM_EVENT_RING = 8192
+};
+
+typedef struct {
+  uint64_t serial;
+  int counted;
+  int handle;
+  int drop;
+  int color;
+} stream_event_t;
+
 typedef struct {
   int num_ports;
   int num_inst;
@@ -258,6 +276,9 @@ typedef struct {
   uint64_t gate_drops[GG_MAX_PORTS];
   uint64_t gate_drop_octets[GG_MAX_PORTS];
   uint64_t learn_fails;
+  uint64_t stream_counts[MAX_INST][STREAM_COUNTERS];
+  uint64_t stream_cancelled[MAX_INST];
+  stream_event_t stream_events[STREAM_EVENT_RING];
   uint64_t frames_in;
   uint64_t copies_out;
 } gg_model_t;
@@ -876,6 +897,48 @@ static void meter_frame(meter_t *meter, gg_decision_t *decision, int dei) {
   if (decision->color == 2 || (decision->color == 1 && meter->drop_yellow)) decision->drop = GG_DROP_RED;
 }
 
+// Stream counters of one frame. A drop in the ingress checks takes the frame
+// out of the lookup, so it matches no stream.
+static void stream_count(const gg_decision_t *decision) {
+  stream_event_t *event = &model.stream_events[decision->serial % STREAM_EVENT_RING];
+  int handle = decision->stream;
+
+  event->serial = decision->serial;
+  event->counted = decision->stream_hit && handle < model.num_inst;
+  event->handle = handle;
+  event->drop = decision->drop;
+  event->color = decision->color;
+  if (!event->counted) return;
+  model.stream_counts[handle][STREAM_MATCHED]++;
+  if (decision->drop == GG_DROP_NONE) model.stream_counts[handle][STREAM_PASSED]++;
+  else if (decision->drop >= GG_DROP_SDU && decision->drop <= GG_DROP_RESIDENCE)
+    model.stream_counts[handle][2 + decision->drop - GG_DROP_SDU]++;
+  if (decision->color == 1) model.stream_counts[handle][STREAM_YELLOW]++;
+}
+
+// A frame refused for want of buffer reaches the lookup with its drop set,
+// and then the specification gives its stream fields no meaning. It leaves
+// PASSED and YELLOW, and MATCHED may or may not count it.
+static void stream_uncount(uint64_t serial) {
+  stream_event_t *event = &model.stream_events[serial % STREAM_EVENT_RING];
+  if (event->serial != serial || !event->counted) return;
+  model.stream_counts[event->handle][STREAM_MATCHED]--;
+  model.stream_counts[event->handle][STREAM_PASSED]--;
+  if (event->color == 1) model.stream_counts[event->handle][STREAM_YELLOW]--;
+  model.stream_cancelled[event->handle]++;
+  event->counted = 0;
+}
+
+long long gg_model_stream_count(int handle, int counter) {
+  if (handle < 0 || handle >= MAX_INST || counter < 0 || counter >= STREAM_COUNTERS) return 0;
+  return (long long)model.stream_counts[handle][counter];
+}
+
+long long gg_model_stream_cancelled(int handle) {
+  if (handle < 0 || handle >= MAX_INST) return 0;
+  return (long long)model.stream_cancelled[handle];
+}
+
 // Receive side
 void gg_model_rx_byte(int port, int value) {
   if (model.rx_len[port] < GG_MAX_FRAME + 8) model.rx_buf[port][model.rx_len[port]] = (uint8_t)value;
@@ -995,6 +1058,7 @@ long long gg_model_rx_frame(int port, long long first_cycle, long long last_cycl
   }
   model.drops[port][decision.drop]++;
   model.drop_octets[port][decision.drop] += (uint64_t)(len & 0x3fff);
+  stream_count(&decision);
 
   model.ring[model.ring_tail % DECISION_RING] = decision;
   model.ring_tail++;
@@ -1108,6 +1172,7 @@ void gg_model_cancel(long long serial, int in_port, int len) {
         break;
       }
     }
+  stream_uncount((uint64_t)serial);
   model.drops[in_port][GG_DROP_NONE]--;
   model.drops[in_port][GG_DROP_RX_NOBUF]++;
   model.drop_octets[in_port][GG_DROP_NONE] -= (uint64_t)len;

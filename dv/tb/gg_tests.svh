@@ -232,11 +232,13 @@ task automatic check_counters();
 endtask
 
 bit skip_counters;
+bit stream_counters_on;
 
 task automatic finish_test();
   drain();
   scoreboard.final_check();
   if (!skip_counters) check_counters();
+  if (!skip_counters && stream_counters_on) check_model_stream_counters();
   $display("frames in %0d, copies expected %0d, checks %0d, errors %0d", gg_model_frames_in(),
            gg_model_copies_out(), checks, errors);
   for (int code = 1; code < DROP_CODES; code++) begin
@@ -326,6 +328,7 @@ task automatic test_policing();
   int from = NUM_PORTS - 5, to = NUM_PORTS - 4;
   longint rate_100m = 3355443;
   gg_frame frame;
+  stream_counters_on = 1'b1;
   bring_up();
   learn_stations(1);
 
@@ -473,6 +476,7 @@ endtask
 task automatic test_random_mixed();
   int frames = 150;
   void'($value$plusargs("frames=%d", frames));
+  stream_counters_on = 1'b1;
   bring_up();
   for (int p = 0; p < NUM_PORTS; p++) begin
     tx_mon[p].backpressure = 30;

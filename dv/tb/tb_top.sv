@@ -269,6 +269,7 @@ module tb_top
   `include "gg_tests_regbus.svh"
   `include "gg_tests_tas.svh"
   `include "gg_tests_release.svh"
+  `include "gg_tests_review17.svh"
 
   initial begin
     string name;
@@ -302,6 +303,7 @@ module tb_top
     else if (is_regbus_test(name)) run_regbus_test(name);
     else if (is_tas_test(name)) run_tas_test(name);
     else if (is_release_test(name)) run_release_test(name);
+    else if (is_review17_test(name)) run_review17_test(name);
     else run_test(name);
     finish_test();
   end
