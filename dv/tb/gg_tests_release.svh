@@ -87,29 +87,57 @@ task automatic checked_reset(int cycles = 8);
 endtask
 
 // Cell capacity. Two 10 Gb/s ports send 128-byte frames (one cell each) to
-// three 10 Gb/s ports whose gates are all closed, so no copy leaves and no
-// cell is read. The sources get a reserve above the buffer, so only an empty
-// free list refuses them. Every other port keeps its two spare cells, and
-// once the sources have used their own spares every other cell holds exactly
-// one frame. A leaked cell therefore shows as one frame fewer.
+// the other 10 Gb/s ports (three of them, two with four ports), whose gates
+// are all closed, so no copy leaves and no cell is read. The sources get a
+// reserve above the buffer, so only an empty free list refuses them. Every
+// other port keeps its two spare cells, and once the sources have used their
+// own spares every other cell holds exactly one frame. A leaked cell
+// therefore shows as one frame fewer.
+//
+// Without the time-aware gate the MACs of the destinations are stalled
+// instead. The transmit path then takes a few copies from their queues and
+// frees their cells, up to its FIFO of four cells and the cell it is sending
+// on each port, so the first count of a test is only bounded, and every later
+// count must equal it.
 int cap_sources[2];
-int cap_dests[3];
+int cap_dests[$];
+longint cap_baseline = -1;
+
+function automatic int first_fast_port();
+  return NUM_PORTS > 5 ? NUM_PORTS - 5 : 0;
+endfunction
+
+function automatic void pick_capacity_ports();
+  int first = first_fast_port();
+  cap_sources = '{first, first + 1};
+  cap_dests.delete();
+  for (int p = first + 2; p < NUM_PORTS && cap_dests.size() < 3; p++) cap_dests.push_back(p);
+endfunction
 
 task automatic hold_gates(bit closed);
-  foreach (cap_dests[i]) regs.table_write(TBL_TAS, cap_dests[i], tas_entry(0, 1000, 1, closed ? 0 : 8'hff, 1'b0));
+  if (EN_TAS) begin
+    foreach (cap_dests[i]) regs.table_write(TBL_TAS, cap_dests[i], tas_entry(0, 1000, 1, closed ? 0 : 8'hff, 1'b0));
+  end else begin
+    foreach (cap_dests[i]) tx_mon[cap_dests[i]].backpressure = closed ? 100 : 0;
+  end
 endtask
 
 task automatic check_cell_capacity(string where);
-  longint held_before = 0, held_after = 0, frames, octets;
+  longint held_before = 0, held_after = 0, frames, octets, held;
   int expected = NUM_CELLS - 2 * (NUM_PORTS - 2);
   int per_source = expected / 2 + 16;
   bit nobuf_saved = tolerate_nobuf;
-  cap_sources = '{NUM_PORTS - 5, NUM_PORTS - 4};
-  cap_dests = '{NUM_PORTS - 3, NUM_PORTS - 2, NUM_PORTS - 1};
-  if (!EN_TAS || NUM_PORTS < 6) begin
-    fail("the cell capacity check needs the time-aware gate and five 10 Gb/s ports");
+  int saved_backpressure[$];
+  pick_capacity_ports();
+
+  // With the gate the count is exact, so one check at the end of a test
+  // shows a leak. At 16,384 cells a check takes 600,000 cycles, and we keep
+  // only the last.
+  if (EN_TAS && NUM_CELLS > 4096 && where == "after bring-up") begin
+    $display("cell capacity %s: left to the check at the end of the test", where);
     return;
   end
+  foreach (cap_dests[i]) saved_backpressure.push_back(tx_mon[cap_dests[i]].backpressure);
   foreach (cap_sources[i]) regs.table_write(TBL_BM_ADMIT, cap_sources[i], bm_admit_entry(16383, 1));
   foreach (cap_dests[i]) regs.table_write(TBL_QM_ADMIT, cap_dests[i], qm_admit_entry(16'hffff, 0, 16'hffff, 0));
   hold_gates(1'b1);
@@ -121,7 +149,8 @@ task automatic check_cell_capacity(string where);
   end
 
   for (int n = 0; n < per_source; n++)
-    foreach (cap_sources[i]) send(cap_sources[i], frame_to(cap_sources[i], mac_of(cap_dests[(2 * n + i) % 3]), 128));
+    foreach (cap_sources[i])
+      send(cap_sources[i], frame_to(cap_sources[i], mac_of(cap_dests[(2 * n + i) % cap_dests.size()]), 128));
   while (!drivers_idle()) @(posedge clk);
   repeat (300) @(posedge clk);
 
@@ -130,12 +159,24 @@ task automatic check_cell_capacity(string where);
     regs.port_counter(cap_sources[i], CNT_RX_GOOD, frames, octets);
     held_after += frames;
   end
-  $display("cell capacity %s: %0d one-cell frames held, %0d expected", where, held_after - held_before, expected);
-  check(held_after - held_before == expected,
-        $sformatf("cell capacity %s: %0d one-cell frames held, expected %0d", where, held_after - held_before, expected));
+  held = held_after - held_before;
+  $display("cell capacity %s: %0d one-cell frames held, %0d expected", where, held, expected);
+  if (EN_TAS) begin
+    check(held == expected, $sformatf("cell capacity %s: %0d one-cell frames held, expected %0d", where, held,
+                                      expected));
+  end else if (cap_baseline < 0) begin
+    check(held <= expected + 5 * cap_dests.size() && held >= expected,
+          $sformatf("cell capacity %s: %0d one-cell frames taken with the MACs stalled, expected %0d to %0d", where,
+                    held, expected, expected + 5 * cap_dests.size()));
+    cap_baseline = held;
+  end else begin
+    check(held == cap_baseline, $sformatf("cell capacity %s: %0d one-cell frames taken, %0d the first time", where,
+                                          held, cap_baseline));
+  end
 
   // open the gates and put the limits back to their reset values
   hold_gates(1'b0);
+  foreach (cap_dests[i]) tx_mon[cap_dests[i]].backpressure = saved_backpressure[i];
   foreach (cap_sources[i]) regs.table_write(TBL_BM_ADMIT, cap_sources[i], bm_admit_entry(16, 1));
   foreach (cap_dests[i]) regs.table_write(TBL_QM_ADMIT, cap_dests[i], qm_admit_entry(16, 1, 32, 1));
   drain();
@@ -163,7 +204,7 @@ endtask
 // discards, filter and VLAN drops. The buffer must then hold exactly as many
 // cells as before.
 task automatic test_release_drop_leak();
-  int from_fast = NUM_PORTS - 5, from_slow = 0, host = NUM_PORTS - 1;
+  int from_fast = NUM_PORTS > 5 ? NUM_PORTS - 5 : 1, from_slow = 0, host = NUM_PORTS - 1;
   int refuse_ports[2] = '{1, 2};
   int sdu_port = 3;
   int sdu_handle = 40, shaped_handle = 9;
@@ -258,7 +299,8 @@ task automatic test_release_drop_leak();
     regs.port_counter(sdu_port, CNT_TX_GATE_DROP, frames, octets);
     $display("copies refused or missing on the tight ports: %0d, dropped above the maximum SDU: %0d", refused, frames);
     check(refused > 0, "no copy was refused at egress");
-    check(frames > 0, "no copy was dropped above its maximum SDU");
+    if (EN_TAS) check(frames > 0, "no copy was dropped above its maximum SDU");
+    else check(frames == 0, $sformatf("%0d copies dropped above a maximum SDU without the time-aware gate", frames));
   end
 
   // counters now, while the model still holds them, then the buffer again
@@ -298,7 +340,9 @@ task automatic test_release_flood_all();
                                                    $urandom_range(1) ? 1 : -1, $urandom_range(7)));
       else send(p, frame_to(p, 48'hff_ff_ff_ff_ff_ff, len, $urandom_range(1) ? 1 : -1, $urandom_range(7)));
     end
-  drain();
+
+  // a full buffer of 16,384 cells takes longer to empty than the usual limit
+  drain(150000 + 40 * NUM_CELLS);
   gg_model_set_input_wait_slack(16);
 
   for (int p = 0; p < NUM_PORTS; p++) nobuf += gg_model_drops(p, int'(DROP_RX_NOBUF));
@@ -422,7 +466,7 @@ task automatic test_release_table_churn();
     end
 
     // short frames on the fast ports keep frame ends dense around the commit
-    for (int p = NUM_PORTS - 5; p < NUM_PORTS; p++)
+    for (int p = first_fast_port(); p < NUM_PORTS; p++)
       for (int n = 0; n < 16; n++) send(p, frame_to(p, mac_of((p + 1 + n) % NUM_PORTS), 64, 1, n % 8));
     repeat ($urandom_range(300, 50)) @(posedge clk);
     case ($urandom_range(4))
@@ -453,7 +497,7 @@ localparam int IRQ_LEARN_FAIL = 6;
 task automatic test_release_learn_fail();
   longint stations[$];
   int target_set = -1;
-  int from = 1, other = NUM_PORTS - 5;
+  int from = 1, other = NUM_PORTS > 5 ? NUM_PORTS - 5 : 2;
   logic [31:0] status;
   int count[int];
   bring_up();
@@ -532,18 +576,21 @@ endtask
 // then a second one does the same while the first keeps its cells. Each must
 // end with the cells the dynamic threshold gives it (one more is allowed,
 // because the limit trails by a cycle), and every frame must leave once the
-// gates open.
+// gates open. Without the time-aware gate the MACs are stalled instead, and
+// the copies that the stalled transmit paths take free their cells, so the
+// first port may get up to five cells more per destination. The second port
+// must then fit the threshold left by the cells the first one still holds.
 task automatic test_release_ingress_share();
-  int first = NUM_PORTS - 5, second = NUM_PORTS - 4;
+  int first, second;
   int reserve = 16, shift = 1;
-  int expected_first, expected_second;
+  int expected_first, expected_second, taken_first, taken_second, slack;
   int ports[$];
   longint held_before, held_after;
-  cap_dests = '{NUM_PORTS - 3, NUM_PORTS - 2, NUM_PORTS - 1};
-  if (!EN_TAS || NUM_PORTS < 6) begin
-    fail("the test holds copies with the time-aware gate and needs five 10 Gb/s ports");
-    return;
-  end
+  bit fits;
+  pick_capacity_ports();
+  first = cap_sources[0];
+  second = cap_sources[1];
+  slack = EN_TAS ? 0 : 5 * cap_dests.size();
   bring_up();
   learn_stations();
   foreach (cap_dests[i]) regs.table_write(TBL_QM_ADMIT, cap_dests[i], qm_admit_entry(16'hffff, 0, 16'hffff, 0));
@@ -553,34 +600,45 @@ task automatic test_release_ingress_share();
   expected_first = admitted_cells(2 * (NUM_PORTS - 1), (NUM_PORTS - 1) * (reserve - 2), reserve, shift);
   ports = '{first};
   rx_good_total(ports, held_before);
-  for (int n = 0; n < expected_first + 20; n++) send(first, frame_to(first, mac_of(cap_dests[n % 3]), 128));
+  for (int n = 0; n < expected_first + slack + 20; n++)
+    send(first, frame_to(first, mac_of(cap_dests[n % cap_dests.size()]), 128));
   while (!drivers_idle()) @(posedge clk);
   repeat (300) @(posedge clk);
   rx_good_total(ports, held_after);
-  $display("first port alone: %0d one-cell frames held, %0d expected", held_after - held_before, expected_first);
-  check(held_after - held_before == expected_first || held_after - held_before == expected_first + 1,
-        $sformatf("first port alone holds %0d frames, expected %0d", held_after - held_before, expected_first));
+  taken_first = int'(held_after - held_before);
+  $display("first port alone: %0d one-cell frames taken, %0d expected", taken_first, expected_first);
+  check(taken_first >= expected_first && taken_first <= expected_first + 1 + slack,
+        $sformatf("first port alone takes %0d frames, expected %0d to %0d", taken_first, expected_first,
+                  expected_first + 1 + slack));
 
-  expected_second = admitted_cells(2 * (NUM_PORTS - 2) + int'(held_after - held_before),
-                                   (NUM_PORTS - 2) * (reserve - 2), reserve, shift);
+  // every count of copies freed by the stalled transmit paths that the first count allows
+  expected_second = admitted_cells(2 * (NUM_PORTS - 2) + taken_first, (NUM_PORTS - 2) * (reserve - 2), reserve, shift);
   ports = '{second};
   rx_good_total(ports, held_before);
-  for (int n = 0; n < expected_second + 20; n++) send(second, frame_to(second, mac_of(cap_dests[n % 3]), 128));
+  for (int n = 0; n < expected_second + slack + 20; n++)
+    send(second, frame_to(second, mac_of(cap_dests[n % cap_dests.size()]), 128));
   while (!drivers_idle()) @(posedge clk);
   repeat (300) @(posedge clk);
   rx_good_total(ports, held_after);
-  $display("second port: %0d one-cell frames held, %0d expected", held_after - held_before, expected_second);
-  check(held_after - held_before == expected_second || held_after - held_before == expected_second + 1,
-        $sformatf("second port holds %0d frames, expected %0d", held_after - held_before, expected_second));
+  taken_second = int'(held_after - held_before);
+  fits = 1'b0;
+  for (int freed = 0; freed <= (EN_TAS ? 0 : taken_first - expected_first); freed++) begin
+    int allowed = admitted_cells(2 * (NUM_PORTS - 2) + taken_first - freed, (NUM_PORTS - 2) * (reserve - 2),
+                                 reserve, shift);
+    if (freed == 0) expected_second = allowed;
+    if (taken_second == allowed || taken_second == allowed + 1) fits = 1'b1;
+  end
+  $display("second port: %0d one-cell frames taken, %0d expected", taken_second, expected_second);
+  check(fits, $sformatf("second port takes %0d frames, expected %0d", taken_second, expected_second));
 
   // every other port still gets a 1,500-byte frame through, within its reserve
-  for (int p = 0; p < NUM_PORTS - 5; p++) send(p, frame_to(p, mac_of((p + 1) % (NUM_PORTS - 5)), 1500));
+  for (int p = 0; p < cap_sources[0]; p++) send(p, frame_to(p, mac_of((p + 1) % cap_sources[0]), 1500));
   drain();
   hold_gates(1'b0);
   drain();
   begin
     longint nobuf = 0;
-    for (int p = 0; p < NUM_PORTS - 5; p++) nobuf += gg_model_drops(p, int'(DROP_RX_NOBUF));
+    for (int p = 0; p < cap_sources[0]; p++) nobuf += gg_model_drops(p, int'(DROP_RX_NOBUF));
     check(nobuf == 0, $sformatf("%0d frames of the idle ports found no cell", nobuf));
   end
 endtask
