@@ -2,7 +2,8 @@
 BUILD ?= build
 COV_JOBS ?= 3
 COV_TESTS ?=
-COV_SKIP ?=
+# The release tests at combined corners would each need a build of their own
+COV_SKIP ?= combined
 COV_PARAM_BUILDS ?= top
 
 .PHONY: coverage

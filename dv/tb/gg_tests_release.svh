@@ -179,7 +179,7 @@ task automatic check_cell_capacity(string where);
   foreach (cap_dests[i]) tx_mon[cap_dests[i]].backpressure = saved_backpressure[i];
   foreach (cap_sources[i]) regs.table_write(TBL_BM_ADMIT, cap_sources[i], bm_admit_entry(16, 1));
   foreach (cap_dests[i]) regs.table_write(TBL_QM_ADMIT, cap_dests[i], qm_admit_entry(16, 1, 32, 1));
-  drain();
+  drain(150000 + 40 * NUM_CELLS);
   tolerate_nobuf = nobuf_saved;
 endtask
 
