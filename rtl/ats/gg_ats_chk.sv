@@ -45,14 +45,21 @@ module gg_ats_chk
 
   assign settled = settle_count == ($clog2(LATENCY + 1))'(LATENCY);
 
+  // A reset that is low from the start has no falling edge, so active keeps
+  // its start value until the first clock. The reset itself holds the
+  // checks off until then.
+  logic checking;
+
+  assign checking = rst_n && active;
+
   // Items leave in order
   a_order_kind :
-  assert property (@(posedge clk) disable iff (!active) settled |-> ats_qm_item.kind == $past(
+  assert property (@(posedge clk) disable iff (!checking) settled |-> ats_qm_item.kind == $past(
       psfp_ats_item.kind, LATENCY
   ));
 
   a_order_item :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!checking)
     settled && ats_qm_item.kind != ITEM_NOP |->
       ats_qm_item.now == $past(
       psfp_ats_item.now, LATENCY
@@ -74,7 +81,7 @@ module gg_ats_chk
 
   // Upstream drops pass untouched, and we add only the residence drop
   a_upstream_drop :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!checking)
     settled && ats_qm_item.kind == ITEM_FRAME &&
       $past(
       psfp_ats_item.eof.drop, LATENCY
@@ -85,7 +92,7 @@ module gg_ats_chk
   ));
 
   a_own_drop :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!checking)
     settled && ats_qm_item.kind == ITEM_FRAME &&
       $past(
       psfp_ats_item.eof.drop, LATENCY
@@ -93,20 +100,20 @@ module gg_ats_chk
 
   // Eligibility bounds of passed frames
   a_elig_after_arrival :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!checking)
     ats_qm_item.kind == ITEM_FRAME && ats_qm_item.eof.drop == DROP_NONE |->
       !gg_time_after(
       ats_qm_item.eof.arrival, ats_qm_item.fwd.elig
   ));
 
   a_elig_within_residence :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!checking)
     frame_grouped_s4 && !discard_s4 |-> !gg_time_after(
       elig_s4, deadline_s4
   ));
 
   a_discard_late :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!checking)
     frame_grouped_s4 && discard_s4 |-> gg_time_after(
       elig_s4, deadline_s4
   ) && gg_time_after(
@@ -115,16 +122,16 @@ module gg_ats_chk
 
   // Inputs
   a_inst_range :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!checking)
     psfp_ats_item.kind == ITEM_FRAME && psfp_ats_item.fwd.ats_en |->
       {1'b0, psfp_ats_item.fwd.ats_inst} < (INST_W + 1)'(NUM_INST));
 
   a_busy_before_init :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!checking)
     psfp_ats_item.kind inside {ITEM_FRAME, ITEM_CMD} |-> ats_init_done);
 
   a_rsp_idle_zero :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!checking)
     !ats_csr_rsp.valid |-> ats_csr_rsp.data == '0);
 
   // Sweep rate and order
@@ -151,17 +158,17 @@ module gg_ats_chk
   end
 
   a_sweep_gap :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!checking)
     ats_init_done && sweep_seen |-> sweep_gap < 5'(SWEEP_GAP_MAX));
 
   a_sweep_next :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!checking)
     ats_init_done && sweep_seen && psfp_ats_item.kind == ITEM_SWEEP |->
       psfp_ats_item.sweep_index == sweep_last + 1'b1 ||
       psfp_ats_item.sweep_index == '0 && sweep_last >= CMD_INDEX_W'(NUM_INST - 1));
 
   a_sweep_period :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!checking)
     ats_init_done && pass_seen && psfp_ats_item.kind == ITEM_SWEEP &&
       psfp_ats_item.sweep_index == '0 |->
       psfp_ats_item.now - pass_start <= SWEEP_PERIOD_MAX);

@@ -58,6 +58,13 @@ module gg_bm_chk
     end
   end
 
+  // A reset that is low from the start has no falling edge, so active_q keeps
+  // its start value until the first clock. The reset itself holds the
+  // checks off until then.
+  logic checking;
+
+  assign checking = rst_n && active_q;
+
   // Shadow of the allocated cells
   logic held_q[NUM_CELLS];
   logic [CNT_W-1:0] held_count_q;
@@ -98,54 +105,54 @@ module gg_bm_chk
 
   // Handshakes
   a_alloc_gnt_req :
-  assert property (@(posedge clk) disable iff (!active_q) (bm_rx_alloc_gnt & ~rx_bm_alloc_req) == '0);
+  assert property (@(posedge clk) disable iff (!checking) (bm_rx_alloc_gnt & ~rx_bm_alloc_req) == '0);
   a_alloc_onehot :
-  assert property (@(posedge clk) disable iff (!active_q) $onehot0(bm_rx_alloc_gnt));
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(bm_rx_alloc_gnt));
   a_wr_gnt_req :
-  assert property (@(posedge clk) disable iff (!active_q) (bm_rx_wr_gnt & ~rx_bm_wr_req) == '0);
+  assert property (@(posedge clk) disable iff (!checking) (bm_rx_wr_gnt & ~rx_bm_wr_req) == '0);
   a_rd_gnt_req :
-  assert property (@(posedge clk) disable iff (!active_q) (bm_tx_rd_gnt & ~tx_bm_rd_req) == '0);
+  assert property (@(posedge clk) disable iff (!checking) (bm_tx_rd_gnt & ~tx_bm_rd_req) == '0);
   a_one_op :
-  assert property (@(posedge clk) disable iff (!active_q) $onehot0(
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(
       {bm_rx_wr_gnt, bm_tx_rd_gnt, sel_disc}
   ));
   a_no_gnt_in_init :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!checking)
       !init_done_q |-> (bm_rx_wr_gnt == '0 && bm_tx_rd_gnt == '0 &&
       !bm_qm_disc_ready));
 
   // Cell conservation
   a_no_double_alloc :
-  assert property (@(posedge clk) disable iff (!active_q) alloc_ok |-> !held_q[ready_cell]);
+  assert property (@(posedge clk) disable iff (!checking) alloc_ok |-> !held_q[ready_cell]);
   a_free_held :
-  assert property (@(posedge clk) disable iff (!active_q) free_s3 |-> held_q[free_cell_s3]);
+  assert property (@(posedge clk) disable iff (!checking) free_s3 |-> held_q[free_cell_s3]);
   a_alloc_free_differ :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!checking)
       alloc_ok && free_s3 |-> ready_cell != free_cell_s3);
   a_count_below_copies :
-  assert property (@(posedge clk) disable iff (!active_q) count_op_s3 |-> count_old_s3 < copies_s3);
+  assert property (@(posedge clk) disable iff (!checking) count_op_s3 |-> count_old_s3 < copies_s3);
   a_count_on_held :
-  assert property (@(posedge clk) disable iff (!active_q) count_op_s3 |-> held_q[free_cell_s3]);
+  assert property (@(posedge clk) disable iff (!checking) count_op_s3 |-> held_q[free_cell_s3]);
   a_list_no_underflow :
-  assert property (@(posedge clk) disable iff (!active_q) fetch |-> list_count_q != '0);
+  assert property (@(posedge clk) disable iff (!checking) fetch |-> list_count_q != '0);
   a_list_no_overflow :
-  assert property (@(posedge clk) disable iff (!active_q) list_count_q <= (CIDX_W + 1)'(NUM_CELLS));
+  assert property (@(posedge clk) disable iff (!checking) list_count_q <= (CIDX_W + 1)'(NUM_CELLS));
   a_ready_no_overflow :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!checking)
       (fresh_push || fetch_pending_q) |-> !ready_full);
   a_ready_one_push :
-  assert property (@(posedge clk) disable iff (!active_q) !(fresh_push && fetch_pending_q));
+  assert property (@(posedge clk) disable iff (!checking) !(fresh_push && fetch_pending_q));
   a_ready_no_underflow :
-  assert property (@(posedge clk) disable iff (!active_q) alloc_ok |-> !ready_empty);
+  assert property (@(posedge clk) disable iff (!checking) alloc_ok |-> !ready_empty);
   a_conservation :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!checking)
       free_count_q + held_count_q == CNT_W'(NUM_CELLS));
   a_port_counts :
-  assert property (@(posedge clk) disable iff (!active_q) used_sum(
+  assert property (@(posedge clk) disable iff (!checking) used_sum(
       used_q
   ) == (CNT_W + PORT_W)'(held_count_q));
   a_unused_reserve :
-  assert property (@(posedge clk) disable iff (!active_q) unused_q == unused_sum(
+  assert property (@(posedge clk) disable iff (!checking) unused_q == unused_sum(
       used_q, reserve_q
   ));
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_limit
@@ -154,7 +161,7 @@ module gg_bm_chk
         (CNT_W + PORT_W)'(free_count_q) - unused_q : '0;
 
     a_share_limit :
-    assert property (@(posedge clk) disable iff (!active_q)
+    assert property (@(posedge clk) disable iff (!checking)
         active_q |=> limit_q[p] == (CNT_W + 1)'($past(
         (CNT_W + PORT_W)'(reserve_q[p]) + (shared >> shift_q[p])
     )));
@@ -162,19 +169,19 @@ module gg_bm_chk
 
   // Decoded selects agree with the port indices
   a_alloc_port :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!checking)
       alloc_ok |-> bm_rx_alloc_gnt == NUM_PORTS'(1) << alloc_port);
   a_free_onehot :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!checking)
       free_s3 |-> free_onehot_s3 == NUM_PORTS'(1) << free_port_s3);
   a_free_port_used :
-  assert property (@(posedge clk) disable iff (!active_q) free_s3 |-> used_q[free_port_s3] != '0);
+  assert property (@(posedge clk) disable iff (!checking) free_s3 |-> used_q[free_port_s3] != '0);
 
   // Op spacing keeps every reader at one word per cycle
   for (genvar j = 0; j < NUM_BANKS; j++) begin : g_word_j
     for (genvar k = j + 1; k < NUM_BANKS; k++) begin : g_word_k
       a_one_word_per_port :
-      assert property (@(posedge clk) disable iff (!active_q)
+      assert property (@(posedge clk) disable iff (!checking)
           !(word_valid_q[j] && word_valid_q[k] && word_port_q[j] == word_port_q[k]));
     end
   end

@@ -38,39 +38,46 @@ module gg_rx_chk
     end
   end
 
+  // A reset that is low from the start has no falling edge, so active_q keeps
+  // its start value until the first clock. The reset itself holds the
+  // checks off until then.
+  logic checking;
+
+  assign checking = rst_n && active_q;
+
   // Queues
   a_spare_room :
-  assert property (@(posedge clk) disable iff (!active_q) spare_push |-> !spare_full);
+  assert property (@(posedge clk) disable iff (!checking) spare_push |-> !spare_full);
   a_spare_taken :
-  assert property (@(posedge clk) disable iff (!active_q) take_spare |-> !spare_empty);
+  assert property (@(posedge clk) disable iff (!checking) take_spare |-> !spare_empty);
   a_opq_room :
-  assert property (@(posedge clk) disable iff (!active_q) push_op |-> !opq_full);
+  assert property (@(posedge clk) disable iff (!checking) push_op |-> !opq_full);
   a_eofq_room :
-  assert property (@(posedge clk) disable iff (!active_q) last_take |-> !eofq_full);
+  assert property (@(posedge clk) disable iff (!checking) last_take |-> !eofq_full);
   a_ring_room :
-  assert property (@(posedge clk) disable iff (!active_q) push_word |-> ring_count_q < 4'd8);
+  assert property (@(posedge clk) disable iff (!checking) push_word |-> ring_count_q < 4'd8);
   a_ring_words :
-  assert property (@(posedge clk) disable iff (!active_q) ring_pop |-> ring_count_q != '0);
+  assert property (@(posedge clk) disable iff (!checking) ring_pop |-> ring_count_q != '0);
 
   // Handshakes
   a_ready_after_init :
-  assert property (@(posedge clk) disable iff (!active_q) s_tready |-> init_done);
+  assert property (@(posedge clk) disable iff (!checking) s_tready |-> init_done);
   a_alloc_gnt_req :
-  assert property (@(posedge clk) disable iff (!active_q) bm_rx_alloc_gnt |-> rx_bm_alloc_req);
+  assert property (@(posedge clk) disable iff (!checking) bm_rx_alloc_gnt |-> rx_bm_alloc_req);
   a_wr_gnt_req :
-  assert property (@(posedge clk) disable iff (!active_q) bm_rx_wr_gnt |-> rx_bm_wr_req);
+  assert property (@(posedge clk) disable iff (!checking) bm_rx_wr_gnt |-> rx_bm_wr_req);
   a_wr_words :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!checking)
       rx_bm_wr_req |-> wr_words inside {[1 : WORDS_PER_CELL]});
   a_wr_spacing :
-  assert property (@(posedge clk) disable iff (!active_q) rx_bm_wr_req |-> drive_left_q == '0);
+  assert property (@(posedge clk) disable iff (!checking) rx_bm_wr_req |-> drive_left_q == '0);
   a_eof_stable :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!checking)
       rx_psfp_eof_valid && !psfp_rx_eof_ready |=> rx_psfp_eof_valid && $stable(
       rx_psfp_eof
   ));
   a_eof_cells :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!checking)
       rx_psfp_eof_valid && rx_psfp_eof.drop == DROP_NONE |-> rx_psfp_eof.cell_cnt != '0);
 
 endmodule
