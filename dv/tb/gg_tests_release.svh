@@ -327,6 +327,10 @@ task automatic test_release_flood_all();
   end
   tolerate_nobuf = 1'b1;
 
+  // A flood of this length fills no more than the default buffer, so above
+  // it each port gets only a sixty-fourth of the free cells
+  if (NUM_CELLS > 4096) for (int p = 0; p < NUM_PORTS; p++) regs.table_write(TBL_BM_ADMIT, p, bm_admit_entry(16, 6));
+
   // A frame may wait in the input queue of gg_qm for as long as the discard
   // walker is busy, and the specification gives no bound. We allow 4,000
   // cycles, five times the walker time of 32 frames of 12 cells each.
@@ -344,6 +348,7 @@ task automatic test_release_flood_all();
   // a full buffer of 16,384 cells takes longer to empty than the usual limit
   drain(150000 + 40 * NUM_CELLS);
   gg_model_set_input_wait_slack(16);
+  if (NUM_CELLS > 4096) for (int p = 0; p < NUM_PORTS; p++) regs.table_write(TBL_BM_ADMIT, p, bm_admit_entry(16, 1));
 
   for (int p = 0; p < NUM_PORTS; p++) nobuf += gg_model_drops(p, int'(DROP_RX_NOBUF));
   $display("frames that found no cell: %0d", nobuf);
