@@ -101,9 +101,10 @@ task automatic test_meter_bypass();
     end
     while (!drivers_idle()) @(posedge clk);
     repeat (4) @(posedge clk);
-    foreach (senders[i]) lead.push_back(rx_end_cycles[senders[i]][$] - sent_cycle);
-    for (int i = 1; i < senders.size(); i++)
-      if (rx_end_cycles[senders[i]][$] - rx_end_cycles[senders[i-1]][$] inside {[-1 : 1]}) adjacent_frames++;
+    foreach (senders[i]) begin
+      lead.push_back(rx_end_cycles[senders[i]][$] - sent_cycle);
+      if (i > 0 && lead[i] - lead[i-1] >= -1 && lead[i] - lead[i-1] <= 1) adjacent_frames++;
+    end
 
     // second burst with the meter written next to its frames
     for (int word = 0; word < 8; word++) regs.write(REG_STAGE0 + 16'(4 * word), entry[32*word+:32]);
@@ -126,7 +127,10 @@ task automatic test_meter_bypass();
     axil.max_delay = 3;
     while (!drivers_idle()) @(posedge clk);
     repeat (4) @(posedge clk);
-    foreach (senders[i]) if (commit_due - rx_end_cycles[senders[i]][$] inside {[-1 : 1]}) commit_near++;
+    foreach (senders[i]) begin
+      longint offset = commit_due - rx_end_cycles[senders[i]][$];
+      if (offset >= -1 && offset <= 1) commit_near++;
+    end
     drain(20000);
   end
 
