@@ -45,8 +45,8 @@ task automatic check_model_stream_counters();
     end
   end
   axil.max_delay = delay;
-  $display("stream counters of %0d handles: matched %0d, passed %0d, SDU %0d, blocked %0d, gate %0d, red %0d, residence %0d, yellow %0d",
-           handles.size(), stream_totals[0], stream_totals[1], stream_totals[2], stream_totals[3], stream_totals[4],
+  $display({"stream counters of %0d handles: matched %0d, passed %0d, SDU %0d, blocked %0d, gate %0d, ",
+            "red %0d, residence %0d, yellow %0d"}, handles.size(), stream_totals[0], stream_totals[1], stream_totals[2], stream_totals[3], stream_totals[4],
            stream_totals[5], stream_totals[6], stream_totals[7]);
 
   // the policing test must reach the blocked, gate, red and yellow counters
