@@ -56,6 +56,11 @@ and ``_min``), ``top_policing_min``, ``top_flood_oversubscribed_c1024`` and
 tests that name it, so the eight top-level builds are: the default, the six
 corners and the build without the optional features.
 
+The release tests that combine several corners in one run (group
+``combined``) stay out by default through ``COV_SKIP``, because every
+combination would need a build of its own and the builds above already reach
+each corner value. ``COV_SKIP=`` (empty) takes them in.
+
 The unit tests at other port, instance or cell counts stay out by default,
 because the top-level corners reach the same parameter ranges and each of
 them costs a build. ``COV_PARAM_BUILDS=all`` adds them and ``none`` leaves out
@@ -75,8 +80,12 @@ The same seed numbers are passed, but Verilator draws other random numbers
 from them, so a random test sees other stimulus than on the simulator.
 Verilator cannot give one module a random start state, so a test with
 ``randinit=`` starts with every variable of the build random, the testbench
-included. Verilator ends a test at its first ``$error``, so the count of
-errors in a failing log is lower than on the simulator.
+included. The synchronized reset can then start low, so it never falls when
+``rst_n`` is asserted, and the flops behind it keep their random start values
+until the first clock edge. The bound checkers therefore hold their assertions
+off while their reset is low, and not only until the cycle after it.
+Verilator ends a test at its first ``$error``, so the count of errors in a
+failing log is lower than on the simulator.
 
 A test that fails in the coverage build fails the run, unless it is listed in
 ``dv/cov/known_failures.list``. Every name there needs its reason, in a
@@ -146,6 +155,12 @@ them. The only failure was ``top_randinit``, which fails in the coverage build
 only and is listed in ``dv/cov/known_failures.list``. The 14 cover points of
 the test plan were met. The coverage run took 1,654 s of wall time beside the
 proofs and the mutants.
+
+Since that run the checkers hold their assertions off while their reset is
+low, and ``dv/cov/known_failures.list`` is empty. The default coverage build
+was made again with that change, and ``top_randinit`` passed on it with its
+listed seed and with seeds 11 and 12. The whole coverage run has not been
+repeated.
 
 Running
 -------

@@ -187,6 +187,8 @@ every copy sent or counted              end of test: no copy left, REFUSED and
                                         TX_GATE_DROP counters
 drop counters per port and reason       end of test, counter snapshot
 TX counter per port                     end of test, against frames seen
+stream counters, all eight per stream   end of top_policing, the random suite and
+                                        top_meter_bypass, counter snapshot
 AXI4-Lite responses                     every access
 ======================================  ============================================
 
@@ -484,14 +486,24 @@ Buffer, reset and table tests
 
 These tests are listed in ``dv/tb/release/tests.list``. Three of them end with
 a check of the buffer's capacity, which shows a leaked cell at the ports. Two
-10 Gb/s ports send 128-byte frames (one cell each) to three 10 Gb/s ports whose
-gates are held closed by their disabled state, so no copy is read. The sources
-get a reserve of 16,383 cells in TBL_BM_ADMIT, so by the admission rule only an
-empty free list refuses them. Every other port keeps its two spare cells, and
-once the sources have used up their own spares every remaining cell holds one
-frame. The sources' RX_GOOD counters must then have grown by exactly
-NUM_CELLS - 2 × (NUM_PORTS - 2) frames (4,074 in the default build). The check
-needs the time-aware gate, so these tests run on builds that have it.
+10 Gb/s ports send 128-byte frames (one cell each) to the other 10 Gb/s ports
+(three of them, or two at NUM_PORTS = 4), whose gates are held closed by their
+disabled state, so no copy is read. The sources get a reserve of 16,383 cells
+in TBL_BM_ADMIT, so by the admission rule only an empty free list refuses them.
+Every other port keeps its two spare cells, and once the sources have used up
+their own spares every remaining cell holds one frame. The sources' RX_GOOD
+counters must then have grown by exactly NUM_CELLS - 2 × (NUM_PORTS - 2)
+frames (4,074 in the default build).
+
+A build without the time-aware gate has no gate to hold the copies, so the
+MACs of the destinations are stalled instead. The transmit path of each then
+takes a few copies from its queues and frees their cells, at most its FIFO of
+four cells and the cell it is sending. The first check of a test therefore
+accepts up to five frames more per destination, and every later check must
+count exactly as many frames as the first. top_release_ingress_share holds its
+copies the same way. There the first port may get up to five cells more per
+destination, and the second port must fit the threshold that the cells still
+held by the first one leave.
 
 ===========================  ====================================================================
 Test                         What it does
@@ -541,10 +553,91 @@ top_release_learn_fail       Four stations fill the ways of one FDB set and a fi
                              seen again after the clear. Frames to the fifth station flood.
 ===========================  ====================================================================
 
+The same tests also run at the parameter corners and on the reduced build,
+listed in ``dv/tb/review17/tests.list``. Each test runs twice more, so that
+every corner value meets every test at least once. The runs at 1,024 cells in
+the list above count as well.
+
+=============================  ===============================  =================================
+Test                           4 ports                          16 ports, reduced build
+=============================  ===============================  =================================
+top_release_drop_leak          2,048 instances, 16,384 cells    64 instances, 4,096 cells
+top_release_flood_all          64 instances, 16,384 cells       2,048 instances, 4,096 cells
+top_release_reset              2,048 instances, 16,384 cells    64 instances, 1,024 cells
+top_release_table_churn        64 instances, 1,024 cells        2,048 instances, 16,384 cells
+top_release_learn_fail         2,048 instances, 16,384 cells    64 instances, 1,024 cells
+top_release_ingress_share      64 instances, 16,384 cells       2,048 instances, 4,096 cells
+=============================  ===============================  =================================
+
+Sixteen ports with 16,384 cells is left out where a test fills the buffer,
+because it runs for many minutes. Table churn at 16 ports needs the larger
+buffer, because its bursts on the fast ports run 1,024 cells short and the
+model cannot tell which frame the buffer refuses. At 16,384 cells the capacity
+check runs only at the end of a test, since one check there takes about
+600,000 cycles. The flood of top_release_flood_all fills no more than the
+default buffer, so at 16,384 cells each port gets a sixty-fourth of the free
+cells (share shift 6 in TBL_BM_ADMIT) while it runs. Without the time-aware
+gate no copy is dropped above a maximum SDU, and top_release_drop_leak checks
+that instead.
+
+Each of the twelve runs passed with its listed seed, run one or two at a time
+on a shared machine. Their wall times add up to 1,748 s, about 3.6 minutes at
+eight jobs. The longest is top_release_drop_leak at 4 ports and 16,384 cells
+(477 s), then top_release_reset (311 s) and top_release_ingress_share (250 s)
+at the same size.
+
 With the gate monitor and the model, each of these tests passes with its
 listed seed in ``make test TESTS=release``. Earlier, without the monitor, each
 also passed with one other seed. They were run alone and with ``top_smoke``,
 not as part of a full ``make test``.
+
+Meter and counter tests
+-----------------------
+
+The model keeps the stream counter set of the registers section for every
+stream handle, from the drop reason and color it decides for each frame.
+top_policing, top_policing_min, the random suite (top_random_mixed, its corner
+runs and top_randinit) and top_meter_bypass read every counter of every
+stream the model counted, and of the first, the last and four random handles,
+from a snapshot at the end. A frame that the buffer refuses before the lookup
+carries lookup fields without meaning, so MATCHED may count it or not, and
+the check allows both. top_policing must see the blocked, red and yellow
+counters, and the gate counter where stream gates are built, above zero.
+These two tests are listed in ``dv/tb/review17/tests.list``.
+
+================  ========================================================================
+Test              What it does
+================  ========================================================================
+top_meter_bypass  Frames of one meter in adjacent pipeline slots. Three or four 10 Gb/s
+                  ports send equal frames of one metered stream that end in one cycle or
+                  a cycle or two apart, with buckets that hold one to three frames, so each
+                  color depends on the update of the frame before. In the second burst of
+                  each of 28 rounds the meter is written again, with its command placed
+                  from three cycles before to three cycles after the first frame end. The
+                  scoreboard checks every color through the drops and DEI, and the test
+                  fails unless frames ended within a cycle of each other and a commit
+                  within a cycle of a frame end.
+top_counter_wrap  The live counter RAMs are loaded through the macro models with values
+                  just below 2^32 (and one just below 2^64) before traffic: RX_GOOD of
+                  port 1, TX of port 2, and MATCHED, PASSED and DROP_SDU of a stream.
+                  Frames carry them past the boundary, and every word of those entries is
+                  read from a snapshot and compared with the loaded value plus the model's
+                  count, before and after the traffic.
+================  ========================================================================
+
+A port entry sits at line port × 16 + kind of its counter RAM, with the
+octet count in the first macro column and the frame count in the second, and
+a stream entry at the line of its handle with counter c in column c. We read
+that layout from the macros after traffic. The check before the traffic
+confirms it through the registers.
+
+top_meter_bypass was run against copies of the meter with one fault each: the
+forward from stage 4 removed, the forward from the older history entry
+removed, the forward of a rewritten meter removed, and the history searched
+oldest first, so that a frame takes the older of two updates. It failed on
+every copy and passes on the design. The last copy passes top_policing and
+top_random_mixed, and the copy without the stage 4 forward passes
+top_policing, stream counters included.
 
 Cover points
 ------------
@@ -567,8 +660,10 @@ class waits for shaper credit                           top_random_classes_c1024
 first access in the first cycle after reset             every test (bring-up)
 always-open class frame across entry and cycle ends     top_tas_long_open_span
 late copy dropped and counted by the time-aware gate    top_tas_late_drop
-wire behind the estimates holds back a frame           top_tas_fast_mac_mixed
+wire behind the estimates holds back a frame            top_tas_fast_mac_mixed
 gate entry held and caught up across gPTP steps         top_tas_ptp_step
+frames of one meter end within a cycle of each other    top_meter_bypass
+meter commit within a cycle of a frame of that meter    top_meter_bypass
 ======================================================  ===========================
 
 The short-frame point means a frame to a new station that ends up to three
