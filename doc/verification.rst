@@ -581,9 +581,9 @@ gate no copy is dropped above a maximum SDU, and top_release_drop_leak checks
 that instead.
 
 Each of the twelve runs passed with its listed seed, run one or two at a time
-on a shared machine. Their wall times add up to 1,748 s, about 3.6 minutes at
+on a shared machine. Their wall times add up to 1,591 s, about 3.3 minutes at
 eight jobs. The longest is top_release_drop_leak at 4 ports and 16,384 cells
-(477 s), then top_release_reset (311 s) and top_release_ingress_share (250 s)
+(346 s), then top_release_reset (287 s) and top_release_ingress_share (251 s)
 at the same size.
 
 With the gate monitor and the model, each of these tests passes with its
