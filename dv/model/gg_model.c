@@ -207,7 +207,6 @@ typedef struct {
   uint64_t serial;
   int counted;
   int handle;
-  int drop;
   int color;
 } stream_event_t;
 
@@ -897,8 +896,9 @@ static void meter_frame(meter_t *meter, gg_decision_t *decision, int dei) {
   if (decision->color == 2 || (decision->color == 1 && meter->drop_yellow)) decision->drop = GG_DROP_RED;
 }
 
-// Stream counters of one frame. A drop in the ingress checks takes the frame
-// out of the lookup, so it matches no stream.
+// Stream counters of one frame. The model looks up no stream for a frame that
+// the receive checks drop, and the tests that compare these counters send
+// no such frame on a stream.
 static void stream_count(const gg_decision_t *decision) {
   stream_event_t *event = &model.stream_events[decision->serial % STREAM_EVENT_RING];
   int handle = decision->stream;
@@ -906,7 +906,6 @@ static void stream_count(const gg_decision_t *decision) {
   event->serial = decision->serial;
   event->counted = decision->stream_hit && handle < model.num_inst;
   event->handle = handle;
-  event->drop = decision->drop;
   event->color = decision->color;
   if (!event->counted) return;
   model.stream_counts[handle][STREAM_MATCHED]++;

@@ -221,7 +221,15 @@ task automatic test_counter_wrap();
   check_wrap_counters("after traffic");
   $display("stream %0d: %0d frames matched, %0d above the maximum SDU", WRAP_HANDLE,
            gg_model_stream_count(WRAP_HANDLE, 0), gg_model_stream_count(WRAP_HANDLE, 2));
-  check(gg_model_stream_count(WRAP_HANDLE, 2) > 2 && gg_model_drops(WRAP_FROM, CNT_RX_GOOD) > 3,
+
+  // every loaded count must have crossed its boundary
+  check(gg_model_stream_count(WRAP_HANDLE, 0) >= 64'h1_0000_0000 - WRAP_MATCHED &&
+        gg_model_stream_count(WRAP_HANDLE, 1) >= 64'h1_0000_0000 - WRAP_FRAMES &&
+        gg_model_stream_count(WRAP_HANDLE, 2) >= -WRAP_SDU &&
+        gg_model_drops(WRAP_FROM, CNT_RX_GOOD) >= 64'h1_0000_0000 - WRAP_FRAMES &&
+        scoreboard.received[WRAP_TO] >= 64'h1_0000_0000 - WRAP_FRAMES &&
+        gg_model_drop_octets(WRAP_FROM, CNT_RX_GOOD) >= 64'h2_0000_0000 - WRAP_OCTETS &&
+        scoreboard.received_octets[WRAP_TO] >= 64'h2_0000_0000 - WRAP_OCTETS,
         "too few frames to carry the loaded counters");
 endtask
 
