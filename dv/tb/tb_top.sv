@@ -272,6 +272,7 @@ module tb_top
   `include "gg_tests_tas.svh"
   `include "gg_tests_release.svh"
   `include "gg_tests_frer.svh"
+  `include "gg_tests_review17.svh"
 
   initial begin
     string name;
@@ -307,6 +308,7 @@ module tb_top
     else if (is_tas_test(name)) run_tas_test(name);
     else if (is_release_test(name)) run_release_test(name);
     else if (is_frer_test(name)) run_frer_test(name);
+    else if (is_review17_test(name)) run_review17_test(name);
     else run_test(name);
     finish_test();
   end
