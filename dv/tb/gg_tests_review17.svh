@@ -159,9 +159,9 @@ task automatic load_live_counters();
   u_dut.u_csr.u_cnt.u_port_live.g_macros.g_row[0].g_col[1].u_macro.mem[WRAP_FROM * 16 + CNT_RX_GOOD] += WRAP_FRAMES;
   u_dut.u_csr.u_cnt.u_port_live.g_macros.g_row[0].g_col[0].u_macro.mem[WRAP_TO * 16 + CNT_TX] += WRAP_OCTETS;
   u_dut.u_csr.u_cnt.u_port_live.g_macros.g_row[0].g_col[1].u_macro.mem[WRAP_TO * 16 + CNT_TX] += WRAP_FRAMES;
-  u_dut.u_csr.u_cnt.u_stream_live.g_macros.g_row[0].g_col[0].u_macro.mem[WRAP_HANDLE] += WRAP_MATCHED;
-  u_dut.u_csr.u_cnt.u_stream_live.g_macros.g_row[0].g_col[1].u_macro.mem[WRAP_HANDLE] += WRAP_FRAMES;
-  u_dut.u_csr.u_cnt.u_stream_live.g_macros.g_row[0].g_col[2].u_macro.mem[WRAP_HANDLE] += WRAP_SDU;
+  u_dut.u_csr.u_cnt.u_stream.u_live.g_macros.g_row[0].g_col[0].u_macro.mem[WRAP_HANDLE] += WRAP_MATCHED;
+  u_dut.u_csr.u_cnt.u_stream.u_live.g_macros.g_row[0].g_col[1].u_macro.mem[WRAP_HANDLE] += WRAP_FRAMES;
+  u_dut.u_csr.u_cnt.u_stream.u_live.g_macros.g_row[0].g_col[2].u_macro.mem[WRAP_HANDLE] += WRAP_SDU;
 endtask
 
 task automatic check_wrap_counters(string when);
