@@ -15,7 +15,12 @@ Measurement
 ``dv/cov/run_cov.py`` reads every ``tests.list`` under ``dv/``, builds each
 testbench once per file list, top and parameter set with line and user
 coverage on, and runs every selected test on its build with its own seed and
-plusargs. It merges the data of the passing tests with ``verilator_coverage``,
+plusargs. Every test of a build runs from its one binary, picked by its
+``+test`` plusarg. Only the RTL carries line points: ``dv/cov/testbench.vlt``
+turns coverage off for every file under ``dv/``, because the testbenches
+would otherwise add a counter to each of their statements and make the
+largest part of the compile time. The cover properties of the checkers and
+the formal harnesses are outside ``dv/`` and keep their points. It merges the data of the passing tests with ``verilator_coverage``,
 keeps the points of ``rtl/``, drops the excluded ones and lets
 ``verilator_coverage`` count each unit and the total.
 
@@ -66,7 +71,9 @@ groups and ``COV_TESTS`` picks tests or groups, as in
 Builds and runs share the job slots (``COV_JOBS``, three by default and six
 in ``make check``). Verilating a build takes one slot and compiling it takes
 half the slots, ahead of waiting test runs, so two builds compile side by side
-while a third is verilated. The builds with the most tests start first.
+while a third is verilated. The nine builds of the top-level testbench take
+far longer than any unit build, so they start first, each with the most
+tests first, and the unit builds fill the slots that are left.
 
 Differences from the simulator
 ------------------------------

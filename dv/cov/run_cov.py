@@ -26,6 +26,7 @@ VERILATOR_OPTS = [
     "--x-initial", "unique", "--timescale", "1ps/1ps",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--output-split", "4000", "--output-split-cfuncs", "400",
+    "dv/cov/testbench.vlt",
 ]
 
 # Compile time of the large testbench weighs more than run time
@@ -517,7 +518,9 @@ def main():
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=len(groups) + len(tests))
     pending = []
     pending_lock = threading.Lock()
-    large_first = sorted(groups, key=lambda k: -len(groups[k]))
+    # The top-level testbench takes far longer to build than any unit, so its
+    # builds go first, each with the most tests first
+    large_first = sorted(groups, key=lambda k: (k[0] != TOP_FILELIST, -len(groups[k])))
 
     def start_build(key):
         folder = os.path.join(args.build, names[key])
