@@ -65,8 +65,9 @@ txsel_qm_deq_valid:
 
 * not before: the head's E;
 * latest start: the time at which the class's gate next closes, minus the
-  frame time. It is given only while the gate list runs and the class's gate
-  closes somewhere in the list (txsel_tx_start_bounded).
+  frame time and the first-beat hold of 16 cycles (see Guard band). It is
+  given only while the gate list runs and the class's gate closes somewhere in
+  the list (txsel_tx_start_bounded).
 
 gg_tx releases the first beat into its output register once local time has
 reached the not-before time, and only while the latest start is at least 4 ns
@@ -313,6 +314,24 @@ because it would go on the wire 300 ns before the close and needs 952 ns.
 The latest start that gg_tx checks stays as it is, because a frame that starts
 after the wire end goes on the wire with its first beat.
 
+The MAC must accept the first beat of a frame within 16 cycles (50 ns) of the
+later of the cycle in which the beat is offered and the estimated end of the
+frame before it (its accepted first beat plus its frame time). A MAC takes a
+first beat once its line is free, after at most a few cycles of its own
+pipeline, so the bound leaves room. The guard band covers it. The gate is
+judged from J plus 16 cycles of local time (and from the wire end as above),
+and the latest start is the close minus the frame time minus the same 16
+cycles, so a first beat released at the latest start and held for the whole
+bound still ends by the close. A MAC that holds a first beat longer can push
+the frame past its close, which the gate cannot prevent.
+
+For example, on a 1 Gb/s port a 64-byte untagged class 1 frame waits behind
+the frame on the wire, whose estimated end is 780 ns before the class 1 gate
+closes. The frame needs 736 ns by the guard band and 50 ns for the hold, so
+it does not fit and waits for the next window. Had the frame ahead ended
+800 ns before the close, it would fit, and with its first beat held for 16
+cycles it would end on the wire 46 ns before the close.
+
 To find the close times without searching the list, a walker (gg_txsel_walk)
 runs one entry ahead. It keeps no list of its own. It reads the oper bank of
 the engine's list RAM through the engine's read port, which serves software
@@ -493,10 +512,11 @@ its gate. A value of 0 means no limit. The limit applies whether a list runs
 or not.
 
 A head that can never fit an open window of its class is the reason for the
-limit. The guard band needs (max(L + 4, 60) + 24) bytes of time from J, and J
-can lie up to 40 cycles (125 ns) after a gate opens. Software must therefore
-set, for every class that its list closes, a maximum SDU such that the frame
-time of that length is at most the class's longest open window minus 125 ns.
+limit. The guard band needs (max(L + 4, 60) + 24) bytes of time and the
+first-beat hold of 50 ns from J, and J can lie up to 40 cycles (125 ns) after
+a gate opens. Software must therefore set, for every class that its list
+closes, a maximum SDU such that the frame time of that length is at most the
+class's longest open window minus 175 ns.
 A head that still does not fit waits for its class only. Lower classes go on,
 and the head is sent or dropped once a new list or limit makes room for it.
 

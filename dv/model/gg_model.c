@@ -1204,6 +1204,8 @@ void gg_model_flush(void) {
 // S - MIN_DEQ_TO_START lets the selector pick it, with every head that only
 // may have been visible then counted both ways.
 #define LEAD_CYCLES 24
+// A MAC may hold a first beat this long, and the guard band allows for it
+#define FIRST_BEAT_HOLD_CYCLES 16
 #define MIN_DEQ_TO_START 8
 #define QM_HEAD_LAT 4
 #define ITEM_TO_HEAD 5
@@ -1403,12 +1405,15 @@ static gate_view_t pending_view(const tas_port_t *tas, int tclass, int64_t now_c
   return late;
 }
 
-static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t judged_time, int guard_len) {
+static gate_view_t gate_view(int port, int tclass, int64_t now_cycle, int64_t judged_time, int64_t fit_time,
+                             int guard_len) {
   const tas_port_t *tas = &model.tas[port];
   gate_view_t view = {1, 1};
   gate_phase_t scratch;
   const gate_phase_t *old_phase;
   int64_t now = ptp_at(now_cycle), judged = ptp_judged(now_cycle, judged_time), guard = guard_time_ps(port, guard_len);
+  // the frame must fit from its own start, the entry must hold J
+  guard += ptp_judged(now_cycle, fit_time) - judged;
   if (!model.en_tas) return view;
 
   // the engine holds an entry or catches up after a step
@@ -1541,11 +1546,12 @@ static int earlier_in_class(const candidate_t *head, const candidate_t *frame) {
           (head->entry->elig == frame->entry->elig && head->shaped < frame->shaped));
 }
 
-static int must_qualify(int port, const candidate_t *head, int64_t cycle, int64_t judged_low, int64_t gate_time) {
+static int must_qualify(int port, const candidate_t *head, int64_t cycle, int64_t judged_low, int64_t gate_time,
+                        int64_t fit_time) {
   gate_view_t gate;
   if (head->entry->seen_late > cycle || (int64_t)head->entry->elig > judged_low) return 0;
   if (!cbs_allows(port, head->tclass, cycle, 1)) return 0;
-  gate = gate_view(port, head->tclass, cycle, gate_time, head->entry->in_len + 4);
+  gate = gate_view(port, head->tclass, cycle, gate_time, fit_time, head->entry->in_len + 4);
   return gate.open && gate.sure;
 }
 
@@ -1562,7 +1568,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   int count = 0, allowed = 0, blocked = -1, contested = 0, same_class = 0, deferred, relaxed = 0;
   int held_by_gate = 0;
   gate_view_t gate;
-  int64_t est_cycle, low, high, must_low, start, dequeue_cycle = 0, seen_early[GG_NUM_CLASSES], seen_late[GG_NUM_CLASSES];
+  int64_t est_cycle, hold_time, low, high, must_low, start, dequeue_cycle = 0, seen_early[GG_NUM_CLASSES], seen_late[GG_NUM_CLASSES];
   char seen[160], other[160];
 
   frame.entry = model.expect[port][queue].head;
@@ -1587,6 +1593,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   }
 
   // dequeue window
+  hold_time = ((int64_t)FIRST_BEAT_HOLD_CYCLES * 3125 << TIME_FRAC) / 1000;
   est_cycle = gg_model_cycle_of_time(select->last_est_end);
   low = select->last_start + 3;
   if (est_cycle - LEAD_CYCLES + 1 > low) low = est_cycle - LEAD_CYCLES + 1;
@@ -1612,17 +1619,19 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   cbs_advance(select, start - 1, seen_early, seen_late);
 
   for (int64_t cycle = start; cycle <= high && !allowed; cycle++) {
-    int64_t judged_low = INT64_MAX, judged_high = INT64_MIN, gate_time = 0, time, at;
+    int64_t judged_low = INT64_MAX, judged_high = INT64_MIN, gate_time = 0, fit_time = 0, time, at;
     int frame_may;
 
-    // J of a commit in C is formed in C - 2, and the gate is judged from the
-    // later of J and the wire end
+    // J of a commit in C is formed in C - 2. The entry is judged from the
+    // later of J and the wire end, the fit from the later of J plus the
+    // first-beat hold and the wire end.
     judged_start(select, est_cycle, cycle - 2, &time, &at);
     judged_low = judged_high = time;
     gate_time = time > select->wire_end ? time : select->wire_end;
+    fit_time = time + hold_time > select->wire_end ? time + hold_time : select->wire_end;
 
     cbs_advance(select, cycle, seen_early, seen_late);
-    gate = gate_view(port, frame.tclass, cycle, gate_time, frame.entry->in_len + 4);
+    gate = gate_view(port, frame.tclass, cycle, gate_time, fit_time, frame.entry->in_len + 4);
     frame_may = frame.entry->seen_early <= cycle && (int64_t)frame.entry->elig <= judged_high && gate.open &&
                 cbs_allows(port, frame.tclass, cycle, 0);
     if (frame.entry->seen_late <= cycle && (int64_t)frame.entry->elig <= judged_low) {
@@ -1637,7 +1646,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
       contested = 1;
       if (head->tclass == frame.tclass) same_class = 1;
       if (earlier_in_class(head, &frame) ||
-          (head->tclass > frame.tclass && must_qualify(port, head, cycle, judged_low, gate_time)))
+          (head->tclass > frame.tclass && must_qualify(port, head, cycle, judged_low, gate_time, fit_time)))
         blocked = index;
     }
     if (frame_may && blocked < 0) {
@@ -1652,7 +1661,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
       int winner = -1;
       for (int index = 0; index < count; index++) {
         const candidate_t *head = &heads[index];
-        if (!must_qualify(port, head, cycle, judged_low, gate_time)) continue;
+        if (!must_qualify(port, head, cycle, judged_low, gate_time, fit_time)) continue;
         if (winner < 0 || head->tclass > heads[winner].tclass || earlier_in_class(head, &heads[winner])) winner = index;
       }
       if (winner >= 0) {

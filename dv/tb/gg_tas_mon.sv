@@ -43,6 +43,7 @@ module gg_tas_mon
   localparam int COMMIT_TO_BEAT = 8;
   localparam int COMMIT_AFTER_START = 3;
   localparam int COMMIT_LEAD_CYCLES = 25;
+  localparam real FIRST_BEAT_HOLD_NS = 50.0;
 
   // On an idle port J is at most 24 cycles ahead of the commit, and the first
   // beat follows within 16 cycles of the commit or E while the buffer grants
@@ -524,18 +525,20 @@ module gg_tas_mon
 
   // Every frame that a commit judged against its gate must end on the wire
   // by the close time that the commit saw. The wire start is the later of the
-  // first offer of the first beat and the wire end of the frames before, which
-  // chains from each accepted first beat as the selector keeps it. We take the
-  // offer rather than the accepted beat because gg_tx releases the first beat
-  // only before the latest start, and a MAC that holds tready low on it delays
-  // the frame in a way the gate cannot prevent. The ports do not show the
-  // commit, so we accept the frame when some cycle from the earliest commit
-  // after the frame before to eight cycles before the offer allows it.
+  // accepted first beat and the wire end of the frames before, which chains
+  // from each accepted first beat as the selector keeps it. The MAC may hold
+  // tready low on a first beat for up to 50 ns from the later of the offer and
+  // the estimated end of the frame before, and the guard band covers that. A
+  // longer hold delays the frame in a way the gate cannot prevent, so such a
+  // frame is judged as if accepted at the end of the bound. The ports do not
+  // show the commit, so we accept the frame when some cycle from the earliest
+  // commit after the frame before to eight cycles before the offer allows it.
   function automatic void frame_sent(int port, longint offer_cycle, longint first_cycle, int len,
                                      byte unsigned head[24]);
     int  tclass = class_of(port, head);
     real frame_time = frame_ns(port, len);
     real offer_local = local_line.ns(offer_cycle), first_local = local_line.ns(first_cycle);
+    bit behind = 1'b0;
     real start_local, end_local;
     real best_end = 0, best_start = 0, best_slack = 0, wire_start, wire_end;
     longint best_close = -1, best_cycle = -1, low, high;
@@ -543,8 +546,15 @@ module gg_tas_mon
     bit gated = 1'b0, found = 1'b0;
 
     start_local = offer_local;
-    if (prev_first[port] >= 0 && prev_est_end[port] > start_local) start_local = prev_est_end[port];
+    if (prev_first[port] >= 0 && prev_est_end[port] > start_local) begin
+      start_local = prev_est_end[port];
+      behind = 1'b1;
+    end
+    if (first_local > start_local)
+      start_local = first_local < start_local + FIRST_BEAT_HOLD_NS ?
+          first_local : start_local + FIRST_BEAT_HOLD_NS;
     if (prev_first[port] >= 0 && wire_free[port] > start_local) begin
+      behind = 1'b1;
       start_local = wire_free[port];
       wire_behind[port]++;
     end
@@ -564,7 +574,7 @@ module gg_tas_mon
       low = prev_first[port] + COMMIT_AFTER_START;
       if (lead_cycle > low) low = lead_cycle;
     end
-    if (start_local == offer_local && offer_cycle > prev_last[port] + 1 && offer_cycle - IDLE_COMMIT_CYCLES > low)
+    if (!behind && offer_cycle > prev_last[port] + 1 && offer_cycle - IDLE_COMMIT_CYCLES > low)
       low = offer_cycle - IDLE_COMMIT_CYCLES;
     if (low > high) low = high;
 

@@ -581,10 +581,126 @@ task automatic test_tas_ptp_step_long();
         ));
 endtask
 
+// A MAC that takes beats at line rate and holds tready low on every first
+// beat for exactly hold cycles once its line is free. tready of a cycle is
+// set two edges ahead through the transmit monitor, so it stays low while the
+// port is idle. Each first beat's hold is recorded.
+int hold_seen[$];
+longint hold_first[$];
+
+task automatic tas_hold_mac(int port, int hold);
+  real wire_free = 0, projected;
+  real beat_cycles = 8.0 * 8.0 / port_gbps(port) / 3.125;
+  bit in_frame = 1'b0, allowed = 1'b0;
+  int waited = 0;
+  while (pace_on[port]) begin
+    @(posedge clk);
+    if (tx_tvalid[port] === 1'b1 && tx_tready[port]) begin
+      int count = 0;
+      for (int i = 0; i < 8; i++) if (tx_tkeep[port][i]) count = i + 1;
+      if (!in_frame) begin
+        hold_seen.push_back(waited);
+        hold_first.push_back(cycle);
+      end
+      if (wire_free < cycle) wire_free = cycle;
+      wire_free += count * 8.0 / port_gbps(port) / 3.125;
+      if (tx_tlast[port]) wire_free += 24 * 8.0 / port_gbps(port) / 3.125;
+      in_frame = !tx_tlast[port];
+      waited = 0;
+    end else if (tx_tvalid[port] === 1'b1 && !in_frame && wire_free <= cycle) begin
+      waited++;
+    end
+    @(negedge clk);
+    if (in_frame) begin
+      projected = wire_free < cycle + 1 ? cycle + 1 : wire_free;
+      if (allowed) projected += beat_cycles;
+      allowed = projected <= cycle + 4;
+      if (tx_tvalid[port] === 1'b1 && tx_tlast[port] && tx_tready[port]) allowed = 1'b0;
+    end else begin
+      allowed = waited + 1 >= hold;
+    end
+    tx_mon[port].backpressure = allowed ? 0 : 100;
+  end
+  tx_mon[port].backpressure = 0;
+endtask
+
+// Classes 1 and 2 share a 5 us window that closes at C, and the MAC holds
+// every first beat for the 16 cycles that the transmit specification allows.
+// Class 1 frames are untagged 64-byte frames, for which the guard band
+// overstates the frame time by only 32 ns, less than the hold. In each cycle
+// of the list one class 2 frame goes first, 2 bytes longer than in the cycle
+// before, and class 1 frames fill the rest. The last class 1 frame of a
+// window therefore ends at a distance from C that steps by 16 ns over more
+// than a frame time plus the hold, so in some cycles its held first beat
+// comes just before C. No frame may end past C on the wire, and every
+// window must end less than a guard band plus the hold before C, or the
+// selector held back more than it needs.
+localparam int TAS_HOLD_CYCLES = 16;
+
+task automatic test_tas_first_beat_hold();
+  int gates[2] = '{8'h06, 8'h80};
+  longint intervals[2] = '{5000, 2000};
+  longint base_ns, cycle_ns = 7000;
+  int windows = 48, short_len = 64, from = tas_source(1), tag, held = 0, near = 0;
+  real hold_ns = TAS_HOLD_CYCLES * 3.125, frame_ns = (short_len + 24) * 8.0;
+  real guard_ns = (short_len + 4 + 24) * 8.0, least_ns = 1.0e9, most_ns = 0;
+  tas_bring_up(1'b0);
+  regs.table_write(TBL_PORT_IN, from, port_in_entry(1, 1, 1'b1, 1'b1));
+  pace_on[TAS_PORT] = 1'b1;
+  fork
+    tas_hold_mac(TAS_PORT, TAS_HOLD_CYCLES);
+  join_none
+  base_ns = tas_base_after(10_000);
+  tas_program(TAS_PORT, base_ns, cycle_ns, gates, intervals);
+
+  // frames for the window of cycle k + 1 while class 7 runs in cycle k
+  for (int k = 0; k < windows; k++) begin
+    wait_ptp(base_ns + k * cycle_ns + intervals[0] + 200.0);
+    tas_send(2, 68 + 2 * k, tag);
+    for (int n = 0; n < 7; n++) begin
+      send(from, frame_to(from, mac_of(TAS_PORT), short_len));
+      u_tas_mon.name_class(next_tag - 1, 1);
+    end
+  end
+  wait_ptp(base_ns + (windows + 1) * cycle_ns + intervals[0] + 200.0);
+
+  // distance from C of the last class 1 frame of each window
+  for (int k = 1; k <= windows; k++) begin
+    real close_ns = base_ns + k * cycle_ns + intervals[0], last_end = -1.0;
+    foreach (tx_seen[TAS_PORT][i]) begin
+      real start_ns = ptp_ns(tx_seen[TAS_PORT][i].first_cycle);
+      real end_ns = start_ns + wire_cycles(TAS_PORT, tx_seen[TAS_PORT][i].len) * 3.125;
+      if (tas_class_of(tx_seen[TAS_PORT][i].tag) == 1 && start_ns < close_ns &&
+          start_ns > close_ns - intervals[0] && end_ns > last_end)
+        last_end = end_ns;
+    end
+    check(last_end > 0, $sformatf("no class 1 frame in window %0d", k));
+    if (last_end < 0) continue;
+    if (close_ns - last_end < least_ns) least_ns = close_ns - last_end;
+    if (close_ns - last_end > most_ns) most_ns = close_ns - last_end;
+    if (close_ns - last_end < hold_ns) near++;
+  end
+  foreach (hold_seen[i]) if (hold_seen[i] == TAS_HOLD_CYCLES) held++;
+  check(held == hold_seen.size() && held > 0, $sformatf(
+        "%0d of %0d first beats held for exactly %0d cycles", held, hold_seen.size(),
+        TAS_HOLD_CYCLES));
+  check(near > 0, $sformatf(
+        "no window ends within the hold of its close, the nearest ends %0.1f ns before it",
+        least_ns));
+  check(most_ns < guard_ns + hold_ns + 8.0, $sformatf(
+        "a window ends %0.1f ns before its close, more than a guard band and the hold",
+        most_ns));
+  check(u_tas_mon.violations == 0, "the gate monitor saw a frame past its close");
+  $display("%0d first beats held %0d cycles, windows end %0.1f to %0.1f ns before the close, %0d within the hold",
+           held, TAS_HOLD_CYCLES, least_ns, most_ns, near);
+  pace_on[TAS_PORT] = 1'b0;
+  drain(200_000);
+endtask
+
 function automatic bit is_tas_test(string name);
   return name inside {"tas_long_open_span", "tas_late_drop", "tas_protected_window", "tas_admin_swap",
                       "tas_fast_mac", "tas_fast_mac_mixed", "tas_ptp_rate", "tas_ptp_step", "tas_disabled_gates",
-                      "tas_ptp_step_long"};
+                      "tas_ptp_step_long", "tas_first_beat_hold"};
 endfunction
 
 task automatic run_tas_test(string name);
@@ -599,6 +715,7 @@ task automatic run_tas_test(string name);
     "tas_ptp_step": test_tas_ptp_step();
     "tas_disabled_gates": test_tas_disabled_gates();
     "tas_ptp_step_long": test_tas_ptp_step_long();
+    "tas_first_beat_hold": test_tas_first_beat_hold();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

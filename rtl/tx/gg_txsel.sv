@@ -45,6 +45,9 @@ module gg_txsel
   localparam gg_etime_t LEAD_TIME = (ETIME_W'(LEAD_CYCLES) * ETIME_W'(3125) <<
                                      TIME_FRAC_W) / ETIME_W'(1000);
   localparam gg_etime_t CYCLE_TIME = (ETIME_W'(3125) << TIME_FRAC_W) / ETIME_W'(1000);
+  localparam int FIRST_BEAT_HOLD_CYCLES = 16;
+  localparam gg_etime_t HOLD_TIME = (ETIME_W'(FIRST_BEAT_HOLD_CYCLES) * ETIME_W'(3125) <<
+                                     TIME_FRAC_W) / ETIME_W'(1000);
   localparam int GAP_CYCLES = QM_HEAD_LAT + 2;
   localparam int GAP_W = $clog2(GAP_CYCLES + 1);
   localparam int MIN_WIRE_BYTES = 60;
@@ -334,6 +337,9 @@ module gg_txsel
   gg_etime_t window_edge_q;
   logic port_busy_q;
   gg_etime_t port_end_q;
+  gg_etime_t lead_hold_q;
+  gg_etime_t end_hold_q;
+  gg_etime_t now_hold_q;
   logic busy_ahead;
   logic pick_idle;
   logic pick_end;
@@ -352,6 +358,22 @@ module gg_txsel
       window_edge_q <= now_ext + LEAD_TIME + CYCLE_TIME;
       port_busy_q   <= tx_txsel_busy;
       port_end_q    <= tx_txsel_busy_end;
+    end
+  end
+
+  // The MAC may hold tready low on a first beat for up to
+  // FIRST_BEAT_HOLD_CYCLES, so the gate is judged from J plus that hold, and
+  // the latest start is moved the same hold earlier. The wire end needs no
+  // hold, because a frame behind it goes on the wire after it anyway.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_hold_q <= LEAD_TIME + HOLD_TIME;
+      end_hold_q  <= HOLD_TIME;
+      now_hold_q  <= HOLD_TIME;
+    end else begin
+      lead_hold_q <= now_ext + LEAD_TIME + HOLD_TIME;
+      end_hold_q  <= tx_txsel_busy_end + HOLD_TIME;
+      now_hold_q  <= now_ext + HOLD_TIME;
     end
   end
 
@@ -478,16 +500,16 @@ module gg_txsel
           duration_q[c] <= duration_in;
           close_left_q[c] <= pick_time(
               etime_sub(
-                  tas_close[c], lead_now_q
+                  tas_close[c], lead_hold_q
               ),
               etime_sub(
-                  tas_close[c], port_end_q
+                  tas_close[c], end_hold_q
               ),
               etime_sub(
-                  tas_close[c], now_q)
+                  tas_close[c], now_hold_q)
           );
           close_wire_q[c] <= etime_sub(tas_close[c], wire_end_q);
-          close_q[c] <= tas_close[c];
+          close_q[c] <= tas_close[c] - HOLD_TIME;
         end
       end
     end else begin : g_no_gate
@@ -497,7 +519,7 @@ module gg_txsel
       assign close_q[c]      = '0;
 
       logic unused_duration;
-      assign unused_duration = ^duration_in;
+      assign unused_duration = ^{duration_in, lead_hold_q, end_hold_q, now_hold_q};
     end
   end
 

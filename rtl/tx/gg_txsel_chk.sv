@@ -2,7 +2,9 @@
 module gg_txsel_chk
   import gg_pkg::*;
   import gg_tx_pkg::*;
-(
+#(
+    parameter gg_etime_t HOLD_TIME = '0
+) (
     input logic                        clk,
     input logic                        rst_n,
     input gg_head_t  [NUM_CLASSES-1:0] qm_txsel_head,
@@ -78,12 +80,14 @@ module gg_txsel_chk
       txsel_tx_start_valid && txsel_tx_start_bounded && !txsel_tx_start_drop |-> !gg_etime_after(
       txsel_tx_start_time, txsel_tx_start_latest
   ));
-  // A bounded frame must fit its gate from the wire end of the frames ahead
+  // A bounded frame must fit its gate from the wire end of the frames ahead.
+  // The latest start keeps room for a first beat held by the MAC, which a
+  // frame that waits for the wire end does not need.
   a_wire_latest :
   assert property (@(posedge clk) disable iff (!active_q)
       txsel_tx_start_valid && txsel_tx_start_bounded && !txsel_tx_start_drop && wire_on_q |->
       !gg_etime_after(
-      wire_end_q, txsel_tx_start_latest
+      wire_end_q, txsel_tx_start_latest + HOLD_TIME
   ));
   a_start_or_drop :
   assert property (@(posedge clk) disable iff (!active_q) !(tx_txsel_started && tx_txsel_dropped));
@@ -93,7 +97,9 @@ module gg_txsel_chk
 
 endmodule
 
-bind gg_txsel gg_txsel_chk u_gg_txsel_chk (
+bind gg_txsel gg_txsel_chk #(
+    .HOLD_TIME(HOLD_TIME)
+) u_gg_txsel_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .qm_txsel_head         (qm_txsel_head),
