@@ -540,6 +540,14 @@ gates and carry no latest start. A frame committed before keeps the window it
 was given. A new list becomes oper at its boundary as above. The walk of its
 first entry then holds commits for at most list_len + 10 cycles.
 
+A change with enable set that is written while no list runs brings its own
+disabled gates, which hold until its list is oper. With D the cycle in which
+its command is on csr_dcmd_valid, commits from D + 4 on are judged with these
+gates (and with the cut below), and a commit before D + 4 may still see the
+gates of before. For example, if the gates of before open every class and the
+change closes class 7 in its disabled gates, no class 7 frame is dequeued from
+D + 5 on until the swap.
+
 A frame never runs past a list swap into a gate that the new list closes. Let
 D be the cycle in which a change with enable set is handed to the engine (the
 cycle of its command, or the cycle after the swap it waited for). For commits

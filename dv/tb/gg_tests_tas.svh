@@ -697,10 +697,77 @@ task automatic test_tas_first_beat_hold();
   drain(200_000);
 endtask
 
+// While no list runs, a TBL_TAS change with enable set brings its own
+// disabled gates along with the list that waits for its swap. Classes 1 and
+// 7 flow under the all-open gates of reset, and the change closes class 7
+// until the swap. We find the cycle D in which the command is on the
+// selector's command bus and check the gates and close times that every
+// commit from D + 4 to the swap is judged with: class 7 closed and class 1
+// bounded by the swap. No class 7 frame may be dequeued in that time.
+task automatic test_tas_disabled_change();
+  int gates[2] = '{8'h80, 8'h02};
+  longint intervals[2] = '{10_000, 10_000};
+  longint base_ns, edge_count = 0, d_edge = -1, first_new = -1, swap_cycle;
+  int tag, wrong = 0, late7 = 0, checked = 0;
+  bit done = 1'b0;
+  tas_bring_up(1'b0);
+  for (int n = 0; n < 30; n++) begin
+    tas_send(7, 300, tag);
+    tas_send(1, 300, tag);
+  end
+  while (tx_seen[TAS_PORT].size() < 4) @(posedge clk);
+  for (int n = 0; n < 2; n++)
+    regs.table_write(TBL_TAS_GCL, TAS_PORT * TAS_ENTRIES + n, tas_gcl_entry(gates[n], intervals[n]
+                     ));
+  base_ns = tas_base_after(40_000);
+  swap_cycle = tas_cycle_reaching(base_ns);
+
+  // commits judged in each cycle from D on, by the selector's own registers
+  fork
+    while (!done) begin
+      @(posedge clk);
+      edge_count++;
+      if (d_edge < 0 && u_dut.g_tx[TAS_PORT].u_txsel.csr_dcmd_valid &&
+          u_dut.g_tx[TAS_PORT].u_txsel.csr_dcmd.table_id == TBL_TAS &&
+          u_dut.g_tx[TAS_PORT].u_txsel.csr_dcmd.op == CMD_WRITE &&
+          u_dut.g_tx[TAS_PORT].u_txsel.csr_dcmd.index == CMD_INDEX_W'(TAS_PORT))
+        d_edge = edge_count;
+      if (d_edge >= 0 && cycle < swap_cycle - 8) begin
+        bit is_new = u_dut.g_tx[TAS_PORT].u_txsel.gates_q == 8'h7f &&
+            !u_dut.g_tx[TAS_PORT].u_txsel.never_q[1];
+        if (is_new && first_new < 0) first_new = edge_count - d_edge;
+        if (edge_count - d_edge >= 4) begin
+          checked++;
+          if (!is_new) wrong++;
+          if (edge_count - d_edge >= 5 && u_dut.g_tx[TAS_PORT].u_txsel.txsel_qm_deq_valid &&
+              u_dut.g_tx[TAS_PORT].u_txsel.txsel_qm_deq.tclass == gg_class_t'(7))
+            late7++;
+        end
+      end
+    end
+  join_none
+  regs.table_write(TBL_TAS, TAS_PORT, tas_entry(base_ns, 20_000, 2, 8'h7f, 1'b1));
+  while (cycle < swap_cycle) @(posedge clk);
+  done = 1'b1;
+
+  check(d_edge >= 0, "the change never reached the selector");
+  check(checked > 1000, $sformatf("only %0d commit cycles checked before the swap", checked));
+  check(wrong == 0, $sformatf(
+        "%0d commit cycles from D + 4 on judged without the disabled gates of the change", wrong));
+  check(first_new > 0, $sformatf("the disabled gates of the change show %0d cycles after D",
+                                 first_new));
+  check(late7 == 0, $sformatf("%0d class 7 frames dequeued from D + 5 on, before the swap", late7));
+  $display("disabled gates of the change judged from D + %0d, %0d commit cycles checked", first_new,
+           checked);
+  drain();
+  check(tx_seen[TAS_PORT].size() == 60, $sformatf("%0d of 60 frames sent", tx_seen[TAS_PORT].size()
+        ));
+endtask
+
 function automatic bit is_tas_test(string name);
   return name inside {"tas_long_open_span", "tas_late_drop", "tas_protected_window", "tas_admin_swap",
                       "tas_fast_mac", "tas_fast_mac_mixed", "tas_ptp_rate", "tas_ptp_step", "tas_disabled_gates",
-                      "tas_ptp_step_long", "tas_first_beat_hold"};
+                      "tas_ptp_step_long", "tas_first_beat_hold", "tas_disabled_change"};
 endfunction
 
 task automatic run_tas_test(string name);
@@ -716,6 +783,7 @@ task automatic run_tas_test(string name);
     "tas_disabled_gates": test_tas_disabled_gates();
     "tas_ptp_step_long": test_tas_ptp_step_long();
     "tas_first_beat_hold": test_tas_first_beat_hold();
+    "tas_disabled_change": test_tas_disabled_change();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
