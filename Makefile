@@ -24,8 +24,12 @@ all: check
 
 # The per-landing checks. The proofs, coverage and mutants run side by side
 # after the tests, because each of them leaves cores idle for long stretches.
+# Coverage and mutants run at a lower priority, so the three proofs keep
+# their cores and stay well inside their time limit.
 check: lint elab test
-	$(MAKE) --no-print-directory -j3 formal coverage mutants COV_JOBS=6
+	@$(MAKE) --no-print-directory formal & proofs=$$!; \
+	  nice -n 10 $(MAKE) --no-print-directory -j2 coverage mutants COV_JOBS=6; status=$$?; \
+	  wait $$proofs || status=1; exit $$status
 
 lint:
 	@for b in $(BUILDS); do \
