@@ -17,10 +17,12 @@ testbench once per file list, top and parameter set with line and user
 coverage on, and runs every selected test on its build with its own seed and
 plusargs. Every test of a build runs from its one binary, picked by its
 ``+test`` plusarg. Only the RTL carries line points: ``dv/cov/testbench.vlt``
-turns coverage off for every file under ``dv/``, because the testbenches
-would otherwise add a counter to each of their statements and make the
-largest part of the compile time. The cover properties of the checkers and
-the formal harnesses are outside ``dv/`` and keep their points. It merges the data of the passing tests with ``verilator_coverage``,
+turns coverage off for every file under ``dv/``, whose points are never
+counted. The cover properties of the checkers and the formal harnesses are
+outside ``dv/`` and keep their points. Verilator's run-time library is
+compiled with the same flags in every build, so each of its objects is
+compiled once per run, in the first build that needs it, and copied into
+the others (``build/cov/runtime``). It merges the data of the passing tests with ``verilator_coverage``,
 keeps the points of ``rtl/``, drops the excluded ones and lets
 ``verilator_coverage`` count each unit and the total.
 

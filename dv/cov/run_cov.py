@@ -6,6 +6,7 @@ import fnmatch
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
@@ -134,11 +135,54 @@ def build(key, folder, slots, timeout):
     # Compile on a share of the slots, so that the next build can verilate or compile beside it
     if ok:
         with slots.compile() as count:
-            ok = run_logged(["make", "-C", folder, "-f", f"V{top}.mk", f"-j{count}", "OPT_FAST=" + OPT_FAST],
-                            log, timeout)
+            make = ["make", "-C", folder, "-f", f"V{top}.mk", f"-j{count}", "OPT_FAST=" + OPT_FAST]
+            ok = share_runtime(folder, top, make, log, timeout)
+            ok = ok and run_logged(make, log, timeout)
     write_log(log_path, log)
     ok = ok and os.path.exists(os.path.join(folder, "sim"))
     return ok, (verilated - start, time.time() - verilated), log_path
+
+
+# Verilator's run-time library is compiled with the same flags in every build,
+# as every build takes the same options, so each of its objects is compiled
+# once and copied into the other builds. A copy is touched, because the
+# generated makefile rebuilds an object that is older than the makefile.
+runtime_lock = threading.Lock()
+
+
+def runtime_names(folder, top):
+    names = []
+    inside = False
+    with open(os.path.join(folder, f"V{top}_classes.mk")) as handle:
+        for line in handle:
+            if line.startswith(("VM_GLOBAL_FAST +=", "VM_GLOBAL_SLOW +=")):
+                inside = True
+            elif inside and line.strip().rstrip("\\").strip():
+                names.append(line.strip().rstrip("\\").strip() + ".o")
+            else:
+                inside = False
+    return names
+
+
+def share_runtime(folder, top, make, log, timeout):
+    shared = os.path.join(os.path.dirname(os.path.abspath(folder)), "runtime")
+    os.makedirs(shared, exist_ok=True)
+    names = runtime_names(folder, top)
+    with runtime_lock:
+        missing = [name for name in names if not os.path.exists(os.path.join(shared, name))]
+        if missing:
+            if not run_logged(make + missing, log, timeout):
+                return False
+            for name in missing:
+                shutil.copy2(os.path.join(folder, name), shared)
+    taken = [name for name in names if name not in missing]
+    for name in taken:
+        target = os.path.join(folder, name)
+        shutil.copy2(os.path.join(shared, name), target)
+        os.utime(target)
+    if taken:
+        log.append("run-time library objects taken from " + shared + ": " + " ".join(taken))
+    return True
 
 
 def write_log(path, parts):
@@ -482,6 +526,7 @@ def main():
     args = parser.parse_args()
     os.chdir(ROOT)
     os.makedirs(args.build, exist_ok=True)
+    shutil.rmtree(os.path.join(args.build, "runtime"), ignore_errors=True)
     started = time.time()
 
     ALL_TESTS.update(t["name"] for t in load_tests(ROOT, []))
