@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import os
+import signal
 import subprocess
 import sys
 import time
@@ -59,23 +60,31 @@ def run(name, task, build, timeout):
     work = os.path.join(build, label)
     sby = os.path.abspath(os.path.join("formal", name, name + ".sby"))
     start = time.time()
+    # The task gets a session of its own, so that a timeout also ends the
+    # solver processes under sby, which would otherwise keep their cores
+    proc = subprocess.Popen(["sby", "-f", "-d", os.path.abspath(work), sby] +
+                            ([task] if task else []), cwd=build, start_new_session=True,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     try:
-        proc = subprocess.run(["sby", "-f", "-d", os.path.abspath(work), sby] +
-                              ([task] if task else []), cwd=build,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              timeout=timeout)
-        output = proc.stdout
-    except subprocess.TimeoutExpired as exc:
-        output = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) \
-            else (exc.stdout or "")
-        output += "\nwall-clock limit reached\n"
+        output, _ = proc.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGTERM)
+        try:
+            output, _ = proc.communicate(timeout=30)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            output, _ = proc.communicate()
+        output = (output or "") + "\nwall-clock limit reached\n"
     with open(os.path.join(build, label + ".log"), "w") as handle:
         handle.write(output)
     status = "ERROR"
+    process = None
     for line in output.splitlines():
         if "DONE (" in line:
             status = line.split("DONE (", 1)[1].split(",", 1)[0].split(")", 1)[0]
-    return status, time.time() - start
+        if "Elapsed process time" in line and line.rstrip().endswith(")"):
+            process = int(line.rstrip()[:-1].rsplit("(", 1)[1])
+    return status, time.time() - start, process
 
 
 def main():
@@ -100,13 +109,15 @@ def main():
             jobs.append((name, task))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda job: run(job[0], job[1], args.build, args.timeout), jobs))
-    for (name, task), (status, seconds) in zip(jobs, results):
+    for (name, task), (status, seconds, process) in zip(jobs, results):
         label = name + ("_" + task if task else "")
         if status == "PASS":
             passed += 1
         else:
             failed += 1
-        print(f"{status:8s} {label:32s} {seconds:7.1f} s  {args.build}/{label}.log", flush=True)
+        cpu = f"{process:5d} s" if process is not None else "    ? s"
+        print(f"{status:8s} {label:32s} {seconds:7.1f} s wall {cpu} process  {args.build}/{label}.log",
+              flush=True)
     print(f"formal: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
