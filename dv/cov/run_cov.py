@@ -22,11 +22,15 @@ PLAN_SECTION = "Cover points"
 TOP_FILELIST = "dv/tb/tb.f"
 ALL_TESTS = set()
 
+# Every C++ file of a build loads the precompiled header of the whole model,
+# over 100 MB for the top-level testbench, which costs about 0.7 s of CPU time
+# per file. Ten files of 4,000 statements took 10 s to compile and the same
+# code in one file 2.7 s, so files hold 40,000 statements.
 VERILATOR_OPTS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-initial", "unique", "--timescale", "1ps/1ps",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--output-split", "4000", "--output-split-cfuncs", "400",
+    "--output-split", "40000", "--output-split-cfuncs", "400",
     "dv/cov/testbench.vlt",
 ]
 
