@@ -34,8 +34,11 @@ three at a time, and fails unless every task reports PASS. Each harness has
 tasks in bmc mode for its assertions, and for each of them a task in cover
 mode, which reports FAIL when any cover statement is not reached within the
 task's depth. An undecided proof, an unreached cover, a timeout or an error
-counts as a failure. Logs and traces go to ``build/formal``. One proof runs alone with
-``python3 formal/run.py queue_order``. The simulation runs are listed in
+counts as a failure. Every task has a wall-clock limit of 1,200 s. Logs and
+traces go to ``build/formal``. One proof runs alone with
+``python3 formal/run.py queue_order``. In ``make check`` the proofs run beside
+the coverage flow and the mutants, which run at a lower priority (nice 10), so
+the three proofs keep their cores while the machine is full. The simulation runs are listed in
 ``formal/tests.list`` in group ``formal``. Each simulation run prints how often
 every cover was hit and fails when one that its stimulus aims at was never hit.
 
@@ -202,17 +205,25 @@ generate loops, and dequeues name the same eight queues, because any other
 queue never has a head. Copy n takes entry n, as the entry free list hands out
 its never-used entries in order after reset, and carries n as its cell index,
 a length below 64 bytes and an E of base plus now plus 0 to 15. Now is an 8-bit
-time that advances by 0 to 3 per cycle. The base is an extended time that the
-solver picks and holds, in any epoch and within 256 units below a wrap of
-local time, so E can cross a wrap of local time or of the epoch (for example
-from epoch 255 and time 0xFF_FFFF_FFF8 to epoch 0 and time 0x00_0000_0005).
-E is therefore compared modulo 2^48 in the properties, as the transmit
-selection compares it. With a base anywhere in the 48-bit range, the ``fifo``
-task took 1,141 s in ``make formal``, against 488 s with the narrower base.
-The solver also picks two copy numbers (first below second). Because they may
-be any two copies, checking the two covers every grant. Dequeues follow the
-same rules as above. The script simulates the one reset
-cycle and starts the proof after it.
+time that advances by 0 to 3 per cycle. In the proof the base is fixed 256
+units below the epoch wrap (epoch 255 and time 0xFF_FFFF_FF00), so E can lie
+on both sides of the wrap of local time and of the epoch (for example epoch
+255 and time 0xFF_FFFF_FFF8 against epoch 0 and time 0x00_0000_0005). E is
+therefore compared modulo 2^48 in the properties, as the transmit selection
+compares it. The queue block only stores and passes on E, so one base is
+enough, and it keeps a 48-bit free input away from the solver. The simulation runs take the base as an input, one unit short of the
+epoch wrap. The solver also picks two copy numbers (first below second).
+Because they may be any two copies, checking the two covers every grant.
+
+Dequeues come at least three cycles apart on one port and name one of the
+eight queues whose head the selection stage would show, that is a queue with
+a head two cycles earlier on a port that was not loading a head then. For a
+shaped queue this is more than the selector does, which only dequeues the
+shaped queue that the minimum tree offers. Allowing every shown shaped queue
+keeps the 16-leaf trees and their 48-bit compares out of the proof, and the
+whole queue manager harness checks the trees (p_tree). The simulation runs
+dequeue only what the trees offer. The script simulates the one reset cycle
+and starts the proof after it.
 
 =====================  ====================================================================
 Property               Holds that
@@ -355,27 +366,37 @@ sweeps in the specified order.
 Results
 -------
 
-The table gives one run of ``make formal`` (three tasks at a time) on the
-shared eight-core machine while other jobs kept its load average between 20
-and 55. Run time is the wall time of each task, including the Yosys steps
-before the solver. The whole run took 488 s, set by the queue block proof,
-which the runner starts first. A quiet machine takes less.
+The shared eight-core machine was busy with other jobs while we measured,
+so the table gives the process time that sby reports for each task next to
+its wall time, both including the Yosys steps before the solver. The queue
+order tasks come from one run of ``python3 formal/run.py queue_order``, four
+tasks at a time, at a load average of 14 to 40 on the machine. The shaper
+and cell buffer tasks come from a run of ``make formal`` at a load average of
+45 to 65, in which the two bounded queue order tasks reached the wall-clock
+limit of 1,200 s.
 
-==================================  ===============  =========  ============  ========
-Task                                Engine           Depth      Result        Run time
-==================================  ===============  =========  ============  ========
-queue_order_prove                   smtbmc bitwuzla  9 cycles   pass          184 s
-queue_order_fifo                    smtbmc bitwuzla  8 cycles   pass          488 s
-queue_order_cover                   smtbmc bitwuzla  9 cycles   all reached   96 s
-queue_order_fifo_cover              smtbmc bitwuzla  8 cycles   all reached   131 s
-ats_conformance_rule                smtbmc yices     9 cycles   pass          34 s
-ats_conformance_readback            smtbmc yices     9 cycles   pass          38 s
-ats_conformance_cover               smtbmc yices     9 cycles   all reached   16 s
-cell_conservation_prove             abc bmc3         12 cycles  pass          20 s
-cell_conservation_cover             smtbmc yices     12 cycles  all reached   9 s
-cell_conservation_reuse             abc bmc3         16 cycles  pass          25 s
-cell_conservation_reuse_cover       smtbmc yices     12 cycles  all reached   10 s
-==================================  ===============  =========  ============  ========
+==================================  ===============  =========  ============  ==========  ==========
+Task                                Engine           Depth      Result        Wall time   Process
+==================================  ===============  =========  ============  ==========  ==========
+queue_order_prove                   smtbmc bitwuzla  9 cycles   pass          498 s       484 s
+queue_order_fifo                    smtbmc bitwuzla  8 cycles   pass          498 s       484 s
+queue_order_cover                   smtbmc bitwuzla  9 cycles   all reached   191 s       180 s
+queue_order_fifo_cover              smtbmc bitwuzla  8 cycles   all reached   188 s       178 s
+ats_conformance_rule                smtbmc yices     9 cycles   pass          134 s       88 s
+ats_conformance_readback            smtbmc yices     9 cycles   pass          116 s       72 s
+ats_conformance_cover               smtbmc yices     9 cycles   all reached   33 s        27 s
+cell_conservation_prove             abc bmc3         12 cycles  pass          42 s        37 s
+cell_conservation_cover             smtbmc yices     12 cycles  all reached   18 s        15 s
+cell_conservation_reuse             abc bmc3         16 cycles  pass          115 s       51 s
+cell_conservation_reuse_cover       smtbmc yices     12 cycles  all reached   21 s        19 s
+==================================  ===============  =========  ============  ==========  ==========
+
+A task that gets a core of its own finishes in about its process time. The
+two bounded queue order tasks then take about 40 % of their limit, which is
+under half but not by much, so they still depend on the lower priority of
+the coverage flow and the mutants in ``make check``. With the trees in the
+proof and a base that the solver picked, the queue block task had needed
+1,141 s in ``make formal``.
 
 Every task is bounded. No proof in ``make formal`` is unbounded, because
 neither the queue block induction nor abc pdr on the cell buffer closed within
@@ -399,7 +420,10 @@ To check that the deeper queue proof can fail, we planted a fault in a copy of
 ``gg_qm_queues`` outside the tree (a head loaded from the link word keeps its
 old record) and ran the ``fifo`` task on it. It failed p_fifo_once at step 7,
 where the first copy is granted a second time, and the simulation runs of both
-queue harnesses failed as well.
+queue harnesses failed as well. The harness as it is now, without the trees
+and with one time base, fails the same way at step 7 (in a run where, in
+addition, only the tracked pair carried a length and an E ahead of the base,
+which can only remove traces).
 
 The simulation runs (``formal_*`` in ``formal/tests.list``) take one to three
 seconds each and pass on every listed seed. The cell buffer run makes about

@@ -71,6 +71,12 @@ module formal_qm_queues
     return named;
   endfunction
 
+  function automatic qm_qid_t queue_qid(logic [2:0] queue);
+    gg_deq_t named;
+    named = queue_deq(queue);
+    return qm_qid(named.tclass, named.shaped_queue);
+  endfunction
+
   qm_qid_t enq_qid;
   gg_deq_t enq_named;
   gg_deq_t [NUM_PORTS-1:0] deq;
@@ -86,9 +92,22 @@ module formal_qm_queues
 
   // Copy n takes entry n, as the entry free list hands out its never-used
   // entries in order after reset, and carries n as its cell index and an E a
-  // little ahead of a narrow local time. The solver places that time within
-  // 256 units below a wrap of local time in any epoch, so E can cross a wrap of
-  // local time or of the epoch and the adders stay cheap for the solver.
+  // little ahead of a narrow local time. In simulation the time base is an
+  // input within 256 units below a wrap of local time. The proof fixes it 256
+  // units below the epoch wrap, where E crosses both wraps. The queue block
+  // only carries E, so one base is enough, and the solver gets no 48-bit
+  // input.
+  gg_etime_t time_base;
+
+`ifdef FORMAL
+  logic unused_base;
+
+  assign time_base = {{EPOCH_W{1'b1}}, {(TIME_W - 8) {1'b1}}, 8'h00};
+  assign unused_base = ^{elig_base, elig_base_held_q};
+`else
+  assign time_base = elig_base;
+`endif
+
   logic [7:0] now_q;
   logic [3:0] seq_q;
   logic enq_in;
@@ -111,7 +130,7 @@ module formal_qm_queues
   always_comb begin
     enq_rec = '0;
     enq_rec.cell_index = CELL_W'(seq_q);
-    enq_rec.elig = elig_base + ETIME_W'(now_q) + ETIME_W'(elig_ahead);
+    enq_rec.elig = time_base + ETIME_W'(now_q) + ETIME_W'(elig_ahead);
     enq_rec.len = LEN_W'(enq_len);
   end
 
@@ -242,6 +261,29 @@ module formal_qm_queues
   logic [NUM_PORTS-1:0] deq_legal;
   logic enq_legal;
 
+  // Heads of the eight queues as selection sees them, two cycles after the
+  // queue block and hidden while their port loads a head. A dequeue may name
+  // any shaped queue shown here, not only the earliest one that the tree
+  // offers. That is more than the selector does, and it keeps the trees and
+  // their 48-bit compares out of the proof. The whole queue manager harness
+  // checks the trees.
+  logic [NUM_PORTS-1:0][7:0] shown_q;
+  logic [NUM_PORTS-1:0][7:0] shown_d2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_q    <= '0;
+      shown_d2_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int u = 0; u < 8; u++) begin
+          shown_q[p][u] <= dut.head_valid_q[p][queue_qid(3'(u))] && !dut.pend_q[p];
+        end
+      end
+      shown_d2_q <= shown_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deq_age_q <= '1;
@@ -258,11 +300,8 @@ module formal_qm_queues
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      deq_legal[p] = !deq_in[p] || (head[p][deq[p].tclass].valid &&
-          deq_age_q[p] >= 3'(QM_HEAD_LAT - 1) &&
-          (deq[p].tclass != gg_class_t'(ATS_CLASS_LO) &&
-          deq[p].tclass != gg_class_t'(ATS_CLASS_HI) ||
-          deq[p].shaped_queue == head[p][deq[p].tclass].shaped_queue));
+      deq_legal[p] = !deq_in[p] || (shown_d2_q[p][deq_queue[p]] &&
+          deq_age_q[p] >= 3'(QM_HEAD_LAT - 1));
     end
   end
 
@@ -496,11 +535,9 @@ module formal_qm_queues
   always_comb begin
     if (rst_n) begin
       assume (first < second);
-      assume (!held_q || (first == first_held_q && second == second_held_q &&
-          elig_base == elig_base_held_q));
+      assume (!held_q || (first == first_held_q && second == second_held_q));
       assume (enq_legal);
       assume (&deq_legal);
-      assume (&elig_base[TIME_W-1:8]);
       assert (p_fifo_once);
       assert (p_fifo_order);
       assert (p_fifo_queue);
