@@ -252,8 +252,6 @@ task automatic check_frer_counters();
           $sformatf("port %0d: RX_FRER_DROP reads %0d frames, %0d octets, model %0d, %0d", p, frames, octets,
                     model_frames, model_octets));
   end
-  check(gg_model_elig_disorder() == 0,
-        $sformatf("%0d copies queued behind a later E in their shaped queue", gg_model_elig_disorder()));
 endtask
 
 task automatic frer_finish();
@@ -583,6 +581,8 @@ task automatic test_frer_shaped_queue();
   join
   drain();
   $display("%0d copies passed by recovery and shaped", u_dut.u_ats_mon.shaped);
+  check(gg_model_elig_disorder() == 0,
+        $sformatf("%0d copies queued behind a later E in their shaped queue", gg_model_elig_disorder()));
   if (EN_TAS && NUM_PORTS >= 6) check_cell_capacity("after the compound stream");
   frer_finish();
 endtask
