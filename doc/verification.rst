@@ -587,7 +587,7 @@ Test                         What it does
 ===========================  ====================================================================
 top_frer_vector              Vector recovery (history length 8) of 300 numbers across 65,535 to
                              0, each path with 8 % loss, 4 % duplicates, 10 % swaps and 2 %
-                             rogue numbers, then a second burst after a long gap. The stream
+                             rogue numbers, then a second burst after four lost numbers. The stream
                              leaves on two ports, with the R-TAG rewritten on one and stripped
                              on the other, VLAN tag stripped on both.
 top_frer_match               The same under the match algorithm, without rogue numbers.

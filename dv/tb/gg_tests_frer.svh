@@ -281,10 +281,10 @@ task automatic test_frer_compound(bit match_alg);
   path_numbers(16'hffff - frames / 2, frames, 8, 4, 10, match_alg ? 0 : 2, numbers_b);
   send_paths(numbers_a, numbers_b, da, 1, 2, 600, 1);
 
-  // a second burst after a long loss on both paths
+  // a second burst after four numbers lost on both paths
   drain();
-  path_numbers(100, 60, 5, 5, 20, 0, numbers_a);
-  path_numbers(100, 60, 5, 5, 20, 0, numbers_b);
+  path_numbers((16'hffff - frames / 2 + frames + 4) & 16'hffff, 60, 5, 5, 20, 0, numbers_a);
+  path_numbers((16'hffff - frames / 2 + frames + 4) & 16'hffff, 60, 5, 5, 20, 0, numbers_b);
   send_paths(numbers_a, numbers_b, da, 1, 2, 300, 2);
   frer_finish();
   $display("%0d duplicates and %0d rogue frames eliminated", model_drops_all(DROP_FRER_DUP),
@@ -474,7 +474,7 @@ endtask
 // bound of one sweep period after each test.
 task automatic latent_phase(int func, longint da, int frames, bit cut, int run);
   for (int n = 0; n < frames; n++) begin
-    int seq = run * 1000 + n;
+    int seq = run * frames + n;
     while (!rx_drv[frer_path_a].idle() || !rx_drv[frer_path_b].idle()) @(posedge clk);
     send(frer_path_a, numbered_frame(da, 1, 5, seq, 128, run));
     if (!cut) send(frer_path_b, numbered_frame(da, 1, 5, seq, 128, run));
