@@ -55,6 +55,7 @@ typedef struct {
   uint32_t reset_deadline;
   uint64_t latent_errors_found;
   int latent_error_maybe;
+  int latent_pending;
   int resets_unsure;
 
   uint64_t counter[COUNTERS];
@@ -170,7 +171,10 @@ static void latent_advance(frer_recov_t *recov, uint64_t time, int delta) {
     tick *= MS_UNITS;
     if (time + pipeline_units < tick) break;
     if (time <= tick + sweep_units) {
-      if (delta == 0) return;
+      if (delta == 0) {
+        recov->latent_pending = 1;
+        return;
+      }
       if (recov->ambiguous_count < AMBIGUOUS_MAX) recov->ambiguous[recov->ambiguous_count++] = delta;
       else recov->ambiguous_overflow = 1;
       return;
@@ -360,6 +364,7 @@ int frer_settle_time(uint64_t now) {
   for (int func = 0; func < frer.num_inst / 2 && func < MAX_FUNCS; func++) {
     frer_recov_t *recov = &frer.recov[func];
     recov->resets_unsure = 0;
+    recov->latent_pending = 0;
     latent_advance(recov, now, 0);
     if (recov->take_any || recov->reset_timeout == 0) continue;
     if (at_or_past(ms, recov->last_pass_ms + recov->reset_timeout + 3)) {
@@ -402,8 +407,10 @@ int gg_model_frer_read(int table, int index, uint32_t *data) {
     data[6] = recov->last_pass_ms;
     data[7] = (uint32_t)recov->diff_low;
     if (recov->resets_unsure) exact &= ~1;
-    if (!recov->latent_en || recov->diff_low != recov->diff_high || recov->ambiguous_count) exact &= ~4;
-    if (!recov->latent_en || recov->latent_error == UNKNOWN) exact &= ~8;
+    if (!recov->latent_en || recov->diff_low != recov->diff_high || recov->ambiguous_count ||
+        recov->latent_pending)
+      exact &= ~4;
+    if (!recov->latent_en || recov->latent_error == UNKNOWN || recov->latent_pending) exact &= ~8;
   }
   return exact;
 }

@@ -195,6 +195,7 @@ task automatic check_frer_entry(int table_id, int index);
   bit [255:0] seen, expected, care = '0;
   int exact;
   regs.table_read(table_id, index, seen);
+  void'(gg_model_frer_settle(cycle));
   exact = gg_model_frer_read(table_id, index, expected);
   care[127:0] = '1;
   if (table_id == TBL_FRER_RECOV) begin
@@ -488,8 +489,9 @@ longint latent_found_cleared;
 task automatic check_latent(int func, string when);
   logic [31:0] status;
   int maybe;
-  longint found = gg_model_frer_latent_irqs(maybe) - latent_found_cleared;
+  longint found;
   check_frer_entry(TBL_FRER_RECOV, func);
+  found = gg_model_frer_latent_irqs(maybe) - latent_found_cleared;
   regs.read(REG_IRQ_STATUS, status);
   $display("%s: latent error flag %0d in the model, %0d tests found one, IRQ_STATUS %08h", when,
            gg_model_frer_latent_error(func), found, status);
@@ -723,7 +725,7 @@ task automatic test_frer_gate_insert();
   end
   learn_stations(1);
   capture_on = 1'b1;
-  set_tolerant(to, 1'b1, TOLERATE_GATE);
+  drain_quiet = 20000;
   regs.table_write(TBL_VLAN, vid, vlan_entry(all_ports_mask, 0));
   regs.table_write(TBL_PORT_IN, frer_path_a, port_in_entry(vid, 3, 1'b1, 1'b1));
   regs.table_write(TBL_FRER_GEN, 9, frer_gen_entry(0));
@@ -740,8 +742,9 @@ task automatic test_frer_gate_insert();
     frame.gap = $urandom_range(3000);
     send(frer_path_a, frame);
   end
+  // class 7 frames fit its 6 us window
   for (int n = 0; n < 20; n++) begin
-    gg_frame frame = tagged_frame(frer_path_b, mac_of(to), 200 + 60 * n, 1, 7, tag);
+    gg_frame frame = tagged_frame(frer_path_b, mac_of(to), 64 + 24 * n, 1, 7, tag);
     u_tas_mon.name_class(tag, 7);
     frame.gap = $urandom_range(2000);
     send(frer_path_b, frame);
