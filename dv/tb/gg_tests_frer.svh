@@ -552,19 +552,20 @@ task automatic test_frer_shaped_queue();
   longint da_compound = mac_of(306), da_plain = mac_of(307);
   int to = frer_out_a;
   frer_bring_up();
+  learn_stations();
   shaped_queue_map();
   for (int p = 0; p < NUM_PORTS; p++) regs.table_write(TBL_SQ_MAP, p * 8 + shaped_pcp, sq_map_entry(p % 15));
 
   // compound stream: instance 20 in group 20 alone, shaped queue 15
   regs.table_write(TBL_ATS_GROUP, 20, ats_group_entry(64'd2_000_000 * NS));
-  regs.table_write(TBL_ATS_INST, 20, ats_inst_entry(int'(2 * NS), 4000, 20));
+  regs.table_write(TBL_ATS_INST, 20, ats_inst_entry(int'(NS), 4000, 20));
   regs.table_write(TBL_FILTER, 10, filter_entry(20));
   frer_recov(10, frer_recov_entry(1'b0, 8, 0, 1'b0, 15));
   frer_stream(10, da_compound, 1, shaped_pcp, 1 << to, 10, -1, 1 << to);
 
   // plain stream from path a: instance 21 in group 21
   regs.table_write(TBL_ATS_GROUP, 21, ats_group_entry(64'd2_000_000 * NS));
-  regs.table_write(TBL_ATS_INST, 21, ats_inst_entry(int'(2 * NS), 4000, 21));
+  regs.table_write(TBL_ATS_INST, 21, ats_inst_entry(int'(NS), 4000, 21));
   regs.table_write(TBL_FILTER, 11, filter_entry(21));
   regs.table_write(TBL_STREAM_TCAM, 11, stream_entry(da_plain, 1, shaped_pcp, 11));
   static_fdb(da_plain, 1, 1 << to);
@@ -581,6 +582,7 @@ task automatic test_frer_shaped_queue();
       send(frer_path_b, frame);
     end
   join
+  $display("traffic sent by cycle %0d", cycle);
   drain();
   $display("%0d copies passed by recovery and shaped", u_dut.u_ats_mon.shaped);
   check(gg_model_elig_disorder() == 0,
