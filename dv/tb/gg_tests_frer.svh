@@ -582,8 +582,10 @@ task automatic test_frer_shaped_queue();
       send(frer_path_b, frame);
     end
   join
-  $display("traffic sent by cycle %0d", cycle);
   drain();
+  check(scoreboard.outstanding() == 0,
+        $sformatf("%0d copies still held 150,000 cycles after the last frame in", scoreboard.outstanding()));
+  if (scoreboard.outstanding() > 0) gg_model_report_outstanding(to);
   $display("%0d copies passed by recovery and shaped", u_dut.u_ats_mon.shaped);
   check(gg_model_elig_disorder() == 0,
         $sformatf("%0d copies queued behind a later E in their shaped queue", gg_model_elig_disorder()));
