@@ -585,7 +585,17 @@ task automatic test_frer_shaped_queue();
   drain();
   check(scoreboard.outstanding() == 0,
         $sformatf("%0d copies still held 150,000 cycles after the last frame in", scoreboard.outstanding()));
-  if (scoreboard.outstanding() > 0) gg_model_report_outstanding(to);
+  if (scoreboard.outstanding() > 0) begin
+    gg_model_report_outstanding(to);
+    for (int queue = 6 * 16; queue < 7 * 16; queue++) begin
+      longint serial, elig;
+      int in_port;
+      gg_model_tx_head(to, queue, serial, elig, in_port);
+      if (serial >= 0)
+        $display("port %0d shaped queue %0d: head serial %0d from port %0d, E %0d ns after now", to, queue % 16,
+                 serial, in_port, (elig - gg_model_time_at(cycle)) / NS);
+    end
+  end
   $display("%0d copies passed by recovery and shaped", u_dut.u_ats_mon.shaped);
   check(gg_model_elig_disorder() == 0,
         $sformatf("%0d copies queued behind a later E in their shaped queue", gg_model_elig_disorder()));
