@@ -550,8 +550,9 @@ endtask
 task automatic test_frer_shaped_queue();
   int numbers_a[$], numbers_b[$];
   longint da_compound = mac_of(306), da_plain = mac_of(307);
-  int to = frer_out_a;
+  int to;
   frer_bring_up();
+  to = frer_out_a;
   learn_stations();
   shaped_queue_map();
   for (int p = 0; p < NUM_PORTS; p++) regs.table_write(TBL_SQ_MAP, p * 8 + shaped_pcp, sq_map_entry(p % 15));
