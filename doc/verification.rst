@@ -589,7 +589,8 @@ top_frer_vector              Vector recovery (history length 8) of 300 numbers a
                              0, each path with 8 % loss, 4 % duplicates, 10 % swaps and 2 %
                              rogue numbers, then a second burst after four lost numbers. The stream
                              leaves on two ports, with the R-TAG rewritten on one and stripped
-                             on the other, VLAN tag stripped on both.
+                             on the other, VLAN tag stripped on both. Copies of the two paths
+                             must have ended in one cycle and in consecutive cycles.
 top_frer_match               The same under the match algorithm, without rogue numbers.
 top_frer_generation          Generation for one talker split to three ports, two of them in the
                              encode mask. Untagged, VLAN-tagged and R-TAG frames (a stale number

@@ -178,6 +178,21 @@ task automatic send_paths(int numbers_a[$], int numbers_b[$], longint da, int vi
   end
 endtask
 
+// Cover points: copies of the two paths ending in one cycle and in
+// consecutive cycles
+task automatic check_adjacent_ends(string what);
+  bit ends_b[longint];
+  longint ends_a[$] = rx_end_cycles[frer_path_a], path_b[$] = rx_end_cycles[frer_path_b];
+  int same = 0, next = 0;
+  foreach (path_b[i]) ends_b[path_b[i]] = 1'b1;
+  foreach (ends_a[i]) begin
+    if (ends_b.exists(ends_a[i])) same++;
+    if (ends_b.exists(ends_a[i] + 1) || ends_b.exists(ends_a[i] - 1)) next++;
+  end
+  $display("%s: %0d copies end in the cycle of the other path's copy, %0d a cycle apart", what, same, next);
+  check(same > 0 && next > 0, $sformatf("%s: the two paths never ended in one cycle and in consecutive cycles", what));
+endtask
+
 // Checks against the model
 task automatic frer_counters(int func, output longint values[FRER_COUNTERS]);
   logic [31:0] low, high;
@@ -287,6 +302,7 @@ task automatic test_frer_compound(bit match_alg);
   path_numbers((16'hffff - frames / 2 + frames + 4) & 16'hffff, 60, 5, 5, 20, 0, numbers_a);
   path_numbers((16'hffff - frames / 2 + frames + 4) & 16'hffff, 60, 5, 5, 20, 0, numbers_b);
   send_paths(numbers_a, numbers_b, da, 1, 2, 300, 2);
+  check_adjacent_ends(match_alg ? "match" : "vector");
   frer_finish();
   $display("%0d duplicates and %0d rogue frames eliminated", model_drops_all(DROP_FRER_DUP),
            model_drops_all(DROP_FRER_ROGUE));
