@@ -692,7 +692,7 @@ void gg_model_commit(long long cycle, int table, int index, const uint32_t *data
     case GG_TBL_FRER_STREAM:
     case GG_TBL_FRER_GEN:
     case GG_TBL_FRER_RECOV:
-      frer_commit(cycle, (uint64_t)now, table, index, data);
+      frer_commit((uint64_t)now, table, index, data);
       break;
     default:
       break;

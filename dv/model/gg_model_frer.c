@@ -54,7 +54,6 @@ typedef struct {
   uint32_t test_deadline;
   uint32_t reset_deadline;
   uint64_t latent_errors_found;
-  int latent_error_maybe;
   int latent_pending;
   int resets_unsure;
 
@@ -96,7 +95,6 @@ void frer_init(int num_inst) {
 }
 
 void frer_set_enable(int enable) { frer.enable = enable; }
-int frer_enabled(void) { return frer.enable; }
 
 // Latent test and reset
 static void latent_run(frer_recov_t *recov, uint32_t deadline) {
@@ -118,7 +116,6 @@ static void latent_run(frer_recov_t *recov, uint32_t deadline) {
       recov->latent_errors_found++;
       frer.latent_irqs++;
     } else if (recov->latent_error == UNKNOWN) {
-      recov->latent_error_maybe = 1;
       frer.latent_irq_maybe = 1;
     }
     recov->test_deadline = deadline + (recov->test_period ? recov->test_period : 1);
@@ -147,17 +144,18 @@ static void latent_run(frer_recov_t *recov, uint32_t deadline) {
 // after its last beat, so a frame near that tick may fall on either side.
 static uint64_t sweep_units;
 static uint64_t pipeline_units;
+static uint64_t compare_units;
 
 void frer_set_time_step(uint64_t units_per_cycle) {
   sweep_units = units_per_cycle * 8 * (uint64_t)(frer.num_inst > 32 ? frer.num_inst : 32) + units_per_cycle * 64;
   pipeline_units = units_per_cycle * 64;
+  compare_units = units_per_cycle * 4096;
 }
 
-uint64_t frer_sweep_units(void) { return sweep_units; }
-
 // Brings the latent state up to local time t, and places a difference
-// change at t when delta is not zero
-static void latent_advance(frer_recov_t *recov, uint64_t time, int delta) {
+// change at t when delta is not zero. Without a change, a test or reset
+// that may run within the lead is marked pending.
+static void latent_advance(frer_recov_t *recov, uint64_t time, int delta, uint64_t lead) {
   for (int guard = 0; guard < 100000; guard++) {
     uint32_t deadline = recov->test_deadline;
     uint64_t tick, now_ms = frer_ms_of(time);
@@ -169,7 +167,11 @@ static void latent_advance(frer_recov_t *recov, uint64_t time, int delta) {
     if (tick > now_ms + 0x80000000ull) tick -= 1ull << 32;
     else if (tick + 0x80000000ull < now_ms) tick += 1ull << 32;
     tick *= MS_UNITS;
-    if (time + pipeline_units < tick) break;
+    if (time + pipeline_units + lead < tick) break;
+    if (delta == 0 && time + pipeline_units < tick) {
+      recov->latent_pending = 1;
+      return;
+    }
     if (time <= tick + sweep_units) {
       if (delta == 0) {
         recov->latent_pending = 1;
@@ -191,9 +193,8 @@ static void recov_reset_timer(frer_recov_t *recov) {
   recov->counter[RESETS]++;
 }
 
-void frer_commit(int64_t cycle, uint64_t now, int table, int index, const uint32_t *data) {
+void frer_commit(uint64_t now, int table, int index, const uint32_t *data) {
   uint32_t half = (uint32_t)frer.num_inst / 2;
-  (void)cycle;
   if (!frer.enable) return;
   switch (table) {
     case GG_TBL_FRER_STREAM: {
@@ -316,12 +317,12 @@ void frer_frame(uint64_t serial, int stream_hit, int stream, int rtag, int rtag_
         }
         if (*drop == GG_DROP_FRER_DUP) {
           recov->counter[DISCARDED]++;
-          latent_advance(recov, t_eof, -1);
+          latent_advance(recov, t_eof, -1, 0);
         }
         if (passed) {
           recov->counter[PASSED]++;
           recov->last_pass_ms = ms;
-          latent_advance(recov, t_eof, recov->paths - 1);
+          latent_advance(recov, t_eof, recov->paths - 1, 0);
         }
       }
       if (passed && recov->sq_en) {
@@ -365,7 +366,7 @@ int frer_settle_time(uint64_t now) {
     frer_recov_t *recov = &frer.recov[func];
     recov->resets_unsure = 0;
     recov->latent_pending = 0;
-    latent_advance(recov, now, 0);
+    latent_advance(recov, now, 0, compare_units);
     if (recov->take_any || recov->reset_timeout == 0) continue;
     if (at_or_past(ms, recov->last_pass_ms + recov->reset_timeout + 3)) {
       recov_reset_timer(recov);
@@ -385,6 +386,9 @@ long long gg_model_frer_counter(int func, int counter) {
 
 // A RESETS count the sweep may still change
 int gg_model_frer_resets_unsure(int func) { return frer.recov[func % MAX_FUNCS].resets_unsure; }
+
+// A latent test or reset that may run before the testbench compares
+int gg_model_frer_latent_pending(int func) { return frer.recov[func % MAX_FUNCS].latent_pending; }
 
 // Entry as READ returns it. Returns a mask of the state fields that are
 // exact: bit 0 recov_seq, take_any and history, bit 1 last_pass_ms,

@@ -27,12 +27,10 @@ typedef struct {
 
 void frer_init(int num_inst);
 void frer_set_enable(int enable);
-int frer_enabled(void);
-void frer_commit(int64_t cycle, uint64_t now, int table, int index, const uint32_t *data);
+void frer_commit(uint64_t now, int table, int index, const uint32_t *data);
 void frer_frame(uint64_t serial, int stream_hit, int stream, int rtag, int rtag_seq, uint64_t t_eof, int *drop,
                 gg_frer_fwd_t *fwd);
 uint64_t frer_ms_of(uint64_t time);
-uint64_t frer_sweep_units(void);
 void frer_set_time_step(uint64_t units_per_cycle);
 int frer_settle_time(uint64_t now);
 

@@ -62,6 +62,7 @@ package gg_tb_pkg;
                                                 output int sq);
   import "DPI-C" function longint gg_model_frer_counter(int func, int counter);
   import "DPI-C" function int gg_model_frer_resets_unsure(int func);
+  import "DPI-C" function int gg_model_frer_latent_pending(int func);
   import "DPI-C" function int gg_model_frer_read(int table_id, int index, output bit [255:0] data);
   import "DPI-C" function longint gg_model_frer_latent_irqs(output int maybe);
   import "DPI-C" function int gg_model_frer_latent_error(int func);

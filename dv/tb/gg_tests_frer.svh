@@ -250,6 +250,7 @@ task automatic check_frer_counters();
     frer_counters(func, values);
     for (int counter = 0; counter < FRER_COUNTERS; counter++) begin
       if (counter == FRER_RESETS && gg_model_frer_resets_unsure(func)) continue;
+      if (counter == FRER_LATENT_RESETS && gg_model_frer_latent_pending(func)) continue;
       check(values[counter] == gg_model_frer_counter(func, counter),
             $sformatf("recovery function %0d: counter %0d reads %0d, model %0d", func, counter, values[counter],
                       gg_model_frer_counter(func, counter)));
@@ -489,7 +490,7 @@ endtask
 // (f) Latent error detection: both paths up, then one path cut. The flag,
 // the sticky status bit and the interrupt follow the model within the
 // bound of one sweep period after each test.
-task automatic latent_phase(int func, longint da, int frames, bit cut, int run);
+task automatic latent_phase(longint da, int frames, bit cut, int run);
   for (int n = 0; n < frames; n++) begin
     int seq = run * frames + n;
     while (!rx_drv[frer_path_a].idle() || !rx_drv[frer_path_b].idle()) @(posedge clk);
@@ -536,14 +537,14 @@ task automatic test_frer_latent(bit standard_periods);
   frer_stream(8, da, 1, 5, 1 << frer_out_a, 4, -1, 1 << frer_out_a);
 
   // both paths deliver: no error at a test
-  latent_phase(4, da, frames, 1'b0, 1);
+  latent_phase(da, frames, 1'b0, 1);
   if (!standard_periods) begin
     wait_ms_offset(ms_now() + test_period + 1, 0.5);
     check_latent(4, "both paths up");
   end
 
   // one path cut
-  latent_phase(4, da, frames, 1'b1, 2);
+  latent_phase(da, frames, 1'b1, 2);
   drain(20000);
   wait_ms_offset(standard_periods ? commit_ms + test_period + 1 : ms_now() + test_period + 1, 0.5);
   check_latent(4, "one path cut");
@@ -553,7 +554,7 @@ task automatic test_frer_latent(bit standard_periods);
 
   // the path back, past the latent reset
   if (!standard_periods) begin
-    latent_phase(4, da, frames, 1'b0, 3);
+    latent_phase(da, frames, 1'b0, 3);
     wait_ms_offset(ms_now() + reset_period + test_period + 2, 0.5);
     check_latent(4, "path restored");
   end
