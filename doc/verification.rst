@@ -574,87 +574,98 @@ Frame replication and elimination tests
 These tests are listed in ``dv/tb/frer/tests.list``. Unless stated otherwise
 a compound stream is sent by one talker over the first two 10 Gb/s ports
 (ports 8 and 9 in the default build), with the two copies of each number going
-in together. Their last beats then fall in one cycle, in
-consecutive cycles or a few cycles apart. Every frame is compared with the
+in together. Their last beats then fall in one cycle, in consecutive cycles or
+a few cycles apart. Every frame is compared with the
 model on the wire and behind the shaper, where the FRER fields of fwd (frer_en,
 the number, the encode mask and the shaped queue) are checked as well. Each
 test ends by reading back every recovery function it used, comparing the state
 fields with the model where the model knows them exactly, and by comparing the
-FRER counter set and RX_FRER_DROP of every port.
+FRER counter set and RX_FRER_DROP of every port. The review column names the
+row of the design review that a test covers.
 
-===========================  ====================================================================
-Test                         What it does
-===========================  ====================================================================
-top_frer_vector              Vector recovery (history length 8) of 300 numbers across 65,535 to
-                             0, each path with 8 % loss, 4 % duplicates, 10 % swaps and 2 %
-                             rogue numbers, then a second burst after four lost numbers. The stream
-                             leaves on two ports, with the R-TAG rewritten on one and stripped
-                             on the other, VLAN tag stripped on both. Copies of the two paths
-                             must have ended in one cycle and in consecutive cycles.
+===========================  ==============================================================  ======
+Test                         What it does                                                    Review
+===========================  ==============================================================  ======
+top_frer_vector              Vector recovery (history length 8) of 300 numbers across
+                             65,535 to 0, each path with 8 % loss, 4 % duplicates, 10 %
+                             swaps and 2 % rogue numbers, then a second burst after four
+                             lost numbers. The stream leaves on two ports, with the R-TAG
+                             rewritten on one and stripped on the other, VLAN tag stripped
+                             on both. Copies of the two paths must have ended in one cycle
+                             and in consecutive cycles.
 top_frer_match               The same under the match algorithm, without rogue numbers.
-top_frer_generation          Generation for one talker split to three ports, two of them in the
-                             encode mask. Untagged, VLAN-tagged and R-TAG frames (a stale number
-                             and nonzero reserved bits) get a VLAN insert, strip and PCP rewrite
-                             on the same copies as the R-TAG insert, rewrite and strip. The
-                             generation entry is rewritten in mid-stream.
+top_frer_generation          Generation for one talker split to three ports, two of them in
+                             the encode mask. Untagged, VLAN-tagged and R-TAG frames (a
+                             stale number and nonzero reserved bits) get a VLAN insert,
+                             strip and PCP rewrite on the same copies as the R-TAG insert,
+                             rewrite and strip. The generation entry is rewritten in
+                             mid-stream.
 top_frer_relay               Recovery followed by generation on one stream, so both egress
                              ports see the tags rewritten with fresh numbers.
 top_frer_timer               A 2 ms reset timeout with local time at three quarters of its
-                             fastest bound (96 ns per cycle in the default build). A number far
-                             ahead arrives on both paths with its last beats from a few cycles
-                             before to a few after the tick that ends the timeout, and near the
-                             tick two later, when the sweep may reset the function while the
-                             frames are in flight (four rounds each). The function is then
-                             rewritten eight times with frames of it in flight.
-top_frer_errored             An errored copy of each number ends first or in the same cycle on
-                             the lower port. The good copy must pass.
-top_frer_latent              Two paths with latent detection (threshold 3, test period 4 ms,
-                             reset period 7 ms): no error while both deliver, an error with
-                             FRER_LATENT and ``irq`` once one path is cut, and the flag clear
-                             again after the path is back and a latent reset has run.
-top_frer_latent_standard     The standard's periods (2,000 ms test, 30,000 ms reset) at
-                             NUM_INST 64 and four ports, local time at the largest TIME_INCR
-                             (just under 256 ns per cycle). One
-                             path is cut before the first test, which must find the error. The
-                             latent reset at 30 s is beyond the simulated time.
-top_frer_shaped_queue        FR-1. A compound stream in shaped queue 15, which no port maps to,
-                             and a plain shaped stream from one of its ports, both to one egress
-                             port, each instance in a group of its own. E must never fall within
-                             a shaped queue, and the buffer capacity check (buffer, reset and
-                             table tests) must pass afterwards.
-top_frer_meter               FR-2. A talker sends 1,000-byte frames at 800 Mb/s on both paths to
-                             a 400 Mb/s meter behind recovery. Between 20 and 40 of 60 numbers
-                             are dropped red. A burst of the bucket's size then passes whole.
-top_frer_tagless             FR-4. Tagless frames passed by take-no-sequence leave two encoding
-                             ports without an R-TAG, next to numbered frames that get one. A
-                             second stream without take-no-sequence drops them as NOSEQ. R-TAG
-                             frames shorter than 20 bytes, or 24 behind a VLAN tag, are runts.
-top_frer_history             FR-5. WRITEs with history length 0, 1 and 33 are refused with the
-                             CMD error bit and leave the entry as it was. Lengths 2 and 32 then
-                             carry reordered traffic with rogue numbers. Stream entries naming a
-                             function of NUM_INST / 2 are refused.
+                             fastest bound (96 ns per cycle in the default build). A number
+                             far ahead arrives on both paths with its last beats from a few
+                             cycles before to a few after the tick that ends the timeout,
+                             and near the tick two later, when the sweep may reset the
+                             function while the frames are in flight (four rounds each).
+                             The function is then rewritten eight times with frames of it
+                             in flight.
+top_frer_errored             An errored copy of each number ends first or in the same cycle
+                             on the lower port. The good copy must pass.
+top_frer_latent              Two paths with latent detection (threshold 3, test period 4
+                             ms, reset period 7 ms): no error while both deliver, an error
+                             with FRER_LATENT and ``irq`` once one path is cut, and the
+                             flag clear again after the path is back and a latent reset has
+                             run.
+top_frer_latent_standard     The standard's periods (2,000 ms test, 30,000 ms reset) at      FR-3
+                             NUM_INST 64 and four ports, local time at the largest
+                             TIME_INCR (just under 256 ns per cycle). One path is cut
+                             before the first test, which must find the error. The latent
+                             reset at 30 s is beyond the simulated time. A second function
+                             with a 1 s reset timeout sees a number far ahead 0.5 ms before
+                             its timeout ends (rogue) and 0.5 ms after (reset and passed).
+top_frer_shaped_queue        A compound stream in shaped queue 15, which no port maps to,    FR-1
+                             and a plain shaped stream from one of its ports, both to one
+                             egress port, each instance in a group of its own. E must never
+                             fall within a shaped queue, and the buffer capacity check
+                             (buffer, reset and table tests) must pass afterwards.
+top_frer_meter               A talker sends 1,000-byte frames at 800 Mb/s on both paths to   FR-2
+                             a 400 Mb/s meter behind recovery. Between 20 and 40 of 60
+                             numbers are dropped red. A burst of the bucket's size then
+                             passes whole.
+top_frer_tagless             Tagless frames passed by take-no-sequence leave two encoding    FR-4
+                             ports without an R-TAG, next to numbered frames that get one.
+                             A second stream without take-no-sequence drops them as NOSEQ.
+                             R-TAG frames shorter than 20 bytes, or 24 behind a VLAN tag,
+                             are runts.
+top_frer_history             WRITEs with history length 0, 1 and 33 are refused with the     FR-5
+                             CMD error bit and leave the entry as it was. Lengths 2 and 32
+                             then carry reordered traffic with rogue numbers. Stream
+                             entries naming a function of NUM_INST / 2 are refused.
 top_frer_no_learn            A compound stream with the no-learn flag from two ports and a
-                             stream without it. Frames to the first talker must flood, frames to
-                             the second go to the port it was last seen on.
-top_frer_gate_insert         Untagged frames of up to 1,518 bytes gain a VLAN tag and an R-TAG
-                             on a 1 Gb/s port whose class 3 is open for 14 us in 20 us and
-                             shaped by credit. The gate monitor must see no frame overrun a
-                             close.
-top_frer_line_rate           64-byte R-TAG frames at line rate on every port, each recovered and
-                             renumbered with its tag rewritten. Every egress port must run at
-                             line rate. Then single tagless frames, passed by take-no-sequence,
-                             numbered and given an R-TAG, must leave within 48 cycles.
-top_frer_reset_traffic       A reset while a compound stream is running. The FRER tables must
-                             read zero with TakeAny set, and the stream runs again once they are
-                             written.
+                             stream without it. Frames to the first talker must flood,
+                             frames to the second go to the port it was last seen on.
+top_frer_gate_insert         Untagged frames of up to 1,518 bytes gain a VLAN tag and an
+                             R-TAG on a 1 Gb/s port whose class 3 is open for 14 us in 20
+                             us and shaped by credit. The gate monitor must see no frame
+                             overrun a close.
+top_frer_line_rate           64-byte R-TAG frames at line rate on every port, each
+                             recovered and renumbered with its tag rewritten. Every egress
+                             port must run at line rate. Then single tagless frames, passed
+                             by take-no-sequence, numbered and given an R-TAG, must leave
+                             within 48 cycles.
+top_frer_reset_traffic       A reset while a compound stream is running. The FRER tables
+                             must read zero with TakeAny set, and the stream runs again
+                             once they are written.
 top_frer_random              Eight random streams, one or two sources each, with random
-                             recovery, generation, take-no-sequence and encode masks. Copies are
-                             lost, doubled, tagless and sent out of order, and recovery,
-                             generation and stream entries are rewritten with frames in flight.
-top_frer_random_*            The same at NUM_INST 64 and 2,048, and on the reduced build with
-                             EN_FRER = 0, where the tables read zero and every frame leaves as it
-                             came.
-===========================  ====================================================================
+                             recovery, generation, take-no-sequence and encode masks.
+                             Copies are lost, doubled, tagless and sent out of order, and
+                             recovery, generation and stream entries are rewritten with
+                             frames in flight.
+top_frer_random_*            The same at NUM_INST 64 and 2,048, and on the reduced build
+                             with EN_FRER = 0, where the tables read zero and every frame
+                             leaves as it came.
+===========================  ==============================================================  ======
 
 Each of these tests was run with its listed seed, two at a time beside other
 simulations, and passed. They take 25 to 105 s each, except

@@ -283,7 +283,7 @@ function automatic longint model_drops_all(int code);
   return total;
 endfunction
 
-// (a) A compound stream over two ports, recovered and sent on with its tags
+// A compound stream over two ports, recovered and sent on with its tags
 // on one egress port and without them on the other, across the wrap of the
 // sequence number
 task automatic test_frer_compound(bit match_alg);
@@ -310,7 +310,7 @@ task automatic test_frer_compound(bit match_alg);
   check(model_drops_all(DROP_FRER_DUP) > frames / 4, "too few duplicates for the test");
 endtask
 
-// (b) Generation at the talker, split to two encoding ports and one plain
+// Generation at the talker, split to two encoding ports and one plain
 // port, with VLAN insert, strip and rewrite on the same copies
 task automatic test_frer_generation();
   int out_c = 1;
@@ -357,7 +357,7 @@ task automatic test_frer_generation();
   frer_finish();
 endtask
 
-// (c) A relay: recovery, then fresh numbers from generation, tags rewritten
+// A relay: recovery, then fresh numbers from generation, tags rewritten
 task automatic test_frer_relay();
   int numbers_a[$], numbers_b[$];
   longint da = mac_of(302);
@@ -402,7 +402,7 @@ function automatic longint ms_cycle(longint ms);
   return gg_model_cycle_of_time((ms << 16) * 1_000_000);
 endfunction
 
-// (d) The reset timer fires while a frame of the function is in the
+// The reset timer fires while a frame of the function is in the
 // pipeline, from frames and from the sweep, and a function rewritten while
 // its frames are in flight
 task automatic test_frer_timer();
@@ -460,7 +460,7 @@ task automatic test_frer_timer();
   frer_finish();
 endtask
 
-// (e) An errored copy ahead of the good one must not eliminate it
+// An errored copy ahead of the good one must not eliminate it
 task automatic test_frer_errored();
   longint da = mac_of(304);
   frer_bring_up();
@@ -487,7 +487,7 @@ task automatic test_frer_errored();
   check(model_drops_all(DROP_FRER_DUP) == 0, "the model eliminated a good copy");
 endtask
 
-// (f) Latent error detection: both paths up, then one path cut. The flag,
+// Latent error detection: both paths up, then one path cut. The flag,
 // the sticky status bit and the interrupt follow the model within the
 // bound of one sweep period after each test.
 task automatic latent_phase(longint da, int frames, bit cut, int run);
@@ -520,6 +520,27 @@ task automatic check_latent(int func, string when);
   end
 endtask
 
+// A reset timeout of one second: a number far ahead is rogue just before
+// the timeout ends and passes, after a reset, just after it
+task automatic timer_one_second();
+  longint da = mac_of(316), pass_ms;
+  bit [255:0] state;
+  frer_recov(5, frer_recov_entry(1'b0, 8, 1000));
+  frer_stream(9, da, 1, 6, 1 << frer_out_a, 5, -1, 1 << frer_out_a);
+  send(frer_path_a, numbered_frame(da, 1, 6, 100, 200, 20));
+  drain(20000);
+  void'(gg_model_frer_read(TBL_FRER_RECOV, 5, state));
+  pass_ms = longint'(state[223:192]);
+  for (int step = 0; step < 2; step++) begin
+    wait_ms_offset(pass_ms + 999 + step, 0.5);
+    send(frer_path_a, numbered_frame(da, 1, 6, 200 + 100 * step, 200, 20));
+    send(frer_path_b, numbered_frame(da, 1, 6, 200 + 100 * step, 200, 20));
+    drain(20000);
+  end
+  check(gg_model_frer_counter(5, FRER_RESETS) == 1 && gg_model_frer_counter(5, 3) == 2,
+        "the model does not reset the function after one second");
+endtask
+
 // At the standard's periods the whole run up to the first test (2 s) is
 // simulated, so both paths deliver for a while and one is then cut before
 // that test. The latent reset at 30 s is out of reach.
@@ -546,6 +567,7 @@ task automatic test_frer_latent(bit standard_periods);
   // one path cut
   latent_phase(da, frames, 1'b1, 2);
   drain(20000);
+  if (standard_periods) timer_one_second();
   wait_ms_offset(standard_periods ? commit_ms + test_period + 1 : ms_now() + test_period + 1, 0.5);
   check_latent(4, "one path cut");
   check(gg_model_frer_latent_irqs(maybe) > 0, "no test found the cut path in the model");
@@ -561,7 +583,7 @@ task automatic test_frer_latent(bit standard_periods);
   frer_finish();
 endtask
 
-// (g) FR-1: a compound stream over two ports and a plain stream on one of
+// A compound stream over two ports and a plain stream on one of
 // them, shaped to one egress port. The compound stream's passed frames use a
 // shaped queue of their own, and E never falls in any shaped queue.
 task automatic test_frer_shaped_queue();
@@ -621,7 +643,7 @@ task automatic test_frer_shaped_queue();
   frer_finish();
 endtask
 
-// (h) FR-2: a talker babbling at twice its contract on both paths is held
+// A talker babbling at twice its contract on both paths is held
 // to the contract by the meter behind recovery, and a conforming burst over
 // both paths passes whole
 task automatic test_frer_meter();
@@ -659,7 +681,7 @@ task automatic test_frer_meter();
   frer_finish();
 endtask
 
-// (i) FR-4: a tagless frame passed by take-no-sequence leaves an encoding
+// A tagless frame passed by take-no-sequence leaves an encoding
 // port without an R-TAG, next to numbered frames that get one
 task automatic test_frer_tagless();
   longint da = mac_of(309), da_strict = mac_of(310);
@@ -688,7 +710,7 @@ task automatic test_frer_tagless();
   check(gg_model_drops(frer_path_a, 3) == 6, "the model did not take the short R-TAG frames as runts");
 endtask
 
-// (j) FR-5: history lengths 0, 1 and 33 are refused, 2 and 32 carry traffic
+// History lengths 0, 1 and 33 are refused, 2 and 32 carry traffic
 task automatic test_frer_history();
   int numbers_a[$], numbers_b[$];
   longint da = mac_of(311);
@@ -717,7 +739,7 @@ task automatic test_frer_history();
   frer_finish();
 endtask
 
-// (k) The SA of a compound stream is learned from neither path, while a
+// The SA of a compound stream is learned from neither path, while a
 // stream without the flag moves its SA as usual
 task automatic test_frer_no_learn();
   int numbers_a[$], numbers_b[$];
@@ -742,7 +764,7 @@ task automatic test_frer_no_learn();
   frer_finish();
 endtask
 
-// (l) A gate close and a credit-based shaper on a port where the longest
+// A gate close and a credit-based shaper on a port where the longest
 // frame grows by a VLAN tag and an R-TAG. The gate monitor checks that no
 // frame overruns the close.
 task automatic test_frer_gate_insert();
@@ -784,7 +806,7 @@ task automatic test_frer_gate_insert();
   frer_finish();
 endtask
 
-// (m) 64-byte line rate with FRER streams on every port, and the idle
+// 64-byte line rate with FRER streams on every port, and the idle
 // latency through recovery, generation and the tag insert
 task automatic test_frer_line_rate();
   int frames = 200;
@@ -845,7 +867,7 @@ task automatic test_frer_line_rate();
   frer_finish();
 endtask
 
-// (n) Random streams with recovery, generation and encode masks, random
+// Random streams with recovery, generation and encode masks, random
 // loss, duplication and reordering, and commits while frames are in flight.
 // In a build without FRER the tables read zero and every frame passes as it
 // came.
@@ -932,7 +954,7 @@ task automatic test_frer_random();
   frer_finish();
 endtask
 
-// (o) A reset of the switch while FRER streams run: after it the tables and
+// A reset of the switch while FRER streams run: after it the tables and
 // the recovery state start from zero, and traffic resumes once the tables
 // are written again
 task automatic test_frer_reset_traffic();
