@@ -53,7 +53,6 @@ typedef struct {
   int ambiguous_overflow;
   uint32_t test_deadline;
   uint32_t reset_deadline;
-  uint64_t latent_errors_found;
   int latent_pending;
   int resets_unsure;
 
@@ -112,12 +111,11 @@ static void latent_run(frer_recov_t *recov, uint32_t deadline) {
     else if (low > recov->threshold) recov->latent_error = 1;
     else if (high <= recov->threshold) recov->latent_error = 0;
     else recov->latent_error = UNKNOWN;
-    if (recov->latent_error == 1) {
-      recov->latent_errors_found++;
-      frer.latent_irqs++;
-    } else if (recov->latent_error == UNKNOWN) {
-      frer.latent_irq_maybe = 1;
-    }
+    if (recov->latent_error == 1) frer.latent_irqs++;
+    else if (recov->latent_error == UNKNOWN) frer.latent_irq_maybe = 1;
+
+    // a period of zero runs the test at every visit, which is not modeled
+    // closer than once a millisecond
     recov->test_deadline = deadline + (recov->test_period ? recov->test_period : 1);
   }
   if (reset) {
@@ -159,8 +157,8 @@ static void latent_advance(frer_recov_t *recov, uint64_t time, int delta, uint64
   for (int guard = 0; guard < 100000; guard++) {
     uint32_t deadline = recov->test_deadline;
     uint64_t tick, now_ms = frer_ms_of(time);
-    if (recov->latent_en && at_or_past(deadline, recov->reset_deadline)) deadline = recov->reset_deadline;
     if (!recov->latent_en) break;
+    if (at_or_past(deadline, recov->reset_deadline)) deadline = recov->reset_deadline;
 
     // the deadline as an unwrapped millisecond near now
     tick = (now_ms & ~0xffffffffull) | deadline;
@@ -220,16 +218,13 @@ void frer_commit(uint64_t now, int table, int index, const uint32_t *data) {
     case GG_TBL_FRER_RECOV: {
       frer_recov_t *recov;
       uint64_t counter[COUNTERS];
-      uint64_t found;
       int history_len = (int)bits(data, 8, 6);
       uint32_t commit_ms = (uint32_t)frer_ms_of(now);
       if ((uint32_t)index >= half || history_len < 2 || history_len > 32) return;
       recov = &frer.recov[index];
       memcpy(counter, recov->counter, sizeof(counter));
-      found = recov->latent_errors_found;
       memset(recov, 0, sizeof(*recov));
       memcpy(recov->counter, counter, sizeof(counter));
-      recov->latent_errors_found = found;
       memcpy(recov->raw, data, sizeof(recov->raw));
       recov->match_alg = (int)bits(data, 0, 1);
       recov->take_no_seq = (int)bits(data, 1, 1);
