@@ -675,7 +675,7 @@ top_frer_random_*            The same at NUM_INST 64 and 2,048, and on the reduc
 ===========================  ==============================================================  ======
 
 Each of these tests was run with its listed seed, two at a time beside other
-simulations, and passed. They take 20 to 105 s each, and
+simulations, and passed. They take 15 to 105 s each on a shared machine, and
 top_frer_latent_standard takes 1.5 to 3 minutes for its 7.8 million cycles. In top_frer_line_rate the
 lowest egress port ran at 1.000 of its line rate, and the idle latency through
 recovery, generation and the R-TAG insert was 41 cycles at most (limit 48).
