@@ -387,7 +387,8 @@ int gg_model_frer_latent_pending(int func) { return frer.recov[func % MAX_FUNCS]
 
 // Entry as READ returns it. Returns a mask of the state fields that are
 // exact: bit 0 recov_seq, take_any and history, bit 1 last_pass_ms,
-// bit 2 latent_diff, bit 3 latent_error.
+// bit 2 latent_diff, bit 3 latent_error. A difference kept with no paths
+// set is left out, because (P - 1) is not specified for P = 0.
 int gg_model_frer_read(int table, int index, uint32_t *data) {
   int exact = 0xf;
   memset(data, 0, 8 * sizeof(uint32_t));
@@ -406,10 +407,9 @@ int gg_model_frer_read(int table, int index, uint32_t *data) {
     data[6] = recov->last_pass_ms;
     data[7] = (uint32_t)recov->diff_low;
     if (recov->resets_unsure) exact &= ~1;
-    if (!recov->latent_en || recov->diff_low != recov->diff_high || recov->ambiguous_count ||
-        recov->latent_pending)
+    if (recov->paths == 0 || recov->diff_low != recov->diff_high || recov->ambiguous_count || recov->latent_pending)
       exact &= ~4;
-    if (!recov->latent_en || recov->latent_error == UNKNOWN || recov->latent_pending) exact &= ~8;
+    if (recov->latent_error == UNKNOWN || recov->latent_pending) exact &= ~8;
   }
   return exact;
 }
