@@ -1,8 +1,9 @@
 Unit testbenches
 ================
 
-The shaper, the cell buffer, the register block, the stream gates and the
-transmit path each have a testbench of their own, because their corner cases
+The shaper, the cell buffer, the register block, the stream gates, the
+transmit path and the replication and elimination unit each have a testbench
+of their own, because their corner cases
 are hard to reach through the whole switch. Each testbench
 drives the unit's ports directly and checks every output, cycle by cycle,
 against a model written from the interface specification alone. Expected
@@ -106,9 +107,11 @@ and checks read data word by word, links, ``bm_qm_free_cells``, init timing
 and table read-back.
 
 Cells come from the never-used counter in ascending order and then from the
-free list in the order they were freed. The walker's op timing is not
-specified beyond its spacing, so a cell that a walker op may free is
-undecided until the walker is idle again. Until then the model accepts F in a
+free list in the order they were freed. The model predicts every walker
+grant, including the slots the walker claims after its full wait, and checks
+that ready rises in the cycle after the last one and within 8 cycles per
+cell. It still treats a cell that a walker op may free as undecided until the
+walker is idle again. Until then the model accepts F in a
 range, accepts either admission decision where the two extremes differ, and
 lets such a cell be handed out at any point of the free-list order. All other
 cells must come out in exact order.
@@ -317,3 +320,95 @@ tx_rtag_latency                   copy to first beat on an idle port, the R-TAG 
 ================================  ==================================================  ==========
 
 ``make test TESTS=tx`` runs the suite in a few seconds.
+
+Frame replication and elimination
+---------------------------------
+
+The testbench (``dv/unit/frer``) plays the lookup, the filter and the
+millisecond count around gg_frer. Each cycle it offers one item on
+``lkp_psfp_item`` and the same item two cycles later on ``psfp_frer_stage``,
+where the filter and gate may have marked a frame dropped. Local time advances
+by a random step of up to 1/16 ms per cycle, so a millisecond passes about
+every 32 cycles, and ``tb_ms_count`` and ``tb_ms_time`` follow it as gg_tb
+keeps them. A frame's ``t_eof`` lies up to 1/4 ms before ``now``. The model
+(``frer_model.sv``) is written from the specification alone. It takes each
+item in the cycle it reaches the unit, computes ms(f) by dividing the unwrapped
+time by 1 ms, and predicts the item, the counter event, the latent pulse and
+the READ answer that leave three cycles later. Every item except a NOP is
+compared bit for bit, and so are the event and the answer in every cycle.
+
+Four compound streams have two member streams each, one per ingress port, and
+one recovery function. One of them also numbers its frames afresh, two more
+streams only number theirs, and one stream has FRER off. Each stream starts at
+a random number, and one starts at 65,520 so that it wraps early. The functions
+include 0 and NUM_INST / 2 - 1, and so do the stream handles.
+
+==========================  ================================================================
+Case                        Stimulus
+==========================  ================================================================
+worked cases                With ``+directed``, 33 items before the random traffic whose
+                            results we worked out by hand and check besides the model, with
+                            local time held at chosen milliseconds (below).
+two paths                   Each number is sent on both member streams. A copy is lost one
+                            time in 20, and a quarter of the frames are taken from a random
+                            place among the copies waiting to be sent.
+loss, jumps and rogues      The talker skips 1 to 6 numbers (4 %) or jumps by 40 to 60,000
+                            (2 %), and about 3 % of the frames carry no R-TAG.
+upstream drops              One frame in 25 is errored at the lookup, and two in 25 are
+                            dropped by the filter or gate two cycles later.
+timer                       A compound stream pauses for 100 to 600 cycles (3 to 19 ms)
+                            about every 300 cycles, past reset timeouts of 1 to 8 ms.
+latent errors               Every function has random paths, threshold and periods of a
+                            few milliseconds, and one path of a compound stream is cut or
+                            restored about every 1,000 cycles.
+commits in flight           Rewrites of every table, up to 15 % of them a recovery commit
+                            right behind a frame of the same function, random and wrapping
+                            generation values, and WRITEs past the end of each table.
+sweep                       A sweep op at least every seventh cycle, half of them at a used
+                            function, the rest walking all NUM_INST indexes.
+read-back                   READs of the used entries and of indexes up to three past the
+                            end of each table.
+reset in mid-traffic        A reset halfway through, then initialization, fresh
+                            configuration and traffic (``+midreset``).
+==========================  ================================================================
+
+The worked cases run one vector function with HL = 4, a 3 ms timeout, two
+paths, threshold 1 and latent periods of 2 and 5 ms. Its frames 100, 100, 102,
+101, 101, 106, 105, 98 give pass, duplicate, pass with two lost, pass out of
+order, duplicate, rogue, pass with one lost and rogue. A tagless frame is
+dropped, and two copies of 106 dropped upstream, one marked errored on arrival
+and one dropped by the gate, leave the number free for a third copy. The latent test at the deadline finds
+3 and raises the pulse. At the millisecond the timer runs out, the first of two
+adjacent copies resets the function and passes and the second is a duplicate.
+A sweep op one millisecond before last pass + timeout + 2 only runs the latent
+test and reset, which are both due, and the next one resets the function. A
+commit follows a frame directly and a frame follows the commit. A match
+function then passes 7, 9, 8, a tagless frame, 10 and 11 and drops the copies of
+7 and 8. A generation counter set to 65,535 numbers 65,535 and 0 around a
+frame dropped upstream, and takes a new value written right before a frame.
+
+================================  ==================================================  ==========
+Test                              Contents                                            Result
+================================  ==================================================  ==========
+frer_random                       worked cases, then 60,000 random items              pass
+frer_random_seed2                 60,000 random items                                 pass
+frer_random_seed3                 60,000 random items with a reset in mid-traffic     pass
+frer_inst64                       worked cases, then 40,000 random items at           pass
+                                  NUM_INST = 64
+frer_inst2048                     40,000 random items at NUM_INST = 2,048             pass
+frer_disabled                     10,000 items at EN_FRER = 0, a plain delay with     pass
+                                  zero READ answers
+frer_randinit                     20,000 items from a random start state              pass
+================================  ==================================================  ==========
+
+Each test with FRER counts passed, duplicate, rogue, out-of-order and tagless
+frames (passed and dropped), lost-frame events, resets by a frame and by the
+sweep, latent errors and latent resets, generated numbers and their wrap,
+upstream drops, frames of one function in adjacent cycles and recovery commits
+right behind a frame of their function. It fails when one of them is zero. The
+init check requires ``frer_init_done`` to rise at the 4,096th edge after the
+reset is released. ``make test TESTS=unit_frer`` runs the suite in a few
+seconds. We cut each forwarding path in turn (from the update result just
+ahead, from the one before it, and of the generation counter) and made a
+latent test wait one millisecond past its deadline, and frer_random failed
+each time.
