@@ -74,7 +74,7 @@ and a packed array of one tile row gets the same logic as before.
 
 As an example, the buffer's 4,096 cell links of 12 bits go four to a row, so
 they fill 1,024 rows in 8 macros where they took 32. The queue descriptors of
-130 bits go eight to a row of 17 macros side by side. These are the packings
+165 bits go eight to a row of 21 macros side by side. These are the packings
 of the full-size build:
 
 ====================================  ============  ===========  ===============
@@ -84,12 +84,13 @@ gg_bm cell links, free list           4,096 x 12    4            8 each (32)
 gg_bm read counts                     4,096 x 5     8            4 (32)
 gg_qm entry free list                 8,192 x 13    4            16 (64)
 gg_qm link words                      8,192 x 91    2            96 (128)
-gg_qm descriptors                     4,096 x 130   8            68 (96)
+gg_qm descriptors                     4,096 x 165   8            84 (96)
 gg_lkp VLAN table                     4,096 x 32    2            16 (32)
-gg_lkp stream table, each way         256 x 75      2            3 (4)
+gg_lkp stream table, each way         256 x 76      2            3 (4)
 gg_ats instance state                 512 x 80      4            5 (8)
 gg_psfp filters                       512 x 46      4            3 (4)
 gg_psfp meter settings                512 x 132     4            9 (12)
+gg_frer stream entries                512 x 48      4            3 (4)
 ====================================  ============  ===========  ===============
 
 The counts are those the wrapper instantiates. Synthesis removes a macro whose
@@ -108,7 +109,7 @@ Full-size synthesis
 ``make synth`` flattens ``rtl/gg.f`` without the macro simulation models and
 synthesizes ``gg_top`` with its default parameters. The run writes the netlist
 and its reports into ``build/synth/``. A second run of the same build
-(``make synth-units``) keeps the ten units whole, so that every cell of its
+(``make synth-units``) keeps the eleven units whole, so that every cell of its
 netlist carries the path of its unit, and writes cells, area, macros and
 registers by unit into ``build/synth/units/units.txt``. The timing figures are
 those of the flat run.
@@ -156,8 +157,8 @@ EN_TAS         0
 EN_FRER        0
 =============  ======
 
-This build still has 435,735 cells and 282 macros, ten times what one layout
-run should take. The lookup tables keep their full size in every build. A
+In release 1.0 this build had 435,735 cells and 282 macros, ten times what one
+layout run should take. The lookup tables keep their full size in every build. A
 quarter of the cells are flops, and many of the rest are the hold multiplexers
 in front of them, because ASAP7 has no flip-flop with an enable. We therefore
 synthesize the whole reduced top for the gate-level runs and lay out each unit
@@ -270,51 +271,81 @@ each row. Areas are in square micrometers and include the macros. Times are
 wall-clock times on a machine shared with other jobs, so they only show the
 order of magnitude.
 
+Release 1.1 adds frame replication and elimination (gg_frer) and changes
+gg_rx, gg_lkp, gg_tb, gg_psfp, gg_qm, gg_tx and gg_csr for it. For this release
+we ran ``make synth`` again, which includes ``make synth-units``, and laid out
+gg_frer, gg_tx and gg_rx again, each with ``make pnr-unit``. The layouts of the
+other units, the reduced top and the gate-level runs were not run again, and
+their figures below are those of release 1.0. Each table says which release it
+belongs to.
+
 Synthesis
 ~~~~~~~~~
 
-``make synth`` gives these figures for the full-size default build of this
-release:
+``make synth`` gives these figures for the full-size default build. The
+release 1.1 column is the run on the RTL of this release, with gg_frer in it.
 
-===========================================  ==========
-Figure                                       Value
-===========================================  ==========
-cells                                        1,608,443
-registers                                    372,520
-fakeram7_256x256 macros                      64
-fakeregfile_128x64 macros                    515
-area                                         570,259
-setup slack by the layout estimate (WC)      +54 ps
-setup slack before buffering (WC)            -204 ps
-endpoints with negative slack before         375
+===========================================  ===========  ===========
+Figure                                       Release 1.1  Release 1.0
+===========================================  ===========  ===========
+cells                                        1,695,089    1,608,443
+registers                                    387,313      372,520
+fakeram7_256x256 macros                      64           64
+fakeregfile_128x64 macros                    576          515
+area                                         599,164      570,259
+setup slack by the layout estimate (WC)      -93 ps       +54 ps
+setup slack before buffering (WC)            -352 ps      -204 ps
+endpoints with negative slack before         575          375
 buffering
-synthesis CPU time                           251 s
-===========================================  ==========
+synthesis CPU time                           701 s        251 s
+===========================================  ===========  ===========
 
-No path missed by so much that synthesis aimed at a longer period. The layout
-estimate meets the clock, and these are its closest paths:
+Of the 61 new macros, gg_frer holds 13, the FRER counter set of gg_csr 32 and
+the wider queue descriptors of gg_qm 16. No path missed by so much that
+synthesis aimed at a longer period. On release 1.1 the layout estimate misses
+the clock by 93 ps, and these are its latest paths:
 
 ========  ===============================================  =========================================  ======
 Slack     Start                                            End                                        Kind
 ========  ===============================================  =========================================  ======
-+54 ps    ``now_acc_q`` of gg_tb                           ``busy_end_q`` of gg_tx                    flops
-+94 ps    ``placed_age_q`` of gg_txsel_tas                 ``tas_close`` of gg_txsel_tas              flops
-+236 ps   input ``tx_tready``                              ``queue_q`` of gg_tx_vlan                  input
+-93 ps    bit 1 of ``now`` in ``psfp_lkp_item`` of         ``wire_end_q`` of gg_txsel, port 2         flops
+          gg_psfp_merge
+-69 ps    bit 0 of the same                                ``wire_end_q`` of gg_txsel, port 0         flops
++241 ps   ``init_done_q`` of gg_bm                         output ``s_axil_wready``                   output
++289 ps   input ``rx_tkeep``                               ``cell_cnt_q`` of gg_rx, port 0            input
 ========  ===============================================  =========================================  ======
 
-Before buffering, these units have endpoints with negative slack. The worst
-path of each unit is named by the lines that assign its first and last
-register. gg_qm, gg_bm, gg_rx, gg_tx, gg_csr, gg_tb and gg_lkp have none.
+The two missing paths end in the wire end of the selector (``wire_sum`` in
+gg_txsel), which adds the busy end reported by gg_tx to the old wire end and
+subtracts the local time. Synthesis built that 48-bit sum as one ripple chain
+of 38 full adders. It also merged the local time copies of the 13 selectors
+into one register, which it named after the item time of gg_psfp, so the start
+bit drives more than 200 loads before the chain begins. gg_txsel did not change
+in this release, and in release 1.0 this path met the estimate. The next two
+paths of the estimate (-48 ps and -31 ps) end in the same register.
+
+Before buffering, these units have endpoints with negative slack on
+release 1.1. The worst path of each unit is named by the lines that assign its
+first and last register. gg_qm, gg_bm, gg_rx, gg_lkp, gg_csr, gg_tb and gg_frer
+have none.
 
 ========  =====  =========  ================================================================
 Unit      Ends   Worst      Worst path
 ========  =====  =========  ================================================================
-gg_psfp   95     -204 ps    ``s2_item_q`` gg_psfp_filter.sv:155 to ``s3_eir_part_q``
-                            gg_psfp_meter.sv:274
-gg_txsel  279    -148 ps    ``credit_q`` gg_txsel_cbs.sv:109 to itself (credit update)
-gg_ats    1      -1 ps      ``hit_inst_old_s4`` gg_ats.sv:541 to ``inst_state_s5``
-                            gg_ats.sv:705
+gg_txsel  532    -352 ps    ``first_q`` gg_txsel_walk.sv:161 to ``acc_q``
+                            gg_txsel_walk.sv:213
+gg_psfp   27     -127 ps    ``body_s5`` gg_frer.sv:560 to ``s3_cir_part_q``
+                            gg_psfp_meter.sv:273
+gg_ats    4      -84 ps     ``rd_row_q`` gg_ram_1r1w.sv:130 to ``partial_s1``
+                            gg_ats_mul.sv:35
+gg_tx     12     -27 ps     ``rd_ptr_q`` gg_fifo.sv:74 to ``mem_q`` gg_fifo.sv:61
 ========  =====  =========  ================================================================
+
+The worst path of gg_psfp is the path of release 1.0 from the filter's stage
+record into the bucket update of the meter, which now starts at the stage
+record that gg_frer hands back. In release 1.0 these units had negative
+endpoints: gg_psfp (95, worst -204 ps), gg_txsel (279, worst -148 ps) and
+gg_ats (1, worst -1 ps).
 
 The figures before buffering move by up to about 300 ps between runs when
 unrelated parts of the netlist change, so a path that is that close to the
@@ -328,8 +359,8 @@ subtracts (gg_txsel), and the run above meets the estimate.
 Paths mended in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every change below keeps the decisions of its unit and the cycles in which they
-are made. The unit tests of gg_bm, gg_ats and gg_csr and the top-level tests
+These changes were made for release 1.0. Every change below keeps the decisions
+of its unit and the cycles in which they are made. The unit tests of gg_bm, gg_ats and gg_csr and the top-level tests
 that use the changed units pass on the current RTL, and ``top_latency`` still
 measures 38 cycles. Note that no test makes the meter bypass of gg_psfp matter,
 so that change is checked by review only.
@@ -391,8 +422,8 @@ stage.
 Paths from inputs to outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``port_paths.rpt`` of ``make synth`` finds no path from an input port to an
-output port without a register between them. Every output of gg_top comes from
+``port_paths.rpt`` of ``make synth`` on release 1.1 finds no path from an input
+port to an output port without a register between them. Every output of gg_top comes from
 a flop.
 
 Registers and area by unit
@@ -403,24 +434,32 @@ so it can count cells, area, macros and registers by unit. A unit with one
 instance per port (gg_rx, gg_tx, gg_txsel) counts all 13 of them, and the top
 level includes the reset synchronizer. Keeping the units whole stops the
 merging of equal registers across units, so the totals differ a little from the
-flat figures.
+flat figures. These are the figures of release 1.1:
 
 =========  ======  =======  =========  =========
 Unit       Macros  Area     Registers  Cells
 =========  ======  =======  =========  =========
-gg_bm          84  186,166      2,279     31,535
-gg_qm         180  100,520     79,834    323,049
-gg_txsel       13   86,934    101,842    510,252
-gg_lkp        188   57,879     10,339     40,557
-gg_tx           0   43,157     73,882    292,002
-gg_rx           0   30,025     55,743    198,243
-gg_psfp        29   29,594     35,050    139,911
-gg_csr         72   25,229      7,441     34,864
-gg_tb           0    6,040      6,126     41,678
-gg_ats         13    5,874      3,441     15,433
-top level       0      204          2      1,344
-total         579  571,622    375,979  1,628,868
+gg_bm          84  186,174      2,282     31,662
+gg_qm         196  105,616     81,229    327,211
+gg_txsel       13   87,174    101,842    512,575
+gg_lkp        188   57,971     10,481     40,982
+gg_tx           0   47,971     76,157    333,400
+gg_csr        104   35,130      8,903     42,696
+gg_rx           0   30,637     56,848    203,434
+gg_psfp        29   30,383     36,653    144,831
+gg_frer        13    7,394      6,858     26,402
+gg_tb           0    6,019      6,194     41,427
+gg_ats         13    5,961      3,641     15,884
+top level       0      211          2      1,484
+total         640  600,642    391,090  1,721,988
 =========  ======  =======  =========  =========
+
+Against release 1.0 the total area grew by 29,020 square micrometers (5%).
+gg_frer takes 7,394 of them, gg_csr 9,901 for the FRER counter set and the
+tables, gg_qm 5,096 for the replication fields of its descriptors, and gg_tx
+4,814 for the R-TAG edit. At full size gg_frer keeps its stream entries,
+recovery configuration and recovery state in 13 register files, and the next
+sequence numbers of its 256 generation functions in 4,096 flops.
 
 The largest flop arrays are these (``units.txt`` lists 15, with the arrays of
 per-port units summed over the 13 ports):
@@ -431,8 +470,8 @@ Array                                               Bits
 gg_tx word FIFO (``u_word_fifo.mem_q``)               53,248
 gg_qm queue heads (``u_queues.head_q``)               43,966
 gg_rx input ring (``ring_q``)                         26,624
+gg_rx end-of-frame queue (``u_eofq.mem_q``)           13,748
 gg_txsel shaper entries (``u_cbs.entry_q``)           13,416
-gg_rx end-of-frame queue (``u_eofq.mem_q``)           12,864
 gg_qm queue tails (``u_queues.tail_q``)                6,916
 gg_txsel heads (``head_q``)                            5,200
 ==================================================  ========
@@ -445,7 +484,8 @@ Reduced top
 ~~~~~~~~~~~
 
 ``make -j3 pnr JOBS=2`` synthesized the reduced top (its part pnr-synth) on
-this release:
+release 1.0. It was not synthesized again for release 1.1, so these figures
+predate gg_frer and the parameter EN_FRER:
 
 =========================================  ==========================
 Figure, reduced top                        Value
@@ -461,35 +501,55 @@ setup slack by the layout estimate (WC)    +71 ps
 Layout of the units
 ~~~~~~~~~~~~~~~~~~~
 
-Each row was measured by one run of ``make -j3 pnr JOBS=2`` on this release,
-which laid out every unit (its ``pnr-unit`` parts) with two threads each.
-Cells are the standard cells of the final layout without fill, area is that of
-all instances in square micrometers, slacks are from the extracted parasitics
-of the routed layout, DRC is the count of the router's final report, and the
-layout time is the flow's own sum over its steps. gg_txsel has the shaper and
-the time-aware gate, and gg_psfp the stream gates.
+The rows of release 1.1 were measured by ``make pnr-unit UNIT=<name> JOBS=2``,
+one unit at a time, on the RTL of that release. The rows of release 1.0 come
+from one run of ``make -j3 pnr JOBS=2`` on release 1.0, which laid out every
+unit (its ``pnr-unit`` parts) with two threads each, and those units were not
+laid out again. Cells are the standard cells of the final layout without fill,
+area is that of all instances in square micrometers, slacks are from the
+extracted parasitics of the routed layout, DRC is the count of the router's
+final report, and the layout time is the flow's own sum over its steps.
+gg_txsel has the shaper and the time-aware gate, gg_psfp the stream gates, and
+gg_frer has 64 stream entries and 32 recovery and generation functions.
 
-========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
-Unit      Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  Layout  Equivalence
-========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
-gg_qm     138,913  45      32,201  +268 ps    +0.6 ps  +1,044 ps  +7 ps    0    638 s   proved
-gg_psfp   142,887  11      23,411  +338 ps    +20 ps   +1,217 ps  +8 ps    0    441 s   proved
-gg_lkp    101,131  188     62,384  +688 ps    +26 ps   +1,279 ps  +9 ps    0    431 s   proved
-gg_txsel  47,297   1       7,214   +112 ps    +15 ps   +985 ps    +10 ps   0    127 s   proved
-gg_bm     38,383   21      49,263  +187 ps    +24 ps   +384 ps    +10 ps   0    103 s   proved
-gg_ats    49,563   2       7,326   +523 ps    +17 ps   +1,284 ps  +9 ps    0    85 s    proved
-gg_csr    30,016   20      8,970   +336 ps    +14 ps   +497 ps    +10 ps   0    64 s    proved
-gg_tb     23,653   0       3,248   +250 ps    +16 ps   +1,053 ps  +9 ps    0    53 s    proved
-gg_tx     26,199   0       3,561   +120 ps    +21 ps   +458 ps    +12 ps   0    39 s    proved
-gg_rx     18,943   0       2,586   +438 ps    +27 ps   +502 ps    +14 ps   0    26 s    proved
-========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
+========  =======  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
+Unit      Release  Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  Layout  Equivalence
+========  =======  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
+gg_frer   1.1      49,201   3       7,491   +197 ps    +17 ps   +1,033 ps  +11 ps   0    165 s   proved
+gg_tx     1.1      29,252   0       3,937   +174 ps    +20 ps   +409 ps    +11 ps   0    132 s   proved
+gg_rx     1.1      19,413   0       2,656   +406 ps    +21 ps   +489 ps    +11 ps   0    65 s    proved
+gg_qm     1.0      138,913  45      32,201  +268 ps    +0.6 ps  +1,044 ps  +7 ps    0    638 s   proved
+gg_psfp   1.0      142,887  11      23,411  +338 ps    +20 ps   +1,217 ps  +8 ps    0    441 s   proved
+gg_lkp    1.0      101,131  188     62,384  +688 ps    +26 ps   +1,279 ps  +9 ps    0    431 s   proved
+gg_txsel  1.0      47,297   1       7,214   +112 ps    +15 ps   +985 ps    +10 ps   0    127 s   proved
+gg_bm     1.0      38,383   21      49,263  +187 ps    +24 ps   +384 ps    +10 ps   0    103 s   proved
+gg_ats    1.0      49,563   2       7,326   +523 ps    +17 ps   +1,284 ps  +9 ps    0    85 s    proved
+gg_csr    1.0      30,016   20      8,970   +336 ps    +14 ps   +497 ps    +10 ps   0    64 s    proved
+gg_tb     1.0      23,653   0       3,248   +250 ps    +16 ps   +1,053 ps  +9 ps    0    53 s    proved
+========  =======  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
 
 Every unit passes every check: every net is routed, the router reports no DRC
 violation, setup and hold slack are not negative at WC and BC, and the routed
 netlist is proved equal to its RTL, with unknown values of the reference taken
-as free, never as don't-care. The whole run, with the reduced top's synthesis
-and gate-level runs, took 18 minutes. Note that gg_qm meets hold at WC with
-only 0.6 ps to spare.
+as free, never as don't-care. The run of release 1.0, with the reduced top's
+synthesis and gate-level runs, took 18 minutes. Note that gg_qm meets hold at
+WC with only 0.6 ps to spare in that run.
+
+In gg_frer the latest path at WC starts at the input ``psfp_frer_stage``, which
+the unit's budget lets arrive at 40% of the period. The item kind selects the
+reference time, which is compared with the time of the last millisecond tick,
+and the millisecond count that results feeds the latent deadlines and the timer
+limit of the update terms (``terms_s3`` of gg_frer_recov). In gg_top this input
+comes from a register of gg_psfp, so the path has most of a cycle there. The
+unit's own synthesis put it at -162 ps before buffering, and the full-size run
+has no negative endpoint in gg_frer.
+
+The first layout of gg_tx on release 1.1 routed clean and met timing, but its
+equivalence proof ended inconclusive after 19 minutes. The checker could not
+pair the registers behind two reads past the end of an array, where the
+reference has an unknown value: the bytes of the PTP fields taken from
+``m_tdata`` in gg_tx and the unit list of gg_tx_vlan. Both reads are now
+indexed within range, and the layout in the table was proved in half a minute.
 
 The first layout of gg_lkp with packed register files missed setup by
 1,635 ps at WC, on the write mask of the VLAN table. The wrapper decoded the
@@ -531,8 +591,8 @@ edge. The via-in-pin limits changed no count.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-Both runs were part of ``make -j3 pnr JOBS=2`` on this release, on the
-netlist of the reduced top.
+Both runs were part of ``make -j3 pnr JOBS=2`` on release 1.0, on the netlist
+of the reduced top. They were not run again for release 1.1.
 
 =============================================  ==========================  ==============================
 Run                                            Target                      Result
@@ -549,22 +609,28 @@ gg_ats is not exercised at gate level.
 Known issues
 ------------
 
-* The reduced build has 435,735 cells, far above the 40,000 that one layout run
-  should take, so no layout of the whole top exists. Even alone, gg_qm, gg_psfp,
-  gg_lkp, gg_ats and gg_txsel (with its shaper and gate) are above 40,000 cells
-  at the smallest parameters.
-* The register files are packed, but they still take 25% of the full-size
-  area (141,722 of 570,259 square micrometers). Most of the remaining macros
+* The full-size layout estimate of release 1.1 misses the clock by 93 ps, on
+  the wire end sum of gg_txsel (see Synthesis). Release 1.0 met it with 54 ps
+  on the same RTL of gg_txsel.
+* Before buffering, 575 endpoints of ``make synth`` miss on release 1.1, the
+  worst by 352 ps in gg_txsel and by 127 ps in gg_psfp (see Synthesis). Only a
+  layout of the full-size design can settle these figures, and none has been
+  run.
+* The reduced build of release 1.0 had 435,735 cells, far above the 40,000 that
+  one layout run should take, so no layout of the whole top exists. Even alone,
+  gg_qm, gg_psfp, gg_lkp, gg_ats, gg_frer and gg_txsel (with its shaper and
+  gate) are above 40,000 cells at the smallest parameters.
+* The register files are packed, but they still take 26% of the full-size
+  area (158,508 of 599,164 square micrometers). Most of the remaining macros
   hold wide words that fill their rows already (counters, FDB rows, link words
   and descriptors).
-* Before buffering, 375 endpoints of ``make synth`` miss, the worst by 204 ps
-  in gg_psfp and by 148 ps in gg_txsel (see Synthesis). The layout estimate
-  meets the clock with 54 ps, but only a layout of the full-size design can
-  settle this, and none has been run.
 * Units are laid out against the same 40% port budgets as the top. A grant that
   answers a request in the same cycle gets 20% of the period at unit level,
   where the top gives it most of a cycle.
+* Release 1.1 changed gg_lkp, gg_tb, gg_psfp, gg_qm and gg_csr, but only
+  gg_frer, gg_tx and gg_rx were laid out again. The other layouts, the reduced
+  top and the gate-level runs are those of release 1.0.
 * In the gate-level runs, bits of ``ats_qm_item`` that synthesis folded to a
   constant read as zero for the shaper monitor. A bit that is really constant
   one would make the monitor fail, not pass.
-* gg_qm meets hold at WC with 0.6 ps to spare in its layout.
+* gg_qm met hold at WC with 0.6 ps to spare in its layout of release 1.0.
