@@ -354,16 +354,17 @@ before the last change to gg_txsel missed the layout estimate by 87 ps on the
 48-bit difference of a gate close and the wire end, which synthesis had built
 as one ripple chain, and showed gg_qm without a miss where an earlier run had
 -422 ps. That difference and the other times left to a close are now split
-subtracts (gg_txsel), and the run above meets the estimate.
+subtracts (gg_txsel), and the run of release 1.0 above met the estimate.
 
 Paths mended in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 These changes were made for release 1.0. Every change below keeps the decisions
-of its unit and the cycles in which they are made. The unit tests of gg_bm, gg_ats and gg_csr and the top-level tests
-that use the changed units pass on the current RTL, and ``top_latency`` still
-measures 38 cycles. Note that no test makes the meter bypass of gg_psfp matter,
-so that change is checked by review only.
+of its unit and the cycles in which they are made. The unit tests of gg_bm,
+gg_ats and gg_csr and the top-level tests that use the changed units passed on
+the RTL of release 1.0, and ``top_latency`` still measured 38 cycles. Note that
+no test makes the meter bypass of gg_psfp matter, so that change is checked by
+review only.
 
 In gg_bm the read count path started at the cell index of the op register. That
 index also drives the address pins of a data bank and about fifty other
