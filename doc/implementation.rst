@@ -274,9 +274,9 @@ order of magnitude.
 Release 1.1 adds frame replication and elimination (gg_frer) and changes
 gg_rx, gg_lkp, gg_tb, gg_psfp, gg_qm, gg_tx and gg_csr for it. For this release
 we ran ``make synth`` again, which includes ``make synth-units``, and laid out
-gg_frer, gg_tx and gg_rx again, each with ``make pnr-unit``. The layouts of the
-other units, the reduced top and the gate-level runs were not run again, and
-their figures below are those of release 1.0. Each table says which release it
+gg_frer, gg_tx, gg_rx, gg_csr and gg_tb again, each with ``make pnr-unit``. The
+layouts of the other units, the reduced top and the gate-level runs were not
+run again, and their figures below are those of release 1.0. Each table says which release it
 belongs to.
 
 Synthesis
@@ -519,14 +519,14 @@ Unit      Release  Cells    Macros  Area    WC setup   WC hold  BC setup   BC ho
 gg_frer   1.1      49,201   3       7,491   +197 ps    +17 ps   +1,033 ps  +11 ps   0    165 s   proved
 gg_tx     1.1      29,252   0       3,937   +174 ps    +20 ps   +409 ps    +11 ps   0    132 s   proved
 gg_rx     1.1      19,413   0       2,656   +406 ps    +21 ps   +489 ps    +11 ps   0    65 s    proved
+gg_csr    1.1      43,255   36      14,659  +371 ps    +16 ps   +504 ps    +10 ps   0    164 s   proved
+gg_tb     1.1      23,785   0       3,281   +211 ps    +14 ps   +1,032 ps  +9 ps    0    107 s   proved
 gg_qm     1.0      138,913  45      32,201  +268 ps    +0.6 ps  +1,044 ps  +7 ps    0    638 s   proved
 gg_psfp   1.0      142,887  11      23,411  +338 ps    +20 ps   +1,217 ps  +8 ps    0    441 s   proved
 gg_lkp    1.0      101,131  188     62,384  +688 ps    +26 ps   +1,279 ps  +9 ps    0    431 s   proved
 gg_txsel  1.0      47,297   1       7,214   +112 ps    +15 ps   +985 ps    +10 ps   0    127 s   proved
 gg_bm     1.0      38,383   21      49,263  +187 ps    +24 ps   +384 ps    +10 ps   0    103 s   proved
 gg_ats    1.0      49,563   2       7,326   +523 ps    +17 ps   +1,284 ps  +9 ps    0    85 s    proved
-gg_csr    1.0      30,016   20      8,970   +336 ps    +14 ps   +497 ps    +10 ps   0    64 s    proved
-gg_tb     1.0      23,653   0       3,248   +250 ps    +16 ps   +1,053 ps  +9 ps    0    53 s    proved
 ========  =======  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
 
 Every unit passes every check: every net is routed, the router reports no DRC
@@ -619,8 +619,8 @@ Known issues
   run.
 * The reduced build of release 1.0 had 435,735 cells, far above the 40,000 that
   one layout run should take, so no layout of the whole top exists. Even alone,
-  gg_qm, gg_psfp, gg_lkp, gg_ats, gg_frer and gg_txsel (with its shaper and
-  gate) are above 40,000 cells at the smallest parameters.
+  gg_qm, gg_psfp, gg_lkp, gg_ats, gg_frer, gg_csr and gg_txsel (with its
+  shaper and gate) are above 40,000 cells at the smallest parameters.
 * The register files are packed, but they still take 26% of the full-size
   area (158,508 of 599,164 square micrometers). Most of the remaining macros
   hold wide words that fill their rows already (counters, FDB rows, link words
@@ -628,9 +628,9 @@ Known issues
 * Units are laid out against the same 40% port budgets as the top. A grant that
   answers a request in the same cycle gets 20% of the period at unit level,
   where the top gives it most of a cycle.
-* Release 1.1 changed gg_lkp, gg_tb, gg_psfp, gg_qm and gg_csr, but only
-  gg_frer, gg_tx and gg_rx were laid out again. The other layouts, the reduced
-  top and the gate-level runs are those of release 1.0.
+* Release 1.1 changed gg_lkp, gg_psfp and gg_qm, but they were not laid out
+  again. Their layouts, the reduced top and the gate-level runs are those of
+  release 1.0.
 * In the gate-level runs, bits of ``ats_qm_item`` that synthesis folded to a
   constant read as zero for the shaper monitor. A bit that is really constant
   one would make the monitor fail, not pass.
