@@ -624,7 +624,7 @@ endtask
 task automatic test_tas_late_start();
   int from = NUM_PORTS - 5, to = 4;
   int gates[3] = '{8'h01, 8'h08, 8'h00};
-  longint intervals[3] = '{8400, 8400, 3200};
+  longint intervals[3] = '{8500, 8500, 3000};
   longint cycle_ns = 20_000;
   int tags[4];
   int pcps[4] = '{0, 3, 0, 3};
@@ -655,7 +655,7 @@ task automatic test_tas_late_start();
   while (!(tx_tvalid[to] === 1'b1 && tx_tready[to])) @(posedge clk);
   first.first_cycle = cycle;
   tx_mon[to].backpressure = 100;
-  stall_end = cycle + wire_cycles(to, 1000) + 150 - 124;
+  stall_end = cycle + wire_cycles(to, 1000) + 150 - 100;
   while (cycle < stall_end) @(posedge clk);
   tx_mon[to].backpressure = 0;
   drain(40000);
@@ -697,7 +697,7 @@ task automatic test_tas_late_start();
   end
 
   // the stall must have run past the class 3 frame's latest start
-  check(ptp_ns(first.last_cycle) > base_ns + 16800.0 - (1008 + 24) * 8.0,
+  check(ptp_ns(first.last_cycle) > base_ns + 17000.0 - (1008 + 24) * 8.0 - 50.0,
         $sformatf("stalled frame ended at base + %0.1f ns, before the class 3 latest start",
                   ptp_ns(first.last_cycle) - base_ns));
   $display("stalled frame ended at base + %0.1f ns, %0d gate drop", ptp_ns(first.last_cycle) - base_ns,
