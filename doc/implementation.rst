@@ -276,8 +276,8 @@ gg_rx, gg_lkp, gg_tb, gg_psfp, gg_qm, gg_tx and gg_csr for it. It also splits
 gg_bm and gg_ats into more modules and gives the discard walker of gg_bm a
 guaranteed op slot. For this release
 we ran ``make synth`` again, which includes ``make synth-units``, and laid out
-gg_frer, gg_tx, gg_rx, gg_csr, gg_tb, gg_psfp, gg_lkp and gg_ats again, each
-with ``make pnr-unit``. The
+gg_frer, gg_tx, gg_rx, gg_csr, gg_tb, gg_psfp, gg_lkp, gg_ats and gg_bm
+again, each with ``make pnr-unit``. The
 layouts of the other units, the reduced top and the gate-level runs were not
 run again, and their figures below are those of release 1.0. Each table says which release it
 belongs to.
@@ -527,9 +527,9 @@ gg_tb     1.1      23,785   0       3,281   +211 ps    +14 ps   +1,032 ps  +9 ps
 gg_psfp   1.1      149,641  11      24,146  +154 ps    +6 ps    +1,004 ps  +6 ps    0    530 s   proved
 gg_lkp    1.1      98,025   188     62,429  +794 ps    +33 ps   +1,315 ps  +9 ps    0    537 s   proved
 gg_ats    1.1      50,979   2       7,511   +475 ps    +17 ps   +1,298 ps  +9 ps    0    143 s   proved
+gg_bm     1.1      38,067   21      49,424  +143 ps    +27 ps   +358 ps    +11 ps   0    242 s   proved
 gg_qm     1.0      138,913  45      32,201  +268 ps    +0.6 ps  +1,044 ps  +7 ps    0    638 s   proved
 gg_txsel  1.0      47,297   1       7,214   +112 ps    +15 ps   +985 ps    +10 ps   0    127 s   proved
-gg_bm     1.0      38,383   21      49,263  +187 ps    +24 ps   +384 ps    +10 ps   0    103 s   proved
 ========  =======  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
 
 Every unit passes every check: every net is routed, the router reports no DRC
@@ -635,7 +635,7 @@ Known issues
 * Units are laid out against the same 40% port budgets as the top. A grant that
   answers a request in the same cycle gets 20% of the period at unit level,
   where the top gives it most of a cycle.
-* Release 1.1 changed gg_qm and gg_bm, but they were not laid out again. Their layouts, the reduced top and the gate-level runs are those of
+* Release 1.1 changed gg_qm, but it was not laid out again. Their layouts, the reduced top and the gate-level runs are those of
   release 1.0.
 * In the gate-level runs, bits of ``ats_qm_item`` that synthesis folded to a
   constant read as zero for the shaper monitor. A bit that is really constant
