@@ -271,16 +271,15 @@ each row. Areas are in square micrometers and include the macros. Times are
 wall-clock times on a machine shared with other jobs, so they only show the
 order of magnitude.
 
-Release 1.1 adds frame replication and elimination (gg_frer) and changes
-gg_rx, gg_lkp, gg_tb, gg_psfp, gg_qm, gg_tx and gg_csr for it. It also splits
-gg_bm and gg_ats into more modules and gives the discard walker of gg_bm a
-guaranteed op slot. For this release
-we ran ``make synth`` again, which includes ``make synth-units``, and laid out
-gg_frer, gg_tx, gg_rx, gg_csr, gg_tb, gg_psfp, gg_lkp, gg_ats and gg_bm
-again, each with ``make pnr-unit``. The
+Release 1.1 adds frame replication and elimination (gg_frer) and changes gg_rx,
+gg_lkp, gg_tb, gg_psfp, gg_qm, gg_tx and gg_csr for it. It also splits gg_bm
+and gg_ats into more modules and gives the discard walker of gg_bm a guaranteed
+op slot. For this release we ran ``make synth`` again, which includes
+``make synth-units``, and laid out gg_frer, gg_tx, gg_rx, gg_csr, gg_tb,
+gg_psfp, gg_lkp, gg_ats and gg_bm again, each with ``make pnr-unit``. The
 layouts of the other units, the reduced top and the gate-level runs were not
-run again, and their figures below are those of release 1.0. Each table says which release it
-belongs to.
+run again, and their figures below are those of release 1.0. Each table says
+which release it belongs to.
 
 Synthesis
 ~~~~~~~~~
@@ -546,11 +545,13 @@ and the millisecond count that results feeds the latent deadlines and the timer
 limit of the update terms (``terms_s3`` of gg_frer_recov). In gg_top this input
 comes from a register of gg_psfp, so the path has most of a cycle there. The
 unit's own synthesis put it at -162 ps before buffering, and the full-size run
-has no negative endpoint in gg_frer. The same holds the other way round in
-gg_psfp, whose latest path at WC runs from the input ``frer_psfp_stage`` (the
-meter id) into the bucket update of the meter (``s3_eir_part_q``). It was at
--371 ps before buffering, and in gg_top that input comes from a register of
-gg_frer.
+has no negative endpoint in gg_frer.
+
+gg_psfp has the mirror case. Its latest path at WC runs from the input
+``frer_psfp_stage`` (the meter id) into the bucket update of the meter
+(``s3_eir_part_q``) and was at -371 ps before buffering, while in gg_top that
+input comes from a register of gg_frer. gg_psfp also has the smallest hold
+margin of the layouts of release 1.1, 6 ps at both corners.
 
 The first layout of gg_tx on release 1.1 routed clean and met timing, but its
 equivalence proof ended inconclusive after 19 minutes. The checker could not
