@@ -1,9 +1,10 @@
 Formal proofs
 =============
 
-We check three invariants of the switch with SymbiYosys at a small build: four
+We check four invariants of the switch with SymbiYosys at a small build: four
 ports, 16 cells and 64 shaper instances (the smallest instance count the
-shaper takes). Each proof has a harness that instantiates one unit, drives
+shaper takes), and eight instances with a short history for frame replication
+and elimination. Each proof has a harness that instantiates one unit, drives
 every input with free values that only the interface rules constrain, keeps a
 shadow model of what the unit must do and states the properties as immediate
 assertions. Next to the assertions, each harness has cover statements for the
@@ -428,37 +429,36 @@ the update result just ahead cut in a copy of the unit outside the tree, the
 Results
 -------
 
-The shared eight-core machine was busy with other jobs while we measured,
-so the table gives the process time that sby reports for each task next to
-its wall time, both including the Yosys steps before the solver. The queue
-order tasks come from one run of ``python3 formal/run.py queue_order``, four
-tasks at a time, at a load average of 14 to 40 on the machine. The shaper
-and cell buffer tasks come from a run of ``make formal`` at a load average of
-45 to 65, in which the two bounded queue order tasks reached the wall-clock
-limit of 1,200 s.
+The table gives every task of one run of ``make check`` through ``.ci/run`` on
+a clean clone of release 1.1, with the coverage flow and the mutants running
+beside the proofs as ``make check`` runs them, and with other jobs on the
+eight-core machine. Process time is what sby reports for the task, both times
+including the Yosys steps before the solver. Run alone with
+``python3 formal/run.py queue_order``, four tasks at a time, the two bounded
+queue order tasks took 498 s each.
 
 ==================================  ===============  =========  ============  ==========  ==========
 Task                                Engine           Depth      Result        Wall time   Process
 ==================================  ===============  =========  ============  ==========  ==========
-queue_order_prove                   smtbmc bitwuzla  9 cycles   pass          498 s       484 s
-queue_order_fifo                    smtbmc bitwuzla  8 cycles   pass          498 s       484 s
-queue_order_cover                   smtbmc bitwuzla  9 cycles   all reached   191 s       180 s
-queue_order_fifo_cover              smtbmc bitwuzla  8 cycles   all reached   188 s       178 s
-ats_conformance_rule                smtbmc yices     9 cycles   pass          134 s       88 s
-ats_conformance_readback            smtbmc yices     9 cycles   pass          116 s       72 s
-ats_conformance_cover               smtbmc yices     9 cycles   all reached   33 s        27 s
-cell_conservation_prove             abc bmc3         12 cycles  pass          42 s        37 s
-cell_conservation_cover             smtbmc yices     12 cycles  all reached   18 s        15 s
-cell_conservation_reuse             abc bmc3         16 cycles  pass          115 s       51 s
-cell_conservation_reuse_cover       smtbmc yices     12 cycles  all reached   21 s        19 s
+queue_order_prove                   smtbmc bitwuzla  9 cycles   pass          856 s       851 s
+queue_order_fifo                    smtbmc bitwuzla  8 cycles   pass          426 s       422 s
+queue_order_cover                   smtbmc bitwuzla  9 cycles   all reached   169 s       166 s
+queue_order_fifo_cover              smtbmc bitwuzla  8 cycles   all reached   165 s       163 s
+ats_conformance_rule                smtbmc yices     9 cycles   pass          98 s        97 s
+ats_conformance_readback            smtbmc yices     9 cycles   pass          76 s        74 s
+ats_conformance_cover               smtbmc yices     9 cycles   all reached   29 s        27 s
+cell_conservation_prove             abc bmc3         12 cycles  pass          34 s        33 s
+cell_conservation_cover             smtbmc yices     12 cycles  all reached   16 s        14 s
+cell_conservation_reuse             abc bmc3         16 cycles  pass          46 s        45 s
+cell_conservation_reuse_cover       smtbmc yices     12 cycles  all reached   19 s        18 s
+frer_recovery_prove                 smtbmc yices     12 cycles  pass          83 s        82 s
+frer_recovery_cover                 smtbmc yices     12 cycles  all reached   22 s        20 s
 ==================================  ===============  =========  ============  ==========  ==========
 
-A task that gets a core of its own finishes in about its process time. The
-two bounded queue order tasks then take about 40 % of their limit, which is
-under half but not by much, so they still depend on the lower priority of
-the coverage flow and the mutants in ``make check``. With the trees in the
-proof and a base that the solver picked, the queue block task had needed
-1,141 s in ``make formal``.
+The queue order proof took 71 % of its 1,200 s limit in that run, so it
+still does not finish well under half its limit under the load of
+``make check``. With the trees in the proof and a base that the solver picked,
+it had needed 1,141 s in ``make formal`` on release 1.0.
 
 Every task is bounded. No proof in ``make formal`` is unbounded, because
 neither the queue block induction nor abc pdr on the cell buffer closed within
