@@ -276,10 +276,10 @@ gg_lkp, gg_tb, gg_psfp, gg_qm, gg_tx and gg_csr for it. It also splits gg_bm
 and gg_ats into more modules and gives the discard walker of gg_bm a guaranteed
 op slot. For this release we ran ``make synth`` again, which includes
 ``make synth-units``, and laid out gg_frer, gg_tx, gg_rx, gg_csr, gg_tb,
-gg_psfp, gg_lkp, gg_ats and gg_bm again, each with ``make pnr-unit``. The
-layouts of the other units, the reduced top and the gate-level runs were not
-run again, and their figures below are those of release 1.0. Each table says
-which release it belongs to.
+gg_psfp, gg_lkp, gg_ats, gg_bm and gg_qm again, each with ``make pnr-unit``.
+The layout of gg_txsel, whose source did not change, the reduced top and the
+gate-level runs were not run again, and their figures below are those of
+release 1.0. Each table says which release it belongs to.
 
 Synthesis
 ~~~~~~~~~
@@ -527,7 +527,7 @@ gg_psfp   1.1      149,641  11      24,146  +154 ps    +6 ps    +1,004 ps  +6 ps
 gg_lkp    1.1      98,025   188     62,429  +794 ps    +33 ps   +1,315 ps  +9 ps    0    537 s   proved
 gg_ats    1.1      50,979   2       7,511   +475 ps    +17 ps   +1,298 ps  +9 ps    0    143 s   proved
 gg_bm     1.1      38,067   21      49,424  +143 ps    +27 ps   +358 ps    +11 ps   0    242 s   proved
-gg_qm     1.0      138,913  45      32,201  +268 ps    +0.6 ps  +1,044 ps  +7 ps    0    638 s   proved
+gg_qm     1.1      145,099  49      34,155  +229 ps    +11 ps   +1,016 ps  +8 ps    0    764 s   proved
 gg_txsel  1.0      47,297   1       7,214   +112 ps    +15 ps   +985 ps    +10 ps   0    127 s   proved
 ========  =======  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
 
@@ -535,8 +535,8 @@ Every unit passes every check: every net is routed, the router reports no DRC
 violation, setup and hold slack are not negative at WC and BC, and the routed
 netlist is proved equal to its RTL, with unknown values of the reference taken
 as free, never as don't-care. The run of release 1.0, with the reduced top's
-synthesis and gate-level runs, took 18 minutes. Note that gg_qm meets hold at
-WC with only 0.6 ps to spare in that run.
+synthesis and gate-level runs, took 18 minutes. In that run gg_qm met hold at WC
+with only 0.6 ps to spare, and its layout of release 1.1 has 11 ps.
 
 In gg_frer the latest path at WC starts at the input ``psfp_frer_stage``, which
 the unit's budget lets arrive at 40% of the period. The item kind selects the
@@ -619,8 +619,8 @@ Known issues
 ------------
 
 * The full-size layout estimate of release 1.1 misses the clock by 93 ps, on
-  the wire end sum of gg_txsel (see Synthesis). Release 1.0 met it with 54 ps
-  on the same RTL of gg_txsel.
+  the wire end sum of gg_txsel (see Synthesis). Release 1.0 met it with 54 ps,
+  with the same source of gg_txsel.
 * Before buffering, 575 endpoints of ``make synth`` miss on release 1.1, the
   worst by 352 ps in gg_txsel and by 127 ps in gg_psfp (see Synthesis). Only a
   layout of the full-size design can settle these figures, and none has been
@@ -636,9 +636,11 @@ Known issues
 * Units are laid out against the same 40% port budgets as the top. A grant that
   answers a request in the same cycle gets 20% of the period at unit level,
   where the top gives it most of a cycle.
-* Release 1.1 changed gg_qm, but it was not laid out again. Their layouts, the reduced top and the gate-level runs are those of
+* The source of gg_txsel did not change in release 1.1, and it was not laid
+  out again. Its layout, the reduced top and the gate-level runs are those of
   release 1.0.
 * In the gate-level runs, bits of ``ats_qm_item`` that synthesis folded to a
   constant read as zero for the shaper monitor. A bit that is really constant
   one would make the monitor fail, not pass.
-* gg_qm met hold at WC with 0.6 ps to spare in its layout of release 1.0.
+* gg_psfp meets hold with 6 ps to spare at WC and BC in its layout of
+  release 1.1, the smallest hold margin of that release.
