@@ -275,11 +275,10 @@ Release 1.1 adds frame replication and elimination (gg_frer) and changes gg_rx,
 gg_lkp, gg_tb, gg_psfp, gg_qm, gg_tx and gg_csr for it. It also splits gg_bm
 and gg_ats into more modules and gives the discard walker of gg_bm a guaranteed
 op slot. For this release we ran ``make synth`` again, which includes
-``make synth-units``, and laid out gg_frer, gg_tx, gg_rx, gg_csr, gg_tb,
-gg_psfp, gg_lkp, gg_ats, gg_bm and gg_qm again, each with ``make pnr-unit``.
-The layout of gg_txsel, whose source did not change, the reduced top and the
-gate-level runs were not run again, and their figures below are those of
-release 1.0. Each table says which release it belongs to.
+``make synth-units``, and laid out every unit again, each with
+``make pnr-unit``. The reduced top and the gate-level runs were not run again,
+and their figures below are those of release 1.0. Each table says which
+release it belongs to.
 
 Synthesis
 ~~~~~~~~~
@@ -504,39 +503,38 @@ setup slack by the layout estimate (WC)    +71 ps
 Layout of the units
 ~~~~~~~~~~~~~~~~~~~
 
-The rows of release 1.1 were measured by ``make pnr-unit UNIT=<name> JOBS=2``,
-one unit at a time, on the RTL of that release. The rows of release 1.0 come
-from one run of ``make -j3 pnr JOBS=2`` on release 1.0, which laid out every
-unit (its ``pnr-unit`` parts) with two threads each, and those units were not
-laid out again. Cells are the standard cells of the final layout without fill,
-area is that of all instances in square micrometers, slacks are from the
+Each row was measured on release 1.1 by ``make pnr-unit UNIT=<name> JOBS=2``,
+one unit at a time. Cells are the standard cells of the final layout without
+fill, area is that of all instances in square micrometers, slacks are from the
 extracted parasitics of the routed layout, DRC is the count of the router's
 final report, and the layout time is the flow's own sum over its steps.
 gg_txsel has the shaper and the time-aware gate, gg_psfp the stream gates, and
 gg_frer has 64 stream entries and 32 recovery and generation functions.
 
-========  =======  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
-Unit      Release  Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  Layout  Equivalence
-========  =======  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
-gg_frer   1.1      49,201   3       7,491   +197 ps    +17 ps   +1,033 ps  +11 ps   0    165 s   proved
-gg_tx     1.1      29,252   0       3,937   +174 ps    +20 ps   +409 ps    +11 ps   0    132 s   proved
-gg_rx     1.1      19,413   0       2,656   +406 ps    +21 ps   +489 ps    +11 ps   0    65 s    proved
-gg_csr    1.1      43,255   36      14,659  +371 ps    +16 ps   +504 ps    +10 ps   0    164 s   proved
-gg_tb     1.1      23,785   0       3,281   +211 ps    +14 ps   +1,032 ps  +9 ps    0    107 s   proved
-gg_psfp   1.1      149,641  11      24,146  +154 ps    +6 ps    +1,004 ps  +6 ps    0    530 s   proved
-gg_lkp    1.1      98,025   188     62,429  +794 ps    +33 ps   +1,315 ps  +9 ps    0    537 s   proved
-gg_ats    1.1      50,979   2       7,511   +475 ps    +17 ps   +1,298 ps  +9 ps    0    143 s   proved
-gg_bm     1.1      38,067   21      49,424  +143 ps    +27 ps   +358 ps    +11 ps   0    242 s   proved
-gg_qm     1.1      145,099  49      34,155  +229 ps    +11 ps   +1,016 ps  +8 ps    0    764 s   proved
-gg_txsel  1.0      47,297   1       7,214   +112 ps    +15 ps   +985 ps    +10 ps   0    127 s   proved
-========  =======  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
+========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
+Unit      Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  Layout  Equivalence
+========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
+gg_qm     145,099  49      34,155  +229 ps    +11 ps   +1,016 ps  +8 ps    0    764 s   proved
+gg_psfp   149,641  11      24,146  +154 ps    +6 ps    +1,004 ps  +6 ps    0    530 s   proved
+gg_lkp    98,025   188     62,429  +794 ps    +33 ps   +1,315 ps  +9 ps    0    537 s   proved
+gg_txsel  47,297   1       7,214   +112 ps    +15 ps   +985 ps    +10 ps   0    199 s   proved
+gg_bm     38,067   21      49,424  +143 ps    +27 ps   +358 ps    +11 ps   0    242 s   proved
+gg_ats    50,979   2       7,511   +475 ps    +17 ps   +1,298 ps  +9 ps    0    143 s   proved
+gg_csr    43,255   36      14,659  +371 ps    +16 ps   +504 ps    +10 ps   0    164 s   proved
+gg_frer   49,201   3       7,491   +197 ps    +17 ps   +1,033 ps  +11 ps   0    165 s   proved
+gg_tb     23,785   0       3,281   +211 ps    +14 ps   +1,032 ps  +9 ps    0    107 s   proved
+gg_tx     29,252   0       3,937   +174 ps    +20 ps   +409 ps    +11 ps   0    132 s   proved
+gg_rx     19,413   0       2,656   +406 ps    +21 ps   +489 ps    +11 ps   0    65 s    proved
+========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
 
 Every unit passes every check: every net is routed, the router reports no DRC
 violation, setup and hold slack are not negative at WC and BC, and the routed
 netlist is proved equal to its RTL, with unknown values of the reference taken
-as free, never as don't-care. The run of release 1.0, with the reduced top's
-synthesis and gate-level runs, took 18 minutes. In that run gg_qm met hold at WC
-with only 0.6 ps to spare, and its layout of release 1.1 has 11 ps.
+as free, never as don't-care. On release 1.0 one run of ``make -j3 pnr JOBS=2``
+laid out every unit and took 18 minutes with the reduced top's synthesis and
+gate-level runs. In that run gg_qm met hold at WC with only 0.6 ps to spare,
+where its layout of release 1.1 has 11 ps. gg_txsel, whose source did not
+change, gave the same figures on both releases.
 
 In gg_frer the latest path at WC starts at the input ``psfp_frer_stage``, which
 the unit's budget lets arrive at 40% of the period. The item kind selects the
@@ -636,9 +634,8 @@ Known issues
 * Units are laid out against the same 40% port budgets as the top. A grant that
   answers a request in the same cycle gets 20% of the period at unit level,
   where the top gives it most of a cycle.
-* The source of gg_txsel did not change in release 1.1, and it was not laid
-  out again. Its layout, the reduced top and the gate-level runs are those of
-  release 1.0.
+* The reduced top was not synthesized again for release 1.1, and the
+  gate-level runs were not run again. Their figures are those of release 1.0.
 * In the gate-level runs, bits of ``ats_qm_item`` that synthesis folded to a
   constant read as zero for the shaper monitor. A bit that is really constant
   one would make the monitor fail, not pass.
