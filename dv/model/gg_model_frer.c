@@ -53,8 +53,7 @@ typedef struct {
   int ambiguous_overflow;
   uint32_t test_deadline;
   uint32_t reset_deadline;
-  uint64_t latent_errors_found;
-  int latent_error_maybe;
+  int latent_pending;
   int resets_unsure;
 
   uint64_t counter[COUNTERS];
@@ -95,7 +94,6 @@ void frer_init(int num_inst) {
 }
 
 void frer_set_enable(int enable) { frer.enable = enable; }
-int frer_enabled(void) { return frer.enable; }
 
 // Latent test and reset
 static void latent_run(frer_recov_t *recov, uint32_t deadline) {
@@ -113,13 +111,11 @@ static void latent_run(frer_recov_t *recov, uint32_t deadline) {
     else if (low > recov->threshold) recov->latent_error = 1;
     else if (high <= recov->threshold) recov->latent_error = 0;
     else recov->latent_error = UNKNOWN;
-    if (recov->latent_error == 1) {
-      recov->latent_errors_found++;
-      frer.latent_irqs++;
-    } else if (recov->latent_error == UNKNOWN) {
-      recov->latent_error_maybe = 1;
-      frer.latent_irq_maybe = 1;
-    }
+    if (recov->latent_error == 1) frer.latent_irqs++;
+    else if (recov->latent_error == UNKNOWN) frer.latent_irq_maybe = 1;
+
+    // a period of zero runs the test at every visit, which is not modeled
+    // closer than once a millisecond
     recov->test_deadline = deadline + (recov->test_period ? recov->test_period : 1);
   }
   if (reset) {
@@ -146,31 +142,39 @@ static void latent_run(frer_recov_t *recov, uint32_t deadline) {
 // after its last beat, so a frame near that tick may fall on either side.
 static uint64_t sweep_units;
 static uint64_t pipeline_units;
+static uint64_t compare_units;
 
 void frer_set_time_step(uint64_t units_per_cycle) {
   sweep_units = units_per_cycle * 8 * (uint64_t)(frer.num_inst > 32 ? frer.num_inst : 32) + units_per_cycle * 64;
   pipeline_units = units_per_cycle * 64;
+  compare_units = units_per_cycle * 4096;
 }
 
-uint64_t frer_sweep_units(void) { return sweep_units; }
-
 // Brings the latent state up to local time t, and places a difference
-// change at t when delta is not zero
-static void latent_advance(frer_recov_t *recov, uint64_t time, int delta) {
+// change at t when delta is not zero. Without a change, a test or reset
+// that may run within the lead is marked pending.
+static void latent_advance(frer_recov_t *recov, uint64_t time, int delta, uint64_t lead) {
   for (int guard = 0; guard < 100000; guard++) {
     uint32_t deadline = recov->test_deadline;
     uint64_t tick, now_ms = frer_ms_of(time);
-    if (recov->latent_en && at_or_past(deadline, recov->reset_deadline)) deadline = recov->reset_deadline;
     if (!recov->latent_en) break;
+    if (at_or_past(deadline, recov->reset_deadline)) deadline = recov->reset_deadline;
 
     // the deadline as an unwrapped millisecond near now
     tick = (now_ms & ~0xffffffffull) | deadline;
     if (tick > now_ms + 0x80000000ull) tick -= 1ull << 32;
     else if (tick + 0x80000000ull < now_ms) tick += 1ull << 32;
     tick *= MS_UNITS;
-    if (time + pipeline_units < tick) break;
+    if (time + pipeline_units + lead < tick) break;
+    if (delta == 0 && time + pipeline_units < tick) {
+      recov->latent_pending = 1;
+      return;
+    }
     if (time <= tick + sweep_units) {
-      if (delta == 0) return;
+      if (delta == 0) {
+        recov->latent_pending = 1;
+        return;
+      }
       if (recov->ambiguous_count < AMBIGUOUS_MAX) recov->ambiguous[recov->ambiguous_count++] = delta;
       else recov->ambiguous_overflow = 1;
       return;
@@ -187,9 +191,8 @@ static void recov_reset_timer(frer_recov_t *recov) {
   recov->counter[RESETS]++;
 }
 
-void frer_commit(int64_t cycle, uint64_t now, int table, int index, const uint32_t *data) {
+void frer_commit(uint64_t now, int table, int index, const uint32_t *data) {
   uint32_t half = (uint32_t)frer.num_inst / 2;
-  (void)cycle;
   if (!frer.enable) return;
   switch (table) {
     case GG_TBL_FRER_STREAM: {
@@ -215,16 +218,13 @@ void frer_commit(int64_t cycle, uint64_t now, int table, int index, const uint32
     case GG_TBL_FRER_RECOV: {
       frer_recov_t *recov;
       uint64_t counter[COUNTERS];
-      uint64_t found;
       int history_len = (int)bits(data, 8, 6);
       uint32_t commit_ms = (uint32_t)frer_ms_of(now);
       if ((uint32_t)index >= half || history_len < 2 || history_len > 32) return;
       recov = &frer.recov[index];
       memcpy(counter, recov->counter, sizeof(counter));
-      found = recov->latent_errors_found;
       memset(recov, 0, sizeof(*recov));
       memcpy(recov->counter, counter, sizeof(counter));
-      recov->latent_errors_found = found;
       memcpy(recov->raw, data, sizeof(recov->raw));
       recov->match_alg = (int)bits(data, 0, 1);
       recov->take_no_seq = (int)bits(data, 1, 1);
@@ -312,12 +312,12 @@ void frer_frame(uint64_t serial, int stream_hit, int stream, int rtag, int rtag_
         }
         if (*drop == GG_DROP_FRER_DUP) {
           recov->counter[DISCARDED]++;
-          latent_advance(recov, t_eof, -1);
+          latent_advance(recov, t_eof, -1, 0);
         }
         if (passed) {
           recov->counter[PASSED]++;
           recov->last_pass_ms = ms;
-          latent_advance(recov, t_eof, recov->paths - 1);
+          latent_advance(recov, t_eof, recov->paths - 1, 0);
         }
       }
       if (passed && recov->sq_en) {
@@ -360,7 +360,8 @@ int frer_settle_time(uint64_t now) {
   for (int func = 0; func < frer.num_inst / 2 && func < MAX_FUNCS; func++) {
     frer_recov_t *recov = &frer.recov[func];
     recov->resets_unsure = 0;
-    latent_advance(recov, now, 0);
+    recov->latent_pending = 0;
+    latent_advance(recov, now, 0, compare_units);
     if (recov->take_any || recov->reset_timeout == 0) continue;
     if (at_or_past(ms, recov->last_pass_ms + recov->reset_timeout + 3)) {
       recov_reset_timer(recov);
@@ -381,9 +382,13 @@ long long gg_model_frer_counter(int func, int counter) {
 // A RESETS count the sweep may still change
 int gg_model_frer_resets_unsure(int func) { return frer.recov[func % MAX_FUNCS].resets_unsure; }
 
+// A latent test or reset that may run before the testbench compares
+int gg_model_frer_latent_pending(int func) { return frer.recov[func % MAX_FUNCS].latent_pending; }
+
 // Entry as READ returns it. Returns a mask of the state fields that are
 // exact: bit 0 recov_seq, take_any and history, bit 1 last_pass_ms,
-// bit 2 latent_diff, bit 3 latent_error.
+// bit 2 latent_diff, bit 3 latent_error. A difference kept with no paths
+// set is left out, because (P - 1) is not specified for P = 0.
 int gg_model_frer_read(int table, int index, uint32_t *data) {
   int exact = 0xf;
   memset(data, 0, 8 * sizeof(uint32_t));
@@ -402,8 +407,9 @@ int gg_model_frer_read(int table, int index, uint32_t *data) {
     data[6] = recov->last_pass_ms;
     data[7] = (uint32_t)recov->diff_low;
     if (recov->resets_unsure) exact &= ~1;
-    if (!recov->latent_en || recov->diff_low != recov->diff_high || recov->ambiguous_count) exact &= ~4;
-    if (!recov->latent_en || recov->latent_error == UNKNOWN) exact &= ~8;
+    if (recov->paths == 0 || recov->diff_low != recov->diff_high || recov->ambiguous_count || recov->latent_pending)
+      exact &= ~4;
+    if (recov->latent_error == UNKNOWN || recov->latent_pending) exact &= ~8;
   }
   return exact;
 }

@@ -178,6 +178,21 @@ task automatic send_paths(int numbers_a[$], int numbers_b[$], longint da, int vi
   end
 endtask
 
+// Cover points: copies of the two paths ending in one cycle and in
+// consecutive cycles
+task automatic check_adjacent_ends(string what);
+  bit ends_b[longint];
+  longint ends_a[$] = rx_end_cycles[frer_path_a], path_b[$] = rx_end_cycles[frer_path_b];
+  int same = 0, next = 0;
+  foreach (path_b[i]) ends_b[path_b[i]] = 1'b1;
+  foreach (ends_a[i]) begin
+    if (ends_b.exists(ends_a[i])) same++;
+    if (ends_b.exists(ends_a[i] + 1) || ends_b.exists(ends_a[i] - 1)) next++;
+  end
+  $display("%s: %0d copies end in the cycle of the other path's copy, %0d a cycle apart", what, same, next);
+  check(same > 0 && next > 0, $sformatf("%s: the two paths never ended in one cycle and in consecutive cycles", what));
+endtask
+
 // Checks against the model
 task automatic frer_counters(int func, output longint values[FRER_COUNTERS]);
   logic [31:0] low, high;
@@ -195,6 +210,7 @@ task automatic check_frer_entry(int table_id, int index);
   bit [255:0] seen, expected, care = '0;
   int exact;
   regs.table_read(table_id, index, seen);
+  void'(gg_model_frer_settle(cycle));
   exact = gg_model_frer_read(table_id, index, expected);
   care[127:0] = '1;
   if (table_id == TBL_FRER_RECOV) begin
@@ -234,6 +250,7 @@ task automatic check_frer_counters();
     frer_counters(func, values);
     for (int counter = 0; counter < FRER_COUNTERS; counter++) begin
       if (counter == FRER_RESETS && gg_model_frer_resets_unsure(func)) continue;
+      if (counter == FRER_LATENT_RESETS && gg_model_frer_latent_pending(func)) continue;
       check(values[counter] == gg_model_frer_counter(func, counter),
             $sformatf("recovery function %0d: counter %0d reads %0d, model %0d", func, counter, values[counter],
                       gg_model_frer_counter(func, counter)));
@@ -252,8 +269,6 @@ task automatic check_frer_counters();
           $sformatf("port %0d: RX_FRER_DROP reads %0d frames, %0d octets, model %0d, %0d", p, frames, octets,
                     model_frames, model_octets));
   end
-  check(gg_model_elig_disorder() == 0,
-        $sformatf("%0d copies queued behind a later E in their shaped queue", gg_model_elig_disorder()));
 endtask
 
 task automatic frer_finish();
@@ -268,7 +283,7 @@ function automatic longint model_drops_all(int code);
   return total;
 endfunction
 
-// (a) A compound stream over two ports, recovered and sent on with its tags
+// A compound stream over two ports, recovered and sent on with its tags
 // on one egress port and without them on the other, across the wrap of the
 // sequence number
 task automatic test_frer_compound(bit match_alg);
@@ -283,18 +298,19 @@ task automatic test_frer_compound(bit match_alg);
   path_numbers(16'hffff - frames / 2, frames, 8, 4, 10, match_alg ? 0 : 2, numbers_b);
   send_paths(numbers_a, numbers_b, da, 1, 2, 600, 1);
 
-  // a second burst after a long loss on both paths
+  // a second burst after four numbers lost on both paths
   drain();
-  path_numbers(100, 60, 5, 5, 20, 0, numbers_a);
-  path_numbers(100, 60, 5, 5, 20, 0, numbers_b);
+  path_numbers((16'hffff - frames / 2 + frames + 4) & 16'hffff, 60, 5, 5, 20, 0, numbers_a);
+  path_numbers((16'hffff - frames / 2 + frames + 4) & 16'hffff, 60, 5, 5, 20, 0, numbers_b);
   send_paths(numbers_a, numbers_b, da, 1, 2, 300, 2);
+  check_adjacent_ends(match_alg ? "match" : "vector");
   frer_finish();
   $display("%0d duplicates and %0d rogue frames eliminated", model_drops_all(DROP_FRER_DUP),
            model_drops_all(DROP_FRER_ROGUE));
   check(model_drops_all(DROP_FRER_DUP) > frames / 4, "too few duplicates for the test");
 endtask
 
-// (b) Generation at the talker, split to two encoding ports and one plain
+// Generation at the talker, split to two encoding ports and one plain
 // port, with VLAN insert, strip and rewrite on the same copies
 task automatic test_frer_generation();
   int out_c = 1;
@@ -341,7 +357,7 @@ task automatic test_frer_generation();
   frer_finish();
 endtask
 
-// (c) A relay: recovery, then fresh numbers from generation, tags rewritten
+// A relay: recovery, then fresh numbers from generation, tags rewritten
 task automatic test_frer_relay();
   int numbers_a[$], numbers_b[$];
   longint da = mac_of(302);
@@ -386,7 +402,7 @@ function automatic longint ms_cycle(longint ms);
   return gg_model_cycle_of_time((ms << 16) * 1_000_000);
 endfunction
 
-// (d) The reset timer fires while a frame of the function is in the
+// The reset timer fires while a frame of the function is in the
 // pipeline, from frames and from the sweep, and a function rewritten while
 // its frames are in flight
 task automatic test_frer_timer();
@@ -444,7 +460,7 @@ task automatic test_frer_timer();
   frer_finish();
 endtask
 
-// (e) An errored copy ahead of the good one must not eliminate it
+// An errored copy ahead of the good one must not eliminate it
 task automatic test_frer_errored();
   longint da = mac_of(304);
   frer_bring_up();
@@ -471,12 +487,12 @@ task automatic test_frer_errored();
   check(model_drops_all(DROP_FRER_DUP) == 0, "the model eliminated a good copy");
 endtask
 
-// (f) Latent error detection: both paths up, then one path cut. The flag,
+// Latent error detection: both paths up, then one path cut. The flag,
 // the sticky status bit and the interrupt follow the model within the
 // bound of one sweep period after each test.
-task automatic latent_phase(int func, longint da, int frames, bit cut, int run);
+task automatic latent_phase(longint da, int frames, bit cut, int run);
   for (int n = 0; n < frames; n++) begin
-    int seq = run * 1000 + n;
+    int seq = run * frames + n;
     while (!rx_drv[frer_path_a].idle() || !rx_drv[frer_path_b].idle()) @(posedge clk);
     send(frer_path_a, numbered_frame(da, 1, 5, seq, 128, run));
     if (!cut) send(frer_path_b, numbered_frame(da, 1, 5, seq, 128, run));
@@ -490,8 +506,9 @@ longint latent_found_cleared;
 task automatic check_latent(int func, string when);
   logic [31:0] status;
   int maybe;
-  longint found = gg_model_frer_latent_irqs(maybe) - latent_found_cleared;
+  longint found;
   check_frer_entry(TBL_FRER_RECOV, func);
+  found = gg_model_frer_latent_irqs(maybe) - latent_found_cleared;
   regs.read(REG_IRQ_STATUS, status);
   $display("%s: latent error flag %0d in the model, %0d tests found one, IRQ_STATUS %08h", when,
            gg_model_frer_latent_error(func), found, status);
@@ -501,6 +518,27 @@ task automatic check_latent(int func, string when);
     repeat (2) @(posedge clk);
     check(irq === 1'b1, $sformatf("%s: interrupt low with FRER_LATENT enabled and set", when));
   end
+endtask
+
+// A reset timeout of one second: a number far ahead is rogue just before
+// the timeout ends and passes, after a reset, just after it
+task automatic timer_one_second();
+  longint da = mac_of(316), pass_ms;
+  bit [255:0] state;
+  frer_recov(5, frer_recov_entry(1'b0, 8, 1000));
+  frer_stream(9, da, 1, 6, 1 << frer_out_a, 5, -1, 1 << frer_out_a);
+  send(frer_path_a, numbered_frame(da, 1, 6, 100, 200, 20));
+  drain(20000);
+  void'(gg_model_frer_read(TBL_FRER_RECOV, 5, state));
+  pass_ms = longint'(state[223:192]);
+  for (int step = 0; step < 2; step++) begin
+    wait_ms_offset(pass_ms + 999 + step, 0.5);
+    send(frer_path_a, numbered_frame(da, 1, 6, 200 + 100 * step, 200, 20));
+    send(frer_path_b, numbered_frame(da, 1, 6, 200 + 100 * step, 200, 20));
+    drain(20000);
+  end
+  check(gg_model_frer_counter(5, FRER_RESETS) == 1 && gg_model_frer_counter(5, 3) == 2,
+        "the model does not reset the function after one second");
 endtask
 
 // At the standard's periods the whole run up to the first test (2 s) is
@@ -520,15 +558,16 @@ task automatic test_frer_latent(bit standard_periods);
   frer_stream(8, da, 1, 5, 1 << frer_out_a, 4, -1, 1 << frer_out_a);
 
   // both paths deliver: no error at a test
-  latent_phase(4, da, frames, 1'b0, 1);
+  latent_phase(da, frames, 1'b0, 1);
   if (!standard_periods) begin
     wait_ms_offset(ms_now() + test_period + 1, 0.5);
     check_latent(4, "both paths up");
   end
 
   // one path cut
-  latent_phase(4, da, frames, 1'b1, 2);
+  latent_phase(da, frames, 1'b1, 2);
   drain(20000);
+  if (standard_periods) timer_one_second();
   wait_ms_offset(standard_periods ? commit_ms + test_period + 1 : ms_now() + test_period + 1, 0.5);
   check_latent(4, "one path cut");
   check(gg_model_frer_latent_irqs(maybe) > 0, "no test found the cut path in the model");
@@ -537,34 +576,36 @@ task automatic test_frer_latent(bit standard_periods);
 
   // the path back, past the latent reset
   if (!standard_periods) begin
-    latent_phase(4, da, frames, 1'b0, 3);
+    latent_phase(da, frames, 1'b0, 3);
     wait_ms_offset(ms_now() + reset_period + test_period + 2, 0.5);
     check_latent(4, "path restored");
   end
   frer_finish();
 endtask
 
-// (g) FR-1: a compound stream over two ports and a plain stream on one of
+// A compound stream over two ports and a plain stream on one of
 // them, shaped to one egress port. The compound stream's passed frames use a
 // shaped queue of their own, and E never falls in any shaped queue.
 task automatic test_frer_shaped_queue();
   int numbers_a[$], numbers_b[$];
   longint da_compound = mac_of(306), da_plain = mac_of(307);
-  int to = frer_out_a;
+  int to;
   frer_bring_up();
+  to = frer_out_a;
+  learn_stations();
   shaped_queue_map();
   for (int p = 0; p < NUM_PORTS; p++) regs.table_write(TBL_SQ_MAP, p * 8 + shaped_pcp, sq_map_entry(p % 15));
 
   // compound stream: instance 20 in group 20 alone, shaped queue 15
   regs.table_write(TBL_ATS_GROUP, 20, ats_group_entry(64'd2_000_000 * NS));
-  regs.table_write(TBL_ATS_INST, 20, ats_inst_entry(int'(2 * NS), 4000, 20));
+  regs.table_write(TBL_ATS_INST, 20, ats_inst_entry(int'(NS), 4000, 20));
   regs.table_write(TBL_FILTER, 10, filter_entry(20));
   frer_recov(10, frer_recov_entry(1'b0, 8, 0, 1'b0, 15));
   frer_stream(10, da_compound, 1, shaped_pcp, 1 << to, 10, -1, 1 << to);
 
   // plain stream from path a: instance 21 in group 21
   regs.table_write(TBL_ATS_GROUP, 21, ats_group_entry(64'd2_000_000 * NS));
-  regs.table_write(TBL_ATS_INST, 21, ats_inst_entry(int'(2 * NS), 4000, 21));
+  regs.table_write(TBL_ATS_INST, 21, ats_inst_entry(int'(NS), 4000, 21));
   regs.table_write(TBL_FILTER, 11, filter_entry(21));
   regs.table_write(TBL_STREAM_TCAM, 11, stream_entry(da_plain, 1, shaped_pcp, 11));
   static_fdb(da_plain, 1, 1 << to);
@@ -582,12 +623,27 @@ task automatic test_frer_shaped_queue();
     end
   join
   drain();
+  check(scoreboard.outstanding() == 0,
+        $sformatf("%0d copies still held 150,000 cycles after the last frame in", scoreboard.outstanding()));
+  if (scoreboard.outstanding() > 0) begin
+    gg_model_report_outstanding(to);
+    for (int queue = 6 * 16; queue < 7 * 16; queue++) begin
+      longint serial, elig;
+      int in_port;
+      gg_model_tx_head(to, queue, serial, elig, in_port);
+      if (serial >= 0)
+        $display("port %0d shaped queue %0d: head serial %0d from port %0d, E %0d ns after now", to, queue % 16,
+                 serial, in_port, (elig - gg_model_time_at(cycle)) / NS);
+    end
+  end
   $display("%0d copies passed by recovery and shaped", u_dut.u_ats_mon.shaped);
+  check(gg_model_elig_disorder() == 0,
+        $sformatf("%0d copies queued behind a later E in their shaped queue", gg_model_elig_disorder()));
   if (EN_TAS && NUM_PORTS >= 6) check_cell_capacity("after the compound stream");
   frer_finish();
 endtask
 
-// (h) FR-2: a talker babbling at twice its contract on both paths is held
+// A talker babbling at twice its contract on both paths is held
 // to the contract by the meter behind recovery, and a conforming burst over
 // both paths passes whole
 task automatic test_frer_meter();
@@ -625,7 +681,7 @@ task automatic test_frer_meter();
   frer_finish();
 endtask
 
-// (i) FR-4: a tagless frame passed by take-no-sequence leaves an encoding
+// A tagless frame passed by take-no-sequence leaves an encoding
 // port without an R-TAG, next to numbered frames that get one
 task automatic test_frer_tagless();
   longint da = mac_of(309), da_strict = mac_of(310);
@@ -654,7 +710,7 @@ task automatic test_frer_tagless();
   check(gg_model_drops(frer_path_a, 3) == 6, "the model did not take the short R-TAG frames as runts");
 endtask
 
-// (j) FR-5: history lengths 0, 1 and 33 are refused, 2 and 32 carry traffic
+// History lengths 0, 1 and 33 are refused, 2 and 32 carry traffic
 task automatic test_frer_history();
   int numbers_a[$], numbers_b[$];
   longint da = mac_of(311);
@@ -683,7 +739,7 @@ task automatic test_frer_history();
   frer_finish();
 endtask
 
-// (k) The SA of a compound stream is learned from neither path, while a
+// The SA of a compound stream is learned from neither path, while a
 // stream without the flag moves its SA as usual
 task automatic test_frer_no_learn();
   int numbers_a[$], numbers_b[$];
@@ -708,7 +764,7 @@ task automatic test_frer_no_learn();
   frer_finish();
 endtask
 
-// (l) A gate close and a credit-based shaper on a port where the longest
+// A gate close and a credit-based shaper on a port where the longest
 // frame grows by a VLAN tag and an R-TAG. The gate monitor checks that no
 // frame overruns the close.
 task automatic test_frer_gate_insert();
@@ -723,7 +779,7 @@ task automatic test_frer_gate_insert();
   end
   learn_stations(1);
   capture_on = 1'b1;
-  set_tolerant(to, 1'b1, TOLERATE_GATE);
+  drain_quiet = 20000;
   regs.table_write(TBL_VLAN, vid, vlan_entry(all_ports_mask, 0));
   regs.table_write(TBL_PORT_IN, frer_path_a, port_in_entry(vid, 3, 1'b1, 1'b1));
   regs.table_write(TBL_FRER_GEN, 9, frer_gen_entry(0));
@@ -740,8 +796,9 @@ task automatic test_frer_gate_insert();
     frame.gap = $urandom_range(3000);
     send(frer_path_a, frame);
   end
+  // class 7 frames fit its 6 us window
   for (int n = 0; n < 20; n++) begin
-    gg_frame frame = tagged_frame(frer_path_b, mac_of(to), 200 + 60 * n, 1, 7, tag);
+    gg_frame frame = tagged_frame(frer_path_b, mac_of(to), 64 + 24 * n, 1, 7, tag);
     u_tas_mon.name_class(tag, 7);
     frame.gap = $urandom_range(2000);
     send(frer_path_b, frame);
@@ -749,7 +806,7 @@ task automatic test_frer_gate_insert();
   frer_finish();
 endtask
 
-// (m) 64-byte line rate with FRER streams on every port, and the idle
+// 64-byte line rate with FRER streams on every port, and the idle
 // latency through recovery, generation and the tag insert
 task automatic test_frer_line_rate();
   int frames = 200;
@@ -810,7 +867,7 @@ task automatic test_frer_line_rate();
   frer_finish();
 endtask
 
-// (n) Random streams with recovery, generation and encode masks, random
+// Random streams with recovery, generation and encode masks, random
 // loss, duplication and reordering, and commits while frames are in flight.
 // In a build without FRER the tables read zero and every frame passes as it
 // came.
@@ -897,7 +954,7 @@ task automatic test_frer_random();
   frer_finish();
 endtask
 
-// (o) A reset of the switch while FRER streams run: after it the tables and
+// A reset of the switch while FRER streams run: after it the tables and
 // the recovery state start from zero, and traffic resumes once the tables
 // are written again
 task automatic test_frer_reset_traffic();
