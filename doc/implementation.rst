@@ -276,9 +276,11 @@ gg_lkp, gg_tb, gg_psfp, gg_qm, gg_tx and gg_csr for it. It also splits gg_bm
 and gg_ats into more modules and gives the discard walker of gg_bm a guaranteed
 op slot. For this release we ran ``make synth`` again, which includes
 ``make synth-units``, and laid out every unit again, each with
-``make pnr-unit``. The reduced top and the gate-level runs were not run again,
-and their figures below are those of release 1.0. Each table says which
-release it belongs to.
+``make pnr-unit``. The last change of release 1.1, in which the guard band of
+gg_txsel covers a first beat that the MAC holds, came after the run of
+``make synth``, so only the layout of gg_txsel includes it. The reduced top
+and the gate-level runs were not run again, and their figures below are those
+of release 1.0. Each table says which release it belongs to.
 
 Synthesis
 ~~~~~~~~~
@@ -321,8 +323,8 @@ gg_txsel), which adds the busy end reported by gg_tx to the old wire end and
 subtracts the local time. Synthesis built that 48-bit sum as one ripple chain
 of 38 full adders. It also merged the local time copies of the 13 selectors
 into one register, which it named after the item time of gg_psfp, so the start
-bit drives more than 200 loads before the chain begins. gg_txsel did not change
-in this release, and in release 1.0 this path met the estimate. The next two
+bit drives more than 200 loads before the chain begins. The source of gg_txsel
+in this run was that of release 1.0, in which this path met the estimate. The next two
 paths of the estimate (-48 ps and -31 ps) end in the same register.
 
 Before buffering, these units have endpoints with negative slack on
@@ -517,7 +519,7 @@ Unit      Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  
 gg_qm     145,099  49      34,155  +229 ps    +11 ps   +1,016 ps  +8 ps    0    764 s   proved
 gg_psfp   149,641  11      24,146  +154 ps    +6 ps    +1,004 ps  +6 ps    0    530 s   proved
 gg_lkp    98,025   188     62,429  +794 ps    +33 ps   +1,315 ps  +9 ps    0    537 s   proved
-gg_txsel  47,297   1       7,214   +112 ps    +15 ps   +985 ps    +10 ps   0    199 s   proved
+gg_txsel  49,101   1       7,413   +242 ps    +12 ps   +1,060 ps  +11 ps   0    169 s   proved
 gg_bm     38,067   21      49,424  +143 ps    +27 ps   +358 ps    +11 ps   0    242 s   proved
 gg_ats    50,979   2       7,511   +475 ps    +17 ps   +1,298 ps  +9 ps    0    143 s   proved
 gg_csr    43,255   36      14,659  +371 ps    +16 ps   +504 ps    +10 ps   0    164 s   proved
@@ -533,8 +535,8 @@ netlist is proved equal to its RTL, with unknown values of the reference taken
 as free, never as don't-care. On release 1.0 one run of ``make -j3 pnr JOBS=2``
 laid out every unit and took 18 minutes with the reduced top's synthesis and
 gate-level runs. In that run gg_qm met hold at WC with only 0.6 ps to spare,
-where its layout of release 1.1 has 11 ps. gg_txsel, whose source did not
-change, gave the same figures on both releases.
+where its layout of release 1.1 has 11 ps. Before its guard band change,
+gg_txsel gave the same layout figures on both releases.
 
 In gg_frer the latest path at WC starts at the input ``psfp_frer_stage``, which
 the unit's budget lets arrive at 40% of the period. The item kind selects the
@@ -636,6 +638,8 @@ Known issues
   where the top gives it most of a cycle.
 * The reduced top was not synthesized again for release 1.1, and the
   gate-level runs were not run again. Their figures are those of release 1.0.
+* The full-size synthesis of release 1.1 ran before the guard band change of
+  gg_txsel and was not repeated after it.
 * In the gate-level runs, bits of ``ats_qm_item`` that synthesis folded to a
   constant read as zero for the shaper monitor. A bit that is really constant
   one would make the monitor fail, not pass.
