@@ -275,11 +275,12 @@ Release 1.1 adds frame replication and elimination (gg_frer) and changes gg_rx,
 gg_lkp, gg_tb, gg_psfp, gg_qm, gg_tx and gg_csr for it. It also splits gg_bm
 and gg_ats into more modules and gives the discard walker of gg_bm a guaranteed
 op slot. For this release we ran ``make synth`` again, which includes
-``make synth-units``, and laid out gg_frer, gg_tx, gg_rx, gg_csr, gg_tb,
-gg_psfp, gg_lkp, gg_ats and gg_bm again, each with ``make pnr-unit``. The
-layouts of the other units, the reduced top and the gate-level runs were not
-run again, and their figures below are those of release 1.0. Each table says
-which release it belongs to.
+``make synth-units``, and laid out every unit again, each with
+``make pnr-unit``. The last change of release 1.1, in which the guard band of
+gg_txsel covers a first beat that the MAC holds, came after the run of
+``make synth``, so only the layout of gg_txsel includes it. The reduced top
+and the gate-level runs were not run again, and their figures below are those
+of release 1.0. Each table says which release it belongs to.
 
 Synthesis
 ~~~~~~~~~
@@ -322,8 +323,8 @@ gg_txsel), which adds the busy end reported by gg_tx to the old wire end and
 subtracts the local time. Synthesis built that 48-bit sum as one ripple chain
 of 38 full adders. It also merged the local time copies of the 13 selectors
 into one register, which it named after the item time of gg_psfp, so the start
-bit drives more than 200 loads before the chain begins. gg_txsel did not change
-in this release, and in release 1.0 this path met the estimate. The next two
+bit drives more than 200 loads before the chain begins. The source of gg_txsel
+in this run was that of release 1.0, in which this path met the estimate. The next two
 paths of the estimate (-48 ps and -31 ps) end in the same register.
 
 Before buffering, these units have endpoints with negative slack on
@@ -504,39 +505,38 @@ setup slack by the layout estimate (WC)    +71 ps
 Layout of the units
 ~~~~~~~~~~~~~~~~~~~
 
-The rows of release 1.1 were measured by ``make pnr-unit UNIT=<name> JOBS=2``,
-one unit at a time, on the RTL of that release. The rows of release 1.0 come
-from one run of ``make -j3 pnr JOBS=2`` on release 1.0, which laid out every
-unit (its ``pnr-unit`` parts) with two threads each, and those units were not
-laid out again. Cells are the standard cells of the final layout without fill,
-area is that of all instances in square micrometers, slacks are from the
+Each row was measured on release 1.1 by ``make pnr-unit UNIT=<name> JOBS=2``,
+one unit at a time. Cells are the standard cells of the final layout without
+fill, area is that of all instances in square micrometers, slacks are from the
 extracted parasitics of the routed layout, DRC is the count of the router's
 final report, and the layout time is the flow's own sum over its steps.
 gg_txsel has the shaper and the time-aware gate, gg_psfp the stream gates, and
 gg_frer has 64 stream entries and 32 recovery and generation functions.
 
-========  =======  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
-Unit      Release  Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  Layout  Equivalence
-========  =======  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
-gg_frer   1.1      49,201   3       7,491   +197 ps    +17 ps   +1,033 ps  +11 ps   0    165 s   proved
-gg_tx     1.1      29,252   0       3,937   +174 ps    +20 ps   +409 ps    +11 ps   0    132 s   proved
-gg_rx     1.1      19,413   0       2,656   +406 ps    +21 ps   +489 ps    +11 ps   0    65 s    proved
-gg_csr    1.1      43,255   36      14,659  +371 ps    +16 ps   +504 ps    +10 ps   0    164 s   proved
-gg_tb     1.1      23,785   0       3,281   +211 ps    +14 ps   +1,032 ps  +9 ps    0    107 s   proved
-gg_psfp   1.1      149,641  11      24,146  +154 ps    +6 ps    +1,004 ps  +6 ps    0    530 s   proved
-gg_lkp    1.1      98,025   188     62,429  +794 ps    +33 ps   +1,315 ps  +9 ps    0    537 s   proved
-gg_ats    1.1      50,979   2       7,511   +475 ps    +17 ps   +1,298 ps  +9 ps    0    143 s   proved
-gg_bm     1.1      38,067   21      49,424  +143 ps    +27 ps   +358 ps    +11 ps   0    242 s   proved
-gg_qm     1.0      138,913  45      32,201  +268 ps    +0.6 ps  +1,044 ps  +7 ps    0    638 s   proved
-gg_txsel  1.0      47,297   1       7,214   +112 ps    +15 ps   +985 ps    +10 ps   0    127 s   proved
-========  =======  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
+========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
+Unit      Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  Layout  Equivalence
+========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
+gg_qm     145,099  49      34,155  +229 ps    +11 ps   +1,016 ps  +8 ps    0    764 s   proved
+gg_psfp   149,641  11      24,146  +154 ps    +6 ps    +1,004 ps  +6 ps    0    530 s   proved
+gg_lkp    98,025   188     62,429  +794 ps    +33 ps   +1,315 ps  +9 ps    0    537 s   proved
+gg_txsel  49,101   1       7,413   +242 ps    +12 ps   +1,060 ps  +11 ps   0    169 s   proved
+gg_bm     38,067   21      49,424  +143 ps    +27 ps   +358 ps    +11 ps   0    242 s   proved
+gg_ats    50,979   2       7,511   +475 ps    +17 ps   +1,298 ps  +9 ps    0    143 s   proved
+gg_csr    43,255   36      14,659  +371 ps    +16 ps   +504 ps    +10 ps   0    164 s   proved
+gg_frer   49,201   3       7,491   +197 ps    +17 ps   +1,033 ps  +11 ps   0    165 s   proved
+gg_tb     23,785   0       3,281   +211 ps    +14 ps   +1,032 ps  +9 ps    0    107 s   proved
+gg_tx     29,252   0       3,937   +174 ps    +20 ps   +409 ps    +11 ps   0    132 s   proved
+gg_rx     19,413   0       2,656   +406 ps    +21 ps   +489 ps    +11 ps   0    65 s    proved
+========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
 
 Every unit passes every check: every net is routed, the router reports no DRC
 violation, setup and hold slack are not negative at WC and BC, and the routed
 netlist is proved equal to its RTL, with unknown values of the reference taken
-as free, never as don't-care. The run of release 1.0, with the reduced top's
-synthesis and gate-level runs, took 18 minutes. Note that gg_qm meets hold at
-WC with only 0.6 ps to spare in that run.
+as free, never as don't-care. On release 1.0 one run of ``make -j3 pnr JOBS=2``
+laid out every unit and took 18 minutes with the reduced top's synthesis and
+gate-level runs. In that run gg_qm met hold at WC with only 0.6 ps to spare,
+where its layout of release 1.1 has 11 ps. Before its guard band change,
+gg_txsel gave the same layout figures on both releases.
 
 In gg_frer the latest path at WC starts at the input ``psfp_frer_stage``, which
 the unit's budget lets arrive at 40% of the period. The item kind selects the
@@ -619,8 +619,8 @@ Known issues
 ------------
 
 * The full-size layout estimate of release 1.1 misses the clock by 93 ps, on
-  the wire end sum of gg_txsel (see Synthesis). Release 1.0 met it with 54 ps
-  on the same RTL of gg_txsel.
+  the wire end sum of gg_txsel (see Synthesis). Release 1.0 met it with 54 ps,
+  with the same source of gg_txsel.
 * Before buffering, 575 endpoints of ``make synth`` miss on release 1.1, the
   worst by 352 ps in gg_txsel and by 127 ps in gg_psfp (see Synthesis). Only a
   layout of the full-size design can settle these figures, and none has been
@@ -636,9 +636,12 @@ Known issues
 * Units are laid out against the same 40% port budgets as the top. A grant that
   answers a request in the same cycle gets 20% of the period at unit level,
   where the top gives it most of a cycle.
-* Release 1.1 changed gg_qm, but it was not laid out again. Their layouts, the reduced top and the gate-level runs are those of
-  release 1.0.
+* The reduced top was not synthesized again for release 1.1, and the
+  gate-level runs were not run again. Their figures are those of release 1.0.
+* The full-size synthesis of release 1.1 ran before the guard band change of
+  gg_txsel and was not repeated after it.
 * In the gate-level runs, bits of ``ats_qm_item`` that synthesis folded to a
   constant read as zero for the shaper monitor. A bit that is really constant
   one would make the monitor fail, not pass.
-* gg_qm met hold at WC with 0.6 ps to spare in its layout of release 1.0.
+* gg_psfp meets hold with 6 ps to spare at WC and BC in its layout of
+  release 1.1, the smallest hold margin of that release.
