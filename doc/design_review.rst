@@ -255,3 +255,69 @@ class 7 open in entries 1 and 3.
        lie within 2^47 units of each other, so the order holds across the
        wrap.
      - qm_mintree.
+
+Frame replication and elimination
+---------------------------------
+
+The plan for IEEE 802.1CB frame replication and elimination was reviewed in the
+same way by one reviewer who had no part in it and got only the requirements
+and the plan. The reviewer also recomputed the idle latency with gg_frer as 44
+planned cycles, within the limit of 48.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FR-1
+     - Compound stream S arrives on ports 1 and 2 at priority 3. Queued as if
+       from port 1, its copies that came in on port 2 share shaped queue
+       (1, 3) with stream T from port 1, so E can fall within the queue and T
+       is delayed by traffic from another upstream source. Overwriting the
+       ingress port also releases port 2's admission count against port 1.
+     - wrong result
+     - The recovery function names a shaped queue of its own, which software
+       keeps unused by any ingress port and priority, with the instance in a
+       scheduler group of its own. The descriptor keeps the real ingress port.
+     - top_frer_shaped_queue.
+   * - FR-2
+     - The meter runs ahead of elimination. A talker babbling at twice its
+       contract on both paths has every second copy red, which skips recovery
+       and never eliminates its twin, so twice the contract leaves. With the
+       meter set to the contract instead, a conforming burst loses both
+       copies of its later frames.
+     - wrong result
+     - The order is filter, gate, recovery and generation, meter, shaper. The
+       meter sees one frame per number and is set for the compound stream's
+       contract.
+     - top_frer_meter.
+   * - FR-3
+     - Latent periods on a 2^32 ns time base. The default latent reset period
+       of 30 s wraps to a deadline 65 ms in the past, so the sweep clears the
+       difference every 39 us and a dead path is never flagged.
+     - wrong result
+     - gg_tb keeps a millisecond tick and a 32-bit millisecond count that
+       drive the reset timer and the latent periods. A frame uses the count in
+       force at its t_eof.
+     - top_frer_latent_standard, top_frer_latent, top_frer_timer; frer unit
+       tests.
+   * - FR-4
+     - Take-no-sequence passes a tagless frame whose encode mask names port 3.
+       The transmit port inserts an R-TAG with a made-up number, and
+       downstream drops it as rogue or later eliminates the real frame with
+       that number.
+     - wrong result
+     - The descriptor carries "has a number", and a tag is inserted or
+       rewritten only when it is set.
+     - top_frer_tagless.
+   * - FR-5
+     - History length 1 makes every in-order frame (delta 1) rogue, so the
+       stream carries one frame per reset timeout.
+     - missed target
+     - History lengths 2 to 32. A commit of another length is refused with an
+       error.
+     - top_frer_history; csr_default.
