@@ -317,7 +317,7 @@ planned cycles, within the limit of 48.
    * - FR-5
      - History length 1 makes every in-order frame (delta 1) rogue, so the
        stream carries one frame per reset timeout.
-     - missed target
+     - wrong result
      - History lengths 2 to 32. A commit of another length is refused with an
        error.
      - top_frer_history; csr_default.
