@@ -816,19 +816,21 @@ an access offered in the first cycle after reset and taken in the cycle
 Results
 -------
 
-``make test`` on release 1.0 ran 151 tests, 77 of them top-level tests, and
-all passed. ``dv/known_failures.list`` holds no test. The figures below were
-measured in that run.
+``make test`` on release 1.1, in a run of ``.ci/run`` on a clean clone, ran 201
+tests, 114 of them top-level tests, and all passed. ``dv/known_failures.list``
+holds no test. The figures below were measured in that run.
 
-=============================================  ============  ========================
-Figure                                         Limit         Measured
-=============================================  ============  ========================
-idle store-and-forward latency                 48 cycles     38 cycles
-E to first beat, shaped multicast, idle ports  16 cycles     2 cycles
-64-byte frames on every port, 10 Gb/s ports    line rate     10.001 Gb/s (lowest port)
-64-byte frames on every port, 1 Gb/s ports     line rate     1.000 Gb/s (lowest port)
-loss at line rate                              none          none
-=============================================  ============  ========================
+================================================  ============  ========================
+Figure                                            Limit         Measured
+================================================  ============  ========================
+idle store-and-forward latency                    48 cycles     41 cycles
+idle latency through recovery, generation, R-TAG  48 cycles     41 cycles
+E to first beat, shaped multicast, idle ports     16 cycles     2 cycles
+64-byte frames on every port, 10 Gb/s ports       line rate     9.998 Gb/s (lowest port)
+64-byte frames on every port, 1 Gb/s ports        line rate     1.000 Gb/s (lowest port)
+64-byte frames with FRER streams on every port    line rate     1.000 of line rate
+loss at line rate                                 none          none
+================================================  ============  ========================
 
 Running
 -------
