@@ -205,7 +205,7 @@ module gg_bm_chk
 
   // A request of n cells is done within (WALKER_WAIT + 2) x n cycles of its acceptance
   a_walker_bound :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       walker_busy_q && !bm_qm_disc_ready |-> walker_elapsed_q < walker_limit_q);
 
   // Op spacing keeps every reader at one word per cycle

@@ -83,75 +83,75 @@ module gg_frer_chk
 
   // Inputs
   a_stage_follows_lookup :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!rst_n || !active)
     settled |-> psfp_frer_stage.item.kind == $past(
       lkp_psfp_item.kind, 2
   ));
 
   a_busy_before_init :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!rst_n || !active)
     lkp_psfp_item.kind inside {ITEM_FRAME, ITEM_CMD} |-> frer_init_done);
 
   // Items leave in order, unchanged but for the FRER fields and the drop code
   a_order_kind :
-  assert property (@(posedge clk) disable iff (!active) settled |-> out.kind == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !active) settled |-> out.kind == $past(
       psfp_frer_stage.item.kind, LATENCY
   ));
 
   a_order_item :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!rst_n || !active)
     settled && out.kind != ITEM_NOP |-> kept_out == $past(
       kept_in, LATENCY
   ));
 
   a_upstream_drop :
-  assert property (@(posedge clk) disable iff (!active) settled && out.kind == ITEM_FRAME && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !active) settled && out.kind == ITEM_FRAME && $past(
       psfp_frer_stage.item.eof.drop, LATENCY
   ) != DROP_NONE |-> out.eof.drop == $past(
       psfp_frer_stage.item.eof.drop, LATENCY
   ));
 
   a_own_drop :
-  assert property (@(posedge clk) disable iff (!active) settled && out.kind == ITEM_FRAME && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !active) settled && out.kind == ITEM_FRAME && $past(
       psfp_frer_stage.item.eof.drop, LATENCY
   ) == DROP_NONE |->
       out.eof.drop inside {DROP_NONE, DROP_FRER_DUP, DROP_FRER_ROGUE, DROP_FRER_NOSEQ});
 
   // A frame dropped upstream writes no state and counts nothing
   a_dropped_frame_no_state :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!rst_n || !active)
     frer_init_done && kind_frame_s4 && drop_in_s4 != DROP_NONE
       |-> !state_wr_en && !gen_wr_en && !evt_valid_next_s4);
 
   // FRER fields
   if (EN_FRER) begin : g_fields
     a_fields_other_items :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!rst_n || !active)
       out.kind inside {ITEM_CMD, ITEM_SWEEP} |-> !out.fwd.frer_en && !out.fwd.seq_valid &&
         out.fwd.seq == '0 && out.fwd.encode_mask == '0 && !out.fwd.sq_en && out.fwd.sq == '0);
 
     a_fields_without_frer :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!rst_n || !active)
       out.kind == ITEM_FRAME && !out.fwd.frer_en |-> !out.fwd.seq_valid &&
         out.fwd.seq == '0 && out.fwd.encode_mask == '0 && !out.fwd.sq_en && out.fwd.sq == '0);
 
     a_dropped_frame_no_number :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!rst_n || !active)
       out.kind == ITEM_FRAME && out.eof.drop != DROP_NONE && out.fwd.seq_valid
         |-> out.eof.hdr.rtag && out.fwd.seq == out.eof.hdr.rtag_seq);
 
     a_queue_passed_only :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!rst_n || !active)
       out.kind == ITEM_FRAME && out.fwd.sq_en |-> out.eof.drop == DROP_NONE && frer_csr_evt_valid &&
         frer_csr_evt.passed);
   end else begin : g_quiet
     a_no_frer_quiet :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!rst_n || !active)
       !frer_csr_evt_valid && !frer_csr_latent && frer_csr_rsp.data == '0);
   end
 
   a_own_drop_counted :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!rst_n || !active)
     settled && out.kind == ITEM_FRAME &&
       out.eof.drop inside {DROP_FRER_DUP, DROP_FRER_ROGUE, DROP_FRER_NOSEQ} &&
       $past(
@@ -163,10 +163,10 @@ module gg_frer_chk
 
   // Events
   a_evt_idle_zero :
-  assert property (@(posedge clk) disable iff (!active) !frer_csr_evt_valid |-> frer_csr_evt == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !active) !frer_csr_evt_valid |-> frer_csr_evt == '0);
 
   a_evt_one_outcome :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!rst_n || !active)
     frer_csr_evt_valid && out.kind == ITEM_FRAME |->
       $onehot(
       {
@@ -178,20 +178,20 @@ module gg_frer_chk
   ));
 
   a_evt_item :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!rst_n || !active)
     frer_csr_evt_valid |-> out.kind inside {ITEM_FRAME, ITEM_SWEEP} &&
       {1'b0, frer_csr_evt.func} < (FRER_FUNC_W + 1)'(NUM_FUNCS));
 
   a_latent_from_sweep :
-  assert property (@(posedge clk) disable iff (!active) frer_csr_latent |-> out.kind == ITEM_SWEEP);
+  assert property (@(posedge clk) disable iff (!rst_n || !active) frer_csr_latent |-> out.kind == ITEM_SWEEP);
 
   // Read-back
   a_rsp_idle_zero :
-  assert property (@(posedge clk) disable iff (!active)
+  assert property (@(posedge clk) disable iff (!rst_n || !active)
     !frer_csr_rsp.valid |-> frer_csr_rsp.data == '0);
 
   a_rsp_cycle :
-  assert property (@(posedge clk) disable iff (!active) settled |-> frer_csr_rsp.valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !active) settled |-> frer_csr_rsp.valid == $past(
       frer_read(psfp_frer_stage.item), LATENCY
   ));
 
@@ -274,38 +274,38 @@ module gg_frer_chk
   end
 
   a_vector_pass_once :
-  assert property (@(posedge clk) disable iff (!active) pass_check |-> !pass_repeat);
+  assert property (@(posedge clk) disable iff (!rst_n || !active) pass_check |-> !pass_repeat);
 
   // Scenarios
   c_pass :
-  cover property (@(posedge clk) disable iff (!active) frer_csr_evt_valid && frer_csr_evt.passed);
+  cover property (@(posedge clk) disable iff (!rst_n || !active) frer_csr_evt_valid && frer_csr_evt.passed);
   c_duplicate :
-  cover property (@(posedge clk) disable iff (!active)
+  cover property (@(posedge clk) disable iff (!rst_n || !active)
     frer_csr_evt_valid && frer_csr_evt.discarded);
   c_rogue :
-  cover property (@(posedge clk) disable iff (!active) frer_csr_evt_valid && frer_csr_evt.rogue);
+  cover property (@(posedge clk) disable iff (!rst_n || !active) frer_csr_evt_valid && frer_csr_evt.rogue);
   c_out_of_order :
-  cover property (@(posedge clk) disable iff (!active)
+  cover property (@(posedge clk) disable iff (!rst_n || !active)
     frer_csr_evt_valid && frer_csr_evt.out_of_order && frer_csr_evt.passed);
   c_lost :
-  cover property (@(posedge clk) disable iff (!active)
+  cover property (@(posedge clk) disable iff (!rst_n || !active)
     frer_csr_evt_valid && frer_csr_evt.lost != '0);
   c_tagless_dropped :
-  cover property (@(posedge clk) disable iff (!active)
+  cover property (@(posedge clk) disable iff (!rst_n || !active)
     frer_csr_evt_valid && frer_csr_evt.tagless && !frer_csr_evt.passed);
   c_timer_reset_frame :
-  cover property (@(posedge clk) disable iff (!active)
+  cover property (@(posedge clk) disable iff (!rst_n || !active)
     frer_csr_evt_valid && frer_csr_evt.reset && out.kind == ITEM_FRAME);
   c_timer_reset_sweep :
-  cover property (@(posedge clk) disable iff (!active)
+  cover property (@(posedge clk) disable iff (!rst_n || !active)
     frer_csr_evt_valid && frer_csr_evt.reset && out.kind == ITEM_SWEEP);
   c_latent_error :
-  cover property (@(posedge clk) disable iff (!active) frer_csr_latent);
+  cover property (@(posedge clk) disable iff (!rst_n || !active) frer_csr_latent);
   c_latent_reset :
-  cover property (@(posedge clk) disable iff (!active)
+  cover property (@(posedge clk) disable iff (!rst_n || !active)
     frer_csr_evt_valid && frer_csr_evt.latent_reset);
   c_adjacent_frames :
-  cover property (@(posedge clk) disable iff (!active)
+  cover property (@(posedge clk) disable iff (!rst_n || !active)
     frer_csr_evt_valid && out.kind == ITEM_FRAME && $past(
       frer_csr_evt_valid
   ) && $past(
@@ -314,13 +314,13 @@ module gg_frer_chk
       frer_csr_evt.func
   ) == frer_csr_evt.func);
   c_repeat_checked :
-  cover property (@(posedge clk) disable iff (!active)
+  cover property (@(posedge clk) disable iff (!rst_n || !active)
     pass_check && !pass_ahead[SEQ_W-1] && pass_ahead != '0);
   c_dropped_frame :
-  cover property (@(posedge clk) disable iff (!active)
+  cover property (@(posedge clk) disable iff (!rst_n || !active)
     frer_init_done && kind_frame_s4 && drop_in_s4 != DROP_NONE);
   c_number :
-  cover property (@(posedge clk) disable iff (!active)
+  cover property (@(posedge clk) disable iff (!rst_n || !active)
     out.kind == ITEM_FRAME && out.fwd.seq_valid && !out.eof.hdr.rtag);
 
 endmodule

@@ -48,9 +48,9 @@ module gg_tx_chk
 
   // MAC interface
   a_valid_after_init :
-  assert property (@(posedge clk) disable iff (!active_q) m_tvalid |-> init_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) m_tvalid |-> init_done);
   a_beat_stable :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       m_tvalid && !m_tready |=> m_tvalid && $stable(
       m_tdata
   ) && $stable(
@@ -59,52 +59,52 @@ module gg_tx_chk
       m_tlast
   ));
   a_no_gap :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       m_tvalid && m_tready && !m_tlast |=> m_tvalid);
   a_keep_full :
-  assert property (@(posedge clk) disable iff (!active_q) m_tvalid && !m_tlast |-> m_tkeep == '1);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) m_tvalid && !m_tlast |-> m_tkeep == '1);
   a_keep_last :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       m_tvalid && m_tlast |-> m_tkeep[0] && ((m_tkeep & (m_tkeep + 1'b1)) == '0));
   a_tuser_low :
-  assert property (@(posedge clk) disable iff (!active_q) !m_tuser);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) !m_tuser);
   a_frame_known :
-  assert property (@(posedge clk) disable iff (!active_q) m_tvalid |-> !frame_empty);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) m_tvalid |-> !frame_empty);
 
   // Buffer reads
   a_rd_stable :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       tx_bm_rd_req && !bm_tx_rd_gnt |=> tx_bm_rd_req && $stable(
       tx_bm_rd
   ));
   a_rd_words :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       tx_bm_rd_req |-> tx_bm_rd.words inside {[1 : WORDS_PER_CELL]});
   a_gnt_req :
-  assert property (@(posedge clk) disable iff (!active_q) bm_tx_rd_gnt |-> tx_bm_rd_req);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) bm_tx_rd_gnt |-> tx_bm_rd_req);
 
   // Queues
   a_copy_room :
-  assert property (@(posedge clk) disable iff (!active_q) qm_tx_copy_valid |-> !copy_full);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) qm_tx_copy_valid |-> !copy_full);
   a_word_room :
-  assert property (@(posedge clk) disable iff (!active_q) bm_tx_rd_valid |-> !word_full);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) bm_tx_rd_valid |-> !word_full);
 
   // Start window
   a_commit_ready :
-  assert property (@(posedge clk) disable iff (!active_q) txsel_tx_start_valid |-> tx_txsel_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) txsel_tx_start_valid |-> tx_txsel_ready);
   a_release_window :
-  assert property (@(posedge clk) disable iff (!active_q) start_release |-> start_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) start_release |-> start_valid_q);
   a_release_in_time :
-  assert property (@(posedge clk) disable iff (!active_q) start_release && !start_drop |-> !late_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) start_release && !start_drop |-> !late_q);
 
   // Drops
   a_drain_quiet :
-  assert property (@(posedge clk) disable iff (!active_q) drain_q |-> !m_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) drain_q |-> !m_tvalid);
   a_drop_release :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       tx_csr_drop_valid |-> tx_qm_release_valid && !tx_csr_evt_valid);
   a_count_release :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       tx_qm_release_valid |-> tx_csr_evt_valid || tx_csr_drop_valid);
   c_drain :
   cover property (@(posedge clk) drain_q);

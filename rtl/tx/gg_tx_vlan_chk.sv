@@ -27,16 +27,16 @@ module gg_tx_vlan_chk #(
   end
 
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!active_q) count_q <= CNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) count_q <= CNT_W'(DEPTH));
   a_push_room :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       push |-> 32'(count_q) - (pop ? 32'(pop_cnt) : 0) + 32'(push_cnt) <= DEPTH);
   a_pop_units :
-  assert property (@(posedge clk) disable iff (!active_q) pop |-> 32'(pop_cnt) <= 32'(count_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) pop |-> 32'(pop_cnt) <= 32'(count_q));
   a_split_held :
-  assert property (@(posedge clk) disable iff (!active_q) split_q |-> beat_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) split_q |-> beat_valid);
   a_beat_edit :
-  assert property (@(posedge clk) disable iff (!active_q) beat_valid && beat_ready |-> edit_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) beat_valid && beat_ready |-> edit_valid);
   c_split :
   cover property (@(posedge clk) split_q && beat_ready);
 

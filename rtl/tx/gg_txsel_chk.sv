@@ -52,31 +52,31 @@ module gg_txsel_chk
 
   // Dequeues
   a_deq_spacing :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       txsel_qm_deq_valid |=> !txsel_qm_deq_valid [* (QM_HEAD_LAT + 1)]);
   a_deq_ready :
-  assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) txsel_qm_deq_valid |-> $past(
       tx_txsel_ready
   ));
   a_deq_head :
-  assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> head_d2_q[deq_class].valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) txsel_qm_deq_valid |-> head_d2_q[deq_class].valid);
   a_deq_start :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       txsel_qm_deq_valid |=> txsel_tx_start_valid);
   a_start_deq :
-  assert property (@(posedge clk) disable iff (!active_q) txsel_tx_start_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) txsel_tx_start_valid |-> $past(
       txsel_qm_deq_valid
   ));
   a_deq_idle :
-  assert property (@(posedge clk) disable iff (!active_q) txsel_qm_deq_valid |-> !$past(pending_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) txsel_qm_deq_valid |-> !$past(pending_q));
 
   // Start windows
   a_start_after_elig :
-  assert property (@(posedge clk) disable iff (!active_q) txsel_tx_start_valid |-> !gg_etime_after(
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) txsel_tx_start_valid |-> !gg_etime_after(
       head_d3_q[deq_class_q].elig, txsel_tx_start_time
   ));
   a_window_order :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       txsel_tx_start_valid && txsel_tx_start_bounded && !txsel_tx_start_drop |-> !gg_etime_after(
       txsel_tx_start_time, txsel_tx_start_latest
   ));
@@ -84,15 +84,15 @@ module gg_txsel_chk
   // The latest start keeps room for a first beat held by the MAC, which a
   // frame that waits for the wire end does not need.
   a_wire_latest :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       txsel_tx_start_valid && txsel_tx_start_bounded && !txsel_tx_start_drop && wire_on_q |->
       !gg_etime_after(
       wire_end_q, txsel_tx_start_latest + HOLD_TIME
   ));
   a_start_or_drop :
-  assert property (@(posedge clk) disable iff (!active_q) !(tx_txsel_started && tx_txsel_dropped));
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) !(tx_txsel_started && tx_txsel_dropped));
   a_end_pending :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       tx_txsel_started || tx_txsel_dropped |-> pending_q);
 
 endmodule

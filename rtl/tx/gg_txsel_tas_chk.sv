@@ -44,13 +44,13 @@ module gg_txsel_tas_chk
 
   // Cut at the swap
   a_cut_bounded :
-  assert property (@(posedge clk) disable iff (!active_q) cap_on |-> never == '0 && entry_bounded);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) cap_on |-> never == '0 && entry_bounded);
 
   logic [WINDOW_W-1:0] entry_room;
   assign entry_room = cap_time - entry_end_ns;
 
   a_cut_entry :
-  assert property (@(posedge clk) disable iff (!active_q) cap_on |-> !entry_room[WINDOW_W-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) cap_on |-> !entry_room[WINDOW_W-1]);
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     logic open_on;
@@ -63,14 +63,14 @@ module gg_txsel_tas_chk
     // simulation, and so does its entry 0. We leave such cycles out, because
     // the cut is then as undefined as the list.
     a_cut_close :
-    assert property (@(posedge clk) disable iff (!active_q) cap_on && !$isunknown(
+    assert property (@(posedge clk) disable iff (!rst_n || !active_q) cap_on && !$isunknown(
         room
     ) |-> !room[WINDOW_W-1]);
   end
 
   // Software reads keep their fixed answer cycle
   a_walk_after_software :
-  assert property (@(posedge clk) disable iff (!active_q) walk_rd_grant |-> !gcl_read);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) walk_rd_grant |-> !gcl_read);
 
   // gPTP steps. A change other than 0 to 8 ns in one cycle counts as a step,
   // well above the fastest rate trim. A smaller step cannot move an entry
@@ -110,11 +110,11 @@ module gg_txsel_tas_chk
   // Every entry of a running list starts after its walk is done, which the
   // list bounds guarantee except after a step
   a_walk_ahead :
-  assert property (@(posedge clk) disable iff (!active_q) walk_late |-> step_window_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) walk_late |-> step_window_q);
 
   // No entry is shown while the walk is stale
   a_walk_stale_held :
-  assert property (@(posedge clk) disable iff (!active_q) walk_stale |-> !walk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) walk_stale |-> !walk_valid);
 
   // Recovery. The walk of the settled entry is shown within list_len + 3
   // cycles of the cycle in which it starts, plus one for every cycle in which
@@ -142,7 +142,7 @@ module gg_txsel_tas_chk
   end
 
   a_walk_recover :
-  assert property (@(posedge clk) disable iff (!active_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       recover_q && !walk_valid |-> budget_q != '0);
 
 endmodule
