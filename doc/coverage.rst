@@ -55,30 +55,41 @@ The report is written to ``build/cov/summary.txt`` and the annotated RTL to
 Tests in the run
 ----------------
 
-Every test of the test lists runs, including the top-level tests that
-override a parameter: the random suite at the parameter corners
-(``top_random_p4``, ``_p16``, ``_i64``, ``_i2048``, ``_c1024``, ``_c16384``
-and ``_min``), ``top_policing_min``, ``top_flood_oversubscribed_c1024`` and
-``top_pool_limit``. Each parameter set gets its own build and runs only the
-tests that name it, so the eight top-level builds are: the default, the six
-corners and the build without the optional features.
+Every test of the default top-level build and every unit test at its default
+parameters runs. Beside the default build, the top-level testbench is built
+at the parameter sets listed in ``dv/cov/corners.txt``, each with its reason:
 
-The release tests that combine several corners in one run (group
-``combined``) stay out by default through ``COV_SKIP``, because every
-combination would need a build of its own and the builds above already reach
-each corner value. ``COV_SKIP=`` (empty) takes them in.
+=========================================  ==================================
+Parameter set                              Reason
+=========================================  ==================================
+EN_SGATE, EN_CBS, EN_TAS and EN_FRER 0     the tie-offs of the reduced build
+NUM_PORTS 4, NUM_INST 64, NUM_CELLS 1024   every size at its smallest value
+NUM_PORTS 16, NUM_INST 2048,               every size at its largest value
+NUM_CELLS 16384
+=========================================  ==================================
+
+The random suite runs on each of these builds (``top_random_small``,
+``top_random_classes_small``, ``top_frer_random_small``, the same with
+``_large``, and the ``_min`` tests), together with ``top_table_range_small``
+and every other test that names exactly one of these sets.
+So every size parameter is measured at both of its limits, and the code that
+only the reduced build keeps is measured too. A top-level test at any other
+parameter set, such as ``top_random_p4`` or the release tests that combine
+corners, runs in ``make test`` only, and the run lists it as left out. The
+coverage run used to build every parameter set of the test lists, nine
+top-level builds in all, and took over 75 minutes on release 1.1.
 
 The unit tests at other port, instance or cell counts stay out by default,
 because the top-level corners reach the same parameter ranges and each of
-them costs a build. ``COV_PARAM_BUILDS=all`` adds them and ``none`` leaves out
-every test that overrides a parameter. ``COV_SKIP`` leaves out more tests or
-groups and ``COV_TESTS`` picks tests or groups, as in
-``make coverage COV_TESTS="lkp tx"``.
+them costs a build. ``COV_PARAM_BUILDS=all`` adds them and every top-level
+parameter set, and ``none`` leaves out every test that overrides a parameter.
+``COV_SKIP`` leaves out tests or groups and ``COV_TESTS`` picks tests or
+groups, as in ``make coverage COV_TESTS="lkp tx"``.
 
 Builds and runs share the job slots (``COV_JOBS``, three by default and six
 in ``make check``). Verilating a build takes one slot and compiling it takes
 half the slots, ahead of waiting test runs, so two builds compile side by side
-while a third is verilated. The nine builds of the top-level testbench take
+while a third is verilated. The four builds of the top-level testbench take
 far longer than any unit build, so they start first, each with the most
 tests first, and the unit builds fill the slots that are left.
 

@@ -285,7 +285,8 @@ top_flood_oversubscribed_c1024  The same with NUM_CELLS = 1,024 and the reset ad
                                 limits, where the pool of 2,048 queue entries runs short.
 top_random_*                    The random test at NUM_PORTS 4 and 16, NUM_INST 64 and 2,048,
                                 NUM_CELLS 1,024 and 16,384, and with EN_SGATE, EN_CBS and
-                                EN_TAS all 0.
+                                EN_TAS all 0. The ``_small`` and ``_large`` runs take every
+                                size parameter to its smallest or its largest value at once.
 top_random_classes              Every class on every port from random sources, with 25 %
                                 backpressure on every egress port and random gaps between
                                 receive beats. Both ATS classes of two ports are fed from
@@ -341,7 +342,7 @@ top_commit_order        Ordered FDB commits from one command in flight, with fra
 top_table_range         Table commands past every table and entries naming handles, instances,
                         meters, groups or ports the build lacks are refused and change nothing.
                         Port masks past the build read as zero. Also at 4 ports and 64
-                        instances.
+                        instances, and with 1,024 cells beside that (``_small``).
 ======================  ========================================================================
 
 Time-aware gate
@@ -769,9 +770,10 @@ top_policing, stream counters included.
                              Copies are lost, doubled, tagless and sent out of order, and
                              recovery, generation and stream entries are rewritten with
                              frames in flight.
-top_frer_random_*            The same at NUM_INST 64 and 2,048, and on the reduced build
-                             with EN_FRER = 0, where the tables read zero and every frame
-                             leaves as it came.
+top_frer_random_*            The same at NUM_INST 64 and 2,048, with every size parameter
+                             at its smallest or its largest value (``_small``, ``_large``),
+                             and on the reduced build with EN_FRER = 0, where the tables
+                             read zero and every frame leaves as it came.
 ===========================  ==============================================================  ======
 
 Each of these tests was run with its listed seed, two at a time beside other
@@ -795,10 +797,10 @@ residence-time discard                                  top_ats_residence
 copy waits for E on an idle port (every port)           top_ats_multicast_start
 egress copy refused by admission                        top_flood_oversubscribed
 short frame to a new station within three cycles        top_learn_in_flight
-shaped queues of one ATS class compete                  top_random_classes_c1024
-frame waits for a closed gate                           top_random_classes_c1024
+shaped queues of one ATS class compete                  top_random_classes
+frame waits for a closed gate                           top_random_classes
 walker claims an op slot after its full wait            top_release_flood_ops
-class waits for shaper credit                           top_random_classes_c1024
+class waits for shaper credit                           top_random_classes
 first access in the first cycle after reset             every test (bring-up)
 always-open class frame across entry and cycle ends     top_tas_long_open_span
 late copy dropped and counted by the time-aware gate    top_tas_late_drop

@@ -2,8 +2,8 @@
 BUILD ?= build
 COV_JOBS ?= 3
 COV_TESTS ?=
-# The release tests at combined corners would each need a build of their own
-COV_SKIP ?= combined
+# Tests or groups left out of coverage
+COV_SKIP ?=
 COV_PARAM_BUILDS ?= top
 
 .PHONY: coverage

@@ -364,6 +364,29 @@ def load_known(path):
     return known
 
 
+# Parameter sets of the top-level testbench
+
+def param_set(params):
+    return frozenset(params)
+
+
+def load_corners(path):
+    """Each line is a set of PARAM=VALUE words followed by the reason for building it."""
+    corners = set()
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            params = [w for w in words if re.fullmatch(r"[A-Z_][A-Z0-9_]*=\S+", w)]
+            reason = words[len(params):]
+            if not params or words[:len(params)] != params or not reason:
+                sys.exit(f"{path}:{number}: a parameter set needs PARAM=VALUE words and then a reason")
+            corners.add(param_set(params))
+    return corners
+
+
 # Exclusions
 
 class Exclusion:
@@ -525,6 +548,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
+    parser.add_argument("--corners", default="dv/cov/corners.txt",
+                        help="parameter sets of the top-level testbench that are built")
     parser.add_argument("--exclusions", default="dv/cov/exclusions.txt")
     parser.add_argument("--known", default="dv/cov/known_failures.list")
     args = parser.parse_args()
@@ -543,6 +568,12 @@ def main():
         tests = [t for t in tests if t["name"] not in left_out]
         if left_out:
             say("left out, parameters overridden: " + " ".join(left_out))
+    if args.param_builds == "top":
+        corners = load_corners(args.corners)
+        left_out = [t["name"] for t in tests if t["params"] and param_set(t["params"]) not in corners]
+        tests = [t for t in tests if t["name"] not in left_out]
+        if left_out:
+            say("left out, parameter set not built for coverage: " + " ".join(left_out))
     if not tests:
         print("no tests selected")
         return 1
