@@ -295,7 +295,7 @@ tx_tas_protected                  class 7 starts 64 cycles after the port frees,
                                   behind a dropped class 3 frame
 tx_tas_maxsdu                     read-back, drops above the limit, a head that fits  pass
                                   no window is dropped and its class goes on
-tx_tas_disable                    dequeue of a closed class exactly D + 5             pass
+tx_tas_disable                    dequeue of a closed class exactly D + 4             pass
 tx_tas_ptp_rate                   gPTP 0.1 % fast, frames within 3 ns of each close   pass
 tx_tas_swap                       a new list at its base time and a change held       pass
                                   while it is pending, frames fit each list

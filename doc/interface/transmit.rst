@@ -148,10 +148,11 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
      - list_len + 4 cycles after the engine settles, plus two for each
        TBL_TAS_GCL read of the port in that time and one for the first-entry
        fetch of a list change
-   * - List change. Windows are cut at the swap (Stopping and changing
-       lists) in commits from D + 4 on, D being the cycle in which the change
-       is handed to the engine.
-     - 4 cycles
+   * - List change. A stop or change is judged in commits from D + 3 on
+       (Stopping and changing lists), D being the cycle in which it is
+       handed to the engine. Earlier commits see the gates and windows of
+       before.
+     - 3 cycles
    * - Start after the dequeue. The first beat waits for E, the copy, its
        first 8 words and the output register, and is dropped if the latest
        start passes first.
@@ -541,24 +542,27 @@ Stopping and changing lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A TBL_TAS write with enable clear and change set stops the list. Let D be the
-cycle in which the command is on csr_dcmd_valid. Commits from cycle D + 4 on,
-which show as txsel_qm_deq_valid from D + 5, are judged with the disabled
-gates and carry no latest start. A frame committed before keeps the window it
-was given. A new list becomes oper at its boundary as above. The walk of its
-first entry then holds commits for at most list_len + 10 cycles.
+cycle in which the command is on csr_dcmd_valid. Every commit up to D + 2 is
+judged with the gates of before, and every commit from D + 3 on with the
+disabled gates, without a latest start. A commit in D + 3 shows as
+txsel_qm_deq_valid in D + 4. This holds whether a list runs or not, and a
+frame committed before D + 3 keeps the window it was given. A new list becomes
+oper at its boundary as above. The walk of its first entry then holds commits
+for at most list_len + 10 cycles.
 
 A change with enable set that is written while no list runs brings its own
 disabled gates, which hold until its list is oper. With D the cycle in which
-its command is on csr_dcmd_valid, commits from D + 4 on are judged with these
-gates (and with the cut below), and a commit before D + 4 may still see the
-gates of before. For example, if the gates of before open every class and the
-change closes class 7 in its disabled gates, no class 7 frame is dequeued from
-D + 5 on until the swap.
+its command is on csr_dcmd_valid, commits up to D + 2 are judged with the
+gates of before, and commits from D + 3 on with the new disabled gates and the
+cut below. For example, if the gates of before open every class and the change
+closes class 7 in its disabled gates, a class 7 frame can still be dequeued in
+D + 3, and none is dequeued from D + 4 on until the swap.
 
 A frame never runs past a list swap into a gate that the new list closes. Let
 D be the cycle in which a change with enable set is handed to the engine (the
-cycle of its command, or the cycle after the swap it waited for). For commits
-from D + 4 on, until the swap, the gate is judged as follows:
+cycle of its command, or the cycle after the swap it waited for). Commits up
+to D + 2 see the running list uncut. For commits from D + 3 on, until the
+swap, the gate is judged as follows:
 
 * a class whose open window under the running list ends before the swap keeps
   that window;
@@ -577,7 +581,7 @@ such frame carries a latest start. Until the engine has placed the swap, about
 70 cycles after D, it is only known to lie at or after t + 512 ns (t as in the
 placement rule above), and the windows are cut there instead. A swap more than
 2^30 ns ahead cuts nothing. A stop cancels the pending change, and with it the
-cut, at D + 4 as above.
+cut, at D + 3 as above.
 
 For example, a 1 Gb/s port runs four 6 us entries with gates 0x0f, 0xf0, 0x55
 and 0xaa, and the new list has gates 0xc3, 0x3c and 0xff for 10, 10 and 4 us
@@ -588,7 +592,7 @@ entry 1 at S + 10 us. Class 7 is closed in the old entry 0 but open in the
 new one, so its window runs to S + 10 us and a 1,000-byte class 7 frame
 (8.2 us) is sent across the swap.
 
-A frame committed before D + 4 keeps the window of the running list. To keep
+A frame committed before D + 3 keeps the window of the running list. To keep
 such a frame from overrunning the swap, software writes a change at least the
 longest frame time before its swap (12.3 us for 1,518 bytes at 1 Gb/s).
 
@@ -875,8 +879,8 @@ The figures below come from ``make test`` on the tx group.
      - 67 cycles of drain + 16
      - 64 cycles (tx_tas_protected)
    * - TBL_TAS disable to the dequeue of a head its list kept closed
-     - D + 5
-     - D + 5 (tx_tas_disable)
+     - D + 4
+     - D + 4 (tx_tas_disable)
 
 At the top level the switch tests measure an idle store-and-forward latency of
 38 cycles (limit 48), at most 2 cycles from E to the first beat for a shaped

@@ -1488,18 +1488,18 @@ static gate_view_t view_either(gate_view_t first, gate_view_t second) {
   return view;
 }
 
-// Commits from D + 4 on cut the running list at the earliest possible swap
+// Commits from D + 3 on cut the running list at the earliest possible swap
 // (t + 512 ns) until the engine has placed the swap, and at the swap after.
 // We allow CUT_TOL_CYCLES either side of each step, because D is seen here
 // as the cycle the testbench commits the write.
-#define CUT_FROM_CYCLES 4
+#define CUT_FROM_CYCLES 3
 #define CUT_TOL_CYCLES 10
 #define SWAP_PLACED_LOW 50
 #define SWAP_PLACED_HIGH 110
 #define CUT_RANGE_PS ((1ll << 30) * 1000)
 
 // The list before the change as a commit in now_cycle judged it. While no
-// list runs, the change shows its own disabled gates only from D + 4, so a
+// list runs, the change shows its own disabled gates only from D + 3, so a
 // frame checked after the write still sees the gates from before it.
 static const gate_phase_t *old_phase_at(const tas_port_t *tas, int64_t now_cycle, gate_phase_t *before) {
   if (tas->old_phase.running || now_cycle >= tas->change_cycle + CUT_FROM_CYCLES) return &tas->old_phase;

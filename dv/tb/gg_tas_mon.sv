@@ -41,7 +41,7 @@ module gg_tas_mon
   // Selector and transmit path bounds of the transmit specification
   localparam int ENTRY_SHOW_CYCLES = 5;
   localparam int CATCH_UP_CYCLES = 5;
-  localparam int CUT_FROM_CYCLES = 4;
+  localparam int CUT_FROM_CYCLES = 3;
   localparam int COMMIT_TO_BEAT = 8;
   localparam int COMMIT_AFTER_START = 3;
   localparam int COMMIT_LEAD_CYCLES = 25;
@@ -233,7 +233,7 @@ module gg_tas_mon
   endfunction
 
   // An entry is judged from five cycles after it is shown, while the disabled
-  // gates of a stop or change are judged from D + 4 itself. The entry before
+  // gates of a stop or change are judged from D + 3 itself. The entry before
   // stays allowed for the five cycles, because D is seen here on the bus.
   function automatic void show(int port, longint from_cycle, gg_tas_list list, int entry,
                                longint end_ns, bit at_once = 1'b0);

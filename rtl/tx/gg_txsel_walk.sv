@@ -227,12 +227,10 @@ module gg_txsel_walk
 
   // Published entry
   logic valid_q;
-  logic running_q;
   logic [INDEX_W-1:0] shown_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q      <= 1'b0;
       valid_q        <= 1'b0;
       shown_q        <= '0;
       walk_gates     <= '0;
@@ -240,7 +238,6 @@ module gg_txsel_walk
       walk_close     <= '0;
       walk_never     <= '0;
     end else begin
-      running_q <= oper_enable;
       if (apply) begin
         valid_q        <= 1'b1;
         shown_q        <= oper_index;
@@ -256,9 +253,10 @@ module gg_txsel_walk
     end
   end
 
-  // A list that starts or stops counts as running from the engine's first
-  // cycle of it to our last, and is not valid until its first walk is done
-  assign walk_running = running_q || oper_enable;
+  // A list runs exactly while the engine runs it, so a stop shows its
+  // disabled gates in the same cycle as any other TBL_TAS write. It is not
+  // valid until its first walk is done.
+  assign walk_running = oper_enable;
   assign walk_valid = valid_q && !list_start;
 
   // An entry that starts before its walk is done breaks the list bounds,

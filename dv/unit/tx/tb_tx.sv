@@ -1250,8 +1250,8 @@ module tb_tx #(
     write_cmd(TBL_TAS_MAXSDU, PORT * 8 + 5, '0);
   endtask
 
-  // A disable written in cycle D is judged from D + 4, and the waiting head
-  // of a class the list keeps closed is dequeued in D + 5
+  // A disable written in cycle D is judged from D + 3, and the waiting head
+  // of a class the list keeps closed is dequeued in D + 4
   task automatic test_tas_disable();
     int gates[1] = '{8'h01};
     longint intervals[1] = '{5000};
@@ -1281,8 +1281,8 @@ module tb_tx #(
     join
     wait_done(1, 2000);
     $display("tas_disable: dequeue %0d cycles after the command cycle", deq_cycle - cmd_cycle);
-    if (deq_cycle - cmd_cycle != 5) begin
-      $error("dequeue %0d cycles after the disable, expected 5", deq_cycle - cmd_cycle);
+    if (deq_cycle - cmd_cycle != 4) begin
+      $error("dequeue %0d cycles after the disable, expected 4", deq_cycle - cmd_cycle);
       errors++;
     end
     checks++;
