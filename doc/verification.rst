@@ -178,7 +178,7 @@ the running list as the transmit specification does under "Stopping and
 changing lists". A window that reaches the cut ends there, or where the new
 list's entry 0 ends for a class that entry opens, and J must lie before the
 cut. The model sees D as the cycle in which the testbench commits the write,
-so it takes the cut as unsure from 10 cycles before D + 4 to 10 cycles after.
+so it takes the cut as unsure from 10 cycles before D + 3 to 10 cycles after.
 It then cuts at the earliest possible swap (t + 512 ns), and from 110 cycles
 after D at the swap itself, with either cut allowed from 50 to 110 cycles
 because the engine places the swap only in about 70. When the frame starts,
@@ -367,9 +367,9 @@ ends once gPTP time in whole ns reaches its end, at most one entry every five
 cycles, so after a forward step the engine catches up and after a backward
 step it holds the current entry until its end comes again. D is the cycle
 after the CMD write of a TBL_TAS command, in which the command is on
-csr_dcmd_valid. A stop shows the disabled gates to commits from D + 4 on, and
+csr_dcmd_valid. A stop shows the disabled gates to commits from D + 3 on, and
 earlier commits keep the gates they saw. A change with enable set that is
-written while no list runs also shows its own disabled gates from D + 4 until
+written while no list runs also shows its own disabled gates from D + 3 until
 its swap, because TBL_TAS holds the one disabled state that applies while no
 list runs. The model reads the specification the same way.
 
@@ -386,7 +386,7 @@ cycles after its first beat, and no earlier than 25 cycles before its
 estimated end, or 80 cycles before an offer on an idle port) to eight cycles
 before the offer. A C passes when the entry shown five
 cycles or less before it opens the class (for the disabled gates of a stop or
-change, shown from D + 4, from that cycle on), and the frame's end on the wire,
+change, shown from D + 3, from that cycle on), and the frame's end on the wire,
 moved into gPTP time by the offset between gPTP time in whole ns and local
 time in cycle C, lies no more than 1 ns past the close time that C saw. That
 close time is the end of the class's run of open entries from the shown
@@ -482,6 +482,15 @@ top_tas_ptp_step_long       Eight 4 µs entries, class 1 open in the first four 
                             walk of this list (12 cycles). Class 7 must start within
                             21 cycles of the later of the catch-up and the end of the
                             frame on the wire.
+top_tas_disabled_change     Classes 1 and 7 flow while no list runs. A change with
+                            disabled gates 0x7f is written, then, after its swap, a
+                            change that cuts the always-open class 0, a stop of the
+                            running list, a stop while no list runs, and a stop and a
+                            reopening at every other port. For each write the gate
+                            state in the selector (gates, classes that never close,
+                            entry bounded) must be the one of before in D to D + 2 and
+                            the new one from D + 3, and no class 7 frame may be
+                            dequeued from D + 4 to the swap.
 ==========================  ==============================================================
 
 The first nine pass in the simulator with the monitor and the model, and so do
@@ -502,6 +511,11 @@ top_tas_ptp_step_long failed on the first walker, whose walk waited for an
 entry index that the catch-up had passed, so no class 7 frame was committed in
 the 13 µs left of the entry that the engine landed in. It passes since the
 walker walks the entry that the engine settles on (design review DR-20).
+A stop of a running list showed its disabled gates one cycle later than every
+other TBL_TAS write, which top_tas_disabled_change finds, until the walker's
+running flag was made to follow the engine's. Since then all twelve tests of
+``dv/tb/tas/tests.list`` and the thirteen tx_tas unit tests pass in the
+simulator.
 
 Buffer, reset and table tests
 -----------------------------

@@ -697,18 +697,70 @@ task automatic test_tas_first_beat_hold();
   drain(200_000);
 endtask
 
+// A TBL_TAS write whose command is on the bus in cycle D is judged in
+// commits from D + 3 on
+localparam int TAS_SHOW_CYCLES = 3;
+
+// Write TBL_TAS of a port and check the state that commits are judged with,
+// sampled mid-cycle: the state of cycle D - 1 up to D + 2, then the expected
+// state from D + 3 up to until_cycle and for at least 64 cycles
+task automatic tas_write_shown(string what, int port, bit [255:0] entry, tas_judged_t expected,
+                               longint until_cycle);
+  tas_judged_t prior, seen;
+  longint d_cycle = -1, first_new = -1;
+  int wrong = 0, checked = 0;
+  fork
+    regs.table_write(TBL_TAS, port, entry);
+    begin
+      @(negedge clk);
+      while (!tas_write_seen[port]) begin
+        prior = tas_judged[port];
+        @(negedge clk);
+      end
+      d_cycle = cycle;
+      do begin
+        bit is_new = cycle - d_cycle >= TAS_SHOW_CYCLES;
+        seen = tas_judged[port];
+        if (first_new < 0 && seen == expected) first_new = cycle - d_cycle;
+        if (seen != (is_new ? expected : prior)) begin
+          if (wrong == 0)
+            $display(
+                "%s: D + %0d judged with gates %02h never %02h bounded %0d",
+                what,
+                cycle - d_cycle,
+                seen.gates,
+                seen.never,
+                seen.bounded
+            );
+          wrong++;
+        end
+        if (is_new) checked++;
+        @(negedge clk);
+      end while (cycle < until_cycle || cycle - d_cycle < TAS_SHOW_CYCLES + 64);
+    end
+  join
+  check(prior != expected, $sformatf(
+        "%s: the state before the write is the one expected after", what));
+  check(wrong == 0, $sformatf(
+        "%s: %0d cycles from D on judged with the wrong gate state", what, wrong));
+  $display("%s: port %0d shows gates %02h never %02h from D + %0d, %0d cycles checked", what, port,
+           expected.gates, expected.never, first_new, checked);
+endtask
+
 // While no list runs, a TBL_TAS change with enable set brings its own
 // disabled gates along with the list that waits for its swap. Classes 1 and
 // 7 flow under the all-open gates of reset, and the change closes class 7
-// until the swap. We find the cycle D in which the command is on the
-// selector's command bus and check the gates and close times that every
-// commit from D + 4 to the swap is judged with: class 7 closed and class 1
-// bounded by the swap. No class 7 frame may be dequeued in that time.
+// until the swap. Every commit up to D + 2 must see the gates of before, and
+// every commit from D + 3 to the swap the disabled gates of the change and a
+// close at the cut. No class 7 frame may be dequeued in that time. After the
+// swap the same exact cycle holds for a change written while the list runs,
+// which cuts class 0, for a stop of the running list, for a stop while no
+// list runs, and for a stop at every other port.
 task automatic test_tas_disabled_change();
-  int gates[2] = '{8'h80, 8'h02};
+  int gates[2] = '{8'h81, 8'h03};
   longint intervals[2] = '{10_000, 10_000};
-  longint base_ns, edge_count = 0, d_edge = -1, first_new = -1, swap_cycle;
-  int tag, wrong = 0, late7 = 0, checked = 0;
+  longint base_ns, later_ns, swap_cycle;
+  int tag, late7 = 0;
   bit done = 1'b0;
   tas_bring_up(1'b0);
   for (int n = 0; n < 30; n++) begin
@@ -722,43 +774,46 @@ task automatic test_tas_disabled_change();
   base_ns = tas_base_after(40_000);
   swap_cycle = tas_cycle_reaching(base_ns);
 
-  // commits judged in each cycle from D on, by the selector's own registers
+  // no class 7 dequeue from D + 4 to the swap
   fork
-    while (!done) begin
-      @(posedge clk);
-      edge_count++;
-      if (d_edge < 0 && u_dut.g_tx[TAS_PORT].u_txsel.csr_dcmd_valid &&
-          u_dut.g_tx[TAS_PORT].u_txsel.csr_dcmd.table_id == TBL_TAS &&
-          u_dut.g_tx[TAS_PORT].u_txsel.csr_dcmd.op == CMD_WRITE &&
-          u_dut.g_tx[TAS_PORT].u_txsel.csr_dcmd.index == CMD_INDEX_W'(TAS_PORT))
-        d_edge = edge_count;
-      if (d_edge >= 0 && cycle < swap_cycle - 8) begin
-        bit is_new = u_dut.g_tx[TAS_PORT].u_txsel.gates_q == 8'h7f &&
-            !u_dut.g_tx[TAS_PORT].u_txsel.never_q[1];
-        if (is_new && first_new < 0) first_new = edge_count - d_edge;
-        if (edge_count - d_edge >= 4) begin
-          checked++;
-          if (!is_new) wrong++;
-          if (edge_count - d_edge >= 5 && u_dut.g_tx[TAS_PORT].u_txsel.txsel_qm_deq_valid &&
-              u_dut.g_tx[TAS_PORT].u_txsel.txsel_qm_deq.tclass == gg_class_t'(7))
-            late7++;
-        end
+    begin
+      longint d_cycle;
+      @(negedge clk iff tas_write_seen[TAS_PORT]);
+      d_cycle = cycle;
+      while (cycle < swap_cycle - 8) begin
+        @(negedge clk);
+        if (cycle - d_cycle > TAS_SHOW_CYCLES && u_dut.g_tx[TAS_PORT].u_txsel.txsel_qm_deq_valid &&
+            u_dut.g_tx[TAS_PORT].u_txsel.txsel_qm_deq.tclass == gg_class_t'(7))
+          late7++;
       end
+      done = 1'b1;
     end
   join_none
-  regs.table_write(TBL_TAS, TAS_PORT, tas_entry(base_ns, 20_000, 2, 8'h7f, 1'b1));
+  tas_write_shown("change while no list runs", TAS_PORT, tas_entry(base_ns, 20_000, 2, 8'h7f, 1'b1),
+                  '{gates: 8'h7f, never: 8'h00, bounded: 1'b1}, swap_cycle - 8);
   while (cycle < swap_cycle) @(posedge clk);
-  done = 1'b1;
+  check(done, "the check of class 7 dequeues did not reach the swap");
+  check(late7 == 0, $sformatf("%0d class 7 frames dequeued from D + 4 on, before the swap", late7));
 
-  check(d_edge >= 0, "the change never reached the selector");
-  check(checked > 1000, $sformatf("only %0d commit cycles checked before the swap", checked));
-  check(wrong == 0, $sformatf(
-        "%0d commit cycles from D + 4 on judged without the disabled gates of the change", wrong));
-  check(first_new > 0, $sformatf("the disabled gates of the change show %0d cycles after D",
-                                 first_new));
-  check(late7 == 0, $sformatf("%0d class 7 frames dequeued from D + 5 on, before the swap", late7));
-  $display("disabled gates of the change judged from D + %0d, %0d commit cycles checked", first_new,
-           checked);
+  // a change 5 us into entry 0 of the second list cycle cuts class 0, which
+  // the running list keeps open
+  tas_wait_ptp(base_ns + 20_000 + 5_000);
+  later_ns = tas_base_after(200_000);
+  tas_write_shown("change while the list runs", TAS_PORT, tas_entry(later_ns, 20_000, 2, 8'hff, 1'b1
+                  ), '{gates: 8'h81, never: 8'h00, bounded: 1'b1}, cycle + 300);
+
+  // the stop cancels that change and shows its disabled gates
+  tas_write_shown("stop while the list runs", TAS_PORT, tas_entry(0, 20_000, 2, 8'hff, 1'b0),
+                  '{gates: 8'hff, never: 8'hff, bounded: 1'b0}, cycle + 300);
+  tas_write_shown("stop while no list runs", TAS_PORT, tas_entry(0, 20_000, 2, 8'hfe, 1'b0),
+                  '{gates: 8'hfe, never: 8'hff, bounded: 1'b0}, cycle + 300);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (p == TAS_PORT) continue;
+    tas_write_shown($sformatf("stop at port %0d", p), p, tas_entry(0, 20_000, 2, 8'hfe, 1'b0),
+                    '{gates: 8'hfe, never: 8'hff, bounded: 1'b0}, 0);
+    tas_write_shown($sformatf("reopen port %0d", p), p, tas_entry(0, 20_000, 2, 8'hff, 1'b0),
+                    '{gates: 8'hff, never: 8'hff, bounded: 1'b0}, 0);
+  end
   drain();
   check(tx_seen[TAS_PORT].size() == 60, $sformatf("%0d of 60 frames sent", tx_seen[TAS_PORT].size()
         ));
