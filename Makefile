@@ -88,7 +88,9 @@ PNR_PARAMS := NUM_PORTS=4 NUM_INST=64 NUM_CELLS=1024 EN_SGATE=0 EN_CBS=0 EN_TAS=
 PNR_DIR = $(BUILD)/pnr
 PNR_NETLIST = $(CURDIR)/$(PNR_DIR)/synth/$(TOP).v
 PNR_KEEP_NETS := rst_n_sync ats_qm_item*
-GATE_SIM_OPTS = $(foreach p,$(PNR_PARAMS),$(SIM_PARAM_OPT)$(p)) $(GATE_SIM_FLAGS)
+# The testbench leaves out its probes into the design's internals at gate level
+GATE_SIM_OPTS = $(foreach p,$(PNR_PARAMS),$(SIM_PARAM_OPT)$(p)) $(SIM_DEFINE_OPT)GG_GATE_LEVEL \
+  $(GATE_SIM_FLAGS)
 
 PNR_UNITS := gg_qm gg_psfp gg_lkp gg_txsel gg_bm gg_ats gg_csr gg_frer gg_tb gg_tx gg_rx
 unit_params_gg_rx := PORT_ID=0

@@ -387,6 +387,7 @@ task automatic test_release_flood_ops();
   gg_model_set_input_wait_slack(16 + walker_wait_bound(2));
 
   // op slot use
+`ifndef GG_GATE_LEVEL
   fork
     while (watching) begin
       @(posedge clk);
@@ -397,6 +398,9 @@ task automatic test_release_flood_ops();
       if (u_dut.u_bm.qm_bm_disc_valid && u_dut.u_bm.bm_qm_disc_ready) discards++;
     end
   join_none
+`else
+  fail("op slots are probed inside gg_bm, which only the RTL has");
+`endif
 
   for (int n = 0; n < frames_fast; n++)
     for (int p = 0; p < NUM_PORTS; p++) begin

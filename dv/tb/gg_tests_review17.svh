@@ -155,6 +155,7 @@ localparam longint WRAP_SDU = 64'hffff_ffff_ffff_fffe;
 
 task automatic load_live_counters();
   @(negedge clk);
+`ifndef GG_GATE_LEVEL
   u_dut.u_csr.u_cnt.u_port_live.g_macros.g_row[0].g_col[0].u_macro.mem[WRAP_FROM * 16 + CNT_RX_GOOD] += WRAP_OCTETS;
   u_dut.u_csr.u_cnt.u_port_live.g_macros.g_row[0].g_col[1].u_macro.mem[WRAP_FROM * 16 + CNT_RX_GOOD] += WRAP_FRAMES;
   u_dut.u_csr.u_cnt.u_port_live.g_macros.g_row[0].g_col[0].u_macro.mem[WRAP_TO * 16 + CNT_TX] += WRAP_OCTETS;
@@ -162,6 +163,9 @@ task automatic load_live_counters();
   u_dut.u_csr.u_cnt.u_stream.u_live.g_macros.g_row[0].g_col[0].u_macro.mem[WRAP_HANDLE] += WRAP_MATCHED;
   u_dut.u_csr.u_cnt.u_stream.u_live.g_macros.g_row[0].g_col[1].u_macro.mem[WRAP_HANDLE] += WRAP_FRAMES;
   u_dut.u_csr.u_cnt.u_stream.u_live.g_macros.g_row[0].g_col[2].u_macro.mem[WRAP_HANDLE] += WRAP_SDU;
+`else
+  fail("the live counter RAMs are loaded inside gg_csr, which only the RTL has");
+`endif
 endtask
 
 task automatic check_wrap_counters(string when);

@@ -775,6 +775,7 @@ task automatic test_tas_disabled_change();
   swap_cycle = tas_cycle_reaching(base_ns);
 
   // no class 7 dequeue from D + 4 to the swap
+`ifndef GG_GATE_LEVEL
   fork
     begin
       longint d_cycle;
@@ -789,6 +790,9 @@ task automatic test_tas_disabled_change();
       done = 1'b1;
     end
   join_none
+`else
+  fail("dequeues are probed inside gg_txsel, which only the RTL has");
+`endif
   tas_write_shown("change while no list runs", TAS_PORT, tas_entry(base_ns, 20_000, 2, 8'h7f, 1'b1),
                   '{gates: 8'h7f, never: 8'h00, bounded: 1'b1}, swap_cycle - 8);
   while (cycle < swap_cycle) @(posedge clk);

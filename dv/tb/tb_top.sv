@@ -275,6 +275,9 @@ module tb_top
   tas_judged_t tas_judged[NUM_PORTS];
   logic [NUM_PORTS-1:0] tas_write_seen;
 
+  // The gate-level stand-in has none of these internals, and a test that
+  // waits on the tied-off probes there ends at the watchdog.
+`ifndef GG_GATE_LEVEL
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tas_judged
     assign tas_judged[p] = '{
             gates: u_dut.g_tx[p].u_txsel.gates_q,
@@ -286,6 +289,10 @@ module tb_top
         u_dut.g_tx[p].u_txsel.csr_dcmd.op == CMD_WRITE &&
         u_dut.g_tx[p].u_txsel.csr_dcmd.index == CMD_INDEX_W'(p);
   end
+`else
+  assign tas_judged = '{default: '0};
+  assign tas_write_seen = '0;
+`endif
 
   `include "gg_tests.svh"
   `include "gg_tests_review.svh"
