@@ -157,12 +157,12 @@ EN_TAS         0
 EN_FRER        0
 =============  ======
 
-In release 1.0 this build had 435,735 cells and 282 macros, ten times what one
-layout run should take. The lookup tables keep their full size in every build. A
-quarter of the cells are flops, and many of the rest are the hold multiplexers
-in front of them, because ASAP7 has no flip-flop with an enable. We therefore
-synthesize the whole reduced top for the gate-level runs and lay out each unit
-alone, from the same ``syn/config.mk`` and ``syn/constraints.sdc``. A unit's
+In release 1.1 this build has 462,995 cells and 302 macros, more than ten
+times what one layout run should take. The lookup tables keep their full size
+in every build. A quarter of the cells are flops, and many of the rest are the
+hold multiplexers in front of them, because ASAP7 has no flip-flop with an
+enable. We therefore synthesize the whole reduced top for the gate-level runs
+and lay out each unit alone, from the same ``syn/config.mk`` and ``syn/constraints.sdc``. A unit's
 ports then carry the same 40% budgets as the top, which is stricter than the
 top itself for a grant that answers a request in the same cycle.
 
@@ -210,7 +210,10 @@ models and our macro models, from unknown register values:
   parameters on the synthesized netlist. The netlist keeps ``rst_n_sync`` and
   the bits of ``ats_qm_item`` by name, so the testbench's shaper monitor can
   still check every frame item. ``dv/gate/gg_top_gates.sv`` stands in for
-  ``gg_top`` around the netlist.
+  ``gg_top`` around the netlist. Its compile defines ``GG_GATE_LEVEL``, which
+  leaves out every probe of the testbench into the design's internals. A test
+  that needs such a probe fails at gate level rather than passing without it,
+  so only ``top_smoke`` is run there.
 * ``make pnr-gate-reset`` holds reset for eight cycles with idle handshakes and
   unknown payloads, then runs 6,000 cycles. Every control output (``rx_tready``,
   ``tx_tvalid``, the AXI4-Lite valids and readies, ``irq``) must be known from
@@ -279,8 +282,8 @@ op slot. For this release we ran ``make synth`` again, which includes
 ``make pnr-unit``. The last change of release 1.1, in which the guard band of
 gg_txsel covers a first beat that the MAC holds, came after the run of
 ``make synth``, so only the layout of gg_txsel includes it. The reduced top
-and the gate-level runs were not run again, and their figures below are those
-of release 1.0. Each table says which release it belongs to.
+was synthesized again and run at gate level on the RTL of release 1.1 with
+the guard band change. Each table says which release it belongs to.
 
 Synthesis
 ~~~~~~~~~
@@ -487,20 +490,28 @@ offered to transmission selection in every cycle.
 Reduced top
 ~~~~~~~~~~~
 
-``make -j3 pnr JOBS=2`` synthesized the reduced top (its part pnr-synth) on
-release 1.0. It was not synthesized again for release 1.1, so these figures
-predate gg_frer and the parameter EN_FRER:
+The release 1.1 column was measured with ``make pnr-part-top JOBS=4``, which
+synthesizes the reduced top (its part pnr-synth) before the gate-level runs.
+The release 1.0 column comes from a run of
+``make -j3 pnr JOBS=2`` and predates gg_frer and the parameter EN_FRER.
 
-=========================================  ==========================
-Figure, reduced top                        Value
-=========================================  ==========================
-cells                                      435,735
-registers                                  113,464
-macros                                     16 fakeram7_256x256,
-                                           266 fakeregfile_128x64
-area                                       184,875
-setup slack by the layout estimate (WC)    +71 ps
-=========================================  ==========================
+===========================================  ===========  ===========
+Figure, reduced top                          Release 1.1  Release 1.0
+===========================================  ===========  ===========
+cells                                        462,995      435,735
+registers                                    119,998      113,464
+fakeram7_256x256 macros                      16           16
+fakeregfile_128x64 macros                    286          266
+area                                         194,840      184,875
+setup slack by the layout estimate (WC)      +59 ps       +71 ps
+===========================================  ===========  ===========
+
+Before buffering, 11,635 endpoints of the release 1.1 run miss. Of these,
+11,345 are bits of the queue heads of gg_qm (``head_q``) on paths from one bit
+of ``wait_q`` in gg_qm_queues, the worst by 1,483 ps. An unbuffered inverter
+with 41 loads takes 1.4 ns of that path, which is the case the layout estimate
+buffers, and the estimate meets the clock. The layout of gg_qm at the same
+sizes meets setup with 229 ps to spare (see below).
 
 Layout of the units
 ~~~~~~~~~~~~~~~~~~~
@@ -600,18 +611,27 @@ edge. The via-in-pin limits changed no count.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-Both runs were part of ``make -j3 pnr JOBS=2`` on release 1.0, on the netlist
-of the reduced top. They were not run again for release 1.1.
+Both runs were measured with the targets in the table on the netlist of the
+reduced top of release 1.1, which ``make pnr-part-top JOBS=4`` had written.
+Release 1.0 gave 1,929 checks and 0 errors for ``top_smoke``, and its reset
+run the same 6,008 cycles.
 
 =============================================  ==========================  ==============================
-Run                                            Target                      Result
+Run                                            Target                      Result, release 1.1
 =============================================  ==========================  ==============================
-``top_smoke``, 4 ports, 20 frames, 28 copies   ``make pnr-gate-test``      passed, 1,929 checks, 0 errors
+``top_smoke``, 4 ports, 20 frames, 28 copies   ``make pnr-gate-test``      passed, 1,949 checks, 0 errors
 reset from unknown state, 6,008 cycles         ``make pnr-gate-reset``     passed, every control output
                                                                            known
 =============================================  ==========================  ==============================
 
-Each run took about half a minute, compilation included, when run alone.
+The gate-level test took 47 s and the reset run 35 s, compilation included,
+each run alone. Inside ``make pnr-part-top`` the reset run passed, but the
+testbench of the gate-level test did not compile. Some tests and the gate
+probes of ``tb_top`` reach into gg_bm, gg_csr and gg_txsel by hierarchical
+name, and the stand-in has no such hierarchy. Those references now sit behind
+``GG_GATE_LEVEL`` (see above), and the run in the table was made after that
+change.
+
 Note that ``top_smoke`` sends no shaped frame, so the eligibility arithmetic of
 gg_ats is not exercised at gate level.
 
@@ -625,7 +645,7 @@ Known issues
   worst by 352 ps in gg_txsel and by 127 ps in gg_psfp (see Synthesis). Only a
   layout of the full-size design can settle these figures, and none has been
   run.
-* The reduced build of release 1.0 had 435,735 cells, far above the 40,000 that
+* The reduced build of release 1.1 has 462,995 cells, far above the 40,000 that
   one layout run should take, so no layout of the whole top exists. Even alone,
   gg_qm, gg_psfp, gg_lkp, gg_ats, gg_frer, gg_csr and gg_txsel (with its
   shaper and gate) are above 40,000 cells at the smallest parameters.
@@ -636,8 +656,6 @@ Known issues
 * Units are laid out against the same 40% port budgets as the top. A grant that
   answers a request in the same cycle gets 20% of the period at unit level,
   where the top gives it most of a cycle.
-* The reduced top was not synthesized again for release 1.1, and the
-  gate-level runs were not run again. Their figures are those of release 1.0.
 * The full-size synthesis of release 1.1 ran before the guard band change of
   gg_txsel and was not repeated after it.
 * In the gate-level runs, bits of ``ats_qm_item`` that synthesis folded to a
