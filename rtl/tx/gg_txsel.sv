@@ -381,6 +381,32 @@ module gg_txsel
   assign pick_idle  = !port_busy_q;
   assign pick_end   = port_busy_q && busy_ahead;
 
+  // Split add and subtract for the wide times. Synthesis builds a 48-bit sum
+  // or difference as one ripple chain, which the layout estimate misses, so
+  // the upper half is formed for both carries and the lower half picks one.
+  localparam int SPLIT_LOW_W = ETIME_W / 2;
+  localparam int SPLIT_HIGH_W = ETIME_W - SPLIT_LOW_W;
+
+  function automatic gg_etime_t etime_sub(gg_etime_t a, gg_etime_t b);
+    logic [SPLIT_LOW_W:0] low;
+    logic [SPLIT_HIGH_W-1:0] high_plain;
+    logic [SPLIT_HIGH_W-1:0] high_borrow;
+    low = {1'b0, a[SPLIT_LOW_W-1:0]} - {1'b0, b[SPLIT_LOW_W-1:0]};
+    high_plain = a[ETIME_W-1:SPLIT_LOW_W] + ~b[ETIME_W-1:SPLIT_LOW_W] + 1'b1;
+    high_borrow = a[ETIME_W-1:SPLIT_LOW_W] + ~b[ETIME_W-1:SPLIT_LOW_W];
+    return {low[SPLIT_LOW_W] ? high_borrow : high_plain, low[SPLIT_LOW_W-1:0]};
+  endfunction
+
+  function automatic gg_etime_t etime_add(gg_etime_t a, gg_etime_t b);
+    logic [SPLIT_LOW_W:0] low;
+    logic [SPLIT_HIGH_W-1:0] high_plain;
+    logic [SPLIT_HIGH_W-1:0] high_carry;
+    low = {1'b0, a[SPLIT_LOW_W-1:0]} + {1'b0, b[SPLIT_LOW_W-1:0]};
+    high_plain = a[ETIME_W-1:SPLIT_LOW_W] + b[ETIME_W-1:SPLIT_LOW_W];
+    high_carry = a[ETIME_W-1:SPLIT_LOW_W] + b[ETIME_W-1:SPLIT_LOW_W] + 1'b1;
+    return {low[SPLIT_LOW_W] ? high_carry : high_plain, low[SPLIT_LOW_W-1:0]};
+  endfunction
+
   // Wire end. A MAC with a FIFO takes a frame's beats before the frame ahead
   // of it has left, so the frame goes on the wire at the end of that one, up
   // to the lead after its first beat. We chain the estimated ends as the wire
@@ -388,12 +414,28 @@ module gg_txsel
   // end. A drain leaves the wire alone. In the cycle after a start, now_q is
   // the time of the first beat.
   gg_etime_t wire_end_q;
+  gg_etime_t wire_gap_q;
   gg_etime_t wire_sum;
   logic wire_on_q;
   logic wire_late;
+  logic wire_gap_late;
 
   assign wire_late = wire_on_q && gg_etime_after(wire_end_q, now_q);
-  assign wire_sum  = tx_txsel_busy_end + wire_end_q - now_q;
+
+  // The time from now_q to the wire end is registered a cycle ahead from
+  // now_ext, so the chained end is one add and the local time stays out of
+  // it. Starts are a frame apart, so the wire end never changes in the cycle
+  // before a start is seen and wire_gap_q is exact where it is used.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_gap_q <= '0;
+    end else begin
+      wire_gap_q <= etime_sub(wire_end_q, now_ext);
+    end
+  end
+
+  assign wire_gap_late = wire_on_q && wire_gap_q != '0 && !wire_gap_q[ETIME_W-1];
+  assign wire_sum = etime_add(tx_txsel_busy_end, wire_gap_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -401,7 +443,7 @@ module gg_txsel
       wire_end_q <= '0;
     end else if (start_seen_q) begin
       wire_on_q  <= 1'b1;
-      wire_end_q <= wire_late ? wire_sum : tx_txsel_busy_end;
+      wire_end_q <= wire_gap_late ? wire_sum : tx_txsel_busy_end;
     end else if (!wire_late) begin
       wire_on_q <= 1'b0;
     end
@@ -414,22 +456,6 @@ module gg_txsel
 
   function automatic logic pick_flag(logic idle_value, logic end_value, logic now_value);
     return pick_idle ? idle_value : (pick_end ? end_value : now_value);
-  endfunction
-
-  // Split subtract for the time left to a close. Synthesis builds a 48-bit
-  // difference as one ripple chain, which the layout estimate misses, so the
-  // upper half is formed for both borrows and the lower half picks one.
-  localparam int SPLIT_LOW_W = ETIME_W / 2;
-  localparam int SPLIT_HIGH_W = ETIME_W - SPLIT_LOW_W;
-
-  function automatic gg_etime_t etime_sub(gg_etime_t a, gg_etime_t b);
-    logic [SPLIT_LOW_W:0] low;
-    logic [SPLIT_HIGH_W-1:0] high_plain;
-    logic [SPLIT_HIGH_W-1:0] high_borrow;
-    low = {1'b0, a[SPLIT_LOW_W-1:0]} - {1'b0, b[SPLIT_LOW_W-1:0]};
-    high_plain = a[ETIME_W-1:SPLIT_LOW_W] + ~b[ETIME_W-1:SPLIT_LOW_W] + 1'b1;
-    high_borrow = a[ETIME_W-1:SPLIT_LOW_W] + ~b[ETIME_W-1:SPLIT_LOW_W];
-    return {low[SPLIT_LOW_W] ? high_borrow : high_plain, low[SPLIT_LOW_W-1:0]};
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin

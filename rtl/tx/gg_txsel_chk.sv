@@ -19,6 +19,9 @@ module gg_txsel_chk
     input logic                        pending_q,
     input logic                        wire_on_q,
     input gg_etime_t                   wire_end_q,
+    input gg_etime_t                   wire_gap_q,
+    input gg_etime_t                   now_q,
+    input logic                        start_seen_q,
     input logic                        tx_txsel_started,
     input logic                        tx_txsel_dropped
 );
@@ -89,6 +92,14 @@ module gg_txsel_chk
       !gg_etime_after(
       wire_end_q, txsel_tx_start_latest + HOLD_TIME
   ));
+  // The chained wire end takes its gap to now from a register loaded a cycle
+  // ahead, which holds only while starts are apart
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      tx_txsel_started |=> !tx_txsel_started);
+  a_wire_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      start_seen_q |-> wire_gap_q == wire_end_q - now_q);
   a_start_or_drop :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q) !(tx_txsel_started && tx_txsel_dropped));
   a_end_pending :
@@ -114,6 +125,9 @@ bind gg_txsel gg_txsel_chk #(
     .pending_q             (pending_q),
     .wire_on_q             (wire_on_q),
     .wire_end_q            (wire_end_q),
+    .wire_gap_q            (wire_gap_q),
+    .now_q                 (now_q),
+    .start_seen_q          (start_seen_q),
     .tx_txsel_started      (tx_txsel_started),
     .tx_txsel_dropped      (tx_txsel_dropped)
 );
