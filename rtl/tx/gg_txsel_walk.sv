@@ -98,9 +98,11 @@ module gg_txsel_walk
   logic [INTERVAL_W-1:0] step_interval;
   logic cut;
   logic last;
-  logic [INTERVAL_W-1:0] step_time;
   logic [INDEX_W-1:0] follow;
   logic [STATE_W-1:0] active_next;
+  logic acc_last;
+  logic [INTERVAL_W-1:0] acc_plus_left;
+  logic [INTERVAL_W-1:0] acc_plus_interval;
   logic walk_end;
   logic apply;
   logic missed;
@@ -117,10 +119,16 @@ module gg_txsel_walk
   assign step_interval = (first_q && resume_q) ? '0 : rd_data.interval;
   assign cut = step_interval >= left_q;
   assign last = rd_index_q == last_index || cut;
-  assign step_time = last ? left_q : step_interval;
   assign follow = last ? '0 : rd_index_q + 1'b1;
   assign active_next = first_q ? rd_data.state : (active_q & rd_data.state);
   assign walk_end = step && (active_next == '0 || follow == target_q);
+
+  // The close times add up only after the first step, where the interval is
+  // the one read. Both sums are formed beside the cut compare, so the compare
+  // picks a sum instead of feeding the adder.
+  assign acc_last = rd_index_q == last_index || rd_data.interval >= left_q;
+  assign acc_plus_left = acc_q + left_q;
+  assign acc_plus_interval = acc_q + rd_data.interval;
 
   // An entry that is cut at the cycle end makes the read behind it void,
   // because the walk goes on at entry 0. A read that is not granted is
@@ -210,7 +218,7 @@ module gg_txsel_walk
           succ_q <= follow;
           succ_left_q <= last ? oper_cycle_time : left_q - step_interval;
         end else begin
-          acc_q <= acc_q + step_time;
+          acc_q <= acc_last ? acc_plus_left : acc_plus_interval;
           for (int c = 0; c < STATE_W; c++) begin
             if (active_q[c] && !rd_data.state[c]) begin
               rel_q[c] <= acc_q;
