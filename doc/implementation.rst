@@ -276,79 +276,94 @@ gg_lkp, gg_tb, gg_psfp, gg_qm, gg_tx and gg_csr for it. It also splits gg_bm
 and gg_ats into more modules and gives the discard walker of gg_bm a guaranteed
 op slot. For this release we ran ``make synth`` again, which includes
 ``make synth-units``, and laid out every unit again, each with
-``make pnr-unit``. The last change of release 1.1, in which the guard band of
-gg_txsel covers a first beat that the MAC holds, came after the run of
-``make synth``, so only the layout of gg_txsel includes it. The reduced top
-and the gate-level runs were not run again, and their figures below are those
-of release 1.0. Each table says which release it belongs to.
+``make pnr-unit``. That first run of ``make synth`` missed the layout estimate
+in the wire end of gg_txsel. After the wire end was mended (see Paths mended
+in the RTL), we ran ``make synth`` and ``make pnr-unit UNIT=gg_txsel`` once
+more on the final RTL of release 1.1, which also has the guard band change of
+gg_txsel. The synthesis figures and the gg_txsel layout below come from these
+last runs. The other units were laid out before the mend, which does not touch
+them, and were not laid out again. The reduced top and the gate-level runs
+were not run again, and their figures below are those of release 1.0. Each
+table says which release or run it belongs to.
 
 Synthesis
 ~~~~~~~~~
 
 ``make synth`` gives these figures for the full-size default build. The
-release 1.1 column is the run on the RTL of this release, with gg_frer in it.
+release 1.1 column is the last run, on the final RTL of this release. The
+first run of release 1.1 had gg_frer and every other change of the release
+except the guard band change and the mended wire end of gg_txsel.
 
-===========================================  ===========  ===========
-Figure                                       Release 1.1  Release 1.0
-===========================================  ===========  ===========
-cells                                        1,695,089    1,608,443
-registers                                    387,313      372,520
-fakeram7_256x256 macros                      64           64
-fakeregfile_128x64 macros                    576          515
-area                                         599,164      570,259
-setup slack by the layout estimate (WC)      -93 ps       +54 ps
-setup slack before buffering (WC)            -352 ps      -204 ps
-endpoints with negative slack before         575          375
+===========================================  ===========  ===========  ===========
+Figure                                       Release 1.1  First run    Release 1.0
+                                                          of 1.1
+===========================================  ===========  ===========  ===========
+cells                                        1,707,997    1,695,089    1,608,443
+registers                                    388,387      387,313      372,520
+fakeram7_256x256 macros                      64           64           64
+fakeregfile_128x64 macros                    576          576          515
+area                                         601,095      599,164      570,259
+setup slack by the layout estimate (WC)      +34 ps       -93 ps       +54 ps
+setup slack before buffering (WC)            -220 ps      -352 ps      -204 ps
+endpoints with negative slack before         514          575          375
 buffering
-synthesis CPU time                           701 s        251 s
-===========================================  ===========  ===========
+synthesis CPU time                           722 s        701 s        251 s
+===========================================  ===========  ===========  ===========
 
 Of the 61 new macros, gg_frer holds 13, the FRER counter set of gg_csr 32 and
 the wider queue descriptors of gg_qm 16. No path missed by so much that
-synthesis aimed at a longer period. On release 1.1 the layout estimate misses
-the clock by 93 ps, and these are its latest paths:
+synthesis aimed at a longer period. On release 1.1 the layout estimate meets
+the clock with 34 ps to spare, and these are its latest paths:
 
 ========  ===============================================  =========================================  ======
 Slack     Start                                            End                                        Kind
 ========  ===============================================  =========================================  ======
--93 ps    bit 1 of ``now`` in ``psfp_lkp_item`` of         ``wire_end_q`` of gg_txsel, port 2         flops
-          gg_psfp_merge
--69 ps    bit 0 of the same                                ``wire_end_q`` of gg_txsel, port 0         flops
-+241 ps   ``init_done_q`` of gg_bm                         output ``s_axil_wready``                   output
-+289 ps   input ``rx_tkeep``                               ``cell_cnt_q`` of gg_rx, port 0            input
++34 ps    ``change_time_q`` of the list engine             ``dividend_q`` of the same, bit 62         flops
+          (gg_gcl) of gg_txsel, port 1
++50 ps    the same                                         ``dividend_q`` of the same, bit 63         flops
++260 ps   input ``rx_tkeep``                               ``ring_q`` of gg_rx, port 0                input
++506 ps   ``clear_q`` of the counters of gg_csr            output ``s_axil_wready``                   output
 ========  ===============================================  =========================================  ======
 
-The two missing paths end in the wire end of the selector (``wire_sum`` in
-gg_txsel), which adds the busy end reported by gg_tx to the old wire end and
-subtracts the local time. Synthesis built that 48-bit sum as one ripple chain
-of 38 full adders. It also merged the local time copies of the 13 selectors
-into one register, which it named after the item time of gg_psfp, so the start
-bit drives more than 200 loads before the chain begins. The source of gg_txsel
-in this run was that of release 1.0, in which this path met the estimate. The next two
-paths of the estimate (-48 ps and -31 ps) end in the same register.
+The latest path is the 64-bit difference of the start of a new list and its
+base time, which the list engine of the time-aware gate forms in one cycle
+before it divides that by the cycle time. Synthesis built it as one ripple
+chain. The wire end of gg_txsel has no endpoint
+with negative slack before buffering any more.
+
+In the first run of release 1.1 the layout estimate missed the clock by 93 ps.
+The two missing paths (-93 ps and -69 ps, ports 2 and 0) ended in the wire end
+of the selector (``wire_end_q`` of gg_txsel), which then added the busy end
+reported by gg_tx to the old wire end and subtracted the local time in one
+cycle. Synthesis built that 48-bit sum as one ripple chain of 38 full adders.
+It also merged the local time copies of the 13 selectors into one register,
+which it named after the item time of gg_psfp, so the start bit drove more
+than 200 loads before the chain began. The source of gg_txsel in that run was
+that of release 1.0, in which this path met the estimate.
 
 Before buffering, these units have endpoints with negative slack on
 release 1.1. The worst path of each unit is named by the lines that assign its
-first and last register. gg_qm, gg_bm, gg_rx, gg_lkp, gg_csr, gg_tb and gg_frer
-have none.
+first and last register. gg_qm, gg_bm, gg_rx, gg_lkp, gg_csr, gg_tb, gg_frer,
+gg_ats and gg_tx have none.
 
 ========  =====  =========  ================================================================
 Unit      Ends   Worst      Worst path
 ========  =====  =========  ================================================================
-gg_txsel  532    -352 ps    ``first_q`` gg_txsel_walk.sv:161 to ``acc_q``
-                            gg_txsel_walk.sv:213
-gg_psfp   27     -127 ps    ``body_s5`` gg_frer.sv:560 to ``s3_cir_part_q``
-                            gg_psfp_meter.sv:273
-gg_ats    4      -84 ps     ``rd_row_q`` gg_ram_1r1w.sv:130 to ``partial_s1``
-                            gg_ats_mul.sv:35
-gg_tx     12     -27 ps     ``rd_ptr_q`` gg_fifo.sv:74 to ``mem_q`` gg_fifo.sv:61
+gg_txsel  511    -220 ps    ``change_time_q`` gg_gcl.sv:237 to ``dividend_q``
+                            gg_gcl.sv:244
+gg_psfp   3      -32 ps     ``job_q`` gg_psfp_gate_place.sv:93 to ``dividend_q``
+                            gg_psfp_gate_place.sv:104
 ========  =====  =========  ================================================================
 
-The worst path of gg_psfp is the path of release 1.0 from the filter's stage
-record into the bucket update of the meter, which now starts at the stage
-record that gg_frer hands back. In release 1.0 these units had negative
-endpoints: gg_psfp (95, worst -204 ps), gg_txsel (279, worst -148 ps) and
-gg_ats (1, worst -1 ps).
+Of the 511 endpoints of gg_txsel, 259 are in the list engine, 222 in the
+credit of the shaper and 24 in the close-time sum of the gate walker. The
+worst of the walker (-87 ps) now starts at the read register of the list RAM.
+In the first run of release 1.1 these units had negative endpoints: gg_txsel
+(532, worst -352 ps from ``first_q`` to ``acc_q`` of the walker), gg_psfp (27,
+worst -127 ps from the stage record of gg_frer into the bucket update of the
+meter), gg_ats (4, worst -84 ps) and gg_tx (12, worst -27 ps). In release 1.0
+these units had negative endpoints: gg_psfp (95, worst -204 ps), gg_txsel
+(279, worst -148 ps) and gg_ats (1, worst -1 ps).
 
 The figures before buffering move by up to about 300 ps between runs when
 unrelated parts of the netlist change, so a path that is that close to the
@@ -423,6 +438,23 @@ adjacent cycles still go through at one per cycle. The multiplier of L and tpb
 cuts L into four slices of six bits, and the slices are summed in its second
 stage.
 
+After the first synthesis run of release 1.1, two more changes were made in
+gg_txsel. The wire end no longer subtracts the local time in the cycle of its
+sum. A register loaded in every cycle from the time base holds the gap from
+now to the wire end (``wire_gap_q``). In the cycle after a start the new wire
+end is then one split add of the busy end and that gap, and the test whether
+the old end is still ahead is the sign of the gap. The gap is formed a cycle
+early, but the wire end changes only in the cycle after a start, and two
+starts are at least a frame apart, so the gap equals the wire end less
+``now_q`` in every cycle where it is used. The checker of gg_txsel asserts
+both. In the gate walker the close-time sum is formed both with the time to
+the cycle end and with the interval read, beside the compare that picks one of
+them. The first step of a walk, in which the interval counts as zero, never
+writes that sum. Both changes keep every result and the cycle in which it is
+made. The unit tests of the transmit path, the top-level tests of the gate and
+of the shaper (``top_tas_*`` and ``top_cbs_back_to_back``) and
+``top_random_classes`` passed on them.
+
 Paths from inputs to outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -438,30 +470,32 @@ so it can count cells, area, macros and registers by unit. A unit with one
 instance per port (gg_rx, gg_tx, gg_txsel) counts all 13 of them, and the top
 level includes the reset synchronizer. Keeping the units whole stops the
 merging of equal registers across units, so the totals differ a little from the
-flat figures. These are the figures of release 1.1:
+flat figures. These are the figures of the last run of release 1.1:
 
 =========  ======  =======  =========  =========
 Unit       Macros  Area     Registers  Cells
 =========  ======  =======  =========  =========
-gg_bm          84  186,174      2,282     31,662
-gg_qm         196  105,616     81,229    327,211
-gg_txsel       13   87,174    101,842    512,575
-gg_lkp        188   57,971     10,481     40,982
-gg_tx           0   47,971     76,157    333,400
-gg_csr        104   35,130      8,903     42,696
-gg_rx           0   30,637     56,848    203,434
-gg_psfp        29   30,383     36,653    144,831
-gg_frer        13    7,394      6,858     26,402
-gg_tb           0    6,019      6,194     41,427
-gg_ats         13    5,961      3,641     15,884
-top level       0      211          2      1,484
-total         640  600,642    391,090  1,721,988
+gg_bm          84  186,210      2,282     32,129
+gg_qm         196  105,539     81,229    327,747
+gg_txsel       13   88,861    103,636    524,879
+gg_lkp        188   57,971     10,481     40,954
+gg_tx           0   47,971     76,157    333,598
+gg_csr        104   35,136      8,903     42,802
+gg_rx           0   30,754     56,848    204,152
+gg_psfp        29   30,355     36,653    144,123
+gg_frer        13    7,388      6,858     26,309
+gg_tb           0    6,089      6,194     41,267
+gg_ats         13    5,964      3,641     16,023
+top level       0      220          2      1,481
+total         640  602,458    392,884  1,735,464
 =========  ======  =======  =========  =========
 
-Against release 1.0 the total area grew by 29,020 square micrometers (5%).
-gg_frer takes 7,394 of them, gg_csr 9,901 for the FRER counter set and the
-tables, gg_qm 5,096 for the replication fields of its descriptors, and gg_tx
-4,814 for the R-TAG edit. At full size gg_frer keeps its stream entries,
+Against release 1.0 the total area grew by 30,836 square micrometers (5%).
+gg_frer takes 7,388 of them, gg_csr 9,907 for the FRER counter set and the
+tables, gg_qm 5,019 for the replication fields of its descriptors, and gg_tx
+4,814 for the R-TAG edit. Against the first run of release 1.1, gg_txsel grew
+by 1,687 square micrometers and 1,794 registers with the guard band change and
+the wire gap, and no other unit moved by more than 120. At full size gg_frer keeps its stream entries,
 recovery configuration and recovery state in 13 register files, and the next
 sequence numbers of its 256 generation functions in 4,096 flops.
 
@@ -511,7 +545,9 @@ fill, area is that of all instances in square micrometers, slacks are from the
 extracted parasitics of the routed layout, DRC is the count of the router's
 final report, and the layout time is the flow's own sum over its steps.
 gg_txsel has the shaper and the time-aware gate, gg_psfp the stream gates, and
-gg_frer has 64 stream entries and 32 recovery and generation functions.
+gg_frer has 64 stream entries and 32 recovery and generation functions. The
+gg_txsel row is the layout of the final RTL of release 1.1, and the other rows
+were laid out before the wire end of gg_txsel was mended.
 
 ========  =======  ======  ======  =========  =======  =========  =======  ===  ======  ===========
 Unit      Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  Layout  Equivalence
@@ -519,7 +555,7 @@ Unit      Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  
 gg_qm     145,099  49      34,155  +229 ps    +11 ps   +1,016 ps  +8 ps    0    764 s   proved
 gg_psfp   149,641  11      24,146  +154 ps    +6 ps    +1,004 ps  +6 ps    0    530 s   proved
 gg_lkp    98,025   188     62,429  +794 ps    +33 ps   +1,315 ps  +9 ps    0    537 s   proved
-gg_txsel  49,101   1       7,413   +242 ps    +12 ps   +1,060 ps  +11 ps   0    169 s   proved
+gg_txsel  49,616   1       7,445   +166 ps    +15 ps   +1,015 ps  +11 ps   0    406 s   proved
 gg_bm     38,067   21      49,424  +143 ps    +27 ps   +358 ps    +11 ps   0    242 s   proved
 gg_ats    50,979   2       7,511   +475 ps    +17 ps   +1,298 ps  +9 ps    0    143 s   proved
 gg_csr    43,255   36      14,659  +371 ps    +16 ps   +504 ps    +10 ps   0    164 s   proved
@@ -536,7 +572,12 @@ as free, never as don't-care. On release 1.0 one run of ``make -j3 pnr JOBS=2``
 laid out every unit and took 18 minutes with the reduced top's synthesis and
 gate-level runs. In that run gg_qm met hold at WC with only 0.6 ps to spare,
 where its layout of release 1.1 has 11 ps. Before its guard band change,
-gg_txsel gave the same layout figures on both releases.
+gg_txsel gave the same layout figures on both releases. With the guard band
+change and before the wire end was mended, its layout had 49,101 cells and
++242 ps of setup slack at WC. In the layout of the final RTL the latest path
+at WC runs from the input ``qm_txsel_head`` (the length of a head) through the
+guard band product into ``duration_q`` of class 7, with the input arriving at
+40% of the period as the unit's budget allows.
 
 In gg_frer the latest path at WC starts at the input ``psfp_frer_stage``, which
 the unit's budget lets arrive at 40% of the period. The item kind selects the
