@@ -364,60 +364,125 @@ task automatic test_release_flood_all();
   check_cell_capacity("after the flood");
 endtask
 
+// Walker timing of the buffer specification. Each walker op waits at most W
+// cycles for its grant, and a walk of n cells taken in cycle A makes ready
+// high again by cycle A + (W + 2) n.
+localparam int WALKER_WAIT_SPEC = 6;
+localparam int WALK_CYCLES_PER_CELL = WALKER_WAIT_SPEC + 2;
+
 // Every port floods 129-byte frames, two cells each, at line rate, which is
-// the worst cell op load. Most are unicasts, because a broadcast of this size
-// from every port is more than the replicator can take. Tight egress limits
-// and backpressure refuse copies, so discards keep the walker busy. The walker must
-// claim its share of slots, and every frame must reach its queue within the
-// walker bound.
+// the worst cell op load. One port (the sink) has its MAC stalled and a limit
+// of two queue entries, and every other port sends every second frame to it,
+// so after the first few each of those is refused whole and walked by the
+// discard walker. The rest go to the other ports, which take them at line
+// rate. Destinations, tags and backpressure come from the frame and port
+// numbers alone, so every simulator sees the same traffic. The walker must
+// claim slots from the other classes, and no walker op and no walk may take
+// longer than the specification allows.
 task automatic test_release_flood_ops();
   int frames_fast = 400, frames_slow = 40;
-  longint cycles = 0, ops = 0, walker_ops = 0, walker_claims = 0, discards = 0;
+  int sink = first_fast_port();
+  int live[$];
+  int sink_frames = 0, min_claims = 100;
+  longint cycles = 0, ops = 0, walker_ops = 0, walker_claims = 0, discards = 0, walks = 0;
+  longint op_wait = 0, op_wait_max = 0, op_wait_over = 0;
+  longint walk_start = 0, walk_limit = 0, walk_time_max = 0, walk_over = 0;
+  int walk_cells = 0, walk_over_cells = 0;
+  bit walking = 1'b0;
   bit watching = 1'b1;
   void'($value$plusargs("frames=%d", frames_fast));
   bring_up();
   for (int p = 0; p < NUM_PORTS; p++) config_port_out(p, class_identity, class_identity, 10000);
   learn_stations();
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    set_tolerant(p, 1'b1);
-    tx_mon[p].backpressure = 20;
-  end
-  tolerate_nobuf = 1'b1;
-  for (int p = 0; p < NUM_PORTS; p++) regs.table_write(TBL_QM_ADMIT, p, qm_admit_entry(16, 1, 16, 6));
+  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].backpressure = 0;
   gg_model_set_input_wait_slack(16 + walker_wait_bound(2));
 
-  // op slot use
+  // stalled sink with two entries and four cells per class
+  set_tolerant(sink, 1'b1);
+  tx_mon[sink].backpressure = 100;
+  regs.table_write(TBL_QM_ADMIT, sink, qm_admit_entry(4, 15, 2, 15));
+  for (int p = 0; p < NUM_PORTS; p++) if (p != sink) live.push_back(p);
+
+  // op slots, walker waits and walk times
   fork
     while (watching) begin
       @(posedge clk);
       cycles++;
       if (u_dut.u_bm.u_sched.sel_write || u_dut.u_bm.u_sched.sel_read || u_dut.u_bm.u_sched.sel_disc) ops++;
       if (u_dut.u_bm.u_sched.sel_disc) walker_ops++;
-      if (u_dut.u_bm.u_sched.walker_due) walker_claims++;
-      if (u_dut.u_bm.qm_bm_disc_valid && u_dut.u_bm.bm_qm_disc_ready) discards++;
+
+      // A claim is a grant after the full wait that another class wanted
+      if (u_dut.u_bm.u_sched.sel_disc && op_wait == WALKER_WAIT_SPEC &&
+          (u_dut.u_bm.u_sched.first_any || u_dut.u_bm.u_sched.write_any || u_dut.u_bm.u_sched.other_any))
+        walker_claims++;
+
+      if (u_dut.u_bm.u_sched.walker_req && !u_dut.u_bm.u_sched.sel_disc) begin
+        op_wait++;
+        if (op_wait == WALKER_WAIT_SPEC + 1) op_wait_over++;
+      end else if (u_dut.u_bm.u_sched.sel_disc) begin
+        if (op_wait > op_wait_max) op_wait_max = op_wait;
+        op_wait = 0;
+      end
+
+      if (walking && u_dut.u_bm.bm_qm_disc_ready) begin
+        if (cycles - walk_start > walk_time_max) walk_time_max = cycles - walk_start;
+        walking = 1'b0;
+      end else if (walking && cycles == walk_limit) begin
+        if (walk_over == 0) walk_over_cells = walk_cells;
+        walk_over++;
+      end
+      if (u_dut.u_bm.qm_bm_disc_valid && u_dut.u_bm.bm_qm_disc_ready) begin
+        discards++;
+        if (u_dut.u_bm.qm_bm_disc.cell_cnt != 0) begin
+          walks++;
+          walking = 1'b1;
+          walk_cells = int'(u_dut.u_bm.qm_bm_disc.cell_cnt);
+          walk_start = cycles;
+          walk_limit = cycles + WALK_CYCLES_PER_CELL * walk_cells;
+        end
+      end
     end
   join_none
 
+  // Source p sends its frames in turn to the sink and to the next live port.
+  // A fast source skips the slow ports, so no live port is oversubscribed.
   for (int n = 0; n < frames_fast; n++)
     for (int p = 0; p < NUM_PORTS; p++) begin
+      int to = sink;
       if (port_gbps(p) == 1 && n >= frames_slow) continue;
-      if ($urandom_range(5) == 0) send(p, frame_to(p, 48'hff_ff_ff_ff_ff_ff, 129, $urandom_range(1) ? 1 : -1, $urandom_range(7)));
-      else send(p, frame_to(p, mac_of((p + 1 + $urandom_range(NUM_PORTS - 2)) % NUM_PORTS), 129,
-                            $urandom_range(1) ? 1 : -1, $urandom_range(7)));
+      if (p == sink || n % 2 == 1) begin
+        int k = (p + n / 2) % live.size();
+        while (live[k] == p || (port_gbps(p) == 10 && port_gbps(live[k]) == 1)) k = (k + 1) % live.size();
+        to = live[k];
+      end
+      if (to == sink) sink_frames++;
+      send(p, frame_to(p, mac_of(to), 129, n % 4 < 2 ? 1 : -1, (n + p) % 8));
     end
   drain();
   watching = 1'b0;
   gg_model_set_input_wait_slack(16);
 
-  $display("cycles %0d, cell ops %0d, discards %0d, walker ops %0d, of them claimed after the full wait %0d",
-           cycles, ops, discards, walker_ops, walker_claims);
-  check(discards > 0, "no frame went to the discard walker");
-  check(walker_claims > 0, "the walker never had to claim a slot");
+  $display("cycles %0d, cell ops %0d, discards %0d (%0d walks), walker ops %0d, slots claimed after the full wait %0d",
+           cycles, ops, discards, walks, walker_ops, walker_claims);
+  $display("longest walker op wait %0d cycles, longest walk %0d cycles", op_wait_max, walk_time_max);
+
+  // No more than four frames to the sink fit in its queue and transmit path,
+  // and every other one is walked
+  check(discards >= sink_frames - 4, $sformatf("%0d frames went to the discard walker, expected at least %0d",
+                                               discards, sink_frames - 4));
+  check(walker_claims >= min_claims, $sformatf("the walker claimed %0d slots after its full wait, expected at least %0d",
+                                               walker_claims, min_claims));
+  check(op_wait_over == 0, $sformatf("%0d walker ops waited more than %0d cycles for their grant (longest %0d)",
+                                     op_wait_over, WALKER_WAIT_SPEC, op_wait_max));
+  check(walk_over == 0, $sformatf("%0d walks took longer than %0d cycles per cell (the first of %0d cells)", walk_over,
+                                  WALK_CYCLES_PER_CELL, walk_over_cells));
+
+  // sink released, then the usual counters and capacity
   for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].backpressure = 0;
+  drain();
   check_counters();
-  for (int p = 0; p < NUM_PORTS; p++) regs.table_write(TBL_QM_ADMIT, p, qm_admit_entry(16, 1, 32, 1));
-  for (int p = 0; p < NUM_PORTS; p++) set_tolerant(p, 1'b0);
-  tolerate_nobuf = 1'b0;
+  regs.table_write(TBL_QM_ADMIT, sink, qm_admit_entry(16, 1, 32, 1));
+  set_tolerant(sink, 1'b0);
   check_cell_capacity("after the flood");
 endtask
 
