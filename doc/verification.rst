@@ -547,13 +547,19 @@ top_release_flood_all        Every port sends broadcasts and unicasts of every p
                              for up to the walker bound of the buffer specification (3,168 cycles
                              for frames of 12 cells) plus its usual 16 cycles, so only the order
                              within each queue stays exact. Also at 1,024 cells.
-top_release_flood_ops        Every port sends 129-byte frames, two cells each and one in six a
-                             broadcast, at line rate with 20 % backpressure and tight TBL_QM_ADMIT
-                             limits on every port, the worst cell op load. Refused frames must
-                             reach the discard walker, the walker must claim a slot after its full
-                             wait, every frame must reach its queue within the walker bound for
-                             two cells (528 cycles) plus 16, every counter must match, and the
-                             capacity check must pass.
+top_release_flood_ops        Every port sends 129-byte unicasts, two cells each, at line rate,
+                             the worst cell op load. One fast port has its MAC stalled and a
+                             TBL_QM_ADMIT limit of two entries, and every other port sends it
+                             every second frame, so all but at most four of them are refused
+                             whole and walked. The other frames go to ports that take them at
+                             line rate. The traffic depends on no seed. At least 100 walker ops
+                             must be granted after the full wait of W = 6 cycles while another
+                             class was asking. No walker op may wait more than 6 cycles and no
+                             walk of n cells may take more than 8n cycles, as the buffer
+                             specification states. With the walker's wait set to 200 cycles, both
+                             checks fail. Frames to the other ports must reach their queues
+                             within the walker bound for two cells (528 cycles) plus 16, every
+                             counter must match, and the capacity check must pass.
 top_release_reset            Five resets in mid-traffic: with most ports receiving, with
                              stalled MACs holding frames half sent, one cycle after an ordered
                              table command, during a counter snapshot, and with read data
