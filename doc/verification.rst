@@ -838,8 +838,8 @@ an access offered in the first cycle after reset and taken in the cycle
 Results
 -------
 
-``make test`` on release 1.1, in a run of ``.ci/run`` on a clean clone, ran 201
-tests, 114 of them top-level tests, and all passed. ``dv/known_failures.list``
+``make test`` on release 1.1, in a run of ``.ci/run`` on a clean clone, ran 208
+tests, 121 of them top-level tests, and all passed. ``dv/known_failures.list``
 holds no test. The figures below were measured in that run.
 
 ================================================  ============  ========================
