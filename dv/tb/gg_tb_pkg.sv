@@ -1,6 +1,17 @@
 // Bus-functional models, scoreboard and register layer of the top-level testbench
 package gg_tb_pkg;
 
+  // Gate state that a commit is judged with, per port, and the TBL_TAS writes
+  // on each selector's command bus, driven by the probes bound into gg_txsel
+  typedef struct packed {
+    logic [7:0] gates;
+    logic [7:0] never;
+    logic bounded;
+  } tas_judged_t;
+
+  tas_judged_t tas_judged[gg_pkg::MAX_PORTS];
+  logic tas_write_seen[gg_pkg::MAX_PORTS];
+
   // Reference model
   import "DPI-C" function void gg_model_init(int num_ports, int num_inst, int num_cells);
   import "DPI-C" function void gg_model_reset(longint zero_cycle, int incr);

@@ -264,35 +264,6 @@ module tb_top
                     axil.last_read_cycle - reset_release_cycle - TIME_ZERO_DELAY, gg_init_cycles(NUM_CELLS)));
   endtask
 
-  // Gate state that a commit is judged with, per port, and the TBL_TAS writes
-  // on each selector's command bus
-  typedef struct packed {
-    logic [7:0] gates;
-    logic [7:0] never;
-    logic bounded;
-  } tas_judged_t;
-
-  tas_judged_t tas_judged[NUM_PORTS];
-  logic [NUM_PORTS-1:0] tas_write_seen;
-
-  // The gate-level stand-in has none of these internals, and a test that
-  // waits on the tied-off probes there ends at the watchdog.
-`ifndef GG_GATE_LEVEL
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tas_judged
-    assign tas_judged[p] = '{
-            gates: u_dut.g_tx[p].u_txsel.gates_q,
-            never: u_dut.g_tx[p].u_txsel.never_q,
-            bounded: u_dut.g_tx[p].u_txsel.entry_bounded_q
-        };
-    assign tas_write_seen[p] = u_dut.g_tx[p].u_txsel.csr_dcmd_valid &&
-        u_dut.g_tx[p].u_txsel.csr_dcmd.table_id == TBL_TAS &&
-        u_dut.g_tx[p].u_txsel.csr_dcmd.op == CMD_WRITE &&
-        u_dut.g_tx[p].u_txsel.csr_dcmd.index == CMD_INDEX_W'(p);
-  end
-`else
-  assign tas_judged = '{default: '0};
-  assign tas_write_seen = '0;
-`endif
 
   `include "gg_tests.svh"
   `include "gg_tests_review.svh"
