@@ -79,6 +79,14 @@ corners, runs in ``make test`` only, and the run lists it as left out. The
 coverage run used to build every parameter set of the test lists, nine
 top-level builds in all, and took over 75 minutes on release 1.1.
 
+Of the top-level tests, the 41 in ``dv/cov/left_out.list`` stay out of the
+run, each with its reason, to keep ``make check`` short. The list comes from
+a ranking of the tests by the points that only they hit, on the data of a run
+with every test of the default and corner builds on release 1.1 (see Results).
+Every point that 36 of them hit is also hit by the tests that stay in. The
+other five hit 7 points that no other test hits, and each takes 4 to 12
+minutes under Verilator. ``make coverage COV_LEFT_OUT=`` runs them all.
+
 The unit tests at other port, instance or cell counts stay out by default,
 because the top-level corners reach the same parameter ranges and each of
 them costs a build. ``COV_PARAM_BUILDS=all`` adds them and every top-level
@@ -86,7 +94,7 @@ parameter set, and ``none`` leaves out every test that overrides a parameter.
 ``COV_SKIP`` leaves out tests or groups and ``COV_TESTS`` picks tests or
 groups, as in ``make coverage COV_TESTS="lkp tx"``.
 
-Builds and runs share the job slots (``COV_JOBS``, three by default and six
+Builds and runs share the job slots (``COV_JOBS``, three by default and eight
 in ``make check``). Verilating a build takes one slot and compiling it takes
 half the slots, ahead of waiting test runs, so two builds compile side by side
 while a third is verilated. The four builds of the top-level testbench take
@@ -147,40 +155,37 @@ Results
 -------
 
 ``make coverage`` ran inside ``make check`` (through ``.ci/run`` on a clean
-clone with an empty HOME) on release 1.0. It ran 138 tests on 21 builds, nine
-of them of the top-level testbench, and merged the data of the 137 that
-passed:
+clone with an empty HOME) on release 1.1, before the list of left-out tests
+existed, so every test of the default and corner builds ran. It ran 159 tests
+on 18 builds, four of them of the top-level testbench, and all passed:
 
 =======  =====================  =====================
 Unit     Lines                  Branches
 =======  =====================  =====================
-ats      164 of 165, 99.4 %     269 of 276, 97.5 %
-bm       180 of 180, 100 %      335 of 342, 98.0 %
-common   585 of 758, 77.2 %     845 of 1016, 83.2 %
-csr      244 of 258, 94.6 %     306 of 308, 99.4 %
-lkp      178 of 178, 100 %      192 of 200, 96.0 %
-psfp     129 of 136, 94.9 %     284 of 292, 97.3 %
-qm       202 of 206, 98.1 %     294 of 306, 96.1 %
-rx       450 of 464, 97.0 %     1269 of 1344, 94.4 %
-tb       26 of 26, 100 %        36 of 36, 100 %
+ats      164 of 165, 99.4 %     281 of 288, 97.6 %
+bm       189 of 189, 100 %      341 of 348, 98.0 %
+common   752 of 966, 77.8 %     945 of 1142, 82.7 %
+csr      284 of 302, 94.0 %     342 of 344, 99.4 %
+frer     144 of 144, 100 %      344 of 348, 98.9 %
+lkp      178 of 178, 100 %      197 of 204, 96.6 %
+psfp     132 of 139, 95.0 %     286 of 292, 97.9 %
+qm       204 of 208, 98.1 %     303 of 318, 95.3 %
+rx       605 of 624, 97.0 %     1236 of 1312, 94.2 %
+tb       30 of 30, 100 %        40 of 40, 100 %
 top      2 of 2, 100 %          0 of 0
-tx       1624 of 1745, 93.1 %   2715 of 3002, 90.4 %
-total    3784 of 4118, 91.9 %   6545 of 7122, 91.9 %
+tx       1726 of 1831, 94.3 %   2917 of 3154, 92.5 %
+total    4410 of 4778, 92.3 %   7232 of 7790, 92.8 %
 =======  =====================  =====================
 
 Both totals meet the target, and every unit but ``common`` does on its own.
 ``common`` holds the RAM wrappers and FIFOs at every size the design uses, and
 the sizes that only other builds keep are counted even where no test runs
-them. The only failure was ``top_randinit``, which fails in the coverage build
-only and is listed in ``dv/cov/known_failures.list``. The 14 cover points of
-the test plan were met. The coverage run took 1,654 s of wall time beside the
-proofs and the mutants.
-
-Since that run the checkers hold their assertions off while their reset is
-low, and ``dv/cov/known_failures.list`` is empty. The default coverage build
-was made again with that change, and ``top_randinit`` passed on it with its
-listed seed and with seeds 11 and 12. The whole coverage run has not been
-repeated.
+them. Of the points, 1,322 exist only in the reduced and corner builds, and
+1,238 of them were hit there. The 17 cover points of the test plan were met.
+The coverage run took 3,453 s beside the proofs and the mutants, and the
+whole ``.ci/run`` 78 minutes. That run still had a testbench probe that made
+the conversion of every top-level build six times slower, since replaced by a
+probe bound into the selectors.
 
 Running
 -------

@@ -552,6 +552,8 @@ def main():
                         help="parameter sets of the top-level testbench that are built")
     parser.add_argument("--exclusions", default="dv/cov/exclusions.txt")
     parser.add_argument("--known", default="dv/cov/known_failures.list")
+    parser.add_argument("--left-out", default="dv/cov/left_out.list",
+                        help="tests left out of the run, each with its reason; empty for none")
     args = parser.parse_args()
     os.chdir(ROOT)
     os.makedirs(args.build, exist_ok=True)
@@ -561,6 +563,14 @@ def main():
     ALL_TESTS.update(t["name"] for t in load_tests(ROOT, []))
     tests = load_tests(ROOT, args.names)
     skip = set(args.skip)
+    if args.left_out:
+        if not os.path.exists(args.left_out):
+            sys.exit(f"{args.left_out}: not found")
+        left_out_list = load_known(args.left_out)
+        missing = sorted(left_out_list - ALL_TESTS)
+        if missing:
+            sys.exit(f"{args.left_out}: no such tests: {' '.join(missing)}")
+        skip |= left_out_list
     tests = [t for t in tests if t["name"] not in skip and not (t["groups"] & skip)]
     if args.param_builds != "all":
         left_out = [t["name"] for t in tests
