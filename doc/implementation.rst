@@ -681,21 +681,20 @@ gg_ats is not exercised at gate level.
 Known issues
 ------------
 
-* The full-size layout estimate of release 1.1 misses the clock by 93 ps, on
-  the wire end sum of gg_txsel (see Synthesis). Release 1.0 met it with 54 ps,
-  with the same source of gg_txsel.
-* Before buffering, 575 endpoints of ``make synth`` miss on release 1.1, the
-  worst by 352 ps in gg_txsel and by 127 ps in gg_psfp (see Synthesis). Only a
-  layout of the full-size design can settle these figures, and none has been
-  run.
+* Before buffering, 514 endpoints of ``make synth`` miss on release 1.1, the
+  worst by 220 ps in the list engine of gg_txsel's time-aware gate and by
+  32 ps in gg_psfp (see Synthesis). The layout estimate meets the clock by
+  34 ps. Only a layout of the full-size design can settle these figures, and
+  none has been run.
 * The reduced build of release 1.1 has 462,995 cells, far above the 40,000 that
   one layout run should take, so no layout of the whole top exists. Even alone,
   gg_qm, gg_psfp, gg_lkp, gg_ats, gg_frer, gg_csr and gg_txsel (with its
   shaper and gate) are above 40,000 cells at the smallest parameters.
 * The register files are packed, but they still take 26% of the full-size
-  area (158,508 of 599,164 square micrometers). Most of the remaining macros
-  hold wide words that fill their rows already (counters, FDB rows, link words
-  and descriptors).
+  area (158,508 of 599,164 square micrometers in the first synthesis of
+  release 1.1, which had the same 576 macros as the last). Most of the
+  remaining macros hold wide words that fill their rows already (counters,
+  FDB rows, link words and descriptors).
 * Units are laid out against the same 40% port budgets as the top. A grant that
   answers a request in the same cycle gets 20% of the period at unit level,
   where the top gives it most of a cycle.
