@@ -28,7 +28,7 @@ all: check
 # their cores and stay well inside their time limit.
 check: lint elab test
 	@$(MAKE) --no-print-directory formal & proofs=$$!; \
-	  nice -n 10 $(MAKE) --no-print-directory -j2 coverage mutants COV_JOBS=8; status=$$?; \
+	  nice -n 10 $(MAKE) --no-print-directory -j2 coverage mutants COV_JOBS=6; status=$$?; \
 	  wait $$proofs || status=1; exit $$status
 
 lint:
