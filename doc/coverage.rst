@@ -94,8 +94,9 @@ parameter set, and ``none`` leaves out every test that overrides a parameter.
 ``COV_SKIP`` leaves out tests or groups and ``COV_TESTS`` picks tests or
 groups, as in ``make coverage COV_TESTS="lkp tx"``.
 
-Builds and runs share the job slots (``COV_JOBS``, three by default and eight
-in ``make check``). Verilating a build takes one slot and compiling it takes
+Builds and runs share the job slots (``COV_JOBS``, three by default and six
+in ``make check``, where eight slowed the queue order proof beside it from
+845 s to 1,026 s of its 1,200 s limit). Verilating a build takes one slot and compiling it takes
 half the slots, ahead of waiting test runs, so two builds compile side by side
 while a third is verilated. The four builds of the top-level testbench take
 far longer than any unit build, so they start first, each with the most
@@ -186,6 +187,13 @@ The coverage run took 3,453 s beside the proofs and the mutants, and the
 whole ``.ci/run`` 78 minutes. That run still had a testbench probe that made
 the conversion of every top-level build six times slower, since replaced by a
 probe bound into the selectors.
+
+The last ``.ci/run`` of release 1.1, with the tests of ``dv/cov/left_out.list``
+left out and eight job slots, ran 118 tests on 18 builds, all passed, and
+merged to 4,410 of 4,778 lines (92.3 %) and 7,225 of 7,790 branches (92.7 %).
+``frer`` reached 100 % of lines and 97.7 % of branches, and ``common`` stayed
+at 77.8 % and 82.7 %. The 17 cover points were met. The coverage run took
+1,961 s and the whole ``.ci/run`` 48 minutes.
 
 Running
 -------
