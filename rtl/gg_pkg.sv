@@ -87,6 +87,7 @@ package gg_pkg;
   // Flow control between units
   localparam int QM_IN_CREDITS = 32;
   localparam int QM_HEAD_LAT = 4;
+  localparam int BM_WALKER_WAIT = 6;
 
   // Every unit clears its RAM state in exactly this many cycles after reset
   localparam int INIT_MIN_CYCLES = 4096;
@@ -330,6 +331,7 @@ package gg_pkg;
   typedef struct packed {
     gg_cell_t cell_index;
     logic first;
+    logic urgent;
     logic [WORD_CNT_W-1:0] words;
     logic [COPY_W-1:0] copies;
     gg_port_t in_port;
@@ -500,6 +502,18 @@ package gg_pkg;
 
   function automatic int gg_init_cycles(int num_cells);
     return (num_cells > INIT_MIN_CYCLES) ? num_cells : INIT_MIN_CYCLES;
+  endfunction
+
+  // Longest wait of an urgent read, from its first eligible cycle to its grant. Every
+  // other source goes ahead once and a due walker takes one slot in BM_WALKER_WAIT + 2.
+  function automatic int gg_urgent_read_bound(int num_src);
+    return ((BM_WALKER_WAIT + 2) * num_src - 1) / (BM_WALKER_WAIT + 1);
+  endfunction
+
+  // Watermark of the transmit word FIFO, in words with those in flight, below which a
+  // continuing read is urgent. The words left cover the bound at one beat per cycle.
+  function automatic int gg_urgent_words(int num_src);
+    return (gg_urgent_read_bound(num_src) + 9) / 4 + 1;
   endfunction
 
   // Signed modulo compare of local times: a is later than b

@@ -44,7 +44,7 @@ module gg_bm
   localparam int CIDX_W = $clog2(NUM_CELLS);
   localparam int PIDX_W = $clog2(NUM_PORTS);
   localparam int SIDX_W = $clog2(NUM_SRC);
-  localparam int WALKER_WAIT = 6;
+  localparam int WALKER_WAIT = BM_WALKER_WAIT;
   localparam int READY_DEPTH = 4;
   localparam int READY_CNT_W = $clog2(READY_DEPTH + 1);
   localparam int INIT_CYCLES = gg_init_cycles(NUM_CELLS);
@@ -206,9 +206,9 @@ module gg_bm
   logic [SIDX_W-1:0] read_source;
   gg_wr_req_t write_sel;
   gg_rd_req_t read_sel;
-  logic unused_first;
+  logic unused_class;
 
-  assign unused_first = read_sel.first;
+  assign unused_class = read_sel.first ^ read_sel.urgent;
 
   gg_bm_sched #(
       .NUM_SRC    (NUM_SRC),

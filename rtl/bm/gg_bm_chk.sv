@@ -22,6 +22,7 @@ module gg_bm_chk
     input logic [NUM_SRC-1:0] bm_rx_wr_gnt,
     input logic [NUM_SRC-1:0] tx_bm_rd_req,
     input logic [NUM_SRC-1:0] bm_tx_rd_gnt,
+    input logic [NUM_SRC-1:0] urgent_req,
     input logic [NUM_BANKS-1:0] word_valid_q,
     input logic [NUM_BANKS-1:0][SIDX_W-1:0] word_source_q,
     input logic qm_bm_disc_valid,
@@ -224,6 +225,34 @@ module gg_bm_chk
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       walker_busy_q && !bm_qm_disc_ready |-> walker_elapsed_q < walker_limit_q);
 
+  // Urgent read bound
+  // The wait counts the cycles in which an urgent continuing read is eligible and not
+  // granted. It restarts whenever the request drops out of the urgent class.
+  localparam int URGENT_BOUND = gg_urgent_read_bound(NUM_SRC);
+  localparam int URGENT_WAIT_W = $clog2(URGENT_BOUND + 2);
+
+  logic [NUM_SRC-1:0][URGENT_WAIT_W-1:0] urgent_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_wait_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (!urgent_req[s] || bm_tx_rd_gnt[s]) begin
+          urgent_wait_q[s] <= '0;
+        end else if (urgent_wait_q[s] != URGENT_WAIT_W'(URGENT_BOUND + 1)) begin
+          urgent_wait_q[s] <= urgent_wait_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_urgent
+    a_urgent_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+        urgent_req[s] |-> urgent_wait_q[s] <= URGENT_WAIT_W'(URGENT_BOUND));
+  end
+
   // Op spacing keeps every reader at one word per cycle
   for (genvar j = 0; j < NUM_BANKS; j++) begin : g_word_j
     for (genvar k = j + 1; k < NUM_BANKS; k++) begin : g_word_k
@@ -251,6 +280,7 @@ bind gg_bm gg_bm_chk #(
     .bm_rx_wr_gnt    (bm_rx_wr_gnt),
     .tx_bm_rd_req    (tx_bm_rd_req),
     .bm_tx_rd_gnt    (bm_tx_rd_gnt),
+    .urgent_req      (u_sched.urgent_req),
     .word_valid_q    (word_valid_q),
     .word_source_q   (word_source_q),
     .qm_bm_disc_valid(qm_bm_disc_valid),

@@ -29,17 +29,22 @@ module gg_bm_sched
   logic [NUM_SRC-1:0][WORD_CNT_W-1:0] wr_busy_q;
   logic [NUM_SRC-1:0] read_gnt;
   logic [NUM_SRC-1:0][WORD_CNT_W-1:0] rd_busy_q;
+  logic [NUM_SRC-1:0] urgent_req;
   logic [NUM_SRC-1:0] first_req;
   logic [NUM_SRC-1:0] other_req;
   logic [NUM_SRC-1:0] write_req;
+  logic [NUM_SRC-1:0] urgent_gnt;
   logic [NUM_SRC-1:0] first_gnt;
   logic [NUM_SRC-1:0] other_gnt;
   logic [NUM_SRC-1:0] write_gnt;
+  logic [SIDX_W-1:0] urgent_port;
   logic [SIDX_W-1:0] first_port;
   logic [SIDX_W-1:0] other_port;
+  logic urgent_any;
   logic first_any;
   logic other_any;
   logic write_any;
+  logic sel_urgent;
   logic sel_first;
   logic sel_other;
   logic turn_write_q;
@@ -49,11 +54,26 @@ module gg_bm_sched
 
   always_comb begin
     for (int s = 0; s < NUM_SRC; s++) begin
+      urgent_req[s] = init_done && tx_bm_rd_req[s] && !tx_bm_rd[s].first && tx_bm_rd[s].urgent &&
+          rd_busy_q[s] == '0;
       first_req[s] = init_done && tx_bm_rd_req[s] && tx_bm_rd[s].first && rd_busy_q[s] == '0;
-      other_req[s] = init_done && tx_bm_rd_req[s] && !tx_bm_rd[s].first && rd_busy_q[s] == '0;
+      other_req[s] = init_done && tx_bm_rd_req[s] && !tx_bm_rd[s].first && !tx_bm_rd[s].urgent &&
+          rd_busy_q[s] == '0;
       write_req[s] = init_done && rx_bm_wr_req[s] && wr_busy_q[s] == '0;
     end
   end
+
+  gg_rr_arb #(
+      .N(NUM_SRC)
+  ) u_urgent_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (urgent_req),
+      .advance  (sel_urgent),
+      .gnt      (urgent_gnt),
+      .gnt_index(urgent_port),
+      .gnt_valid(urgent_any)
+  );
 
   gg_rr_arb #(
       .N(NUM_SRC)
@@ -107,15 +127,23 @@ module gg_bm_sched
   end
 
   // Class priority
+  // Urgent reads go ahead of first reads, so a frame in progress keeps its FIFO fed. They
+  // leave the write turn alone, and each class keeps its own round-robin pointer.
   assign slot_open = !walker_due;
-  assign sel_read = sel_first || sel_other;
-  assign sel_first = slot_open && first_any;
-  assign sel_write = slot_open && !first_any && write_any && (!other_any || turn_write_q);
-  assign sel_other = slot_open && !first_any && other_any && (!write_any || !turn_write_q);
-  assign sel_disc = walker_due || (!first_any && !write_any && !other_any && walker_req);
+  assign sel_read = sel_urgent || sel_first || sel_other;
+  assign sel_urgent = slot_open && urgent_any;
+  assign sel_first = slot_open && !urgent_any && first_any;
+  assign sel_write = slot_open && !urgent_any && !first_any && write_any &&
+      (!other_any || turn_write_q);
+  assign sel_other = slot_open && !urgent_any && !first_any && other_any &&
+      (!write_any || !turn_write_q);
+  assign sel_disc = walker_due ||
+      (!urgent_any && !first_any && !write_any && !other_any && walker_req);
 
+  assign read_gnt = (sel_urgent ? urgent_gnt : '0) | (sel_first ? first_gnt : '0) |
+      (sel_other ? other_gnt : '0);
   assign bm_rx_wr_gnt = sel_write ? write_gnt : '0;
-  assign bm_tx_rd_gnt = sel_first ? first_gnt : (sel_other ? other_gnt : '0);
+  assign bm_tx_rd_gnt = read_gnt;
 
   function automatic logic [WORD_CNT_W-1:0] busy_of(logic [WORD_CNT_W-1:0] words);
     return (words == '0) ? '0 : words - 1'b1;
@@ -149,8 +177,7 @@ module gg_bm_sched
 
   // Fields of the granted requests
 
-  assign read_source = sel_first ? first_port : other_port;
-  assign read_gnt = sel_first ? first_gnt : other_gnt;
+  assign read_source = sel_urgent ? urgent_port : (sel_first ? first_port : other_port);
 
   always_comb begin
     write_sel = '0;
