@@ -82,6 +82,7 @@ package bm_model_pkg;
 
     // Arbitration
     int ptr_alloc;
+    int ptr_urgent;
     int ptr_first;
     int ptr_write;
     int ptr_read;
@@ -118,6 +119,7 @@ package bm_model_pkg;
     int frees;
     int walker_requests;
     int priority_cases;
+    int urgent_cases;
     int adjacent_reads;
     longint last_read_cycle[int];
 
@@ -191,6 +193,7 @@ package bm_model_pkg;
       exp_rsp.delete();
       never_used = 0;
       ptr_alloc = num_src - 1;
+      ptr_urgent = num_src - 1;
       ptr_first = num_src - 1;
       ptr_write = num_src - 1;
       ptr_read = num_src - 1;
@@ -361,6 +364,7 @@ package bm_model_pkg;
     endfunction
 
     function void step(longint cycle, bm_in_t in, bm_out_t out, bit init_expected);
+      logic [MAXP-1:0] urgent_mask;
       logic [MAXP-1:0] first_mask;
       logic [MAXP-1:0] write_mask;
       logic [MAXP-1:0] read_mask;
@@ -435,12 +439,14 @@ package bm_model_pkg;
       end
 
       // Op arbitration
+      urgent_mask = '0;
       first_mask = '0;
       write_mask = '0;
       read_mask = '0;
       for (int p = 0; p < num_src; p++) begin
         if (in.rd_req[p] && cycle >= rd_free_at[p]) begin
           if (in.rd[p].first) first_mask[p] = 1'b1;
+          else if (in.rd[p].urgent) urgent_mask[p] = 1'b1;
           else read_mask[p] = 1'b1;
         end
         if (in.wr_req[p] && cycle >= wr_free_at[p]) write_mask[p] = 1'b1;
@@ -452,7 +458,12 @@ package bm_model_pkg;
       walker_gnt = 0;
       if (op_ready && walker_req && walker_age == WALKER_WAIT) begin
         walker_gnt = 1;
-        if (first_mask != 0 || write_mask != 0 || read_mask != 0) walker_due_grants++;
+        if (urgent_mask != 0 || first_mask != 0 || write_mask != 0 || read_mask != 0)
+          walker_due_grants++;
+      end else if (op_ready && urgent_mask != 0) begin
+        exp_rd[pick(urgent_mask, ptr_urgent)] = 1'b1;
+        if (first_mask != 0) urgent_cases++;
+        if (first_mask != 0 || write_mask != 0 || read_mask != 0) priority_cases++;
       end else if (op_ready && first_mask != 0) begin
         exp_rd[pick(first_mask, ptr_first)] = 1'b1;
         if (write_mask != 0 || read_mask != 0) priority_cases++;
@@ -512,6 +523,7 @@ package bm_model_pkg;
           last_read_cycle[x] = cycle;
           rd_free_at[p] = cycle + r.words;
           if (r.first) ptr_first = p;
+          else if (r.urgent) ptr_urgent = p;
           else begin
             ptr_read = p;
             turn_read = 0;

@@ -110,7 +110,16 @@ module tb_bm;
   bit align_starts;
   bit generate_frames;
   int csr_rate;
+  int urgent_rate;
+  int tx_gap;
   int sweep_port;
+
+  // Waits of urgent reads, from the first eligible cycle to the grant
+  localparam int URGENT_BOUND = gg_urgent_read_bound(NUM_SRC);
+  bit urgent_eligible[NUM_SRC];
+  int urgent_wait[NUM_SRC];
+  int urgent_wait_max;
+  int urgent_grants;
 
   // Receive agents
   bit rx_active[NUM_SRC];
@@ -129,6 +138,7 @@ module tb_bm;
   bit tx_busy[NUM_SRC];
   copy_t tx_cur[NUM_SRC];
   int tx_index[NUM_SRC];
+  longint tx_next_at[NUM_SRC];
   disc_t disc_queue[$];
 
   // Sweep of all cells at the end
@@ -269,9 +279,25 @@ module tb_bm;
         release_frame(p);
     end
 
+    // Urgent waits. The spacing window of the source's last read is not part of the wait.
+    for (int p = 0; p < NUM_SRC; p++) begin
+      if (urgent_eligible[p]) begin
+        if (out.rd_gnt[p] === 1'b1) begin
+          urgent_grants++;
+          if (urgent_wait[p] > urgent_wait_max) urgent_wait_max = urgent_wait[p];
+          urgent_wait[p] = 0;
+        end else begin
+          urgent_wait[p]++;
+        end
+      end else begin
+        urgent_wait[p] = 0;
+      end
+    end
+
     // Read grants move each copy on
     for (int p = 0; p < NUM_SRC; p++) begin
       if (out.rd_gnt[p] === 1'b1 && tx_busy[p]) begin
+        if (tx_gap > 0) tx_next_at[p] = (cycle / tx_gap + 1) * tx_gap;
         tx_index[p]++;
         if (tx_index[p] == tx_cur[p].frame.cells.size()) tx_busy[p] = 0;
       end
@@ -322,11 +348,13 @@ module tb_bm;
         tx_busy[p] = 1;
         tx_index[p] = 0;
       end
-      if (tx_busy[p] && (align_starts || $urandom_range(99) >= tx_idle)) begin
+      if (tx_busy[p] && cycle + 1 >= tx_next_at[p] &&
+          (align_starts || $urandom_range(99) >= tx_idle)) begin
         int i = tx_index[p];
         next.rd_req[p] = 1'b1;
         next.rd[p].cell_index = gg_cell_t'(tx_cur[p].frame.cells[i]);
         next.rd[p].first = i == 0;
+        next.rd[p].urgent = $urandom_range(99) < urgent_rate;
         next.rd[p].words = 3'(tx_cur[p].frame.words[i]);
         next.rd[p].copies = 5'(tx_cur[p].copies);
         next.rd[p].in_port = gg_port_t'(tx_cur[p].frame.in_port);
@@ -403,6 +431,9 @@ module tb_bm;
       out.free_cells = bm_qm_free_cells;
       out.rsp = bm_csr_rsp;
 
+      for (int p = 0; p < NUM_SRC; p++)
+        urgent_eligible[p] = drv.rd_req[p] && drv.rd[p].urgent && !drv.rd[p].first &&
+            out.init_done === 1'b1 && cycle >= model.rd_free_at[p];
       model.step(cycle, drv, out, cycle >= INIT_CYCLES);
       agents(out);
       if (csr_force) begin
@@ -499,6 +530,8 @@ module tb_bm;
     tx_pause = 0;
     align_starts = 0;
     csr_rate = 0;
+    urgent_rate = 20;
+    tx_gap = 0;
   endtask
 
   task automatic expect_empty(string when);
@@ -546,13 +579,17 @@ module tb_bm;
     bit do_directed;
     bit do_random;
     bit do_reset;
+    bit do_worst;
     int phases;
+    int worst_cycles;
 
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3_000_000;
     if (!$value$plusargs("phases=%d", phases)) phases = 8;
     do_directed = $test$plusargs("directed");
     do_random = $test$plusargs("random");
     do_reset = $test$plusargs("midreset");
+    do_worst = $test$plusargs("worst");
+    if (!$value$plusargs("worst_cycles=%d", worst_cycles)) worst_cycles = 20000;
 
     model = new(NUM_PORTS, PMAC_PORTS, NUM_CELLS);
     model.trace = $test$plusargs("trace");
@@ -611,6 +648,42 @@ module tb_bm;
       for (int p = 0; p < NUM_PORTS; p++) admit(p, 16, 1);
     end
 
+    if (do_worst) begin
+      // Every source writes and reads at once, every continuing read is urgent, and
+      // short multicast frames keep first reads pending on every source
+      $display("cycle %0d: worst urgent wait", cycle);
+      drain();
+      defaults();
+      frame_rate = 100;
+      rx_idle = 0;
+      tx_idle = 0;
+      max_cells = 12;
+      multicast_rate = 100;
+      drop_rate = 20;
+      flush_rate = 40;
+      align_starts = 1;
+      urgent_rate = 100;
+      tx_gap = 24;
+      tx_pause = 1;
+      run_phase(3000);
+      tx_pause = 0;
+      urgent_wait_max = 0;
+      urgent_grants = 0;
+      run_phase(worst_cycles);
+      drain();
+      $display("urgent reads %0d, longest wait %0d cycles, bound %0d", urgent_grants,
+               urgent_wait_max, URGENT_BOUND);
+      if (urgent_wait_max > URGENT_BOUND) begin
+        errors++;
+        $error("urgent read waited %0d cycles, bound %0d", urgent_wait_max, URGENT_BOUND);
+      end
+      if (urgent_grants < 1000) begin
+        errors++;
+        $error("only %0d urgent reads", urgent_grants);
+      end
+      for (int p = 0; p < NUM_PORTS; p++) admit(p, 16, 1);
+    end
+
     if (do_reset) begin
       defaults();
       frame_rate = 30;
@@ -633,6 +706,7 @@ module tb_bm;
         tx_pause = $urandom_range(3) == 0;
         align_starts = $urandom_range(3) == 0;
         csr_rate = $urandom_range(0, 30);
+        urgent_rate = $urandom_range(0, 100);
         run_phase($urandom_range(2000, 12000));
         if ($urandom_range(1)) drain();
       end
@@ -651,8 +725,13 @@ module tb_bm;
     $display("write ops %0d, read ops %0d, frees %0d, discards %0d, adjacent reads %0d",
              model.writes, model.reads, model.frees, model.walker_requests,
              model.adjacent_reads);
-    $display("priority cases %0d, walker ops ahead of a request %0d, ambiguous admissions %0d, checks %0d",
-             model.priority_cases, model.walker_due_grants, model.ambiguous, model.checks);
+    $display("priority cases %0d, urgent reads ahead of a first read %0d, walker ops ahead of a request %0d, ambiguous admissions %0d, checks %0d",
+             model.priority_cases, model.urgent_cases, model.walker_due_grants, model.ambiguous,
+             model.checks);
+    if ((do_random || do_worst) && model.urgent_cases == 0) begin
+      errors++;
+      $error("no urgent read went ahead of a first read");
+    end
     if (model.reads == 0 || model.writes == 0 || model.walker_requests == 0 ||
         model.refusals == 0 || model.priority_cases == 0 || model.walker_due_grants == 0) begin
       errors++;
