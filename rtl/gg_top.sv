@@ -671,8 +671,9 @@ module gg_top
     );
 
     gg_tx #(
-        .PORT_ID(p),
-        .HOST   (p == NUM_PORTS - 1)
+        .PORT_ID     (p),
+        .HOST        (p == NUM_PORTS - 1),
+        .URGENT_WORDS(gg_urgent_words(NUM_SRC))
     ) u_tx (
         .clk                   (clk),
         .rst_n                 (rst_n_sync),
@@ -737,9 +738,10 @@ module gg_top
       assign unused_tx = ^{rsp, tid};
 
       gg_tx #(
-          .PORT_ID(p),
-          .HOST   (1'b0),
-          .PMAC   (1'b1)
+          .PORT_ID     (p),
+          .HOST        (1'b0),
+          .PMAC        (1'b1),
+          .URGENT_WORDS(gg_urgent_words(NUM_SRC))
       ) u_tx (
           .clk                   (clk),
           .rst_n                 (rst_n_sync),

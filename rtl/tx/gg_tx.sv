@@ -18,7 +18,8 @@ module gg_tx
     parameter bit PMAC = 1'b0,
     /* verilator lint_on UNUSEDPARAM */
     parameter int FIFO_WORDS = 16,
-    parameter int START_WORDS = 8
+    parameter int START_WORDS = 8,
+    parameter int URGENT_WORDS = gg_urgent_words(17)
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -238,6 +239,7 @@ module gg_tx
   logic [WORD_CNT_W-1:0] rd_words;
   logic [WCNT_W-1:0] word_count;
   logic [WCNT_W:0] room;
+  logic [WCNT_W:0] level;
   logic rd_grant;
   logic rd_last_cell;
   logic link_take;
@@ -248,7 +250,8 @@ module gg_tx
 
   assign rd_words = (rd_bytes_left_q >= LEN_W'(CELL_BYTES)) ? WORD_CNT_W'(WORDS_PER_CELL) :
       WORD_CNT_W'((rd_bytes_left_q + LEN_W'(WORD_BYTES - 1)) >> 5);
-  assign room = (WCNT_W + 1)'(FIFO_WORDS) - (WCNT_W + 1)'(word_count) - (WCNT_W + 1)'(inflight_q);
+  assign level = (WCNT_W + 1)'(word_count) + (WCNT_W + 1)'(inflight_q);
+  assign room = (WCNT_W + 1)'(FIFO_WORDS) - level;
   assign rd_last_cell = rd_cells_left_q == CELL_CNT_W'(1);
   assign rd_grant = tx_bm_rd_req && bm_tx_rd_gnt;
   assign link_take = bm_tx_link_valid && skip_links_q == '0;
@@ -257,6 +260,7 @@ module gg_tx
   assign tx_bm_rd = '{
           cell_index: rd_cell_q,
           first: rd_first_q,
+          urgent: !rd_first_q && level < (WCNT_W + 1)'(URGENT_WORDS),
           words: rd_words,
           copies: rd_copies_q,
           in_port: rd_in_port_q

@@ -81,11 +81,25 @@ module gg_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n || !active_q) m_tvalid |-> !frame_empty);
 
   // Buffer reads
+  // A waiting request keeps its record, except that urgent may rise while the FIFO drains
+  gg_rd_req_t rd_fixed;
+
+  always_comb begin
+    rd_fixed = tx_bm_rd;
+    rd_fixed.urgent = 1'b0;
+  end
+
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       tx_bm_rd_req && !bm_tx_rd_gnt |=> tx_bm_rd_req && $stable(
-      tx_bm_rd
+      rd_fixed
   ));
+  a_urgent_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      tx_bm_rd_req && !bm_tx_rd_gnt && tx_bm_rd.urgent |=> tx_bm_rd.urgent);
+  a_urgent_continuing :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      tx_bm_rd_req && tx_bm_rd.urgent |-> !tx_bm_rd.first);
   a_rd_words :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       tx_bm_rd_req |-> tx_bm_rd.words inside {[1 : WORDS_PER_CELL]});
