@@ -99,7 +99,7 @@ flushed through the walker. A frame cut short by a refused allocation is
 always discarded. Transmit ports read one copy at a time, with random gaps.
 
 The model (``bm_model.sv``) is checked in every cycle. It predicts the grant
-of every allocation and op from the priority order, the turn flag, the three
+of every allocation and op from the priority order, the turn flag, the four
 round-robin pointers and the spacing of each port, and the admission decision
 from the formula with the one-cycle-old limit. It records the owner, copy
 count and read count of every cell, the data of every word and every link,
@@ -135,7 +135,18 @@ bm_cells16384                     random at NUM_CELLS = 16,384                  
 bm_randinit                       directed and random from a random start state       pass
 bm_ports4                         directed and random at NUM_PORTS = 4                pass
 bm_ports16                        random at NUM_PORTS = 16                            pass
+bm_urgent_bound                   every source writing, every reader requesting       longest urgent
+                                  urgent reads in the same cycle, short multicast     wait 19 (B = 19)
+                                  frames keeping first reads pending, walker due,
+                                  17 sources
+bm_urgent_bound_s20               the same with 16 ports and 20 sources               22 (B = 22)
 ================================  ==================================================  ==========
+
+The random phases mark a random share of the continuing reads urgent. The two
+bound tests hold the readers to one request in every 24 cycles, all in the same
+cycle, so that every source turns urgent at once. On the scheduler of release
+1.2, where urgent reads wait behind first reads and take turns with writes, the
+same tests measure 45 and 64 cycles and fail.
 
 The model starts the round-robin pointers so that port 0 comes first after
 reset, which the specification does not state. Every test takes less than

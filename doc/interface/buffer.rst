@@ -88,13 +88,16 @@ Arbitration
 ~~~~~~~~~~~
 
 A request is eligible when it is high, ``bm_init_done`` is high and its source
-is outside the spacing window above. In every cycle the op slot goes to the first
-class in this list that has an eligible request:
+is outside the spacing window above. A read with ``first`` = 0 and ``urgent`` = 1
+is an urgent read. The ``urgent`` field of a read with ``first`` = 1 is
+ignored. In every cycle the op slot goes to the first class in this list that
+has an eligible request:
 
 1. the discard walker, once its request has waited W = 6 cycles,
-2. read ops with ``first`` = 1,
-3. write ops and read ops with ``first`` = 0, alternately,
-4. the discard walker.
+2. urgent reads,
+3. read ops with ``first`` = 1,
+4. write ops and the other read ops with ``first`` = 0, alternately,
+5. the discard walker.
 
 The walker's wait count starts at zero when its request rises and grows by one
 in every cycle in which the request is not granted. We give the walker this
@@ -103,14 +106,20 @@ classes fill every slot. The share costs no line rate: a busy walker takes at
 most one slot in W + 2 = 8 while the other classes need at most 0.61 of the
 slots, and a walker op that goes ahead delays any other request by one cycle.
 
-Alternation uses one turn flag, which starts with writes. A write grant passes
-the turn to reads and a grant of a read with ``first`` = 0 passes it to writes.
-When both classes of step 3 have an eligible request, the one holding the turn
-wins. When only one has, it wins and takes the turn as above.
+A transmit unit sets ``urgent`` while its word FIFO runs low (transmit section),
+so urgent reads are the ones that keep a frame on the wire without a gap. They
+go ahead of first reads, which only fetch a frame ahead of its start.
 
-Within first reads, other reads and writes, three separate round-robin pointers
-choose the source. After a grant to source s, the sources above s come first in
-that class, in ascending order, followed by the sources from 0 up to s.
+Alternation uses one turn flag, which starts with writes. A write grant passes
+the turn to reads and a grant of a read of class 4 passes it to writes. Urgent
+reads leave the flag alone. When both kinds of class 4 have an eligible
+request, the one holding the turn wins. When only one has, it wins and takes
+the turn as above.
+
+Within urgent reads, first reads, the other reads and writes, four separate
+round-robin pointers choose the source. After a grant to source s, the sources
+above s come first in that class, in ascending order, followed by the sources
+from 0 up to s.
 
 Because frame records leave gg_rx only after the last write op of their frame
 was granted, and a read uses the same bank stagger, a read never overtakes the
@@ -119,47 +128,52 @@ write of its cell.
 Read grant bound
 ~~~~~~~~~~~~~~~~
 
-Take a read op with ``first`` = 0 of source r that is eligible from cycle t0
-and stays requested until its grant in cycle t0 + D. With N = NUM_SRC, the
-slots before its grant can only go to:
+Take an urgent read of source r that is eligible from cycle t0 and stays
+requested with the same record until its grant in cycle t0 + D. With
+N = NUM_SRC, the slots before its grant can only go to:
 
-* other reads of the other sources, at most N − 1, because of the round robin,
-* writes, at most N, because each write passes the turn to the reads,
-* the walker ahead of every class, at most one in every W + 2 = 8 cycles, so
-  at most D / 8 + 1,
-* first reads of the other sources.
+* urgent reads of the other sources, at most N − 1, because of the round robin,
+* the walker once due, at most one in every W + 2 = 8 cycles, so at most
+  ceil(D / 8).
 
-We bound the first reads by the wire. A transmit unit holds one frame in
-progress and the first cell of the next, so in D cycles a source asks for at
-most two first reads plus one per frame started on its wire. The two sources
-of a preemption port share one wire. With 64-byte frames at line rate a
-10 Gb/s wire starts a frame every 21.5 cycles and a 1 Gb/s wire every 215,
-which is longer than any D below. The bound is then
+So D <= N − 1 + ceil(D / 8), and the longest wait is
 
-``D <= 2N + F2 + 1 + D/8 + D x n10 / 21.5``
+``B = floor((8N − 1) / 7)``
 
-where F2 counts the two first reads of every other source and n10 is the
-number of 10 Gb/s wires other than r's own, with r's partner counted at one
-frame per 21.5 cycles as well.
+=====================================  ===  ==
+Build                                  N    B
+=====================================  ===  ==
+13 ports, no preemption                13   14
+13 ports, preemption on ports 8 to 11  17   19
+16 ports, preemption on ports 8 to 11  20   22
+=====================================  ===  ==
 
-=====================================  ===  ==  ===  ===
-Build (r on a 10 Gb/s port)            N    F2  n10  D
-=====================================  ===  ==  ===  ===
-13 ports, no preemption                13   24  4    75
-13 ports, preemption on ports 8 to 11  17   32  5    105
-=====================================  ===  ==  ===  ===
+The bound is reached when every source turns urgent in the same cycle and the
+walker is due. Writes and first reads never delay an urgent read, however many
+of them wait.
 
-In the default build the other 16 sources give F2 = 32, and the host port,
-the three other preemption ports and r's partner give n10 = 5, so
-D <= 34 + 32 + 1 + 0.358 D, which is 105 cycles. Without preemption
-D <= 26 + 24 + 1 + 0.311 D, which is 75 cycles.
+A transmit unit asks for its next cell four cycles after the grant of the one
+before, when the link is back, so a reader whose reads stay urgent is granted
+at least once in every B + 1 cycles (20 in the default build). This is what
+the transmit unit's watermark is sized against.
 
-gg_tx needs the third cell of a frame within 58 cycles of its request and
-every later cell within 93 at the 10 Gb/s line rate (transmit section).
-Without preemption the worst case covers 93 but not 58, and with preemption it
-covers neither. It needs every other source to ask for two first reads and
-every write slot to be taken in the same window, and the top-level tests have
-not shown a gap in a frame.
+Reads with ``first`` = 1 come next. A first read waits for at most N − 1 first
+reads of the other sources, the urgent reads and the due walker. In the case
+the lead of the transmit selection is sized for, k copies of a frame start
+together on k idle ports. Each needs its first cell and then its second cell,
+which is urgent because the FIFO holds only the first cell's words. The 2k
+reads and the walker fill the slots, except for at most three cycles in which
+the last second cell waits for its link. If the first reads are all requested
+in cycle t0, the last of the 2k reads is therefore granted by cycle t0 + S + 2,
+where S is the largest value with S <= 2k + ceil(S / 8). With
+k = NUM_PORTS = 13 that is S = 30, against 45 when the second cells alternated
+with writes. Urgent reads of other sources in frames already running add to
+this, one each at most in every B + 1 cycles.
+
+The other continuing reads, and the writes, have no bound of their own beyond
+the round robin of class 4. A continuing read that waits turns urgent once its
+FIFO drops below the watermark, and a write waits only while the classes above
+it keep every slot busy.
 
 Read counts and freeing
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -345,6 +359,7 @@ a_unused_reserve             V equals its definition over all ports.
 a_share_limit                L(p) equals its definition over last cycle's values.
 a_one_op                     At most one op is granted per cycle.
 a_walker_bound               A walker request of n cells is done within 8n cycles.
+a_urgent_bound               An urgent read is granted within B cycles of becoming eligible.
 a_one_word_per_port          No source gets two read words in one cycle.
 a_alloc_port                 An allocation to a source counts against its port.
 ===========================  =======================================================

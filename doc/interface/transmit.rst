@@ -773,11 +773,45 @@ pushes 4 units less the skipped units that reach past byte 15.
 
 So the R-TAG edit adds at most one cycle to the same copy's VLAN edit, and only
 when it strips a tag. tvalid then stays high to the end of the frame as long as
-every later read op is granted in time. With 5 cycles from grant to first word
-and 2 cycles from grant to link, at the full interface rate of one beat per
-cycle this holds when the third cell of a frame is granted within 25 cycles of
-its request and every later cell within 43 cycles. At the 10 Gb/s line rate
-(one beat per 2.05 cycles) the bounds are 58 and 93 cycles.
+every later read op is granted in time.
+
+To get the reads in time, gg_tx requests a continuing read (``first`` = 0) with
+``urgent`` set while the FIFO holds fewer than U words, counting the words in
+flight. The buffer grants an urgent read within B cycles (buffer section, Read
+grant bound), and U = ceil((B + 6) / 4) + 1.
+
+=====================================  ===  ==  ==
+Build                                  N    B   U
+=====================================  ===  ==  ==
+13 ports, no preemption                13   14  6
+13 ports, preemption on ports 8 to 11  17   19  8
+16 ports, preemption on ports 8 to 11  20   22  8
+=====================================  ===  ==  ==
+
+The level only falls while a read waits, so a read that has turned urgent stays
+urgent until its grant. On an idle port the second cell of a frame is urgent
+at once, because the FIFO holds only the first cell's four words. A
+read that turns urgent at a pop finds U − 1 whole words left, 4(U − 1) beats,
+which last B + 6 cycles or more at one beat per cycle. That covers the wait
+and the three cycles from the grant to the first word, with three to spare.
+
+At the 10 Gb/s line rate (one beat per 2.05 cycles) tvalid stays high in every
+frame, however busy the buffer is. A reader whose reads stay urgent is granted
+a cell at least once in every B + 1 cycles, while the line takes one in 33, so
+the FIFO never falls below U − 1 words when a read turns urgent, and those
+words last 57 cycles in the default build. The pMAC unit follows the same
+rule.
+
+The MAC may take beats faster than the line, up to one per cycle. A single
+urgent read that waits the whole bound is then still covered, as shown above.
+A frame that runs at one beat per cycle needs a cell every 16 cycles, though,
+which the buffer can promise only with B + 1 <= 16, that is with at most 14
+sources. In the default build, 17 transmit interfaces taking long frames at one
+beat per cycle at once would need 17 read ops in 16 cycles, more than the one op
+per cycle that the banks allow, so a frame can then have a gap. Each reader
+still gets a cell in every B + 1 cycles, 16 beats in 20 cycles in the default
+build, which is well above the line rate, so a MAC that buffers the beats stays
+ahead of its wire.
 
 On the first accepted beat gg_tx takes tb_ptp_now as the egress timestamp and
 sets the frame's estimated end (tx_txsel_busy_end) to now plus its frame time.
@@ -822,15 +856,8 @@ The egress timestamp of a pMAC frame is taken when the merge accepts its first
 beat on the pMAC interface. When the merge is still sending an express frame
 at that moment, the frame starts on the wire later than its timestamp.
 
-The FIFO sizing above needs the third cell of a frame granted within 58 cycles
-of its request and every later cell within 93 at the 10 Gb/s line rate, and
-the same figures hold for the pMAC unit. The worst-case read grant bound of the
-buffer section is 105 cycles in the default build, which covers neither, so in
-that worst case a frame can have a gap. Covering it at line rate would take a
-FIFO of 18 words and a first beat held until four cells are granted. That adds
-about 8 cycles to the idle latency of every frame over 256 bytes, about 49
-cycles against the limit of 48, so we keep 16 words and a start after 8 words. A pMAC frame held by
-the merge resumes with a full FIFO, so a stall never makes a gap more likely.
+The urgent reads keep the pMAC unit's FIFO fed with the same watermark, and a
+pMAC frame held by the merge resumes with a full FIFO.
 
 Selector to transmit path signals
 ---------------------------------
@@ -933,6 +960,14 @@ The figures below come from ``make test`` on the tx group.
    * - TBL_TAS disable to the dequeue of a head its list kept closed
      - D + 4
      - D + 4 (tx_tas_disable)
+   * - continuing reads granted B cycles after they turn urgent, 60 frames of
+       up to 1,518 bytes, MAC at 10 Gb/s
+     - no gap
+     - no gap with B = 19 (tx_urgent_wait) and B = 22 (tx_urgent_wait_s20)
+   * - every third continuing read granted 19 cycles after it turns urgent,
+       MAC at one beat per cycle
+     - no gap
+     - no gap (tx_urgent_wait_full_rate)
    * - pMAC unit, MAC holds 24 frames in mid-frame for 2,000 to 6,000 cycles
        each
      - no gap, no drop, no lost word

@@ -2,7 +2,8 @@
 module tb_tx #(
     parameter bit EN_CBS = 1'b1,
     parameter bit EN_TAS = 1'b1,
-    parameter bit PMAC = 1'b0
+    parameter bit PMAC = 1'b0,
+    parameter int URGENT_WORDS = gg_pkg::gg_urgent_words(17)
 );
   import gg_pkg::*;
   import gg_tx_pkg::*;
@@ -23,6 +24,15 @@ module tb_tx #(
 
   string test_name;
   int gnt_pct = 100;
+  bit urgent_only = 0;
+  int urgent_wait = gg_urgent_read_bound(17);
+  int urgent_age = 0;
+  int urgent_every = 1;
+  int urgent_period = 0;
+  longint urgent_last = 0;
+  int urgent_count = 0;
+  bit urgent_skip = 0;
+  int line_pace = 0;
   int ready_pct = 100;
   longint cycle = 0;
   int errors = 0;
@@ -111,8 +121,9 @@ module tb_tx #(
   );
 
   gg_tx #(
-      .PORT_ID(PORT),
-      .PMAC   (PMAC)
+      .PORT_ID     (PORT),
+      .PMAC        (PMAC),
+      .URGENT_WORDS(URGENT_WORDS)
   ) u_tx (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -423,8 +434,23 @@ module tb_tx #(
   logic gnt_roll;
   always @(posedge clk) gnt_roll <= $urandom_range(1, 100) <= gnt_pct;
   logic rd_gnt_comb;
-  assign rd_gnt_comb = rd_req && gnt_roll;
+  assign rd_gnt_comb = urgent_only ?
+      rd_req && (rd.first || (rd.urgent && (urgent_age >= urgent_wait || urgent_skip ||
+      (urgent_period > 0 && cycle - urgent_last >= urgent_period)))) :
+      rd_req && gnt_roll;
   assign rd_gnt = rd_gnt_comb;
+
+  // In the urgent test a first read is granted at once, a continuing read only once it is
+  // urgent and has waited the buffer's bound
+  always @(posedge clk) begin
+    if (rd_req && !rd.first && rd.urgent && !rd_gnt) urgent_age <= urgent_age + 1;
+    else urgent_age <= 0;
+    if (rd_req && !rd.first && rd_gnt) begin
+      urgent_last <= cycle;
+      urgent_count <= urgent_count + 1;
+      urgent_skip <= urgent_every > 1 && (urgent_count + 1) % urgent_every != 0;
+    end
+  end
 
   always @(posedge clk) begin
     if (rd_req && rd_gnt_comb) begin
@@ -437,7 +463,7 @@ module tb_tx #(
         if (next_slot < cycle + RD_LAT) next_slot = cycle + RD_LAT;
         for (int k = 0; k < int'(rd.words); k++) word_due[next_slot+k] = cell_mem[idx*4+k];
         next_slot += rd.words;
-        link_due[cycle+2] = cell_link[idx];
+        link_due[cycle+(urgent_only ? 3 : 2)] = cell_link[idx];
       end
       if (rd.copies != 2) begin
         $error("copy count %0d", rd.copies);
@@ -446,9 +472,12 @@ module tb_tx #(
     end
   end
 
-  // MAC model
+  // MAC model. With line_pace set it takes one beat per 2.048 cycles, the 10 Gb/s line.
   logic ready_roll;
-  always @(posedge clk) ready_roll <= $urandom_range(1, 100) <= ready_pct;
+  always @(posedge clk) begin
+    if (line_pace != 0) ready_roll <= (cycle + 2) * 1000 / 2048 != (cycle + 1) * 1000 / 2048;
+    else ready_roll <= $urandom_range(1, 100) <= ready_pct;
+  end
   logic mac_hold = 0;
   assign m_tready = ready_roll && !mac_hold;
 
@@ -664,6 +693,28 @@ module tb_tx #(
       $error("below line rate");
       errors++;
     end
+    checks++;
+  endtask
+
+  // Continuing reads wait the buffer's urgent bound after they turn urgent (every one, or
+  // every n-th with urgent_every=n), and the MAC takes beats at the line rate or at one per
+  // cycle. No frame may have a gap.
+  task automatic test_urgent(int n);
+    urgent_only = 1;
+    void'($value$plusargs("urgent_wait=%d", urgent_wait));
+    void'($value$plusargs("urgent_every=%d", urgent_every));
+    void'($value$plusargs("urgent_period=%d", urgent_period));
+    line_pace = !$test$plusargs("full_rate");
+    set_port(10000);
+    for (int i = 0; i < n; i++) begin
+      frame_c f;
+      f = make_frame(i % 8, (i % 5 == 0) ? $urandom_range(64, 300) : $urandom_range(1000, 1518),
+                     i[0], i[1], 0);
+      enqueue(f);
+    end
+    wait_done(n, 200000);
+    $display("urgent: %0d frames, continuing reads granted %0d cycles after they turned urgent (every %0d), %s",
+             n, urgent_wait, urgent_every, line_pace ? "MAC at 10 Gb/s" : "MAC at one beat per cycle");
     checks++;
   endtask
 
@@ -1899,6 +1950,7 @@ module tb_tx #(
       "rtag_all": test_rtag_all();
       "rtag_latency": test_rtag_latency();
       "pmac_stall": test_pmac_stall();
+      "urgent": test_urgent(60);
       default: begin
         $error("unknown test %s", test_name);
         errors++;
