@@ -138,7 +138,10 @@ cell's count to that number frees the cell. Dropped frames and flushed copies
 go through a discard walker that follows the cell links like a reader but skips
 the data banks. The walker has the lowest op priority until it has waited six
 cycles, and then it takes the next slot, so it gets at least one slot in eight
-and the frames behind a discard wait a bounded time.
+and the frames behind a discard wait a bounded time. A transmit port whose word
+FIFO runs low marks its reads urgent, and these come right after a due walker,
+ahead of the first cells of frames yet to start, so every urgent read is served
+within about N + N / 7 cycles for N readers.
 
 Admission is done twice. At every cell allocation, an ingress port may use its
 reserve and then a power-of-two share of the free shared cells. When a frame is
