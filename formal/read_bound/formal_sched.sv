@@ -206,7 +206,7 @@ module formal_sched
     end
   end
 
-  assign env_init = !init_done_q || init_done;
+  assign env_init   = !init_done_q || init_done;
   assign env_walker = !walker_req || (init_done && !walker_taken_q);
 
 `ifdef FORMAL
@@ -235,10 +235,21 @@ module formal_sched
   // The bound as a sequence: from any cycle in which an urgent read is
   // eligible and not granted, it is granted, dropped or changed within BOUND
   // more cycles
+  gg_rd_req_t [NUM_SRC-1:0] rd_last_q;
+  logic [NUM_SRC-1:0] rd_changed;
+
+  always_ff @(posedge clk) rd_last_q <= rd;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      rd_changed[s] = rd[s] != rd_last_q[s];
+    end
+  end
+
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_source
     a_urgent_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-      urgent[s] && !rd_gnt[s] |=> ##[0:BOUND-1] (rd_gnt[s] || !rd_req[s] || rd[s] != $past(rd[s])));
+      urgent[s] && !rd_gnt[s] |=> ##[0:BOUND-1] (rd_gnt[s] || !rd_req[s] || rd_changed[s]));
   end
 
   a_read_eligible :
@@ -268,14 +279,11 @@ module formal_sched
   c_wait_bound_sva :
   cover property (@(posedge clk) disable iff (!rst_n) scenario_wait_bound) c_wait_bound_hits++;
   c_walker_ahead_sva :
-  cover property (@(posedge clk) disable iff (!rst_n) scenario_walker_ahead)
-    c_walker_ahead_hits++;
+  cover property (@(posedge clk) disable iff (!rst_n) scenario_walker_ahead) c_walker_ahead_hits++;
   c_first_behind_sva :
-  cover property (@(posedge clk) disable iff (!rst_n) scenario_first_behind)
-    c_first_behind_hits++;
+  cover property (@(posedge clk) disable iff (!rst_n) scenario_first_behind) c_first_behind_hits++;
   c_write_behind_sva :
-  cover property (@(posedge clk) disable iff (!rst_n) scenario_write_behind)
-    c_write_behind_hits++;
+  cover property (@(posedge clk) disable iff (!rst_n) scenario_write_behind) c_write_behind_hits++;
 
   always @(posedge clk) begin
     if (rst_n && (urgent & rd_gnt) != '0 && int'(wait_cycles[read_source]) > longest_wait) begin

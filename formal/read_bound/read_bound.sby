@@ -2,6 +2,7 @@
 prove
 pdr
 pdr8
+pdr13
 cover
 cover8
 
@@ -9,6 +10,7 @@ cover8
 prove: mode bmc
 pdr: mode prove
 pdr8: mode prove
+pdr13: mode prove
 cover: mode cover
 cover8: mode cover
 depth 24
@@ -17,6 +19,7 @@ depth 24
 prove: smtbmc yices
 pdr: abc pdr
 pdr8: abc pdr
+pdr13: abc pdr
 cover: smtbmc yices
 cover8: smtbmc yices
 
@@ -25,6 +28,7 @@ prove: read_slang -D FORMAL --top formal_sched -G NUM_SRC=5 -f read_bound.f
 pdr: read_slang -D FORMAL --top formal_sched -G NUM_SRC=5 -f read_bound.f
 cover: read_slang -D FORMAL --top formal_sched -G NUM_SRC=5 -f read_bound.f
 pdr8: read_slang -D FORMAL --top formal_sched -G NUM_SRC=8 -f read_bound.f
+pdr13: read_slang -D FORMAL --top formal_sched -G NUM_SRC=13 -f read_bound.f
 cover8: read_slang -D FORMAL --top formal_sched -G NUM_SRC=8 -f read_bound.f
 prep -top formal_sched
 chformal -lower

@@ -64,16 +64,18 @@ module tb_read_bound;
   // A request is held until its grant, except that now and then it is
   // dropped or its record changes, which ends its wait
   task automatic drive();
+    int unsigned pick;
     for (int s = 0; s < NUM_SRC; s++) begin
       if (rd_req[s] && rd_taken[s]) begin
         rd_req[s] = $urandom_range(99) < load;
         rd[s] = new_read();
       end else if (rd_req[s]) begin
-        case ($urandom_range(63))
-          0: rd_req[s] = 1'b0;
-          1: rd[s] = new_read();
-          default: ;
-        endcase
+        pick = $urandom_range(63);
+        if (pick == 0) begin
+          rd_req[s] = 1'b0;
+        end else if (pick == 1) begin
+          rd[s] = new_read();
+        end
       end else if ($urandom_range(99) < load) begin
         rd_req[s] = 1'b1;
         rd[s] = new_read();
@@ -118,7 +120,7 @@ module tb_read_bound;
 
     for (int phase = 0; phase < CYCLES / PHASE_CYCLES; phase++) begin
       storm = phase % 3 == 2;
-      load = storm ? 100 : $urandom_range(90, 10);
+      load  = storm ? 100 : $urandom_range(90, 10);
       repeat (PHASE_CYCLES) @(negedge clk);
     end
 
