@@ -1,10 +1,11 @@
 Formal proofs
 =============
 
-We check five invariants of the switch with SymbiYosys at a small build: four
+We check six invariants of the switch with SymbiYosys at a small build: four
 ports, 16 cells and 64 shaper instances (the smallest instance count the
 shaper takes), eight instances with a short history for frame replication
-and elimination, and the selector of one preemption port. Each proof has a harness that instantiates one unit, drives
+and elimination, the selector of one preemption port, and the cell op
+scheduler with five and eight sources. Each proof has a harness that instantiates one unit, drives
 every input with free values that only the interface rules constrain, keeps a
 shadow model of what the unit must do and states the properties as immediate
 assertions. Next to the assertions, each harness has cover statements for the
@@ -31,6 +32,9 @@ txsel preemption      gg_txsel  one frame committed across both      formal/txse
                                 channels while inactive, no class
                                 on both channels, no hold while
                                 inactive
+urgent read bound     gg_bm     an urgent read is granted within     formal/read_bound
+                                its bound, one op per cycle, grants
+                                only to eligible requests
 ====================  ========  ===================================  ========================
 
 Running
@@ -541,6 +545,111 @@ The proof does not show the hold event, the commit rule under the hold, the
 release rule, the wire model figures or the start windows, and it sees no
 state deeper than 20 cycles.
 
+Urgent read bound
+-----------------
+
+The harness builds the cell op scheduler ``gg_bm_sched`` alone, with five
+sources in the ``prove``, ``pdr`` and ``cover`` tasks, eight in ``pdr8`` and
+``cover8`` and 13 in ``pdr13``, and holds reset in the first cycle. Every
+input is free in every cycle within the environment rules below: the write and read requests
+of every source with any record, ``init_done`` and the walker request. The
+harness keeps the spacing window of every source as the buffer specification
+states it (Cell buffer, Cell ops), so a request is eligible when it is high,
+``init_done`` is high and the source's last op of that kind has run out. An
+urgent read is an eligible read with ``urgent`` = 1 and ``first`` = 0. Its wait
+starts at zero in its first eligible cycle and grows by one in every cycle in
+which it is not granted. A dropped request or a changed record ends the wait,
+and a new record starts a new one.
+
+The bound is B = floor((8N − 1) / 7) for N sources (Cell buffer, Read grant
+bound), which is 5 at five sources, 9 at eight, 14 at 13 and 19 at the default
+17. Five sources are enough for every class to meet the urgent reads, and the
+worst wait there holds one slot of the due walker. Eight is the smallest size
+at which the worst wait holds two. Thirteen is the build without preemption.
+
+=====================  ====================================================================
+Property               Holds that
+=====================  ====================================================================
+p_urgent_bound         An urgent read that has waited B cycles is granted in that cycle.
+p_read_eligible        A read is granted only to a source with an eligible read request.
+p_write_eligible       The same for writes.
+p_walker_requested     The walker is granted only while it requests.
+p_one_op               At most one op (read, write or walker) is granted per cycle.
+p_read_select          ``sel_read`` is high exactly with a read grant, and
+                       ``read_source`` and ``read_sel`` name the granted source and its
+                       record.
+p_write_select         The same for writes.
+=====================  ====================================================================
+
+=====================  ====================================================================
+Cover                  Reached when
+=====================  ====================================================================
+c_wait_bound           An urgent read is granted after a wait of exactly B cycles.
+c_walker_ahead         The walker takes the slot while an urgent read waits.
+c_first_behind         An urgent read is granted while a first read is eligible.
+c_write_behind         An urgent read is granted while a write is eligible.
+=====================  ====================================================================
+
+The environment rules are those of the interfaces. A request has 1 to 4 words,
+``init_done`` rises once and stays high, and the walker asks only once
+``init_done`` is high. The walker never asks in the cycle after its grant,
+because it asks for its next op two cycles after the grant of the one before
+and for the first op of a new request one cycle after it takes the request,
+which comes at the earliest in the cycle after the grant (Cell buffer, Discard
+walker). The bound depends on this rule. A walker that asked again at once
+would be due every W + 1 = 7 cycles instead of every 8 (W = 6). Without the
+rule the ``pdr`` and ``pdr8`` tasks still pass, as both periods give the same
+B at five and at eight sources, but at 13 sources a bounded check found a wait of 15
+cycles, one more than B, at step 21 with the walker due at steps 7, 14
+and 21.
+
+The ``prove`` task runs smtbmc with yices to depth 24, counted from the reset
+cycle. That is more than twice B plus the reset cycle, and it spans three
+slots of a due walker, which comes at step 7 at the earliest. The ``pdr``,
+``pdr8`` and ``pdr13`` tasks prove every property with abc pdr in prove mode,
+so at five, eight and 13 sources they hold in every reachable state and not
+only to a depth. c_wait_bound is reached at step 8 with five sources and at
+step 16 with eight, so B is the longest wait at both sizes. At 17 sources,
+the default build, abc pdr proved the same properties in one run outside
+``make formal`` (the ``pdr13`` task with NUM_SRC = 17), in 659 s of process
+time, which is beyond the time budget of a task. ``make formal`` therefore
+stops at 13 sources, and the simulation runs check 17 on every change.
+
+To check that the proof can fail, we planted faults in copies of the
+scheduler outside the tree and ran the ``prove`` and ``pdr`` tasks on them.
+Each failed:
+
+==========================================================  ==================  ============
+Fault                                                       Property            Step
+==========================================================  ==================  ============
+scheduler of release 1.2, which has no urgent class         p_urgent_bound      6
+urgent round-robin pointer never advances                   p_urgent_bound      6
+first reads ahead of urgent reads                           p_urgent_bound      6
+walker wait count grows by two                              p_urgent_bound      9
+``read_source`` without the urgent class                    p_read_select       1
+writes eligible inside their spacing window                 p_write_eligible    2
+==========================================================  ==================  ============
+
+The step is that of the ``prove`` task. The last two faults ran only in the
+``prove`` task. The simulation runs failed a_urgent_bound on the first two
+faults and a_read_select on the fifth.
+
+The simulation runs (``formal_read_bound`` with five sources and
+``formal_read_bound_s2`` with 17, the default build) take 40,000 cycles in
+phases of 400. In every third phase each source asks for urgent reads of one
+word as soon as its last one is granted and the walker asks whenever it may,
+so the round robin and the walker share set the wait. The other phases use a
+random load, records with random ``first``, ``urgent`` and words, and now and
+then drop a waiting request or change its record. The property runs as a
+sequence, a_urgent_bound: from any cycle in which an urgent read is eligible
+and not granted, it is granted, dropped or changed within B more cycles. The
+longest wait was exactly B in both runs (5 and 19 cycles).
+
+The proof covers the scheduler alone. It does not show that gg_tx sets
+``urgent`` while its word FIFO is low, nor that gg_bm's walker keeps the rule
+above, and it says nothing about first reads, writes or the other continuing
+reads, which have no bound of their own.
+
 Results
 -------
 
@@ -573,12 +682,20 @@ frer_recovery_prove                 smtbmc yices     12 cycles  pass          47
 frer_recovery_cover                 smtbmc yices     12 cycles  all reached   16 s        13 s
 txsel_preempt_prove                 smtbmc yices     20 cycles  pass          71 s        48 s
 txsel_preempt_cover                 smtbmc yices     20 cycles  all reached   33 s        15 s
+read_bound_prove                    smtbmc yices     24 cycles  pass          22 s        20 s
+read_bound_pdr                      abc pdr          unbounded  pass          6 s         4 s
+read_bound_pdr8                     abc pdr          unbounded  pass          29 s        26 s
+read_bound_pdr13                    abc pdr          unbounded  pass          227 s       215 s
+read_bound_cover                    smtbmc yices     24 cycles  all reached   1 s         1 s
+read_bound_cover8                   smtbmc yices     24 cycles  all reached   8 s         7 s
 ==================================  ===============  =========  ============  ==========  ==========
 
 The two txsel_preempt rows were measured apart from the rest, through
 ``formal/run.py`` two tasks at a time on the loaded machine, before the
 selector was split into modules. The split changed no behaviour, and the
-``prove`` task passed again at depth 20 after it.
+``prove`` task passed again at depth 20 after it. The read_bound rows were
+measured through ``formal/run.py`` one task at a time, at a load average near
+25. The six tasks took 293 s together.
 
 Inside ``make check`` on release 1.2 every task passed. Limited to two cores
 (``taskset``), one task at a time beside the tests at the lowest priority, the
@@ -599,9 +716,10 @@ the five bounded tasks of the whole queue manager now take more solver time
 than the one task did, but none of them took more than 340 s in the
 two-core run.
 
-Every task is bounded. No proof in ``make formal`` is unbounded, because
-neither the queue block induction nor abc pdr on the cell buffer closed within
-the time budget (see Queue block above and the paragraph below).
+Every task but the three ``pdr`` tasks of the urgent read bound is bounded.
+The queue block induction and abc pdr on the cell buffer did not close within
+the time budget (see Queue block above and the paragraph below). The
+scheduler alone is small enough for abc pdr.
 
 Depth counts cycles from the end of initialization (from the end of reset for
 the queue block, and from three cycles before the end of the warm start for
