@@ -360,6 +360,7 @@ a_share_limit                L(p) equals its definition over last cycle's values
 a_one_op                     At most one op is granted per cycle.
 a_walker_bound               A walker request of n cells is done within 8n cycles.
 a_urgent_bound               An urgent read is granted within B cycles of becoming eligible.
+a_walker_pause               The walker never asks in the cycle after its grant.
 a_one_word_per_port          No source gets two read words in one cycle.
 a_alloc_port                 An allocation to a source counts against its port.
 ===========================  =======================================================

@@ -29,6 +29,7 @@ module gg_bm_chk
     input logic [CELL_CNT_W-1:0] disc_cells,
     input logic bm_qm_disc_ready,
     input logic sel_disc,
+    input logic walker_req,
 
     input logic alloc_ok,
     input logic [SIDX_W-1:0] alloc_source,
@@ -225,6 +226,21 @@ module gg_bm_chk
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       walker_busy_q && !bm_qm_disc_ready |-> walker_elapsed_q < walker_limit_q);
 
+  // The urgent read bound takes the due walker as one slot in WALKER_WAIT + 2, which holds
+  // only while the walker never asks in the cycle after its grant
+  logic sel_disc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_disc_q <= 1'b0;
+    end else begin
+      sel_disc_q <= sel_disc;
+    end
+  end
+
+  a_walker_pause :
+  assert property (@(posedge clk) disable iff (!checking) sel_disc_q |-> !walker_req);
+
   // Urgent read bound
   // The wait counts the cycles in which an urgent continuing read is eligible and not
   // granted. It restarts whenever the request drops out of the urgent class.
@@ -281,6 +297,7 @@ bind gg_bm gg_bm_chk #(
     .tx_bm_rd_req    (tx_bm_rd_req),
     .bm_tx_rd_gnt    (bm_tx_rd_gnt),
     .urgent_req      (u_sched.urgent_req),
+    .walker_req      (walker_req),
     .word_valid_q    (word_valid_q),
     .word_source_q   (word_source_q),
     .qm_bm_disc_valid(qm_bm_disc_valid),
