@@ -596,7 +596,8 @@ The environment rules are those of the interfaces. A request has 1 to 4 words,
 because it asks for its next op two cycles after the grant of the one before
 and for the first op of a new request one cycle after it takes the request,
 which comes at the earliest in the cycle after the grant (Cell buffer, Discard
-walker). The bound depends on this rule. A walker that asked again at once
+walker). The bound depends on this rule, and the buffer checker asserts it
+(a_walker_pause) in every simulation. A walker that asked again at once
 would be due every W + 1 = 7 cycles instead of every 8 (W = 6). Without the
 rule the ``pdr`` and ``pdr8`` tasks still pass, as both periods give the same
 B at five and at eight sources, but at 13 sources a bounded check found a wait of 15
