@@ -6,6 +6,7 @@
 module gg_txsel_wire
   import gg_pkg::*;
   import gg_tx_pkg::*;
+  import gg_txsel_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -132,13 +133,16 @@ module gg_txsel_wire
   logic      p_cuttable_q;
   gg_class_t p_class_q;
 
-  // Engine. Stage 1 takes the event, stage 2 forms the later of the start
-  // and the ends, stage 3 the sums, and the last cycle applies them.
+  // Engine. The event is taken with its frame time, stage 1 forms the later
+  // of the start and the ends, stage 2 the sums, and stage 3 applies them.
+  // X and P change only when an event is applied, so the sums that start from
+  // P are formed in stages 1 and 2 from the same P that stage 3 sees.
   logic      ev_preempt_q;
   logic      ev_active_q;
   gg_class_t ev_class_q;
+  gg_etime_t ev_start;
+  gg_etime_t ev_end;
   gg_etime_t ev_start_q;
-  gg_etime_t ev_end_q;
   logic      ev_floor_on_q;
   gg_etime_t ev_floor_q;
   logic      floor_top;
@@ -148,11 +152,15 @@ module gg_txsel_wire
   gg_etime_t sum_after_x_q;
   gg_etime_t sum_after_all_q;
   gg_etime_t sum_cut_q;
-  gg_etime_t time_overhead_q;
+  gg_etime_t p_after_time_q;
+  gg_etime_t p_cut_end_q;
   logic      long_enough_q;
   logic      x_late;
   logic      p_late;
   logic      p_over_x;
+
+  assign ev_start = take_p ? held_p_start_q : held_e_start_q;
+  assign ev_end = take_p ? held_p_end_q : held_e_end_q;
 
   assign x_late = x_valid_q && gg_etime_after(x_end_q, ev_start_q);
   assign p_late = p_valid_q && gg_etime_after(p_end_q, ev_start_q);
@@ -175,7 +183,6 @@ module gg_txsel_wire
       ev_active_q     <= 1'b0;
       ev_class_q      <= '0;
       ev_start_q      <= '0;
-      ev_end_q        <= '0;
       ev_floor_on_q   <= 1'b0;
       ev_floor_q      <= '0;
       ev_time_q       <= '0;
@@ -184,7 +191,8 @@ module gg_txsel_wire
       sum_after_x_q   <= '0;
       sum_after_all_q <= '0;
       sum_cut_q       <= '0;
-      time_overhead_q <= '0;
+      p_after_time_q  <= '0;
+      p_cut_end_q     <= '0;
       long_enough_q   <= 1'b0;
     end else begin
       if (take) begin
@@ -192,8 +200,8 @@ module gg_txsel_wire
         ev_preempt_q  <= take_p;
         ev_active_q   <= active_q;
         ev_class_q    <= held_p_class_q;
-        ev_start_q    <= take_p ? held_p_start_q : held_e_start_q;
-        ev_end_q      <= take_p ? held_p_end_q : held_e_end_q;
+        ev_start_q    <= ev_start;
+        ev_time_q     <= etime_sub(ev_end, ev_start);
         ev_floor_on_q <= take_p && held_p_floor_on_q;
         ev_floor_q    <= held_p_floor_q;
       end else if (stage_q == 2'd3) begin
@@ -203,17 +211,17 @@ module gg_txsel_wire
       end
 
       if (stage_q == 2'd1) begin
-        ev_time_q <= ev_end_q - ev_start_q;
         ev_after_x_q <= x_late ? x_end_q : ev_start_q;
         ev_after_all_q <= floor_top ? ev_floor_q :
             ((p_late && (p_over_x || !x_late)) ? p_end_q : (x_late ? x_end_q : ev_start_q));
+        p_after_time_q <= etime_add(p_end_q, ev_time_q);
       end
 
       if (stage_q == 2'd2) begin
         sum_after_x_q   <= ev_after_x_q + ev_time_q;
         sum_after_all_q <= ev_after_all_q + ev_time_q;
         sum_cut_q       <= ev_after_x_q + final_time_q;
-        time_overhead_q <= ev_time_q + overhead_time_q;
+        p_cut_end_q     <= etime_add(p_after_time_q, overhead_time_q);
         long_enough_q   <= ev_time_q >= cut_time_q;
       end
     end
@@ -254,10 +262,10 @@ module gg_txsel_wire
       end else if (cut) begin
         x_valid_q <= 1'b1;
         x_end_q   <= sum_after_x_q;
-        p_end_q   <= p_end_q + time_overhead_q;
+        p_end_q   <= p_cut_end_q;
       end else if (behind) begin
         x_valid_q <= 1'b1;
-        x_end_q   <= p_end_q + ev_time_q;
+        x_end_q   <= p_after_time_q;
       end else begin
         x_valid_q <= 1'b1;
         x_end_q   <= sum_after_x_q;
