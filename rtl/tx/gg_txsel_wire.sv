@@ -218,9 +218,9 @@ module gg_txsel_wire
       end
 
       if (stage_q == 2'd2) begin
-        sum_after_x_q   <= ev_after_x_q + ev_time_q;
-        sum_after_all_q <= ev_after_all_q + ev_time_q;
-        sum_cut_q       <= ev_after_x_q + final_time_q;
+        sum_after_x_q   <= etime_add(ev_after_x_q, ev_time_q);
+        sum_after_all_q <= etime_add(ev_after_all_q, ev_time_q);
+        sum_cut_q       <= etime_add(ev_after_x_q, final_time_q);
         p_cut_end_q     <= etime_add(p_after_time_q, overhead_time_q);
         long_enough_q   <= ev_time_q >= cut_time_q;
       end
