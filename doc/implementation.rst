@@ -289,6 +289,12 @@ top was synthesized before that last change, which does not reach it, because
 the reduced build has no preemption port. The full-size synthesis also
 predates it.
 
+After release 1.2 the wire model of gg_txsel was changed so that no sum is
+left in the cycle that applies an event (see Paths mended in the RTL). On that
+RTL we ran ``make synth`` and ``make pnr-unit UNIT=gg_txsel JOBS=2``, whose
+figures are marked "after 1.2" below. No other unit was laid out again,
+because the change does not reach them.
+
 Release 1.1 added frame replication and elimination (gg_frer) and changed gg_rx,
 gg_lkp, gg_tb, gg_psfp, gg_qm, gg_tx and gg_csr for it. It also splits gg_bm
 and gg_ats into more modules and gives the discard walker of gg_bm a guaranteed
@@ -317,21 +323,21 @@ the preemption counter set). The release 1.1 column is the last run of that
 release. The first run of release 1.1 had gg_frer and every other change of
 the release except the guard band change and the mended wire end of gg_txsel.
 
-===========================================  ===========  ===========  ===========  ===========
-Figure                                       Release 1.2  Release 1.1  First run    Release 1.0
-                                                                       of 1.1
-===========================================  ===========  ===========  ===========  ===========
-cells                                        1,988,075    1,707,997    1,695,089    1,608,443
-registers                                    450,595      388,387      387,313      372,520
-fakeram7_256x256 macros                      64           64           64           64
-fakeregfile_128x64 macros                    580          576          576          515
-area                                         645,216      601,095      599,164      570,259
-setup slack by the layout estimate (WC)      +36 ps       +34 ps       -93 ps       +54 ps
-setup slack before buffering (WC)            -121 ps      -220 ps      -352 ps      -204 ps
-endpoints with negative slack before         343          514          575          375
+===========================================  ===========  ===========  ===========  ===========  ===========
+Figure                                       After 1.2    Release 1.2  Release 1.1  First run    Release 1.0
+                                                                                    of 1.1
+===========================================  ===========  ===========  ===========  ===========  ===========
+cells                                        1,993,193    1,988,075    1,707,997    1,695,089    1,608,443
+registers                                    450,595      450,595      388,387      387,313      372,520
+fakeram7_256x256 macros                      64           64           64           64           64
+fakeregfile_128x64 macros                    580          580          576          576          515
+area                                         645,914      645,216      601,095      599,164      570,259
+setup slack by the layout estimate (WC)      +85 ps       +36 ps       +34 ps       -93 ps       +54 ps
+setup slack before buffering (WC)            -167.6 ps    -121 ps      -220 ps      -352 ps      -204 ps
+endpoints with negative slack before         546          343          514          575          375
 buffering
-synthesis CPU time                           not kept     722 s        701 s        251 s
-===========================================  ===========  ===========  ===========  ===========
+synthesis CPU time                           not kept     not kept     722 s        701 s        251 s
+===========================================  ===========  ===========  ===========  ===========  ===========
 
 On release 1.2 the latest path of the layout estimate (+36 ps) is the wire
 model of the selector of port 10, from the end of the preemptable frame
@@ -341,6 +347,22 @@ gg_txsel miss (worst -121 ps, ``p_end_q`` back into itself in the wire model),
 4 of gg_ats (-75 ps, the read row of the instance RAM into the first partial
 product) and 1 of gg_psfp (-13 ps, the stream gate placement). The list engine
 path that was worst on release 1.1 no longer shows among the misses.
+
+After 1.2, with the sums of the wire model staged, the layout estimate meets
+the clock by 85 ps. Its latest path runs from ``lead_hold_p_q`` of gg_txsel
+(the local time plus the lead and the first-beat hold, which synthesis shares
+between the selectors and names after port 11) into the credit check of the
+shaper of port 3 (``credit_ok`` of gg_txsel_cbs), through two carry chains in
+series. The wire model no longer appears among the latest paths. Before
+buffering 546 endpoints miss: 417 of gg_txsel (worst -149.8 ps, ``pend_from_q`` into ``dividend_q`` of
+the list engine), 126 of gg_psfp (worst -167.6 ps, the meter's ``s4_q`` into a
+RAM macro) and 3 of gg_rx (worst -36.2 ps, ``rx_tkeep`` into a FIFO). None of
+them is in the wire model. A first run after the change, with only the moved
+sums split, still had 16 endpoints of the wire model below zero (worst -69 ps,
+``ev_time_q`` into ``sum_after_all_q``), so the sum stage was made split adds
+too. That run had 366 endpoints below zero with gg_txsel worst at -115.7 ps in
+the shaper credit, and shows again how far the figures before buffering move
+between runs.
 
 Of the 61 new macros, gg_frer holds 13, the FRER counter set of gg_csr 32 and
 the wider queue descriptors of gg_qm 16. No path missed by so much that
@@ -487,6 +509,21 @@ made. The unit tests of the transmit path, the top-level tests of the gate and
 of the shaper (``top_tas_*`` and ``top_cbs_back_to_back``) and
 ``top_random_classes`` passed on them.
 
+After release 1.2 the wire model of gg_txsel (gg_txsel_wire) no longer adds
+in the cycle that applies an event. That cycle used to form P + T + overhead
+for an express frame that cuts P and P + T for one that waits behind it, which
+was the latest path of release 1.2. X and P change only when an event is
+applied, so P + T is now formed in stage 1, P + T + overhead in stage 2, and
+the apply cycle only selects. To free stage 1 for that sum, T is formed in the
+cycle that takes the event. Every 48-bit sum and difference of the model is a
+split add. Outputs and their cycles are unchanged. We proved this by
+sequential equivalence of the old and the new module side by side, every input
+free and reset free after the first cycle (SymbiYosys, k-induction with the
+moved registers related to the old ones), and a fault planted in a copy of the
+new module made the same proof fail. The unit tests of the selector and the
+preemption tests ``top_preempt_line_rate``, ``top_preempt_line_rate_afs3``,
+``top_preempt_cbs`` and ``top_preempt_latency`` passed on it.
+
 Paths from inputs to outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -529,6 +566,12 @@ nearly all of it in the units that preemption adds or widens: gg_txsel
 ports), gg_tx 14,810 and gg_rx 9,528 (four more instances each), gg_psfp
 2,572 (the merge of 17 sources), gg_csr 1,904 (the preemption counter set,
 four register file macros) and gg_qm 1,515 (the dequeue sources).
+
+The run after 1.2 gives gg_txsel 610,028 cells and 102,189 square micrometers
+with the same 118,057 registers, and in total 2,034,351 cells and 648,126
+square micrometers. The split adds of the four wire models cost about 32
+square micrometers, which is less than the other units moved between the two
+runs without a change (up to 142 square micrometers).
 
 These were the figures of the last run of release 1.1:
 
@@ -633,9 +676,18 @@ gg_rx     19,636   0       2,698   +417 ps    +29 ps   +488 ps    +14 ps   0    
 
 Every unit of release 1.2 passes every check. The first layout of the
 preemption selector in that run, before its last change, had 76,074 cells and
-+199 ps of setup slack at WC. The second table gives the layouts of
-release 1.1, each measured by ``make pnr-unit UNIT=<name> JOBS=2``,
-one unit at a time. Cells are the standard cells of the final layout without
++199 ps of setup slack at WC.
+
+After 1.2, ``make pnr-unit UNIT=gg_txsel JOBS=2`` laid out the selector with
+the staged wire sums. It passes every check with 75,861 cells, 1 macro and
+11,108 square micrometers, +159.5 ps of setup and +16.9 ps of hold slack at
+WC, +1,008.0 ps and +10.1 ps at BC, no DRC violation and 254 s of layout, and
+the routed netlist was proved equal to its RTL. Its latest path at WC runs
+from the input ``qm_txsel_head`` into ``elig_ok_q`` of the judge, with the
+input arriving at 40% of the period, so the wire model is not on it.
+
+The second table gives the layouts of release 1.1, each measured by
+``make pnr-unit UNIT=<name> JOBS=2``, one unit at a time. Cells are the standard cells of the final layout without
 fill, area is that of all instances in square micrometers, slacks are from the
 extracted parasitics of the routed layout, DRC is the count of the router's
 final report, and the layout time is the flow's own sum over its steps.
