@@ -161,15 +161,27 @@ A line selects a file glob, a line or line range (``glob:N-M``), or the points
 on lines that contain a text (``glob:"text"``). The run lists every exclusion
 that matched nothing.
 
-=========================  ===================================================
-Selector                   Reason
-=========================  ===================================================
-``rtl/*/gg_*_chk.sv``      Bound checkers hold only assertions and cover
-                           properties and are never synthesized. Their cover
-                           properties are reported with the cover points.
-``rtl/models/*.sv``        Simulation models of the PDK's RAM macros. In layout
-                           the macro itself is placed.
-=========================  ===================================================
+=============================  ===================================================
+Selector                       Reason
+=============================  ===================================================
+``rtl/*/gg_*_chk.sv``          Bound checkers hold only assertions and cover
+                               properties and are never synthesized. Their cover
+                               properties are reported with the cover points.
+``rtl/models/*.sv``            Simulation models of the PDK's RAM macros. In layout
+                               the macro itself is placed.
+``gg_ram_1r1w.sv:27-44``       ``macro_count`` and ``best_pack_log2`` only size the
+                               packing localparam, so they are evaluated at
+                               elaboration and never called in simulation.
+``gg_tb_ts_fifo.sv:49-69``     ``place_source`` only sets the ``SOURCE`` localparam
+                               of each capture place, likewise.
+=============================  ===================================================
+
+Verilator still gives such a function body line and branch points in every
+instance, and none of them can be hit, because the compiler has already
+folded the function into a constant. Release 1.2 missed 4 lines and 12
+branches of ``tb``, which is exactly what these points come to in its two
+timestamp FIFOs. The 49 RAMs of the default build that are tiled from
+1R1W macros have 3 lines and 2 branches of them each.
 
 Cover points
 ------------
