@@ -316,9 +316,23 @@ tx_rtag_edit_all and              each R-TAG case and VLAN edit at 20 short leng
 backpressure                      (every end alignment) and two long ones
 tx_rtag_latency                   copy to first beat on an idle port, the R-TAG edit  pass
                                   at most one cycle over the same VLAN edit
+tx_rate                           time per byte ceil(8000 × 2^16 / rate) for 31       pass
+                                  rates, held for 28 cycles after each write and
+                                  loaded within 40, all ones below 2 Mb/s, a write
+                                  during a division starts it again
+tx_cbs_limits                     class 2 clamped at hi_credit after 24 us behind     pass
+                                  class 7 and at lo_credit by each 1,500-byte frame,
+                                  so it restarts 3,925 ns after each estimated end,
+                                  then recovers with its queue empty and rests at 0
+tx_tas_past_base                  lists from a base 5 s back start at the first       pass
+                                  boundary 512 ns ahead and hold every window, and
+                                  twelve changes swap two lists while the admin
+                                  entries are read back to back at every phase of
+                                  the engine's fetches
 ================================  ==================================================  ==========
 
-``make test TESTS=tx`` runs the suite in a few seconds.
+``make test TESTS=tx`` runs the suite in a few seconds, and ``make check`` runs it
+with every other unit test.
 
 Frame replication and elimination
 ---------------------------------

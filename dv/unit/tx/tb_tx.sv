@@ -1830,6 +1830,242 @@ module tb_tx #(
     checks++;
   endtask
 
+  // Time per byte of the port: ceil(8000 x 2^16 / rate) from about 31 cycles
+  // after the write, all ones below 2 Mb/s, and a write during a division
+  // starts it again
+  function automatic longint expected_tpb(int rate);
+    if (rate < 2) return (longint'(1) << TPB_W) - 1;
+    return ((longint'(8000) << 16) + rate - 1) / rate;
+  endfunction
+
+  task automatic write_rate(int rate);
+    gg_port_out_t e = '0;
+    for (int p = 0; p < 8; p++) e.pcp_remap[p*3+:3] = pcp_remap[p];
+    e.rate_mbps = 16'(rate);
+    e.tx_enable = 1'b1;
+    write_cmd(TBL_PORT_OUT, PORT, CMD_DATA_W'(e));
+  endtask
+
+  task automatic test_rate();
+    int rates[$] = '{1000, 1, 10000, 0, 2, 3, 65535, 100, 7, 1, 2500};
+    for (int i = 0; i < 20; i++) rates.push_back($urandom_range(2, 65535));
+    foreach (rates[i]) begin
+      logic [TPB_W-1:0] old = tpb;
+      write_rate(rates[i]);
+      repeat (28) begin
+        @(negedge clk);
+        if (tpb !== old) begin
+          $error("rate %0d: time per byte %0h within 28 cycles of the write", rates[i], tpb);
+          errors++;
+          break;
+        end
+      end
+      repeat (12) @(negedge clk);
+      if (longint'(tpb) != expected_tpb(rates[i])) begin
+        $error("rate %0d: time per byte %0h, expected %0h", rates[i], tpb, expected_tpb(rates[i]));
+        errors++;
+      end
+      checks++;
+    end
+
+    // a second write 10 cycles into the division
+    write_rate(1);
+    repeat (10) @(negedge clk);
+    write_rate(4000);
+    repeat (40) @(negedge clk);
+    if (longint'(tpb) != expected_tpb(4000)) begin
+      $error("rate rewritten during its division: time per byte %0h, expected %0h", tpb,
+             expected_tpb(4000));
+      errors++;
+    end
+    checks++;
+
+    // the port still sends at its restored rate
+    set_port(10000);
+    for (int i = 0; i < 20; i++) enqueue(make_frame(i % 8, $urandom_range(60, 1500), i[0], i[1], 0));
+    wait_done(20, 100000);
+  endtask
+
+  // Shaper clamps at 1 Gb/s. Class 2 has an idle slope of 250 Mb/s, a send
+  // slope of -750 Mb/s, hi_credit 2,000 bits and lo_credit -1,000 bits, and
+  // waits 24 us behind class 7. It then starts with credit clamped at 2,000,
+  // and each 1,500-byte frame (12,192 ns) takes it to -1,000, from which it
+  // qualifies again once credit plus 24 cycles of idle slope reaches zero,
+  // 3,925 ns after the estimated end. Credit left negative with the queue
+  // empty keeps recovering to zero and then rests there.
+  task automatic test_cbs_limits();
+    logic [CMD_DATA_W-1:0] entry;
+    frame_c blockers[2], shaped[3], late_one, rested;
+    longint frame_units = 12192 * 65536, recover_units = 3925 * 65536;
+    longint early_units = 60 * 65536, slack_units = 250 * 65536;
+    set_port(1000);
+    entry = '0;
+    entry[31:0] = 32'd51200;
+    entry[63:32] = -32'sd153600;
+    entry[95:64] = 32'd2000;
+    entry[127:96] = -32'sd1000;
+    entry[128] = 1'b1;
+    write_cmd(TBL_CBS, PORT * 8 + 2, entry);
+    foreach (blockers[i]) begin
+      blockers[i] = make_frame(7, 1500, 0, 1, 0);
+      enqueue(blockers[i]);
+    end
+    while (!tx_started) @(negedge clk);
+    foreach (shaped[i]) begin
+      shaped[i] = make_frame(2, 1500, 0, 1, 0);
+      enqueue(shaped[i]);
+    end
+    wait_done(5, 400000);
+
+    // back to back behind class 7, then paced by the clamped credit
+    for (int i = 1; i < 3; i++) begin
+      longint due = shaped[i-1].start_units + frame_units + recover_units;
+      if (shaped[i].start_units < due - early_units || shaped[i].start_units > due + slack_units) begin
+        $error("class 2 frame %0d starts %0d ns from the clamped credit's qualifying time", i,
+               (shaped[i].start_units - due) / 65536);
+        errors++;
+      end
+      checks++;
+    end
+
+    // recovery with the queue empty, 2 us after the last end
+    while (now_units < shaped[2].start_units + frame_units + 2000 * 65536) @(negedge clk);
+    late_one = make_frame(2, 100, 0, 1, 0);
+    enqueue(late_one);
+    wait_done(6, 100000);
+    begin
+      longint due = shaped[2].start_units + frame_units + recover_units;
+      if (late_one.start_units < due - early_units || late_one.start_units > due + slack_units) begin
+        $error("class 2 frame after 2 us idle starts %0d ns from its qualifying time",
+               (late_one.start_units - due) / 65536);
+        errors++;
+      end
+      checks++;
+    end
+
+    // credit at rest: a frame after 10 us idle starts at once
+    while (now_units < late_one.start_units + 10000 * 65536) @(negedge clk);
+    rested = make_frame(2, 100, 0, 1, 0);
+    rested.avail_cycle = cycle + 1;
+    enqueue(rested);
+    wait_done(7, 100000);
+    if (rested.start_cycle - rested.avail_cycle > 40) begin
+      $error("class 2 frame with rested credit waited %0d cycles", rested.start_cycle - rested.avail_cycle);
+      errors++;
+    end
+    checks++;
+    $display("cbs_limits: class 2 gaps %0d and %0d ns, idle recovery start %0d ns after the end",
+             (shaped[1].start_units - shaped[0].start_units - frame_units) / 65536,
+             (shaped[2].start_units - shaped[1].start_units - frame_units) / 65536,
+             (late_one.start_units - shaped[2].start_units - frame_units) / 65536);
+  endtask
+
+  // Lists whose base time lies far in the past start at the first cycle
+  // boundary base + n x cycle_time at least 512 ns ahead. Lists A and B share
+  // one such base, and each change swaps the banks, so the admin bank reads
+  // back the list that is not oper. Reads run back to back around every
+  // change, at every phase against the engine's own fetches.
+  task automatic set_gcl(int gates[], longint intervals[]);
+    logic [CMD_DATA_W-1:0] entry;
+    foreach (gates[n]) begin
+      entry = '0;
+      entry[7:0] = 8'(gates[n]);
+      entry[39:8] = 32'(intervals[n]);
+      write_cmd(TBL_TAS_GCL, PORT * 64 + n, entry);
+    end
+  endtask
+
+  task automatic tas_change(int length, longint cycle_ns, longint base_ns);
+    logic [CMD_DATA_W-1:0] entry = '0;
+    entry[63:0] = 64'(base_ns);
+    entry[95:64] = 32'(cycle_ns);
+    entry[102:96] = 7'(length);
+    entry[110:103] = 8'hff;
+    entry[111] = 1'b1;
+    entry[112] = 1'b1;
+    write_cmd(TBL_TAS, PORT, entry);
+  endtask
+
+  task automatic read_gcl_back(int gates[], longint intervals[], int reads, string where);
+    logic [CMD_DATA_W-1:0] back;
+    for (int i = 0; i < reads; i++) begin
+      int n = i % gates.size();
+      read_cmd(TBL_TAS_GCL, PORT * 64 + n, back);
+      if (back[7:0] != 8'(gates[n]) || back[39:8] != 32'(intervals[n])) begin
+        $error("%s: admin entry %0d reads %h", where, n, back[39:0]);
+        errors++;
+        break;
+      end
+      checks++;
+    end
+  endtask
+
+  task automatic wait_change_done();
+    logic [CMD_DATA_W-1:0] back;
+    int polls = 0;
+    do begin
+      read_cmd(TBL_TAS, PORT, back);
+      polls++;
+    end while (back[112] && polls < 2000);
+    if (back[112]) begin
+      $error("list change still pending");
+      errors++;
+    end
+  endtask
+
+  task automatic test_tas_past_base();
+    int gates_a[4] = '{8'h08, 8'h08, 8'h01, 8'h01};
+    longint intervals_a[4] = '{600, 600, 600, 600};
+    int gates_b[3] = '{8'h01, 8'h08, 8'h09};
+    longint intervals_b[3] = '{700, 700, 1000};
+    longint base_ns = 1_234_567, change_ns, boundary_ns;
+    int sent = 0;
+    set_port(10000);
+    ptp_step(5_000_000_000);
+
+    // list A from a base 5 s back
+    set_gcl(gates_a, intervals_a);
+    change_ns = ptp_ns_now();
+    tas_change(4, 2400, base_ns);
+    wait_change_done();
+    boundary_ns = base_ns + ((change_ns + 512 - base_ns + 2399) / 2400) * 2400;
+    if (ptp_ns_now() < boundary_ns || ptp_ns_now() > boundary_ns + 2400 + 200) begin
+      $error("list A oper at %0d ns, first boundary at least 512 ns after %0d is %0d", ptp_ns_now(),
+             change_ns, boundary_ns);
+      errors++;
+    end
+    checks++;
+    for (int i = 0; i < 30; i++) enqueue(make_frame(i % 2 ? 3 : 0, $urandom_range(64, 900), 0, 1, 0));
+    sent += 30;
+    wait_done(sent, 400000);
+    check_windows(gates_a, base_ns, intervals_a, 0);
+
+    // admin reads against the engine's fetches, B and A swapping places
+    set_gcl(gates_b, intervals_b);
+    for (int round = 0; round < 12; round++) begin
+      bit to_b = (round % 2 == 0);
+      if (to_b) read_gcl_back(gates_b, intervals_b, 40, "before the change to B");
+      else read_gcl_back(gates_a, intervals_a, 40, "before the change to A");
+      tas_change(to_b ? 3 : 4, 2400, base_ns);
+      repeat (round % 4) @(negedge clk);
+      if (to_b) read_gcl_back(gates_b, intervals_b, 24, "while the change to B is pending");
+      else read_gcl_back(gates_a, intervals_a, 24, "while the change to A is pending");
+      wait_change_done();
+    end
+
+    // list A is oper again after an even number of swaps
+    read_gcl_back(gates_b, intervals_b, 6, "after the last change");
+    for (int i = 0; i < 20; i++) enqueue(make_frame(i % 2 ? 3 : 0, $urandom_range(64, 900), 0, 1, 0));
+    sent += 20;
+    wait_done(sent, 400000);
+    check_windows(gates_a, base_ns, intervals_a, 0);
+    if (drops_done != 0) begin
+      $error("%0d drops with the MAC always ready", drops_done);
+      errors++;
+    end
+    checks++;
+  endtask
+
   task automatic test_reset();
     logic [CMD_DATA_W-1:0] back;
     int sent_before;
@@ -1899,6 +2135,9 @@ module tb_tx #(
       "rtag_all": test_rtag_all();
       "rtag_latency": test_rtag_latency();
       "pmac_stall": test_pmac_stall();
+      "rate": test_rate();
+      "cbs_limits": test_cbs_limits();
+      "tas_past_base": test_tas_past_base();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
