@@ -257,6 +257,21 @@ The longest wait for an entry fetch was 73 cycles, in ``psfp_gate_reset`` and
 ``psfp_gate_randinit``, against the bound of 192. Every test takes less than
 five seconds.
 
+Shared FIFO and arbiter
+-----------------------
+
+``dv/unit/common/tb_fifo_arb.sv`` (test ``fifo_arb``) runs ``gg_fifo`` at
+depths 1, 3 and 4 and ``gg_rr_arb`` with 1, 3 and 5 requesters for 20,000
+cycles, with a reset in the middle. A queue per FIFO checks full, empty,
+count and the head word in every cycle. A push to a full FIFO and a pop of an
+empty one must change nothing, and a push and a pop together move only one
+of them at the limits. The arbiter must grant exactly the lowest requester
+above the last winner that an advance took, or the lowest one when there is
+none, and reset starts it from requester 0. Phases of 200 cycles alternate
+between filling and draining, and the test fails unless each FIFO met at
+least 100 pushes when full and 100 pops when empty, and each arbiter of more
+than one requester wrapped its priority at least 100 times.
+
 Transmit path
 -------------
 
@@ -321,7 +336,7 @@ tx_rate                           time per byte ceil(8000 × 2^16 / rate) for 31
                                   loaded within 40, all ones below 2 Mb/s, a write
                                   during a division starts it again
 tx_cbs_limits                     class 2 clamped at hi_credit after 24 us behind     pass
-                                  class 7 and at lo_credit by each 1,500-byte frame,
+                                  class 7 and at lo_credit by each 500-byte frame,
                                   so it restarts 3,925 ns after each estimated end,
                                   then recovers with its queue empty and rests at 0
 tx_tas_past_base                  lists from a base 5 s back start at the first       pass
