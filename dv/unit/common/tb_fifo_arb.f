@@ -1,0 +1,2 @@
+-f rtl/gg.f
+dv/unit/common/tb_fifo_arb.sv
