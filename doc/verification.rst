@@ -494,6 +494,15 @@ top_tas_disabled_change     Classes 1 and 7 flow while no list runs. A change wi
                             entry bounded) must be the one of before in D to D + 2 and
                             the new one from D + 3, and no class 7 frame may be
                             dequeued from D + 4 to the swap.
+top_tas_past_base_all       Every port gets a list of 3 µs all open and 2 µs with class 7
+                            closed, from a base time of 777 ns, which lies in the past, so
+                            each gate engine places the change by its remainder. TBL_TAS
+                            must read the change as done no earlier than the first cycle
+                            boundary at least 512 ns after the write and less than a list
+                            cycle and 2 µs after it. Each port then takes rate_mbps 1,
+                            which saturates its time per byte, and its own rate back.
+                            Four frames of classes 0 and 7 then reach every port, and the
+                            monitor must judge all four on each port.
 ==========================  ==============================================================
 
 The first nine pass in the simulator with the monitor and the model, and so do

@@ -845,10 +845,71 @@ task automatic test_tas_disabled_change();
         ));
 endtask
 
+// Every port runs a list whose base time lies in the past, so each gate
+// engine places the change by the remainder of its distance to the base, on
+// the first cycle boundary at least 512 ns after the change. Class 7 closes
+// in the second entry. Each port then takes a rate below 2 Mb/s, which
+// saturates its time per byte, and gets its own rate back before frames of
+// classes 0 and 7 reach every port under the lists.
+task automatic test_tas_past_base_all();
+  /*verilator no_inline_task*/
+  int gates[2] = '{8'hff, 8'h7f};
+  longint intervals[2] = '{3_000, 2_000};
+  longint base_ns = 777, cycle_ns = 5_000;
+  int tag;
+  tas_bring_up(1'b0);
+  wait_ptp(100_000.0);
+
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    bit [255:0] back;
+    longint boundary_ns;
+    real write_ns, oper_ns;
+    int polls = 0;
+    for (int n = 0; n < 2; n++)
+      regs.table_write(TBL_TAS_GCL, p * TAS_ENTRIES + n, tas_gcl_entry(gates[n], intervals[n]));
+    regs.table_write(TBL_TAS, p, tas_entry(base_ns, cycle_ns, 2, 8'hff, 1'b1), 1'b0);
+    write_ns = ptp_ns(regs.bus.last_write_cycle);
+    regs.wait_cmd();
+    boundary_ns = base_ns + longint'($ceil((write_ns + 512.0 - base_ns) / cycle_ns)) * cycle_ns;
+    do begin
+      regs.table_read(TBL_TAS, p, back);
+      polls++;
+    end while (back[112] && polls < 200);
+    oper_ns = ptp_ns(cycle);
+    check(!back[112] && oper_ns >= boundary_ns && oper_ns < boundary_ns + cycle_ns + 2_000.0,
+          $sformatf("port %0d: change written at %0.1f ns seen oper at %0.1f ns, first boundary %0d ns", p,
+                    write_ns, oper_ns, boundary_ns));
+  end
+
+  // a saturated rate and back, with no frame in flight
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    config_port_out(p, class_identity, class_identity, 1);
+    repeat (40) @(posedge clk);
+    config_port_out(p);
+    repeat (40) @(posedge clk);
+  end
+
+  for (int to = 0; to < NUM_PORTS; to++)
+    for (int n = 0; n < 4; n++) begin
+      int from = (to + 1 + n) % NUM_PORTS;
+      int tclass = (n % 2) ? 7 : 0;
+      int len = (tclass == 7) ? 100 + 50 * n : 300 + 300 * n;
+      send(from, tagged_frame(from, mac_of(to), len, 1, tclass, tag));
+      u_tas_mon.name_class(tag, tclass);
+    end
+  drain();
+  for (int p = 0; p < NUM_PORTS; p++)
+    check(tx_seen[p].size() == 4 && u_tas_mon.frames_judged[p] == 4, $sformatf(
+          "port %0d: %0d of 4 frames sent, %0d judged under the list", p, tx_seen[p].size(),
+          u_tas_mon.frames_judged[p]));
+  for (int p = 0; p < NUM_PORTS; p++)
+    regs.table_write(TBL_TAS, p, tas_entry(0, cycle_ns, 2, 8'hff, 1'b0));
+endtask
+
 function automatic bit is_tas_test(string name);
   return name inside {"tas_long_open_span", "tas_late_drop", "tas_protected_window", "tas_admin_swap",
                       "tas_fast_mac", "tas_fast_mac_mixed", "tas_ptp_rate", "tas_ptp_step", "tas_disabled_gates",
-                      "tas_ptp_step_long", "tas_first_beat_hold", "tas_disabled_change"};
+                      "tas_ptp_step_long", "tas_first_beat_hold", "tas_disabled_change", "tas_past_base_all"};
 endfunction
 
 task automatic run_tas_test(string name);
@@ -866,6 +927,7 @@ task automatic run_tas_test(string name);
     "tas_ptp_step_long": test_tas_ptp_step_long();
     "tas_first_beat_hold": test_tas_first_beat_hold();
     "tas_disabled_change": test_tas_disabled_change();
+    "tas_past_base_all": test_tas_past_base_all();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
