@@ -59,15 +59,19 @@ branches     Both outcomes of an ``if`` that has no ``else``, and both arms of
              every ``?:`` operator.
 ===========  ===============================================================
 
-A point belongs to one instance, so the 13 transmit paths of the default
-build count 13 times. Only the suffix that Verilator gives a parameterized
-copy of a module is dropped, which lets the same instance at other parameters
-fall on the same point. Builds at other parameters therefore merge with the
-default build instance by instance: a point is hit when any build hit it, and
-an instance or a generate branch that only one build has adds points of its
-own. Examples are ports 13 to 15 at NUM_PORTS = 16, and the tie-offs that
-replace the stream gates, shaper and time-aware gate when EN_SGATE, EN_CBS and
-EN_TAS are 0. The report gives the number of points that only the other builds
+Verilator keeps one set of points for each copy of a module that it
+specializes by parameters. Instances with the same parameters share that set,
+and their path shows the generate index as ``[*]``, as for the 13 gate list
+engines (``g_tx[*].u_txsel.g_tas.u_tas.u_gcl``), where a point is hit when any
+port hits it. Modules that take the port number as a parameter are separate
+copies, so the 13 transmit paths of the default build count 13 times. Only
+the suffix that Verilator gives a parameterized copy of a module is dropped,
+which lets the same instance at other parameters fall on the same point.
+Builds at other parameters therefore merge with the default build path by
+path: a point is hit when any build hit it, and a path or a generate branch
+that only one build has adds points of its own. Examples are ports 13 to 15 at
+NUM_PORTS = 16, and the tie-offs that replace the stream gates, shaper and
+time-aware gate when EN_SGATE, EN_CBS and EN_TAS are 0. The report gives the number of points that only the other builds
 have and of points that only they hit.
 
 The report is written to ``build/cov/summary.txt`` and the annotated RTL to
@@ -177,11 +181,11 @@ Selector                       Reason
 =============================  ===================================================
 
 Verilator still gives such a function body line and branch points in every
-instance, and none of them can be hit, because the compiler has already
-folded the function into a constant. Release 1.2 missed 4 lines and 12
-branches of ``tb``, which is exactly what these points come to in its two
-timestamp FIFOs. The 49 RAMs of the default build that are tiled from
-1R1W macros have 3 lines and 2 branches of them each.
+copy of the module, and none of them can be hit, because the compiler has already
+folded the function into a constant. In the default build they come to
+84 lines and 56 branches of ``common`` (3 lines and 2 branches for each of the
+28 paths of a RAM tiled from 1R1W macros) and 2 lines and 6 branches of
+``tb``.
 
 Cover points
 ------------
