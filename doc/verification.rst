@@ -527,7 +527,10 @@ A stop of a running list showed its disabled gates one cycle later than every
 other TBL_TAS write, which top_tas_disabled_change finds, until the walker's
 running flag was made to follow the engine's. Since then all twelve tests of
 ``dv/tb/tas/tests.list`` and the thirteen tx_tas unit tests pass in the
-simulator.
+simulator. top_tas_past_base_all and the unit tests tx_tas_past_base, tx_rate
+and tx_cbs_limits came later for the coverage of the gate list engine, the
+rate division and the shaper clamps, and pass there as well. ``make check``
+runs them with the other tests of their lists.
 
 Buffer, reset and table tests
 -----------------------------
