@@ -226,9 +226,16 @@ total    5112 of 5626, 90.9 %   8695 of 9528, 91.3 %
 
 Both totals meet the target, less than a point over it. ``common`` holds the
 RAM wrappers and FIFOs at every size the design uses, and the sizes that only
-other builds keep are counted even where no test runs them. ``tb`` and the
-branches of ``tx`` are below 90 % on their own, and their missed points have
-not been gone through. Of the points, 1,526 exist only in the reduced and
+other builds keep are counted even where no test runs them. ``common``,
+``tb`` and the branches of ``tx`` are below 90 % on their own. Their missed
+points were gone through after this run. In the default build every missed
+point of ``tb``, and most missed points of ``common``, lie in the function
+bodies that are now excluded. The tests tx_rate, tx_cbs_limits,
+tx_tas_past_base, fifo_arb and top_tas_past_base_all were added for the rest:
+the saturated time per byte, the shaper clamps, and the remainder path and
+read port waits of the gate list engine. The figures in the table are from
+before these changes, and ``make coverage`` has not been run in full on them.
+Of the points, 1,526 exist only in the reduced and
 corner builds, and 1,402 of them were hit there. The 27 cover points of the
 test plan were met. The coverage run took 2,239 s beside the tests, and the
 whole ``.ci/run`` 38 minutes. After the change that starts the longest test
