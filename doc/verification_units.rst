@@ -320,8 +320,9 @@ tx_tas_swap_waiting               every class waits 3 us before a swap, no frame
 tx_free_start                     a waiting head starts at most 16 cycles after the   pass
                                   port frees, MAC fast or held
 tx_tas_wire                       95-byte class 1 frames back to back at 1 Gb/s with  pass
-                                  the MAC taking every beat at once; on the wire each
-                                  frame follows the one ahead and ends in its window
+                                  the MAC taking every beat at once, and on the wire
+                                  each frame follows the one ahead and ends in its
+                                  window
 tx_reset_mid_frame                reset during a frame, a read right after it         pass
 tx_rtag_edit and backpressure     600 frames back to back, every R-TAG case (kept,    pass
                                   inserted, rewritten, stripped, stripped for lack
