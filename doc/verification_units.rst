@@ -268,6 +268,21 @@ The longest wait for an entry fetch was 73 cycles, in ``psfp_gate_reset`` and
 ``psfp_gate_randinit``, against the bound of 192. Every test takes less than
 five seconds.
 
+Shared FIFO and arbiter
+-----------------------
+
+``dv/unit/common/tb_fifo_arb.sv`` (test ``fifo_arb``) runs ``gg_fifo`` at
+depths 1, 3 and 4 and ``gg_rr_arb`` with 1, 3 and 5 requesters for 20,000
+cycles, with a reset in the middle. A queue per FIFO checks full, empty,
+count and the head word in every cycle. A push to a full FIFO and a pop of an
+empty one must change nothing, and a push and a pop together move only one
+of them at the limits. The arbiter must grant exactly the lowest requester
+above the last winner that an advance took, or the lowest one when there is
+none, and reset starts it from requester 0. Phases of 200 cycles alternate
+between filling and draining, and the test fails unless each FIFO met at
+least 100 pushes when full and 100 pops when empty, and each arbiter of more
+than one requester wrapped its priority at least 100 times.
+
 Transmit path
 -------------
 
@@ -316,8 +331,9 @@ tx_tas_swap_waiting               every class waits 3 us before a swap, no frame
 tx_free_start                     a waiting head starts at most 16 cycles after the   pass
                                   port frees, MAC fast or held
 tx_tas_wire                       95-byte class 1 frames back to back at 1 Gb/s with  pass
-                                  the MAC taking every beat at once; on the wire each
-                                  frame follows the one ahead and ends in its window
+                                  the MAC taking every beat at once, and on the wire
+                                  each frame follows the one ahead and ends in its
+                                  window
 tx_reset_mid_frame                reset during a frame, a read right after it         pass
 tx_rtag_edit and backpressure     600 frames back to back, every R-TAG case (kept,    pass
                                   inserted, rewritten, stripped, stripped for lack
@@ -327,9 +343,23 @@ tx_rtag_edit_all and              each R-TAG case and VLAN edit at 20 short leng
 backpressure                      (every end alignment) and two long ones
 tx_rtag_latency                   copy to first beat on an idle port, the R-TAG edit  pass
                                   at most one cycle over the same VLAN edit
+tx_rate                           time per byte ceil(8000 × 2^16 / rate) for 31       pass
+                                  rates, held for 28 cycles after each write and
+                                  loaded within 40, all ones below 2 Mb/s, a write
+                                  during a division starts it again
+tx_cbs_limits                     class 2 clamped at hi_credit after 24 us behind     pass
+                                  class 7 and at lo_credit by each 500-byte frame,
+                                  so it restarts 3,925 ns after each estimated end,
+                                  then recovers with its queue empty and rests at 0
+tx_tas_past_base                  lists from a base 5 s back start at the first       pass
+                                  boundary 512 ns ahead and hold every window, and
+                                  twelve changes swap two lists while the admin
+                                  entries are read back to back at every phase of
+                                  the engine's fetches
 ================================  ==================================================  ==========
 
-``make test TESTS=tx`` runs the suite in a few seconds.
+``make test TESTS=tx`` runs the suite in a few seconds, and ``make check`` runs it
+with every other unit test.
 
 Frame replication and elimination
 ---------------------------------
