@@ -205,11 +205,11 @@ the rate_mbps field of the port's TBL_PORT_OUT entry. A write to that entry
 starts a serial division of 8,000 × 2^16 by the rate, rounded up, which takes
 31 cycles. After reset the selector assumes 10,000 Mb/s (0.8 ns per byte), so
 software must write TBL_PORT_OUT for every port before traffic. Rates below
-2 Mb/s saturate the time per byte. For the guard band the selector uses the
-head length L plus 4 bytes, because a VLAN tag may be added, and the time per
-byte rounded up to 8 fraction bits, which keeps the multiplier short and adds
-at most 6 ns to a 1,522-byte frame. A time per byte that would round up past
-the largest such value (saturated rates) takes it, 2^32 - 2^8 units. gg_tx
+2 Mb/s saturate the 28-bit time per byte at 2^28 - 1 units. For the guard
+band the selector uses the head length L plus 4 bytes, because a VLAN tag may
+be added, and the time per byte rounded up to 8 fraction bits, which keeps the
+multiplier short and adds at most 6 ns to a 1,522-byte frame. A time per byte that would round up past
+the largest such value (saturated rates) takes it, 2^28 - 2^8 units. gg_tx
 uses the exact sent length and time per byte for the estimated end.
 
 The head length L is the stored frame length, plus 6 bytes for a copy that

@@ -1521,10 +1521,13 @@ void gg_model_qm_item(long long serial, long long cycle) {
   }
 }
 
+// Time per byte is 28 bits wide, so rates below 2 Mb/s saturate
+#define TPB_MAX ((1ll << 28) - 1)
+
 // Frame time in local time units: length plus FCS, preamble and gap
 static int64_t frame_time(int port, int len) {
   int rate = model.port_out[port].rate_mbps;
-  int64_t tpb = rate < 2 ? (1ll << 32) - 1 : ((8000ll << 16) + rate - 1) / rate;
+  int64_t tpb = rate < 2 ? TPB_MAX : ((8000ll << 16) + rate - 1) / rate;
   return (int64_t)((len < 60 ? 60 : len) + 24) * tpb;
 }
 
@@ -1533,8 +1536,9 @@ static int64_t frame_time_ps(int port, int len) { return frame_time(port, len) *
 // The guard band rounds the time per byte up to 8 fraction bits
 static int64_t guard_time_ps(int port, int len) {
   int rate = model.port_out[port].rate_mbps;
-  int64_t tpb = rate < 2 ? (1ll << 32) - 1 : ((8000ll << 16) + rate - 1) / rate;
+  int64_t tpb = rate < 2 ? TPB_MAX : ((8000ll << 16) + rate - 1) / rate;
   tpb = (tpb + 255) & ~255ll;
+  if (tpb > TPB_MAX - 255) tpb = TPB_MAX - 255;
   return (int64_t)((len < 60 ? 60 : len) + 24) * tpb * 1000 >> TIME_FRAC;
 }
 

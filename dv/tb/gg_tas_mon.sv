@@ -283,7 +283,7 @@ module gg_tas_mon
 
   // Frame time in local ns, from the time per byte the selector derives
   function automatic real frame_ns(int port, int len);
-    longint tpb = rate_mbps[port] < 2 ? 64'hffff_ffff :
+    longint tpb = rate_mbps[port] < 2 ? 64'h0fff_ffff :
         ((64'd8000 << 16) + rate_mbps[port] - 1) / rate_mbps[port];
     return real'(longint'((len < 60 ? 60 : len) + 24) * tpb) / 65536.0;
   endfunction
