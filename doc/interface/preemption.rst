@@ -149,6 +149,21 @@ takes one event every three cycles, so an event waits at most three cycles,
 and its result is in the judged values of the eighth cycle after the first
 beat, or of the eleventh when an event of the other channel went first.
 
+Most events set X or P to the later of t and the port's wire end, plus T.
+That holds for every inactive event, for a preemptable event that was not
+committed by the release rule, and for an express event unless a cuttable
+preemptable frame is on the wire past t. When the model was idle in the
+cycle of the first beat and the event has this form, the selector forms the
+sum in the next cycle, as a port without preemption does, and judges from it
+until the model has taken the event. Its result is then in the judged values
+of the third cycle after the first beat, and the channel can commit in that
+cycle, as on other ports. A 64-byte frame at 10 Gb/s lasts 21.5 cycles and
+the next frame reaches the MAC about 13 cycles after its commit, so a commit
+eight cycles after the first beat would leave it half a cycle to spare. Any
+other event, a second first beat before the model has taken the first, and a
+change of mm_preempt_active before the model takes the event keep the timing
+above.
+
 * Inactive, any event: X becomes max(t, X, P) + T, where P counts only while
   it is later than t.
 * Active, preemptable event: P becomes max(t, X, P) + T, and the frame is
@@ -409,7 +424,11 @@ Each channel has its own commit pacing. A channel commits only when:
   and no start or drop in the previous two cycles;
 * no event is waiting in the wire model or in it, for the preemptable
   channel and in inactive mode; the express channel of an active port waits
-  only for express events.
+  only for express events. An event whose sum the selector has formed
+  already (Wire model) does not hold a commit, except that in inactive mode
+  an express winner still waits for the model after a pMAC first beat. The
+  merge sends an express frame that it already holds ahead of a pMAC frame
+  that is not yet on the wire, and the later commit makes that rarer.
 
 After a dequeue on one channel, gg_qm hides and refreshes the heads of that
 channel's source only, and serves the express dequeue first when both
@@ -431,8 +450,10 @@ with these additions.
    * - Freedom
      - Bound
    * - Wire model. A commit that depends on the wire model waits until the
-       model has taken every first beat (Wire model).
-     - 8 cycles after a first beat, 11 behind an event of the other channel
+       model has taken every first beat, or the selector has formed the
+       event's sum (Wire model, Commit timing per channel).
+     - 3 cycles after a first beat whose sum is formed at once, otherwise 8,
+       or 11 behind an event of the other channel
    * - Mode change. A commit in C uses mm_preempt_active of C - 1. A class
        bound to the preemptable channel is not committed in the first cycle
        after the change takes effect.

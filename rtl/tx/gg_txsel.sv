@@ -465,8 +465,18 @@ module gg_txsel
   gg_class_t frame_class;
   logic quiet_express;
   logic quiet_all;
+  logic commit_quiet_express;
+  logic commit_quiet_all;
+  logic commit_quiet_cross;
   logic floor_on_q;
   gg_etime_t floor_time_q;
+  logic fast_on_q;
+  logic fast_x_q;
+  gg_etime_t fast_end_q;
+  logic model_port_on;
+  gg_etime_t model_port_end;
+  gg_etime_t model_express_end;
+  logic wire_gap_used;
 
   assign wire_late   = wire_on_q && gg_etime_after(wire_end_q, now_q);
   assign wire_late_p = wire_port_on && gg_etime_after(wire_port_end, now_q);
@@ -489,40 +499,97 @@ module gg_txsel
   if (PMAC) begin : g_wire_model
     logic express_on;
     gg_etime_t express_end;
+    logic frame_cuttable;
+    logic quiet_before_q;
+    logic fast_take;
+    logic fast_mode_q;
+    logic fast_preempt_q;
+    gg_etime_t wire_sum_p;
 
     gg_txsel_wire u_wire (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .now_q        (now_q),
-        .active_q     (active_q),
-        .start_seen_e (start_seen_q),
-        .busy_end_e   (tx_txsel_busy_end),
-        .start_seen_p (start_seen_p_q),
-        .busy_end_p   (busy_end_p),
-        .busy_class_p (busy_class_p),
-        .tpb_q        (tpb_q),
-        .add_frag_size(add_frag_q),
-        .floor_on     (floor_on_q),
-        .floor_time   (floor_time_q),
-        .express_on   (express_on),
-        .express_end  (express_end),
-        .port_on      (wire_port_on),
-        .port_end     (wire_port_end),
-        .frame_on     (frame_on),
-        .frame_class  (frame_class),
-        .quiet_express(quiet_express),
-        .quiet_all    (quiet_all)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .now_q         (now_q),
+        .active_q      (active_q),
+        .start_seen_e  (start_seen_q),
+        .busy_end_e    (tx_txsel_busy_end),
+        .start_seen_p  (start_seen_p_q),
+        .busy_end_p    (busy_end_p),
+        .busy_class_p  (busy_class_p),
+        .tpb_q         (tpb_q),
+        .add_frag_size (add_frag_q),
+        .floor_on      (floor_on_q),
+        .floor_time    (floor_time_q),
+        .express_on    (express_on),
+        .express_end   (express_end),
+        .port_on       (model_port_on),
+        .port_end      (model_port_end),
+        .frame_on      (frame_on),
+        .frame_class   (frame_class),
+        .frame_cuttable(frame_cuttable),
+        .quiet_express (quiet_express),
+        .quiet_all     (quiet_all)
     );
 
-    assign wire_chain_on = express_on;
-    assign wire_chain_end = express_end;
+    // Fast wire end. The model takes up to eight cycles for an event, and a
+    // commit that waited for it would leave a 64-byte frame at 10 Gb/s
+    // barely half a cycle of slack. Most events end at max(t, port wire end)
+    // plus T, which we form at once from the gap registered a cycle ahead, as
+    // a port without preemption does. We judge from that sum until the model
+    // has taken the event. An express event that may cut the pMAC frame, a
+    // frame committed by the release rule, a start while the model is busy
+    // and a mode change before the model takes the event all wait for the
+    // model instead.
+    assign wire_chain_on = model_port_on;
+    assign wire_chain_end = model_port_end;
+    assign wire_sum_p = etime_add(busy_end_p, wire_gap_q);
 
-    // The express view sees the port's wire end while inactive
-    assign wire_on_q = active_q ? express_on : wire_port_on;
-    assign wire_end_q = active_q ? express_end : wire_port_end;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quiet_before_q <= 1'b0;
+      end else begin
+        quiet_before_q <= quiet_all;
+      end
+    end
 
-    logic unused_chain;
-    assign unused_chain = ^{wire_sum, wire_gap_late};
+    assign fast_take = quiet_before_q && (start_seen_q ?
+        (!start_seen_p_q && (!active_q || !(frame_on && frame_cuttable))) :
+        (start_seen_p_q && !floor_on_q));
+    assign wire_gap_used = fast_take;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fast_on_q      <= 1'b0;
+        fast_x_q       <= 1'b0;
+        fast_mode_q    <= 1'b0;
+        fast_preempt_q <= 1'b0;
+        fast_end_q     <= '0;
+      end else if (fast_take) begin
+        fast_on_q      <= 1'b1;
+        fast_x_q       <= !active_q || start_seen_q;
+        fast_mode_q    <= active_q;
+        fast_preempt_q <= !start_seen_q;
+        if (start_seen_q) begin
+          fast_end_q <= wire_gap_late ? wire_sum : tx_txsel_busy_end;
+        end else begin
+          fast_end_q <= wire_gap_late ? wire_sum_p : busy_end_p;
+        end
+      end else if (start_seen_q || start_seen_p_q || quiet_all || active_q != fast_mode_q) begin
+        fast_on_q <= 1'b0;
+      end
+    end
+
+    // A pMAC event leaves the express end alone. The express view sees the
+    // port's wire end while inactive.
+    assign wire_on_q = (fast_on_q && fast_x_q) || (active_q ? express_on : model_port_on);
+    assign wire_end_q = (fast_on_q && fast_x_q) ? fast_end_q :
+        (active_q ? express_end : model_port_end);
+    assign wire_port_on = fast_on_q || model_port_on;
+    assign wire_port_end = fast_on_q ? fast_end_q : model_port_end;
+    assign model_express_end = express_end;
+    assign commit_quiet_express = quiet_express || fast_on_q;
+    assign commit_quiet_all = quiet_all || fast_on_q;
+    assign commit_quiet_cross = quiet_all || (fast_on_q && !fast_preempt_q);
   end else begin : g_wire_chain
     logic chain_on_q;
     gg_etime_t chain_end_q;
@@ -539,19 +606,30 @@ module gg_txsel
       end
     end
 
-    assign wire_chain_on  = chain_on_q;
-    assign wire_chain_end = chain_end_q;
-    assign wire_on_q      = chain_on_q;
-    assign wire_end_q     = chain_end_q;
-    assign wire_port_on   = chain_on_q;
-    assign wire_port_end  = chain_end_q;
-    assign frame_on       = 1'b0;
-    assign frame_class    = '0;
-    assign quiet_express  = 1'b1;
-    assign quiet_all      = 1'b1;
+    assign wire_chain_on        = chain_on_q;
+    assign wire_chain_end       = chain_end_q;
+    assign wire_on_q            = chain_on_q;
+    assign wire_end_q           = chain_end_q;
+    assign wire_port_on         = chain_on_q;
+    assign wire_port_end        = chain_end_q;
+    assign frame_on             = 1'b0;
+    assign frame_class          = '0;
+    assign quiet_express        = 1'b1;
+    assign quiet_all            = 1'b1;
+    assign commit_quiet_express = 1'b1;
+    assign commit_quiet_all     = 1'b1;
+    assign commit_quiet_cross   = 1'b1;
+    assign fast_on_q            = 1'b0;
+    assign fast_x_q             = 1'b0;
+    assign fast_end_q           = '0;
+    assign model_port_on        = chain_on_q;
+    assign model_port_end       = chain_end_q;
+    assign model_express_end    = chain_end_q;
+    assign wire_gap_used        = 1'b1;
 
     logic unused_floor;
-    assign unused_floor = ^{floor_on_q, floor_time_q, overhead_time_q};
+    assign unused_floor = ^{floor_on_q, floor_time_q, overhead_time_q, quiet_express, quiet_all,
+                            model_port_on};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -724,8 +802,9 @@ module gg_txsel
       .window_q                (window_q),
       .window_p_q              (window_p_q),
       .walk_ok_q               (walk_ok_q),
-      .quiet_express           (quiet_express),
-      .quiet_all               (quiet_all),
+      .quiet_express           (commit_quiet_express),
+      .quiet_all               (commit_quiet_all),
+      .quiet_cross             (commit_quiet_cross),
       .head_q                  (head_q),
       .oversize_q              (oversize_q),
       .never_q                 (never_q),

@@ -19,6 +19,13 @@ module gg_txsel_chk
     input gg_etime_t                   wire_end_q,
     input gg_etime_t                   wire_gap_q,
     input gg_etime_t                   wire_chain_end,
+    input logic                        wire_gap_used,
+    input logic                        fast_on_q,
+    input logic                        fast_x_q,
+    input gg_etime_t                   fast_end_q,
+    input gg_etime_t                   model_port_end,
+    input gg_etime_t                   model_express_end,
+    input logic                        quiet_all,
     input gg_etime_t                   now_q,
     input logic                        start_seen_q,
     input logic                        tx_txsel_started,
@@ -114,14 +121,23 @@ module gg_txsel_chk
   ));
   // The chained wire end takes its gap to now from a register loaded a cycle
   // ahead, which holds only while starts are apart. On a preemption port the
-  // register follows the express chain, which is not the judged wire end
-  // while preemption is inactive.
+  // register follows the model's port wire end and is used only when the
+  // model was quiet before the start.
   a_start_spacing :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       tx_txsel_started |=> !tx_txsel_started);
   a_wire_gap :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-      start_seen_q |-> wire_gap_q == wire_chain_end - now_q);
+      start_seen_q && wire_gap_used |-> wire_gap_q == wire_chain_end - now_q);
+  // The fast wire end of a preemption port is what the model reaches
+  a_fast_port_end :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      fast_on_q && quiet_all |-> model_port_end == fast_end_q);
+  a_fast_express_end :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      fast_on_q && fast_x_q && quiet_all |-> model_express_end == fast_end_q);
+  c_fast_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) fast_on_q && !quiet_all && (commit || commit_p));
   a_start_or_drop :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q) !(tx_txsel_started && tx_txsel_dropped));
   a_end_pending :
@@ -201,6 +217,13 @@ bind gg_txsel gg_txsel_chk u_gg_txsel_chk (
     .wire_end_q            (wire_end_q),
     .wire_gap_q            (wire_gap_q),
     .wire_chain_end        (wire_chain_end),
+    .wire_gap_used         (wire_gap_used),
+    .fast_on_q             (fast_on_q),
+    .fast_x_q              (fast_x_q),
+    .fast_end_q            (fast_end_q),
+    .model_port_end        (model_port_end),
+    .model_express_end     (model_express_end),
+    .quiet_all             (quiet_all),
     .now_q                 (now_q),
     .start_seen_q          (start_seen_q),
     .tx_txsel_started      (tx_txsel_started),

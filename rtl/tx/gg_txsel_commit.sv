@@ -30,6 +30,7 @@ module gg_txsel_commit
     input logic                                    walk_ok_q,
     input logic                                    quiet_express,
     input logic                                    quiet_all,
+    input logic                                    quiet_cross,
     input gg_head_t  [NUM_CLASSES-1:0]             head_q,
     input logic      [NUM_CLASSES-1:0]             oversize_q,
     input logic      [NUM_CLASSES-1:0]             never_q,
@@ -99,10 +100,14 @@ module gg_txsel_commit
   assign commit_ready_p = !pending_p_q && started_p_q == '0 && ready_p &&
       gap_p_q == GAP_W'(GAP_CYCLES);
 
-  // While inactive one selection feeds both channels, one frame at a time
+  // While inactive one selection feeds both channels, one frame at a time.
+  // An express frame after a pMAC start waits for the model itself. The
+  // merge sends an express frame that it already holds ahead of a pMAC frame
+  // that is not yet on the wire, and the later commit makes that rarer.
   assign to_p = chan_q[winner];
   assign commit_one = !pending_q && started_q == '0 && !pending_p_q && started_p_q == '0 &&
-      (to_p ? commit_ready_p : commit_ready_e) && window_q && walk_ok_q && any_ok && quiet_all;
+      (to_p ? commit_ready_p : commit_ready_e) && window_q && walk_ok_q && any_ok &&
+      (to_p ? quiet_all : quiet_cross);
 
   assign commit = active_q ?
       (commit_ready_e && window_q && walk_ok_q && any_ok && quiet_express) :

@@ -29,6 +29,7 @@ module gg_txsel_wire
     output gg_etime_t port_end,
     output logic      frame_on,
     output gg_class_t frame_class,
+    output logic      frame_cuttable,
     output logic      quiet_express,
     output logic      quiet_all
 );
@@ -298,6 +299,7 @@ module gg_txsel_wire
   assign express_end = x_end_q;
   assign frame_on = p_valid_q && gg_etime_after(p_end_q, now_q);
   assign frame_class = p_class_q;
+  assign frame_cuttable = p_cuttable_q;
   assign quiet_all     = !held_e_q && !held_p_q && stage_q == '0 && settle_q == '0 &&
       !start_seen_e && !start_seen_p;
   assign quiet_express = !express_event && !start_seen_e && (settle_q == '0 || (ev_preempt_q && ev_active_q));

@@ -192,9 +192,11 @@ module tb_txsel;
     end
   end
 
-  // Transmit model per channel. The first beat is offered ACCEPT_CYCLES
+  // Transmit model per channel. The first beat is offered accept_cycles
   // after the dequeue and accepted once the window opens, or the copy is
-  // dropped when the latest start has passed. A stall holds it longer.
+  // dropped when the latest start has passed. A stall holds it longer. With
+  // shared_wire set, a first beat also waits until the other channel's frame
+  // has left the wire, express first, as a merge without a FIFO would.
   typedef struct {
     longint deq_cycle;
     int channel;
@@ -211,6 +213,8 @@ module tb_txsel;
   frame_t frames[$];
   int pending_index[2] = '{-1, -1};
   bit quick_drop = 0;
+  bit shared_wire = 0;
+  int accept_cycles = ACCEPT_CYCLES;
   longint stall_until[2] = '{0, 0};
   gg_class_t deq_class_q[2];
   int head_len_at_deq[2];
@@ -221,6 +225,7 @@ module tb_txsel;
   endfunction
 
   always @(posedge clk) begin
+    automatic bit wire_taken = 0;
     for (int ch = 0; ch < 2; ch++) begin
       started[ch] <= 1'b0;
       dropped[ch] <= 1'b0;
@@ -250,8 +255,10 @@ module tb_txsel;
       end
       if (pending_index[ch] >= 0) begin
         automatic int i = pending_index[ch];
-        if (cycle >= frames[i].deq_cycle + ACCEPT_CYCLES && cycle >= stall_until[ch] &&
-            now_units >= frames[i].start && !(busy[ch] && now_units < longint'(busy_end[ch]))) begin
+        if (cycle >= frames[i].deq_cycle + accept_cycles && cycle >= stall_until[ch] &&
+            now_units >= frames[i].start && !(busy[ch] && now_units < longint'(busy_end[ch])) &&
+            !(shared_wire && (wire_taken ||
+              (busy[1-ch] && now_units < longint'(busy_end[1-ch]))))) begin
           if (frames[i].bounded && now_units + 4 * UNIT > frames[i].latest) begin
             dropped[ch] <= 1'b1;
             frames[i].drop = 1;
@@ -262,6 +269,7 @@ module tb_txsel;
             busy_end[ch] <= gg_etime_t'(now_units + frame_units(frames[i].len, longint'(tpb[ch])));
             frames[i].sent = 1;
             frames[i].start_units = now_units;
+            wire_taken = 1;
           end
           pending_index[ch] = -1;
         end
@@ -615,6 +623,60 @@ module tb_txsel;
                 deq_cycles[ch].size(), ch, deq_cycles[1-ch].size()));
   endtask
 
+  // Frames sent from index first on, in start order, must follow each other
+  // on the wire without a gap of a cycle or more
+  task automatic check_back_to_back(int first, int expected, string mode);
+    frame_t sent[$];
+    int gaps = 0;
+    longint largest = 0;
+    for (int i = first; i < frames.size(); i++) if (frames[i].sent) sent.push_back(frames[i]);
+    sent.sort(f) with (f.start_units);
+    foreach (sent[k]) begin
+      if (k > 0) begin
+        longint prev_end = sent[k-1].start_units +
+            frame_units(sent[k-1].len, longint'(tpb[sent[k-1].channel]));
+        if (sent[k].start_units - prev_end > largest) largest = sent[k].start_units - prev_end;
+        if (sent[k].start_units - prev_end >= INCR) begin
+          gaps++;
+          if (gaps <= 4)
+            $display("%s: gap of %0d ns before frame %0d (class %0d)", mode,
+                     (sent[k].start_units - prev_end) / UNIT, k, sent[k].tclass);
+        end
+      end
+    end
+    expect_true(sent.size() == expected, $sformatf("%s: %0d frames sent, expected %0d", mode,
+                                                   sent.size(), expected));
+    expect_true(gaps == 0, $sformatf("%s: %0d gaps on the wire", mode, gaps));
+    $display("%s: %0d frames, largest gap %0d ps", mode, sent.size(), largest * 1000 / UNIT);
+  endtask
+
+  // Line rate. 64-byte frames (60 bytes without FCS) wait on an express and
+  // a preemptable class, and the transmit path offers each first beat 15
+  // cycles after the commit, two more than gg_tx takes for an unedited frame
+  // at the top level. Every frame must start as the one ahead leaves the
+  // wire: with preemption inactive, and active with either class alone and
+  // with both.
+  task automatic line_rate_run(int express, int preempt, string mode);
+    int first = frames.size();
+    fill(5, express, 60);
+    fill(1, preempt, 60);
+    wait_idle(20000);
+    check_back_to_back(first, express + preempt, mode);
+  endtask
+
+  task automatic test_line_rate();
+    accept_cycles = 14;
+    shared_wire = 1;
+    set_status(8'h02);
+    repeat (4) @(negedge clk);
+    line_rate_run(24, 24, "inactive");
+    preempt_active = 1;
+    repeat (8) @(negedge clk);
+    line_rate_run(24, 0, "active, express");
+    line_rate_run(0, 24, "active, preemptable");
+    line_rate_run(24, 24, "active, both");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "inactive";
     @(posedge rst_n);
@@ -629,6 +691,7 @@ module tb_txsel;
       "hold_inactive": test_hold(8'h02, 1'b0);
       "commit_gap": test_commit_gap(1);
       "commit_gap_express": test_commit_gap(0);
+      "line_rate": test_line_rate();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
