@@ -398,8 +398,10 @@ section, with these readings:
 * the class waits while its head is valid or its frame is committed on either
   channel and has not started, so a frame held by the hold, or waiting behind
   the wire, earns the idle slope;
-* the credit holds while gg_qm may hide the class's head after a dequeue on
-  either channel.
+* the credit of a dequeued class holds while gg_qm may hide its head after
+  the dequeue, on either channel, and a class whose head was valid before
+  gg_qm hid it keeps waiting (Credit-based shaper of the transmission
+  selection section).
 
 IEEE 802.1Q charges the send slope only while the frame's bytes are on the
 wire, and gives the idle slope while a preempted frame waits. We charge the

@@ -186,8 +186,8 @@ each with its bound. A commit in cycle C shows as txsel_qm_deq_valid in C + 1.
    * - Credit while heads are hidden. gg_qm may hide a port's heads for up to
        QM_HEAD_LAT + NUM_SRC - 1 cycles after a dequeue. In that time the
        credit of the dequeued class may hold instead of rising by the idle
-       slope or resting, but a class whose head was valid before the gap
-       keeps a positive credit.
+       slope or resting. Every other class whose head was valid before the
+       gap waits through it, and its positive credit is never cleared there.
      - QM_HEAD_LAT + NUM_SRC - 1 cycles
 
 A model can therefore compute, for each frame start on a port, the first
@@ -227,13 +227,24 @@ cycle:
 
 * while the class transmits (from the cycle after its first beat is accepted
   until its estimated end), by the send slope, not below lo_credit;
-* while the class waits (its head is valid, or its dequeued frame has not
-  started), by the idle slope, not above hi_credit;
+* while the class waits (its head is valid, its head was valid and has not
+  been dequeued since, or its dequeued frame has not started), by the idle
+  slope, not above hi_credit;
 * for QM_HEAD_LAT + NUM_SRC - 1 cycles after a dequeue of the class, while
   gg_qm may hide the port's heads, the credit holds (20 cycles in the default
   build, where NUM_SRC is 17);
 * otherwise a negative credit recovers by the idle slope up to zero, and a
   positive credit is cleared.
+
+A head leaves its queue only when it is dequeued, so a class keeps waiting
+while gg_qm hides its head after a dequeue of another class. IEEE 802.1Q
+(8.6.8.2) clears a positive credit only when the queue is empty, and a hidden
+head is not an empty queue. For example, class 7 sends a burst of 64-byte
+frames while class 3 has a backlog and positive credit. After each class 7
+dequeue gg_qm hides every head of the port for up to 20 cycles, and class 3
+still earns the idle slope through that time, so it can spend the credit
+once the burst ends. Only the dequeued class may be empty, and its credit
+holds instead.
 
 A class qualifies when credit plus 24 times the slope that applies (the send
 slope while it transmits, else the idle slope) is not negative. Both products

@@ -186,11 +186,32 @@ module gg_txsel
     end
   end
 
+  // A head leaves its queue only by our dequeue, so a class whose head was
+  // valid still waits while gg_qm hides it after another class's dequeue, and
+  // earns the idle slope as IEEE 802.1Q gives it. The dequeued class may be
+  // empty now, so its stale head is not counted and its credit holds as above.
+  logic [NUM_CLASSES-1:0] head_kept_q;
+  logic [NUM_CLASSES-1:0] class_just_dequeued;
+
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cbs_state
     assign class_hidden[c] = (hide_left_q != '0 && hide_class_q == gg_class_t'(c)) ||
         (hide_left_p_q != '0 && hide_class_p_q == gg_class_t'(c));
-    assign class_waiting[c] = head_q[c].valid || (pending_q && pending_class_q == gg_class_t'(c)) ||
+    assign class_just_dequeued[c] = (commit && winner == gg_class_t'(c)) ||
+        (commit_p && class_p == gg_class_t'(c)) ||
+        (txsel_qm_deq_valid && txsel_qm_deq.tclass == gg_class_t'(c)) ||
+        (txsel_qm_deq_valid_p && txsel_qm_deq_p.tclass == gg_class_t'(c)) || class_hidden[c];
+    assign class_waiting[c] = head_q[c].valid || head_kept_q[c] ||
+        (pending_q && pending_class_q == gg_class_t'(c)) ||
         (pending_p_q && pending_class_p_q == gg_class_t'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_kept_q[c] <= 1'b0;
+      end else begin
+        head_kept_q[c] <= !class_just_dequeued[c] && (head_q[c].valid || head_kept_q[c]);
+      end
+    end
+
     assign charge_left[c] = charge_on_q[c] && gg_etime_after(charge_end_q[c], now_q);
     assign class_sending[c] = charge_left[c] ||
         (start_seen_q && tx_txsel_busy_class == gg_class_t'(c)) ||

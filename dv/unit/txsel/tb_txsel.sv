@@ -128,6 +128,7 @@ module tb_txsel;
   int queue_id[NUM_CLASSES][$];
   int hidden[NUM_CLASSES];
   bit stale_heads = 0;
+  int hide_cycles = 0;
   int next_id = 0;
   bit dequeued[int];
   int double_dequeues = 0;
@@ -166,6 +167,8 @@ module tb_txsel;
           void'(queue_id[c].pop_front());
         end
         hidden[c] = 4;
+        for (int k = 0; k < NUM_CLASSES; k++)
+          if (hide_cycles > 0 && (ch == 0 || k == c)) hidden[k] = hide_cycles;
       end
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -677,6 +680,60 @@ module tb_txsel;
     line_rate_run(24, 24, "active, both");
   endtask
 
+  // Shaper behind hidden heads. Class 3 is shaped at 2.5 Gb/s and has a
+  // backlog, and class 7 sends bursts of 20 frames every 10 us. After every
+  // express dequeue the head model hides every head for 18 cycles, close to
+  // the worst case of gg_qm with 17 dequeue sources. Class 3 earns credit
+  // while each burst blocks it, although its head is hidden most of that
+  // time, so over whole burst periods it must get its idle slope.
+  task automatic write_cbs(int tclass, real idle_gbps, int hi_bits, int lo_bits);
+    logic [CMD_DATA_W-1:0] e = '0;
+    e[31:0] = 32'(longint'(idle_gbps * 3.125 * 65536.0));
+    e[63:32] = 32'(longint'((idle_gbps - 10.0) * 3.125 * 65536.0));
+    e[95:64] = 32'(hi_bits);
+    e[127:96] = 32'(lo_bits);
+    e[128] = 1'b1;
+    write_cmd(TBL_CBS, PORT * 8 + tclass, e);
+  endtask
+
+  task automatic test_cbs_hidden();
+    localparam int PERIODS = 12;
+    localparam int PERIOD_CYCLES = 3200;
+    int count = 0;
+    longint from_units;
+    longint to_units;
+    real gbps;
+    shared_wire = 1;
+    hide_cycles = 18;
+    write_cbs(3, 2.5, 20000, -20000);
+    repeat (4) @(negedge clk);
+    fill(3, 400, 200);
+    repeat (2000) @(negedge clk);
+    from_units = now_units;
+    repeat (PERIODS) begin
+      fill(7, 20, 200);
+      repeat (PERIOD_CYCLES) @(negedge clk);
+    end
+    to_units = now_units;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      queue_len[c].delete();
+      queue_id[c].delete();
+    end
+    repeat (1000) @(negedge clk);
+
+    foreach (frames[i])
+      if (frames[i].sent && frames[i].tclass == 3 && frames[i].start_units >= from_units &&
+          frames[i].start_units < to_units)
+        count++;
+    gbps = count * 224.0 * 8.0 / (real'(to_units - from_units) / UNIT);
+    $display("class 3 behind class 7 bursts: %0d frames, %.3f Gb/s (idle slope 2.5)", count, gbps);
+    // Above the slope only by the credit that the window starts with, at
+    // most hi_credit and one frame
+    expect_true(gbps >= 0.97 * 2.5 && count * 224.0 * 8.0 <=
+                2.5 * (real'(to_units - from_units) / UNIT) + 20000.0 + 224.0 * 8.0, $sformatf(
+                "class 3 at %.3f Gb/s, idle slope 2.5 Gb/s", gbps));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "inactive";
     @(posedge rst_n);
@@ -692,6 +749,7 @@ module tb_txsel;
       "commit_gap": test_commit_gap(1);
       "commit_gap_express": test_commit_gap(0);
       "line_rate": test_line_rate();
+      "cbs_hidden": test_cbs_hidden();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
