@@ -192,6 +192,7 @@ typedef struct {
   cbs_class_t cbs[GG_NUM_CLASSES];
   int64_t hide_from;
   int64_t hide_to;
+  int hide_class;
   int64_t last_start;
   int64_t last_end;
   int64_t last_est_end;
@@ -409,6 +410,7 @@ static void select_init(select_port_t *select) {
   select->wire_end = -(1ll << 60);
   select->hide_from = -(1ll << 40);
   select->hide_to = -(1ll << 40);
+  select->hide_class = -1;
   select->unsure_until = -(1ll << 40);
   for (int tclass = 0; tclass < GG_NUM_CLASSES; tclass++) {
     select->cbs[tclass].sending_from = -(1ll << 40);
@@ -1836,6 +1838,11 @@ static int cbs_sending(const cbs_class_t *cbs, int64_t cycle, int sure) {
   return cycle >= cbs->sending_from + 1 && cycle <= cbs->sending_to + 1;
 }
 
+static int head_kept(const select_port_t *select, int tclass, int64_t cycle, int64_t seen_late) {
+  if (cycle < select->hide_from || cycle > select->hide_to) return 1;
+  return seen_late < select->hide_from && tclass != select->hide_class;
+}
+
 // Both bounds move through every state the class may be in at each cycle.
 // The class state is one per port, whichever channel the class is bound to.
 // Each class keeps its own cycle, because the two channels' frames reach the
@@ -1855,7 +1862,10 @@ static void cbs_advance(int port, int split, int channel, int64_t to_cycle, cons
       send_sure = cbs_sending(cbs, cycle, 1);
       hidden = (cycle >= express->hide_from && cycle <= express->hide_to) ||
                (cycle >= pmac->hide_from && cycle <= pmac->hide_to);
-      wait_sure = seen_late[tclass] <= cycle && !hidden;
+      // a head surely seen before the gap, of a class not dequeued then, still waits
+      wait_sure = seen_late[tclass] <= cycle &&
+                  (!hidden || (head_kept(express, tclass, cycle, seen_late[tclass]) &&
+                               head_kept(pmac, tclass, cycle, seen_late[tclass])));
       if (cbs_sending(cbs, cycle, 0)) {
         next_low = cbs_send(cbs, low);
         next_high = cbs_send(cbs, high);
@@ -2260,6 +2270,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   select->hide_from = (allowed ? dequeue_cycle : low) + 1;
   sources = model.num_ports + pmac_count();
   select->hide_to = high + (sources > 15 ? sources : 15) + QM_HEAD_LAT;
+  select->hide_class = frame.tclass;
   cbs_advance(port, split, channel, first_cycle, seen_early, seen_late);
   model.select[port].cbs[frame.tclass].sending_from = first_cycle;
   model.select[port].cbs[frame.tclass].sending_to =
