@@ -522,6 +522,7 @@ module gg_txsel
     gg_etime_t express_end;
     logic frame_cuttable;
     logic quiet_before_q;
+    logic cut_before_q;
     logic fast_take;
     logic fast_mode_q;
     logic fast_preempt_q;
@@ -565,17 +566,21 @@ module gg_txsel
     assign wire_chain_end = model_port_end;
     assign wire_sum_p = etime_add(busy_end_p, wire_gap_q);
 
+    // We take the model's state in the cycle of the first beat, which the
+    // quiet flag makes final, so the compare of P stays off the enable of the
+    // sum. A P that ends in that cycle still counts, which costs only speed.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         quiet_before_q <= 1'b0;
+        cut_before_q   <= 1'b0;
       end else begin
         quiet_before_q <= quiet_all;
+        cut_before_q   <= frame_on && frame_cuttable;
       end
     end
 
     assign fast_take = quiet_before_q && (start_seen_q ?
-        (!start_seen_p_q && (!active_q || !(frame_on && frame_cuttable))) :
-        (start_seen_p_q && !floor_on_q));
+        (!start_seen_p_q && (!active_q || !cut_before_q)) : (start_seen_p_q && !floor_on_q));
     assign wire_gap_used = fast_take;
 
     always_ff @(posedge clk or negedge rst_n) begin
