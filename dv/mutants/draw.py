@@ -40,12 +40,23 @@ CONTROL_OPERATORS = [
 SKIP = re.compile(r"^\s*(//|input|output|inout|module|endmodule|import|parameter|localparam|typedef|logic|`|assert|cover|assume|property|endproperty|\)|\(|$)|rst_n")
 
 
+RESET_IF = re.compile(r"\bif\s*\(\s*!\s*rst_n\s*\)")
+
+
 def candidates(files):
     rows = []
     for path in files:
         with open(path) as handle:
+            depth = 0
             for number, text in enumerate(handle, 1):
                 code = text.split("//", 1)[0].rstrip()
+                # Lines inside a reset branch, up to its matching end
+                if depth:
+                    depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+                    continue
+                if RESET_IF.search(code):
+                    depth = 1 if re.search(r"\bbegin\b", code) else 0
+                    continue
                 if SKIP.search(code) or not code.strip():
                     continue
                 found = None
@@ -95,6 +106,8 @@ def main():
     parser.add_argument("--files", nargs="*", help="draw only from these RTL files")
     parser.add_argument("--changed-since", metavar="REV",
                         help="draw only from lines added or changed since this revision")
+    parser.add_argument("--control-only", action="store_true",
+                        help="draw every row from control logic, for changes with no datapath line")
     args = parser.parse_args()
 
     files = sorted(f for f in glob.glob("rtl/*/gg_*.sv")
@@ -117,7 +130,7 @@ def main():
     keys = [f"{path}:{number}" for path, number, *_ in pool]
     order = {key: index for index, key in enumerate(shuffle(keys, args.seed))}
     pool.sort(key=lambda row: order[f"{row[0]}:{row[1]}"])
-    half = args.count // 2
+    half = args.count if args.control_only else args.count // 2
     control = [row for row in pool if row[2] == "control"][:half]
     data = [row for row in pool if row[2] == "data"][:args.count - half]
     if len(control) < half or len(data) < args.count - half:
