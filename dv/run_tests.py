@@ -12,7 +12,7 @@ import time
 PASS_MARK = "TEST PASSED"
 
 
-def load_tests(root, names):
+def load_tests(root, names, skip=()):
     tests = []
     lists = glob.glob(os.path.join(root, "dv", "**", "tests.list"), recursive=True)
     lists += glob.glob(os.path.join(root, "formal", "**", "tests.list"), recursive=True)
@@ -42,6 +42,8 @@ def load_tests(root, names):
                 tests.append(test)
     if names:
         tests = [t for t in tests if t["name"] in names or t["groups"] & set(names)]
+    if skip:
+        tests = [t for t in tests if t["name"] not in skip and not t["groups"] & set(skip)]
     return tests
 
 
@@ -203,6 +205,24 @@ def run_batch(tests, build, timeout, jobs):
     return results, time.time() - start
 
 
+def build_key(test):
+    """The source set of a test: the batch builds each one once."""
+    return (test["filelist"], test["top"], tuple(test["params"]), test["randinit"] or "")
+
+
+def list_tests(tests):
+    builds = {}
+    for test in tests:
+        builds.setdefault(build_key(test), []).append(test["name"])
+    for (filelist, top, params, randinit), names in sorted(builds.items()):
+        start = f" randinit={randinit}" if randinit else ""
+        print(f"{top} {' '.join(params)}{start}: {' '.join(names)}")
+    top = [key for key in builds if key[1] == "tb_top"]
+    print(f"tests: {len(tests)} on {len(builds)} builds, of them "
+          f"{sum(len(builds[k]) for k in top)} top-level tests on {len(top)} builds")
+    return 0
+
+
 def cores():
     """Cores this process may run on: the affinity mask, as taskset sets it."""
     try:
@@ -213,7 +233,10 @@ def cores():
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("names", nargs="*")
+    parser.add_argument("names", nargs="*", help="tests or groups to run, default all")
+    parser.add_argument("--skip", action="append", default=[], help="tests or groups to leave out")
+    parser.add_argument("--list", action="store_true",
+                        help="print the selected tests and their builds, run nothing")
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--timeout", type=int, default=2400,
                         help="wall-clock seconds a row, its wait for a build included")
@@ -228,10 +251,12 @@ def main():
     if os.path.exists(args.known):
         with open(args.known) as handle:
             known = {line.split("#", 1)[0].strip() for line in handle} - {""}
-    tests = load_tests(root, args.names)
+    tests = load_tests(root, args.names, args.skip)
     if not tests:
         print("no tests selected")
         return 1
+    if args.list:
+        return list_tests(tests)
     for variable in ("SIM_CMD", "SIM_BATCH_CMD"):
         if variable not in os.environ:
             print(f"{variable} is not set: run the tests through make")

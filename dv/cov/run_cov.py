@@ -609,6 +609,8 @@ def main():
     parser.add_argument("--known", default="dv/cov/known_failures.list")
     parser.add_argument("--left-out", default="dv/cov/left_out.list",
                         help="tests left out of the run, each with its reason; empty for none")
+    parser.add_argument("--list", action="store_true",
+                        help="print the builds and their tests, build and run nothing")
     args = parser.parse_args()
     os.chdir(ROOT)
     os.makedirs(args.build, exist_ok=True)
@@ -655,6 +657,10 @@ def main():
     cores = len(os.sched_getaffinity(0))
     jobs = min(args.jobs, cores) if args.jobs > 0 else cores
     say(f"coverage: {len(tests)} tests on {len(groups)} builds, {jobs} jobs on {cores} cores")
+    if args.list:
+        for key in groups:
+            say(f"{names[key]}: " + " ".join(t["name"] for t in groups[key]))
+        return 0
 
     # Builds and runs share the job slots, and a build's tests start as soon as it is done
     results = {}
