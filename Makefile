@@ -17,7 +17,7 @@ BUILDS := full min
 params_full :=
 params_min := $(MIN_PARAMS)
 
-.PHONY: all check check-rest lint elab test mutants synth synth-units synth-run pnr pnr-synth pnr-unit pnr-unit-synth \
+.PHONY: all check check-rest regress lint elab test mutants synth synth-units synth-run pnr pnr-synth pnr-unit pnr-unit-synth \
   pnr-part-top pnr-layout pnr-signoff pnr-equivalence pnr-gate-list pnr-gate-test pnr-gate-reset pnr-summary clean
 
 all: check
@@ -68,8 +68,19 @@ elab:
 	    $$(for x in $$p; do echo $(ELAB_PARAM_OPT)$$x; done) || exit 1; \
 	done
 
+# Without TESTS every test runs but those of group regress
 test:
-	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(TEST_JOBS) $(TESTS)
+	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(TEST_JOBS) \
+	  $(if $(TESTS),$(TESTS),--skip regress)
+
+# The release regression: the tests of group regress (the long tests and the
+# random and release tests at the parameter corners), and coverage of every
+# test with the corner builds beside them, each with a job per core.
+regress:
+	@echo "regress: $(CORES) cores"
+	@$(MAKE) --no-print-directory coverage-regress COV_JOBS=$(CHECK_COV_JOBS) & coverage=$$!; \
+	  nice -n 5 python3 dv/run_tests.py --build $(BUILD)/regress/test --jobs $(TEST_JOBS) regress; \
+	  status=$$?; wait $$coverage || status=1; exit $$status
 
 # The times of the last make test put the longest mutants first
 mutants:

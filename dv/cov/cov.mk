@@ -4,13 +4,19 @@ BUILD ?= build
 COV_JOBS ?=
 COV_TESTS ?=
 # Tests or groups left out of coverage
-COV_SKIP ?=
-COV_PARAM_BUILDS ?= top
+COV_SKIP ?= regress
+COV_PARAM_BUILDS ?= none
 COV_LEFT_OUT ?= dv/cov/left_out.list
 
-.PHONY: coverage
+.PHONY: coverage coverage-regress
 
+# The default builds of every testbench, with the tests of make check
 coverage:
 	python3 dv/cov/run_cov.py --build $(BUILD)/cov $(if $(COV_JOBS),--jobs $(COV_JOBS)) --param-builds $(COV_PARAM_BUILDS) \
 	  --left-out "$(COV_LEFT_OUT)" \
 	  $(foreach name,$(COV_SKIP),--skip $(name)) $(COV_TESTS)
+
+# Every test, with the top-level corner builds of dv/cov/corners.txt
+coverage-regress:
+	python3 dv/cov/run_cov.py --build $(BUILD)/regress/cov $(if $(COV_JOBS),--jobs $(COV_JOBS)) --param-builds top \
+	  --left-out "" $(COV_TESTS)

@@ -115,6 +115,16 @@ def main():
         build = 20.0 if words and words[2] == "tb_top" else 2.0
         return (1, -(build + times.get(row["test"], 0.0)))
 
+    # Every row runs in make check, so its test must be one that make check runs
+    def regress_only(row):
+        words = test_line(row["test"]) or []
+        return any(w.startswith("group=") and "regress" in w[6:].split(",") for w in words)
+
+    regress = [r["id"] for r in rows if regress_only(r)]
+    if regress:
+        print("mutants: rows name tests that only make regress runs: " + " ".join(regress))
+        return 1
+
     rows.sort(key=weight)
     if args.jobs <= 0:
         try:
