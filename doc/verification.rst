@@ -939,6 +939,40 @@ oldest first, so that a frame takes the older of two updates. It failed on
 every copy and passes on the design. The last copy passes top_policing and
 top_random_mixed, and the copy without the stage 4 forward passes
 top_policing, stream counters included.
+
+Targets
+-------
+
+``make check`` runs every test of this plan and of the unit testbenches on
+every change, except the tests below, which the test lists put in group
+``regress``. ``make regress`` runs them for every release, with the same
+checkers. They are the long runs and the runs at the parameter corners of
+stimulus that ``make check`` also runs on the default build, and most of them
+need a simulator build of their own. The random suite on the default build and
+on the reduced build (the ``_min`` runs), every directed test, also at other
+parameters, and every test that measures a figure of the results stay in
+``make check``.
+
+=============================================================  ==============================
+Tests in make regress                                          Parameter sets
+=============================================================  ==============================
+top_preempt_rx_limit_long                                      default
+top_frer_latent_standard                                       NUM_PORTS 4, NUM_INST 64
+top_random_p4, _p16, _i64, _i2048, _c1024, _c16384             one size at a corner
+top_random_small, top_random_large                             every size at its smallest
+                                                               or its largest value
+top_random_classes_p4, _p16, _i64, _i2048, _c1024, _c16384     one size at a corner
+top_random_classes_small, top_random_classes_large             every size at one end
+top_frer_random_i64, _i2048                                    one size at a corner
+top_frer_random_small, top_frer_random_large                   every size at one end
+top_preempt_random_p4_one, _p4_two, _p16                       4 ports with one and two
+                                                               preemption ports, 16 ports
+top_release_drop_leak_c1024, _flood_all_c1024                  NUM_CELLS 1,024
+top_release_ingress_share_c1024                                NUM_CELLS 1,024
+top_release_*_p4_* and top_release_*_p16_* (twelve tests)      corners combined, some on the
+                                                               reduced build
+=============================================================  ==============================
+
 Cover points
 ------------
 
@@ -1018,8 +1052,9 @@ E to first beat, express ATS head, pMAC frame on wire  16 cycles     2 cycles (t
 Running
 -------
 
-``make test TESTS="top_smoke"`` runs one test and ``make test TESTS=top`` all of
-them. ``+watchdog=N`` changes the cycle limit, ``+frames=N`` the length of the
+``make test`` runs every test but those of group ``regress``, and ``make
+test TESTS=regress`` those alone. ``make test TESTS="top_smoke"`` runs one
+test and ``make test TESTS=top`` every top-level test. ``+watchdog=N`` changes the cycle limit, ``+frames=N`` the length of the
 random tests. A log per test is written to ``build/test``. The runner hands
 the selected tests to the simulator's batch mode as one list: each testbench is
 built once per parameter set (and once per test with a random two-state start)
