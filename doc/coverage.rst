@@ -76,8 +76,12 @@ The report is written to ``build/cov/summary.txt`` and the annotated RTL to
 Tests in the run
 ----------------
 
-Every test of the default top-level build and every unit test at its default
-parameters runs. Beside the default build, the top-level testbench is built
+There are two runs. ``make coverage``, which ``make check`` runs, builds every
+testbench at its default parameters and runs on it every test of ``make
+check`` that keeps them, less the tests of ``dv/cov/left_out.list``. It has
+one build of the top-level testbench and 137 tests. ``make coverage-regress``,
+which ``make regress`` runs, adds every left-out test and the tests of group
+``regress`` at the default parameters, and builds the top-level testbench also
 at the parameter sets listed in ``dv/cov/corners.txt``, each with its reason:
 
 =========================================  ==================================
@@ -89,29 +93,34 @@ NUM_PORTS 16, NUM_INST 2048,               every size at its largest value
 NUM_CELLS 16384
 =========================================  ==================================
 
-The random suite runs on each of these builds (``top_random_small``,
+There the random suite runs on each of these builds (``top_random_small``,
 ``top_random_classes_small``, ``top_frer_random_small``, the same with
 ``_large``, and the ``_min`` tests), together with ``top_table_range_small``
-and every other test that names exactly one of these sets.
-So every size parameter is measured at both of its limits, and the code that
-only the reduced build keeps is measured too. A top-level test at any other
-parameter set, such as ``top_random_p4`` or the release tests that combine
-corners, runs in ``make test`` only, and the run lists it as left out. The
-coverage run used to build every parameter set of the test lists, nine
-top-level builds in all, and took over 75 minutes on release 1.1.
+and every other test that names exactly one of these sets, so every size
+parameter is measured at both of its limits, and the code that only the
+reduced build keeps is measured too. It has four top-level builds and 191
+tests. A top-level test at any other parameter set, such as ``top_random_p4``
+or the release tests that combine corners, runs in ``make test`` or ``make
+regress`` only, and the run lists it as left out. The four builds cost about
+2,500 CPU-seconds, which ``make check`` cannot spend on two cores, and the
+corner builds add only the points of the sizes and tie-offs that the default
+build lacks. An earlier coverage run built every parameter set of the test
+lists, nine top-level builds in all, and took over 75 minutes on release 1.1.
 
-Of the top-level tests, the 41 in ``dv/cov/left_out.list`` stay out of the
-run, each with its reason, to keep ``make check`` short. The list comes from
-a ranking of the tests by the points that only they hit, on the data of a run
-with every test of the default and corner builds on release 1.1 (see Results).
+Of the top-level tests, the 41 in ``dv/cov/left_out.list`` stay out of
+``make coverage``, each with its reason, to keep ``make check`` short. The
+list comes from a ranking of the tests by the points that only they hit, on
+the data of a run with every test of the default and corner builds on release
+1.1 (see Results).
 Every point that 36 of them hit is also hit by the tests that stay in. The
 other five hit 7 points that no other test hits, and each takes 4 to 12
-minutes under Verilator. ``make coverage COV_LEFT_OUT=`` runs them all.
+minutes under Verilator. ``make coverage-regress`` runs them all.
 
 The unit tests at other port, instance or cell counts stay out by default,
 because the top-level corners reach the same parameter ranges and each of
-them costs a build. ``COV_PARAM_BUILDS=all`` adds them and every top-level
-parameter set, and ``none`` leaves out every test that overrides a parameter.
+them costs a build. ``make coverage`` leaves out every test that overrides a
+parameter (``COV_PARAM_BUILDS=none``), ``top`` adds the corner builds as
+``make coverage-regress`` does, and ``all`` every parameter set.
 ``COV_SKIP`` leaves out tests or groups and ``COV_TESTS`` picks tests or
 groups, as in ``make coverage COV_TESTS="lkp tx"``.
 
@@ -218,6 +227,9 @@ test plan were met. The coverage run took 2,239 s beside the tests, and the
 whole ``.ci/run`` 38 minutes. After the change that starts the longest test
 first, a second run took 1,971 s for coverage with the same figures, and
 34 minutes in all.
+
+That run had the selection of ``make coverage-regress`` less the left-out
+tests. ``make coverage`` with the default builds alone has not yet run whole.
 
 Release 1.1 merged to 4,410 of 4,778 lines (92.3 %) and 7,225 of 7,790
 branches (92.7 %) over 118 tests on 18 builds.
