@@ -971,6 +971,7 @@ top_release_drop_leak_c1024, _flood_all_c1024                  NUM_CELLS 1,024
 top_release_ingress_share_c1024                                NUM_CELLS 1,024
 top_release_*_p4_* and top_release_*_p16_* (twelve tests)      corners combined, some on the
                                                                reduced build
+top_regbus_random_p4                                           NUM_PORTS 4, NUM_INST 64
 =============================================================  ==============================
 
 Cover points
