@@ -79,7 +79,7 @@ Tests in the run
 There are two runs. ``make coverage``, which ``make check`` runs, builds every
 testbench at its default parameters and runs on it every test of ``make
 check`` that keeps them, less the tests of ``dv/cov/left_out.list``. It has
-one build of the top-level testbench and 137 tests. ``make coverage-regress``,
+one build of the top-level testbench and 130 tests. ``make coverage-regress``,
 which ``make regress`` runs, adds every left-out test and the tests of group
 ``regress`` at the default parameters, and builds the top-level testbench also
 at the parameter sets listed in ``dv/cov/corners.txt``, each with its reason:
@@ -107,14 +107,19 @@ corner builds add only the points of the sizes and tie-offs that the default
 build lacks. An earlier coverage run built every parameter set of the test
 lists, nine top-level builds in all, and took over 75 minutes on release 1.1.
 
-Of the top-level tests, the 41 in ``dv/cov/left_out.list`` stay out of
+Of the top-level tests, the 48 in ``dv/cov/left_out.list`` stay out of
 ``make coverage``, each with its reason, to keep ``make check`` short. The
-list comes from a ranking of the tests by the points that only they hit, on
-the data of a run with every test of the default and corner builds on release
-1.1 (see Results).
-Every point that 36 of them hit is also hit by the tests that stay in. The
-other five hit 7 points that no other test hits, and each takes 4 to 12
-minutes under Verilator. ``make coverage-regress`` runs them all.
+list comes from a ranking of the tests by the points that only they hit. The
+first 41 come from a run with every test of the default and corner builds on
+release 1.1 (see Results). Every point that 36 of them hit is also hit by the
+tests that stay in. The other five hit 7 points that no other test hits, and
+each takes 4 to 12 minutes under Verilator. The last seven come from the data
+of the default builds in ``make check`` on release 1.2. We took out the
+longest test whose points the rest still hit, one at a time, and kept every
+test that a cover point names. Without them the default builds keep the same
+points, 4,630 of 5,104 lines (90.7 %) and 7,775 of 8,524 branches (91.2 %),
+and the runs need about 840 s less under Verilator. ``make coverage-regress``
+runs all 48.
 
 The unit tests at other port, instance or cell counts stay out by default,
 because the top-level corners reach the same parameter ranges and each of
