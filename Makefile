@@ -28,7 +28,7 @@ all: check
 # queue order proof needs a core of its own to stay under half of its limit.
 # Lint and elaboration come next, side by side. Then coverage and the tests run
 # at the same time, each with a job per core: coverage has the longest chain
-# (the top-level builds), so it runs at a higher priority than the tests, which
+# (the top-level build), so it runs at a higher priority than the tests, which
 # fill the cores it leaves. The mutants follow the tests, whose times order
 # them. The check fails if any part fails, and it waits for the proofs before
 # it ends.
