@@ -255,8 +255,9 @@ top_reset_traffic               Reset in mid-traffic, an access in the first cyc
 top_randinit                    Random traffic from a random initial state of ``gg_top``.
 top_line_rate                   64-byte frames at line rate on every port, each egress port
                                 fed by one ingress port of its speed. Zero loss, no receive
-                                beat held by tready, at least 99 % of line rate on every
-                                egress port.
+                                beat held by tready, at least 0.999 of line rate on every
+                                egress port, and no egress backlog that grows (see below).
+                                Run by make check.
 top_latency                     Single frames into an idle switch. Last byte in to first byte
                                 out must be at most 48 cycles, reports the worst figure.
 top_ats_two_ports               One instance fed from two 10 Gb/s ports whose frames end in
@@ -305,6 +306,17 @@ top_random_classes              Every class on every port from random sources, w
 top_random_classes_*            The same at the corners and on the reduced build, as for
                                 top_random.
 ==============================  ==============================================================  ======
+
+The line rate tests measure each egress port over its 64-byte frames, from the
+first frame start to the last, at 84 bytes of line time per frame. With 200
+frames on a 10 Gb/s port the span is about 4,300 cycles, so one cycle of
+timing error moves the figure by less than 0.03 %, and every port must reach
+0.999 of its line rate. A port can still fall a little short of the line while
+its queue grows, so the tests also follow each egress port's backlog: the
+frames whose last byte came in on the port's ingress and that have not yet
+been handed over, at the end of every cycle. The largest backlog in the last
+quarter of the offered traffic must not exceed the largest in the first
+quarter by more than one frame. Every port prints its rate and both backlogs.
 
 Feature and register bus tests
 ------------------------------
@@ -732,9 +744,10 @@ top_frer_gate_insert         Untagged frames of up to 1,518 bytes gain a VLAN ta
                              overrun a close.
 top_frer_line_rate           64-byte R-TAG frames at line rate on every port, each
                              recovered and renumbered with its tag rewritten. Every egress
-                             port must run at line rate. Then single tagless frames, passed
-                             by take-no-sequence, numbered and given an R-TAG, must leave
-                             within 48 cycles.
+                             port must run at 0.999 of its line rate or more, with no
+                             backlog that grows, as in top_line_rate. Then single tagless
+                             frames, passed by take-no-sequence, numbered and given an
+                             R-TAG, must leave within 48 cycles. Run by make check.
 top_frer_reset_traffic       A reset while a compound stream is running. The FRER tables
                              must read zero with TakeAny set, and the stream runs again
                              once they are written.
@@ -807,8 +820,9 @@ top_preempt_latency              A 1,518-byte class 0 frame on the pMAC wire and
                                  printed.
 top_preempt_line_rate            64-byte frames on both interfaces of every preemption port in   FP-2
                                  both directions, every other port loaded as in
-                                 top_line_rate. Zero loss and at least 99 % of line rate on
-                                 each wire. ``_afs3`` runs at addFragSize 3.
+                                 top_line_rate. Zero loss, at least 0.999 of line rate on
+                                 each wire and no backlog that grows, as in top_line_rate.
+                                 ``_afs3`` runs at addFragSize 3. Run by make check.
 top_preempt_gated_drift          Class 0 preemptable, open 7 us in 10 us, beside express         FP-2
                                  64-byte frames at line rate for 3,000 frames each. Every
                                  segment checked against the list. ``_afs3`` at addFragSize 3.
@@ -1003,8 +1017,8 @@ loss at line rate                                 none          none
 ================================================  ============  ========================
 
 The preemption figures below were measured by the preemption tests in the
-same run, where every preemption test passed. The line rate tests require at
-least 0.99 of the line rate on each wire.
+same run, where every preemption test passed. The line rate tests then required
+0.99 of the line rate on each wire.
 
 =====================================================  ============  ==================================
 Figure                                                 Limit         Measured
@@ -1014,6 +1028,12 @@ E to first beat, express ATS head, pMAC frame on wire  16 cycles     2 cycles (t
 64-byte frames on both interfaces, addFragSize 0       line rate     9.958 Gb/s lowest, ports 8 to 11
 64-byte frames on both interfaces, addFragSize 3       line rate     9.958 Gb/s lowest, ports 8 to 11
 =====================================================  ============  ==================================
+
+The line rate tests now require 0.999 of the line on every port. On release 1.2
+top_line_rate and top_frer_line_rate fail at the four preemption ports (9.9727
+Gb/s and 0.9973 of the line), and both top_preempt_line_rate runs fail at port
+8 (9.9580 Gb/s on the wire), while ports 9 to 11 reach 9.9934 Gb/s. No backlog
+grew in any of them. The four tests are listed in ``dv/known_failures.list``.
 
 Running
 -------

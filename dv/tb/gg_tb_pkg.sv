@@ -342,6 +342,10 @@ package gg_tb_pkg;
     longint latency_count;
     bit elig_delay_watch;
 
+    // Cycle in which each copy was handed over, kept while a test asks for it
+    bit keep_done;
+    longint done_cycles[16][$];
+
     function new(int num_ports);
       this.num_ports = num_ports;
       host_port = num_ports - 1;
@@ -387,6 +391,7 @@ package gg_tb_pkg;
       end
       received[port]++;
       received_octets[port] += gg_model_tx_len(port);
+      if (keep_done) done_cycles[port].push_back(cycle);
       gg_model_tx_pop(port, match);
       gg_model_tx_clear(port);
     endfunction

@@ -690,24 +690,102 @@ task automatic test_reset_traffic();
   random_traffic(100, 1518);
 endtask
 
+// Line rate runs. Over 200 frames of 64 bytes one cycle of timing error is
+// below 0.03% of the span, so the rate limit can sit at 0.999 of the line.
+localparam real LINE_SHARE_MIN = 0.999;
+
+// Every egress port gets exactly one ingress port of its own speed
+function automatic int line_rate_to(int from);
+  if (port_gbps(from) == 1) return (from + 1) % (NUM_PORTS - 5);
+  return (from == NUM_PORTS - 1) ? NUM_PORTS - 5 : from + 1;
+endfunction
+
+function automatic void check_line_share(int port, real gbps);
+  check(gbps >= LINE_SHARE_MIN * port_gbps(port),
+        $sformatf("port %0d: %.4f Gb/s, below %.3f of the line rate of %0d Gb/s", port, gbps, LINE_SHARE_MIN,
+                  port_gbps(port)));
+endfunction
+
+// Start of the measured traffic
+int rate_rx_start[NUM_PORTS];
+int rate_pmac_rx_start[NUM_PORTS];
+
+function automatic void rate_start();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    tx_mon[p].frame_starts.delete();
+    scoreboard.done_cycles[p].delete();
+    rate_rx_start[p] = rx_end_cycles[p].size();
+    rate_pmac_rx_start[p] = pmac_rx_end_cycles[p].size();
+  end
+  scoreboard.keep_done = 1'b1;
+endfunction
+
+// Backlog of one egress port: frames whose last byte came in and that have
+// not yet been handed over, at the end of every cycle. A queue that grows
+// shows a backlog in the last quarter of the offered traffic above that of
+// the first quarter, and one frame is allowed for the phase of the two ends.
+function automatic void check_backlog(int port, longint offered[$], longint sent[$]);
+  longint first, last, quarter;
+  int backlog = 0, first_most = 0, last_most = 0, next_in = 0, next_out = 0;
+  if (offered.size() < 8) begin
+    fail($sformatf("port %0d: only %0d frames offered, too few for the backlog check", port, offered.size()));
+    return;
+  end
+  offered.sort();
+  sent.sort();
+  check(sent.size() == offered.size(),
+        $sformatf("port %0d: %0d frames offered, %0d sent", port, offered.size(), sent.size()));
+  first = offered[0];
+  last = offered[offered.size()-1];
+  quarter = (last - first) / 4;
+  for (longint c = first; c <= last; c++) begin
+    while (next_in < offered.size() && offered[next_in] <= c) begin
+      backlog++;
+      next_in++;
+    end
+    while (next_out < sent.size() && sent[next_out] <= c) begin
+      backlog--;
+      next_out++;
+    end
+    if (c < first + quarter && backlog > first_most) first_most = backlog;
+    if (c > last - quarter && backlog > last_most) last_most = backlog;
+  end
+  $display("port %0d: backlog %0d frames at most in the first quarter of %0d offered, %0d in the last", port,
+           first_most, offered.size(), last_most);
+  check(last_most <= first_most + 1,
+        $sformatf("port %0d: backlog grows from %0d to %0d frames over the run", port, first_most, last_most));
+endfunction
+
+// Every egress port against the frames of its ingress port since rate_start
+function automatic void check_rate_backlogs();
+  scoreboard.keep_done = 1'b0;
+  for (int to = 0; to < NUM_PORTS; to++) begin
+    longint offered[$];
+    for (int from = 0; from < NUM_PORTS; from++) begin
+      if (line_rate_to(from) != to) continue;
+      for (int i = rate_rx_start[from]; i < rx_end_cycles[from].size(); i++) offered.push_back(rx_end_cycles[from][i]);
+      for (int i = rate_pmac_rx_start[from]; i < pmac_rx_end_cycles[from].size(); i++)
+        offered.push_back(pmac_rx_end_cycles[from][i]);
+    end
+    check_backlog(to, offered, scoreboard.done_cycles[to]);
+  end
+endfunction
+
 task automatic test_line_rate();
   /*verilator no_inline_task*/
   int frames = 200;
   void'($value$plusargs("frames=%d", frames));
   bring_up();
   learn_stations();
-  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].frame_starts.delete();
+  rate_start();
 
-  // every egress port gets exactly one ingress port of its own speed
   for (int n = 0; n < frames; n++)
     for (int p = 0; p < NUM_PORTS; p++) begin
-      int to;
-      if (port_gbps(p) == 1) to = (p + 1) % (NUM_PORTS - 5);
-      else to = (p == NUM_PORTS - 1) ? NUM_PORTS - 5 : p + 1;
       if (port_gbps(p) == 1 && n >= frames / 10) continue;
-      send(p, frame_to(p, mac_of(to), 64));
+      send(p, frame_to(p, mac_of(line_rate_to(p)), 64));
     end
   drain();
+  check_rate_backlogs();
 
   // 64-byte frames take 84 bytes of line time each
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -715,10 +793,10 @@ task automatic test_line_rate();
     real gbps = 0.0;
     if (count > 1)
       gbps = (count - 1) * 84.0 * 8.0 / ((tx_mon[p].frame_starts[count-1] - tx_mon[p].frame_starts[0]) * 3.125);
-    $display("port %0d: %0d frames of 64 bytes out at %.3f Gb/s (line rate %0d Gb/s)", p, count, gbps,
+    $display("port %0d: %0d frames of 64 bytes out at %.4f Gb/s (line rate %0d Gb/s)", p, count, gbps,
              port_gbps(p));
-    check(count > 1 && gbps >= 0.99 * port_gbps(p),
-          $sformatf("port %0d: %.3f Gb/s below line rate", p, gbps));
+    check(count > 1, $sformatf("port %0d: %0d frames out", p, count));
+    check_line_share(p, gbps);
     check(rx_drv[p].stalls == 0, $sformatf("port %0d: receive held by tready for %0d cycles", p, rx_drv[p].stalls));
   end
 endtask

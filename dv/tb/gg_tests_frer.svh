@@ -943,22 +943,23 @@ task automatic test_frer_line_rate();
   void'($value$plusargs("frames=%d", frames));
   frer_bring_up();
   learn_stations();
-  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].frame_starts.delete();
 
   // every port's stream recovers and renumbers, with the tag rewritten on its egress port
   for (int p = 0; p < NUM_PORTS; p++) begin
-    int to = port_gbps(p) == 1 ? (p + 1) % (NUM_PORTS - 5) : (p == NUM_PORTS - 1 ? NUM_PORTS - 5 : p + 1);
+    int to = line_rate_to(p);
     frer_recov(p, frer_recov_entry(p % 2, 32));
     regs.table_write(TBL_FRER_STREAM, 16 + p, frer_stream_entry(p, p, 1 << to));
     regs.table_write(TBL_STREAM_TCAM, p, stream_entry(mac_of(to), 1, 0, 16 + p));
   end
+  rate_start();
   for (int n = 0; n < frames; n++)
     for (int p = 0; p < NUM_PORTS; p++) begin
-      int to = port_gbps(p) == 1 ? (p + 1) % (NUM_PORTS - 5) : (p == NUM_PORTS - 1 ? NUM_PORTS - 5 : p + 1);
+      int to = line_rate_to(p);
       if (port_gbps(p) == 1 && n >= frames / 10) continue;
       send(p, rtag_frame(mac_of(to), mac_of(p), -1, 0, 64, n, next_tag++));
     end
   drain();
+  check_rate_backlogs();
 
   // the frames leave 64 bytes long, tag rewritten in place: 84 bytes of line time each
   begin
@@ -974,9 +975,11 @@ task automatic test_frer_line_rate();
         lowest = share;
         lowest_port = p;
       end
-      check(count > 1 && share >= 0.99, $sformatf("port %0d: %.3f of line rate", p, share));
+      $display("port %0d: %0d frames of 64 bytes out at %.4f of line rate", p, count, share);
+      check(count > 1, $sformatf("port %0d: %0d frames out", p, count));
+      check_line_share(p, share * port_gbps(p));
     end
-    $display("lowest egress rate: port %0d at %.3f of line rate", lowest_port, lowest);
+    $display("lowest egress rate: port %0d at %.4f of line rate", lowest_port, lowest);
   end
 
   // idle latency of a frame that is recovered, numbered and gets an R-TAG inserted

@@ -232,13 +232,11 @@ task automatic test_preempt_line_rate();
     rx_drv[port].byte_mcycles *= 2;
     pmac_rx_drv[port].byte_mcycles *= 2;
   end
-  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].frame_starts.delete();
+  rate_start();
 
   for (int n = 0; n < frames; n++)
     for (int p = 0; p < NUM_PORTS; p++) begin
-      int to;
-      if (port_gbps(p) == 1) to = (p + 1) % (NUM_PORTS - 5);
-      else to = (p == NUM_PORTS - 1) ? NUM_PORTS - 5 : p + 1;
+      int to = line_rate_to(p);
       if (port_gbps(p) == 1 && n >= frames / 10) continue;
       if (is_pmac_port(p)) begin
         send(p, class_frame(p, to, 7, 64));
@@ -248,6 +246,7 @@ task automatic test_preempt_line_rate();
       end
     end
   drain();
+  check_rate_backlogs();
 
   // every port's wire, 84 bytes of line time per frame
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -257,8 +256,9 @@ task automatic test_preempt_line_rate();
     else if (count > 1) span = (tx_mon[p].frame_starts[count-1] - tx_mon[p].frame_starts[0]) * 3.125;
     if (merge[p].enabled && count > 0) gbps = count * 84.0 * 8.0 / span;
     else if (count > 1) gbps = (count - 1) * 84.0 * 8.0 / span;
-    $display("port %0d: %0d frames of 64 bytes out at %.3f Gb/s (line rate %0d Gb/s)", p, count, gbps, port_gbps(p));
-    check(count > 1 && gbps >= 0.99 * port_gbps(p), $sformatf("port %0d: %.3f Gb/s below line rate", p, gbps));
+    $display("port %0d: %0d frames of 64 bytes out at %.4f Gb/s (line rate %0d Gb/s)", p, count, gbps, port_gbps(p));
+    check(count > 1, $sformatf("port %0d: %0d frames out", p, count));
+    check_line_share(p, gbps);
     check(rx_drv[p].stalls == 0 && pmac_rx_drv[p].stalls == 0,
           $sformatf("port %0d: receive held by tready for %0d and %0d cycles", p, rx_drv[p].stalls,
                     pmac_rx_drv[p].stalls));
