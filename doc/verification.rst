@@ -305,6 +305,19 @@ top_random_classes              Every class on every port from random sources, w
                                 credit (the last two where the features are built).
 top_random_classes_*            The same at the corners and on the reduced build, as for
                                 top_random.
+top_bm_read_wait                Every buffer reader requesting together. In each of four
+                                rounds the transmit interfaces are held while 1,518-byte
+                                broadcasts of an express and a preemptable class are queued
+                                for every interface, every receive interface then takes
+                                frames at line rate, with long errored frames for the
+                                discard walker, and all transmit interfaces are let go in
+                                one cycle, each MAC taking a beat every 2.048 cycles. A
+                                probe on gg_bm's read ports measures every read's wait from
+                                its first eligible cycle to its grant. The longest wait of a
+                                continuing read must not exceed the bound of the buffer
+                                section (105 cycles in the default build), all readers must
+                                have requested within two cycles of each other, and the
+                                walker must have taken discards. Run by make check.
 ==============================  ==============================================================  ======
 
 The line rate tests measure each egress port over its 64-byte frames, from the

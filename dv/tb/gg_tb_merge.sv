@@ -129,6 +129,14 @@ package gg_tb_merge_pkg;
     real hold_advance_ns;
     bit enabled;
     bit active;
+    // the MAC takes no beat on either interface, as if its FIFOs were full
+    bit stall;
+    // A deeper pMAC FIFO, filled no faster than one beat in pmac_beat_mcycles
+    // thousandths of a cycle, lets the pMAC interface run on behind an
+    // express frame.
+    int pmac_fifo_limit = PMAC_FIFO_BYTES;
+    int pmac_beat_mcycles;
+    longint pmac_next_mcycle;
     bit hold_in;
     longint zero_cycle;
 
@@ -253,6 +261,10 @@ package gg_tb_merge_pkg;
         fail($sformatf("port %0d: tuser raised on the %0s interface", port, side ? "pMAC" : "eMAC"));
       for (int i = 0; i < count; i++) frame.data.push_back(vif.tdata[8*i+:8]);
       fifo_bytes[side] += count;
+      if (side == 1 && pmac_beat_mcycles > 0) begin
+        if (pmac_next_mcycle < now * 1000) pmac_next_mcycle = now * 1000;
+        pmac_next_mcycle += pmac_beat_mcycles;
+      end
       last_tx_cycle = now;
       if (vif.tlast) begin
         frame.complete = 1'b1;
@@ -480,8 +492,9 @@ package gg_tb_merge_pkg;
           end
           wire_ns += byte_ns();
         end
-        express_vif.tready <= fifo_bytes[0] + 16 <= EXPRESS_FIFO_BYTES;
-        pmac_vif.tready <= fifo_bytes[1] + 16 <= PMAC_FIFO_BYTES;
+        express_vif.tready <= !stall && fifo_bytes[0] + 16 <= EXPRESS_FIFO_BYTES;
+        pmac_vif.tready <= !stall && fifo_bytes[1] + 16 <= pmac_fifo_limit &&
+            (pmac_beat_mcycles == 0 || (cycle + 1) * 1000 + 999 >= pmac_next_mcycle);
       end
     endtask
 

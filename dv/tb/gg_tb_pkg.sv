@@ -12,6 +12,40 @@ package gg_tb_pkg;
   tas_judged_t tas_judged[gg_pkg::MAX_PORTS];
   logic tas_write_seen[gg_pkg::MAX_PORTS];
 
+  // Read grant waits at gg_bm, from the probe bound into it. A wait runs from
+  // the first cycle in which a read request is eligible (init done, outside
+  // its source's spacing window) to its grant. The readers counted at once
+  // are those eligible in a cycle or the one before, because the wire of the
+  // merge model sets its readers a cycle apart from the others.
+  localparam int RD_FIRST = 0;
+  localparam int RD_NEXT = 1;
+  localparam int RD_KINDS = 2;
+  longint rd_wait_most[RD_KINDS];
+  int rd_wait_source[RD_KINDS];
+  longint rd_wait_cycle[RD_KINDS];
+  longint rd_grants[RD_KINDS];
+  int rd_most_readers;
+  logic [31:0] rd_most_mask;
+  longint rd_most_cycle;
+  int rd_most_first;
+  int rd_most_writers;
+  longint rd_write_grants;
+  longint rd_walks;
+
+  function automatic void rd_probe_clear();
+    rd_wait_most = '{default: 0};
+    rd_wait_source = '{default: -1};
+    rd_wait_cycle = '{default: -1};
+    rd_grants = '{default: 0};
+    rd_most_readers = 0;
+    rd_most_mask = '0;
+    rd_most_cycle = -1;
+    rd_most_first = 0;
+    rd_most_writers = 0;
+    rd_write_grants = 0;
+    rd_walks = 0;
+  endfunction
+
   // Reference model
   import "DPI-C" function void gg_model_init(int num_ports, int num_inst, int num_cells);
   import "DPI-C" function void gg_model_reset(longint zero_cycle, int incr);
@@ -437,6 +471,11 @@ package gg_tb_pkg;
     // tready and hands frames to the scoreboard in wire order.
     bit merged;
 
+    // A MAC that takes beats no faster than its line rate, in thousandths of
+    // a cycle per beat (zero takes a beat in every cycle)
+    int beat_mcycles;
+    longint next_beat_mcycle;
+
     function new(virtual gg_axis_if vif, int port, gg_scoreboard scoreboard);
       this.vif = vif;
       this.port = port;
@@ -474,6 +513,10 @@ package gg_tb_pkg;
             frame_starts.push_back(cycle);
           end
           for (int i = 0; i < 8; i++) if (vif.tkeep[i]) count = i + 1;
+          if (beat_mcycles > 0) begin
+            if (next_beat_mcycle < cycle * 1000) next_beat_mcycle = cycle * 1000;
+            next_beat_mcycle += beat_mcycles;
+          end
 
           // The messages are built only on a failure. An unknown value fails, as it does in check().
           checks += 2;
@@ -492,7 +535,11 @@ package gg_tb_pkg;
         end else if (in_frame && vif.tvalid !== 1'b1) begin
           fail($sformatf("port %0d: tvalid dropped inside a frame", port));
         end
-        vif.tready <= ($urandom_range(99) >= backpressure);
+        begin
+          bit ready = $urandom_range(99) >= backpressure;
+          if (beat_mcycles > 0 && (cycle + 1) * 1000 + 999 < next_beat_mcycle) ready = 1'b0;
+          vif.tready <= ready;
+        end
       end
     endtask
   endclass

@@ -6,6 +6,7 @@ dv/tb/gg_tb_merge.sv
 dv/tb/gg_ats_mon.sv
 dv/tb/gg_tas_mon.sv
 dv/tb/gg_tb_tas_probe.sv
+dv/tb/gg_tb_bm_probe.sv
 dv/tb/tb_top.sv
 dv/model/gg_model.c
 dv/model/gg_model_frer.c

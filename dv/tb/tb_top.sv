@@ -430,6 +430,7 @@ module tb_top
   `include "gg_tests_frer.svh"
   `include "gg_tests_review17.svh"
   `include "gg_tests_preempt.svh"
+  `include "gg_tests_buffer.svh"
 
   initial begin
     string name;
@@ -473,6 +474,7 @@ module tb_top
     else if (is_frer_test(name)) run_frer_test(name);
     else if (is_review17_test(name)) run_review17_test(name);
     else if (is_preempt_test(name)) run_preempt_test(name);
+    else if (is_buffer_test(name)) run_buffer_test(name);
     else run_test(name);
     finish_test();
   end
