@@ -155,7 +155,9 @@ the transmit specification:
   the class is sending (from the cycle after its first beat to its estimated
   end), waiting (a head of the class may or must be visible) or resting, and
   both bounds move through every state the class may be in. While heads may
-  be hidden after a dequeue, the credit may also hold. A class surely
+  be hidden after a dequeue, the credit may also hold, but a class whose head
+  was surely visible before the gap never rests in it, so it keeps a positive
+  credit. A class surely
   qualifies when its lower bound plus 24 times its slope is at least four
   cycles of slope above zero, and may qualify when its upper bound plus 24
   times its slope is no more than that below zero.
@@ -885,7 +887,27 @@ top_preempt_random               top_random_mixed with random status, addFragSiz
                                  input on every preemption port, and pMAC receive traffic.
                                  Also at 4 ports with one and two preemption ports, 16 ports
                                  with four, and on the reduced build with EN_PREEMPT = 0.
+top_preempt_cbs_hidden           Two classes shaped to 2 Gb/s on port 8 with preemption
+                                 active, each offered 3 Gb/s of frames of 800 to 1,500 bytes,
+                                 beside unshaped class 4 (64-byte express frames at 4 Gb/s,
+                                 an express dequeue every 170 ns or so) and class 0 (long
+                                 preemptable frames at 5 Gb/s). Each shaped class must send
+                                 its idle slope's share of the wire within the tolerance
+                                 given below. The shaped classes are 6 (express) and 2
+                                 (preemptable), in ``_express`` 6 and 5, in ``_pmac`` 3 and 2.
+                                 Run by make check.
 ===============================  ==============================================================  ======
+
+In top_preempt_cbs_hidden a shaped class waits all along, so over the span
+from its first frame's start to its last frame's end its frame times (length
+plus 24 bytes at the port rate, whatever the cuts) must add up to the idle
+slope's share of that span. The credit-based shaper section lets each frame
+fall short by one cycle of sending (whole cycles) and by the hold of its own
+credit for QM_HEAD_LAT + NUM_SRC - 1 cycles after its dequeue, and the model
+tolerates four cycles of slope at each start. A frame may also start with
+credit down to -24 times the idle slope. The test allows these per frame of
+the class, and one longest frame for the two ends, and prints each class's
+rate beside the allowed range.
 
 The model leaves some preemption rules to the wire checker. It allows a
 frame by the release rule but never requires one, and it does not judge the
@@ -1047,6 +1069,19 @@ top_line_rate and top_frer_line_rate fail at the four preemption ports (9.9727
 Gb/s and 0.9973 of the line), and both top_preempt_line_rate runs fail at port
 8 (9.9580 Gb/s on the wire), while ports 9 to 11 reach 9.9934 Gb/s. No backlog
 grew in any of them. The four tests are listed in ``dv/known_failures.list``.
+
+On release 1.2 top_bm_read_wait passes. All 17 readers requested within two
+cycles of each other, and the longest wait of a continuing read was 29 cycles
+against the bound of 105 (first reads 0 cycles), with no gap inside a frame.
+top_preempt_cbs_hidden fails: class 2 (preemptable) sends 1.814 Gb/s where
+1.897 to 2.102 Gb/s are allowed, while class 6 (express) sends 2.025 Gb/s. In
+the ``_pmac`` run classes 3 and 2 send 1.840 and 1.777 Gb/s, and the
+``_express`` run passes with 2.038 and 2.032 Gb/s. Since the model no longer
+lets a class whose head was visible before the gap lose its positive credit,
+top_random_classes also fails at the default parameters and at five of its
+corners (18 to 28 frames started while a shaped class of port 0 or 1 had to go
+first), and passes only at four ports. These tests are listed in
+``dv/known_failures.list`` as well.
 
 Running
 -------

@@ -1850,12 +1850,17 @@ static void cbs_advance(int port, int split, int channel, int64_t to_cycle, cons
     if (split && class_channel(port, tclass) != channel && class_channel(port, tclass) != CHANNEL_MOVING) continue;
     for (int64_t cycle = cbs->cycle + 1; cycle <= to_cycle; cycle++) {
       int64_t low = cbs->credit_low, high = cbs->credit_high, next_low = INT64_MAX, next_high = INT64_MIN;
-      int send_sure, wait_sure, hidden;
+      int64_t gap_from = INT64_MAX;
+      int send_sure, wait_sure, hidden, kept;
       if (!cbs->enable || cycle <= cbs->enable_cycle) continue;
       send_sure = cbs_sending(cbs, cycle, 1);
-      hidden = (cycle >= express->hide_from && cycle <= express->hide_to) ||
-               (cycle >= pmac->hide_from && cycle <= pmac->hide_to);
+      if (cycle >= express->hide_from && cycle <= express->hide_to) gap_from = express->hide_from;
+      if (cycle >= pmac->hide_from && cycle <= pmac->hide_to && pmac->hide_from < gap_from) gap_from = pmac->hide_from;
+      hidden = gap_from != INT64_MAX;
       wait_sure = seen_late[tclass] <= cycle && !hidden;
+
+      // a class whose head was surely visible before the gap never rests in it
+      kept = hidden && seen_late[tclass] < gap_from;
       if (cbs_sending(cbs, cycle, 0)) {
         next_low = cbs_send(cbs, low);
         next_high = cbs_send(cbs, high);
@@ -1864,7 +1869,7 @@ static void cbs_advance(int port, int split, int channel, int64_t to_cycle, cons
         if (cbs_wait(cbs, low) < next_low) next_low = cbs_wait(cbs, low);
         if (cbs_wait(cbs, high) > next_high) next_high = cbs_wait(cbs, high);
       }
-      if (!send_sure && !wait_sure) {
+      if (!send_sure && !wait_sure && !kept) {
         if (cbs_rest(cbs, low) < next_low) next_low = cbs_rest(cbs, low);
         if (cbs_rest(cbs, high) > next_high) next_high = cbs_rest(cbs, high);
       }

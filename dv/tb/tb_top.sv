@@ -431,6 +431,7 @@ module tb_top
   `include "gg_tests_review17.svh"
   `include "gg_tests_preempt.svh"
   `include "gg_tests_buffer.svh"
+  `include "gg_tests_cbs.svh"
 
   initial begin
     string name;
@@ -473,6 +474,7 @@ module tb_top
     else if (is_release_test(name)) run_release_test(name);
     else if (is_frer_test(name)) run_frer_test(name);
     else if (is_review17_test(name)) run_review17_test(name);
+    else if (is_cbs_test(name)) run_cbs_test(name);
     else if (is_preempt_test(name)) run_preempt_test(name);
     else if (is_buffer_test(name)) run_buffer_test(name);
     else run_test(name);
