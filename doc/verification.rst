@@ -1078,7 +1078,7 @@ top_preempt_cbs_hidden fails: class 2 (preemptable) sends 1.814 Gb/s where
 the ``_pmac`` run classes 3 and 2 send 1.840 and 1.777 Gb/s, and the
 ``_express`` run passes with 2.038 and 2.032 Gb/s. Since the model no longer
 lets a class whose head was visible before the gap lose its positive credit,
-top_random_classes also fails at the default parameters and at five of its
+top_random_classes also fails at the default parameters and at six of its
 corners (18 to 28 frames started while a shaped class of port 0 or 1 had to go
 first), and passes only at four ports. These tests are listed in
 ``dv/known_failures.list`` as well.
