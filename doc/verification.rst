@@ -313,13 +313,23 @@ top_bm_read_wait                Every buffer reader requesting together. In each
                                 for every interface, every receive interface then takes
                                 frames at line rate, with long errored frames for the
                                 discard walker, and all transmit interfaces are let go in
-                                one cycle, each MAC taking a beat every 2.048 cycles. A
-                                probe on gg_bm's read ports measures every read's wait from
-                                its first eligible cycle to its grant. The longest wait of a
-                                continuing read must not exceed the bound of the buffer
-                                section (105 cycles in the default build), all readers must
-                                have requested within two cycles of each other, and the
-                                walker must have taken discards. Run by make check.
+                                one cycle, each MAC taking a beat every 2.048 cycles. Eight
+                                rounds follow in which two broadcasts that end in one cycle
+                                start together on idle ports, so that first reads and
+                                urgent second cells meet, and four rounds of the first kind
+                                in which every MAC but the merge's express side takes a
+                                beat in every cycle once let go. A probe on gg_bm's read
+                                ports measures each read's wait from its first eligible
+                                cycle (for an urgent read, its first eligible cycle as
+                                urgent) to its grant. No urgent read may wait longer than
+                                the bound B of the buffer section (19 cycles in the default
+                                build), no frame may have a gap while the MACs run at the
+                                line rate, all readers must have requested within two
+                                cycles of each other and the walker must have taken
+                                discards. The longest waits of continuing and first reads,
+                                which have no bound of their own, are printed, and so are
+                                the gaps at one beat per cycle, which the transmit section
+                                allows. Run by make check.
 ==============================  ==============================================================  ======
 
 The line rate tests measure each egress port over its 64-byte frames, from the
@@ -1070,9 +1080,16 @@ Gb/s and 0.9973 of the line), and both top_preempt_line_rate runs fail at port
 8 (9.9580 Gb/s on the wire), while ports 9 to 11 reach 9.9934 Gb/s. No backlog
 grew in any of them. The four tests are listed in ``dv/known_failures.list``.
 
-On release 1.2 top_bm_read_wait passes. All 17 readers requested within two
-cycles of each other, and the longest wait of a continuing read was 29 cycles
-against the bound of 105 (first reads 0 cycles), with no gap inside a frame.
+top_bm_read_wait passes. On release 1.2, before urgent reads, the longest
+continuing read waited 29 cycles against the bound of 105 that the buffer
+section then gave, and all 17 readers requested within two cycles of each
+other. With urgent reads the longest urgent wait is 1 cycle with the MACs at
+the line rate and 3 cycles at one beat per cycle, against B = 19. At most
+three readers were urgent within two cycles of each other, so the test does
+not reach the bound's case of every source urgent at once. Continuing reads
+that are not urgent waited up to 47 cycles and first reads up to 23, with 8
+first reads requested in one cycle. No frame had a gap, also at one beat per
+cycle.
 top_preempt_cbs_hidden fails: class 2 (preemptable) sends 1.814 Gb/s where
 1.897 to 2.102 Gb/s are allowed, while class 6 (express) sends 2.025 Gb/s. In
 the ``_pmac`` run classes 3 and 2 send 1.840 and 1.777 Gb/s, and the

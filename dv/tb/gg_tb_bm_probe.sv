@@ -18,31 +18,52 @@ module gg_tb_bm_probe
 );
 
   longint eligible_from[NUM_SRC];
+  longint urgent_from[NUM_SRC];
   logic [31:0] mask_before;
+  logic [31:0] urgent_before;
   longint spaced_until[NUM_SRC];
+
+  function automatic void note_wait(int kind, int source, longint wait_cycles);
+    gg_tb_pkg::rd_grants[kind]++;
+    if (wait_cycles > gg_tb_pkg::rd_wait_most[kind]) begin
+      gg_tb_pkg::rd_wait_most[kind] = wait_cycles;
+      gg_tb_pkg::rd_wait_source[kind] = source;
+      gg_tb_pkg::rd_wait_cycle[kind] = gg_tb_pkg::cycle;
+    end
+  endfunction
 
   always @(posedge clk) begin
     int first_readers, writers;
-    logic [31:0] mask;
+    logic [31:0] mask, urgent_mask;
     if (!rst_n) begin
       for (int s = 0; s < NUM_SRC; s++) begin
         eligible_from[s] = -1;
+        urgent_from[s] = -1;
         spaced_until[s] = 0;
       end
       mask_before = '0;
+      urgent_before = '0;
     end else begin
       mask = '0;
+      urgent_mask = '0;
       first_readers = 0;
       writers = 0;
       for (int s = 0; s < NUM_SRC; s++) begin
-        bit eligible;
+        bit eligible, urgent;
         eligible = tx_bm_rd_req[s] === 1'b1 && bm_init_done === 1'b1 && gg_tb_pkg::cycle >= spaced_until[s];
+        urgent = eligible && tx_bm_rd[s].urgent === 1'b1 && tx_bm_rd[s].first === 1'b0;
         if (!eligible) begin
           eligible_from[s] = -1;
         end else begin
           if (eligible_from[s] < 0) eligible_from[s] = gg_tb_pkg::cycle;
           mask[s] = 1'b1;
           if (tx_bm_rd[s].first) first_readers++;
+        end
+        if (!urgent) begin
+          urgent_from[s] = -1;
+        end else begin
+          if (urgent_from[s] < 0) urgent_from[s] = gg_tb_pkg::cycle;
+          urgent_mask[s] = 1'b1;
         end
 
         // wait of a granted read, by kind
@@ -51,14 +72,11 @@ module gg_tb_bm_probe
           longint wait_cycles;
           kind = tx_bm_rd[s].first ? gg_tb_pkg::RD_FIRST : gg_tb_pkg::RD_NEXT;
           wait_cycles = gg_tb_pkg::cycle - eligible_from[s];
-          gg_tb_pkg::rd_grants[kind]++;
-          if (wait_cycles > gg_tb_pkg::rd_wait_most[kind]) begin
-            gg_tb_pkg::rd_wait_most[kind] = wait_cycles;
-            gg_tb_pkg::rd_wait_source[kind] = s;
-            gg_tb_pkg::rd_wait_cycle[kind] = gg_tb_pkg::cycle;
-          end
+          note_wait(kind, s, wait_cycles);
+          if (urgent) note_wait(gg_tb_pkg::RD_URGENT, s, gg_tb_pkg::cycle - urgent_from[s]);
           spaced_until[s] = gg_tb_pkg::cycle + longint'(tx_bm_rd[s].words);
           eligible_from[s] = -1;
+          urgent_from[s] = -1;
         end
 
         if (rx_bm_wr_req[s] === 1'b1) writers++;
@@ -70,6 +88,9 @@ module gg_tb_bm_probe
         gg_tb_pkg::rd_most_cycle = gg_tb_pkg::cycle;
       end
       mask_before = mask;
+      if ($countones(urgent_mask | urgent_before) > gg_tb_pkg::rd_most_urgent)
+        gg_tb_pkg::rd_most_urgent = $countones(urgent_mask | urgent_before);
+      urgent_before = urgent_mask;
       if (first_readers > gg_tb_pkg::rd_most_first) gg_tb_pkg::rd_most_first = first_readers;
       if (writers > gg_tb_pkg::rd_most_writers) gg_tb_pkg::rd_most_writers = writers;
       if (qm_bm_disc_valid === 1'b1 && bm_qm_disc_ready === 1'b1 && qm_bm_disc.cell_cnt != 0)

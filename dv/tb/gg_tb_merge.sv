@@ -137,6 +137,10 @@ package gg_tb_merge_pkg;
     int pmac_fifo_limit = PMAC_FIFO_BYTES;
     int pmac_beat_mcycles;
     longint pmac_next_mcycle;
+    // cycles in which tvalid fell inside a frame, counted instead of failed
+    // while a test allows it
+    bit gaps_allowed;
+    int gap_cycles;
     bit hold_in;
     longint zero_cycle;
 
@@ -236,9 +240,11 @@ package gg_tb_merge_pkg;
         offer_cycle[side] = now;
       end
       if (!(vif.tvalid === 1'b1 && vif.tready === 1'b1)) begin
-        if (open_frame[side] != null && vif.tvalid !== 1'b1)
-          fail($sformatf("port %0d: tvalid dropped inside a frame on the %0s interface", port,
-                         side ? "pMAC" : "eMAC"));
+        if (open_frame[side] != null && vif.tvalid !== 1'b1) begin
+          if (gaps_allowed) gap_cycles++;
+          else fail($sformatf("port %0d: tvalid dropped inside a frame on the %0s interface", port,
+                              side ? "pMAC" : "eMAC"));
+        end
         return;
       end
       if (open_frame[side] == null) begin

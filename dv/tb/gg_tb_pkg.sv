@@ -14,12 +14,15 @@ package gg_tb_pkg;
 
   // Read grant waits at gg_bm, from the probe bound into it. A wait runs from
   // the first cycle in which a read request is eligible (init done, outside
-  // its source's spacing window) to its grant. The readers counted at once
-  // are those eligible in a cycle or the one before, because the wire of the
-  // merge model sets its readers a cycle apart from the others.
+  // its source's spacing window) to its grant. Every continuing read counts
+  // as RD_NEXT, and an urgent one also as RD_URGENT, from the first cycle in
+  // which it is eligible and urgent. The readers counted at once are those
+  // eligible in a cycle or the one before, because the wire of the merge
+  // model sets its readers a cycle apart from the others.
   localparam int RD_FIRST = 0;
   localparam int RD_NEXT = 1;
-  localparam int RD_KINDS = 2;
+  localparam int RD_URGENT = 2;
+  localparam int RD_KINDS = 3;
   longint rd_wait_most[RD_KINDS];
   int rd_wait_source[RD_KINDS];
   longint rd_wait_cycle[RD_KINDS];
@@ -28,6 +31,7 @@ package gg_tb_pkg;
   logic [31:0] rd_most_mask;
   longint rd_most_cycle;
   int rd_most_first;
+  int rd_most_urgent;
   int rd_most_writers;
   longint rd_write_grants;
   longint rd_walks;
@@ -41,6 +45,7 @@ package gg_tb_pkg;
     rd_most_mask = '0;
     rd_most_cycle = -1;
     rd_most_first = 0;
+    rd_most_urgent = 0;
     rd_most_writers = 0;
     rd_write_grants = 0;
     rd_walks = 0;
@@ -476,6 +481,11 @@ package gg_tb_pkg;
     int beat_mcycles;
     longint next_beat_mcycle;
 
+    // Cycles in which tvalid fell inside a frame, counted instead of failed
+    // while a test allows it
+    bit gaps_allowed;
+    int gap_cycles;
+
     function new(virtual gg_axis_if vif, int port, gg_scoreboard scoreboard);
       this.vif = vif;
       this.port = port;
@@ -533,7 +543,8 @@ package gg_tb_pkg;
             previous_end = cycle;
           end
         end else if (in_frame && vif.tvalid !== 1'b1) begin
-          fail($sformatf("port %0d: tvalid dropped inside a frame", port));
+          if (gaps_allowed) gap_cycles++;
+          else fail($sformatf("port %0d: tvalid dropped inside a frame", port));
         end
         begin
           bit ready = $urandom_range(99) >= backpressure;

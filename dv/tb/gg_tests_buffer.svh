@@ -1,16 +1,11 @@
 // Read grant waits of the buffer under its worst-case load
 
-// Bound on the wait of a continuing read in the buffer section (Read grant
-// bound), D <= 2N + F2 + 1 + D/8 + D x n10 / 21.5, solved for D. Every other
-// source makes two first reads (F2), and n10 counts the other 10 Gb/s wires
-// plus the partner of a reader on a preemption port.
-function automatic int rd_grant_bound();
-  int sources = NUM_PORTS + pmac_count(), wires = 0;
-  real bound;
-  for (int p = 0; p < NUM_PORTS; p++) if (port_gbps(p) == 10) wires++;
-  if (pmac_count() == 0) wires--;
-  bound = (2.0 * sources + 2.0 * (sources - 1) + 1.0) / (1.0 - 1.0 / 8.0 - real'(wires) / 21.5);
-  return int'($ceil(bound));
+// Longest wait of an urgent read in the buffer section (Read grant bound).
+// Every other source goes ahead once and a due walker takes one slot in 8, so
+// D <= N - 1 + ceil(D / 8), which gives B = floor((8N - 1) / 7).
+function automatic int urgent_read_bound();
+  int sources = NUM_PORTS + pmac_count();
+  return (8 * sources - 1) / 7;
 endfunction
 
 function automatic gg_frame broadcast_frame(int from, int tclass, int len);
@@ -61,8 +56,9 @@ endtask
 // next frames then meet.
 task automatic test_bm_read_wait();
   /*verilator no_inline_task*/
-  int rounds = 4, release_delay = 420, bound = rd_grant_bound(), sources = NUM_PORTS + pmac_count();
-  int express_from = NUM_PORTS - 4, pmac_from = NUM_PORTS - 3, aside = NUM_PORTS - 5;
+  int rounds = 4, release_delay = 420, bound = urgent_read_bound(), sources = NUM_PORTS + pmac_count();
+  int express_from = NUM_PORTS - 4, pmac_from = NUM_PORTS - 3, aside = NUM_PORTS - 5, fast_gaps = 0;
+  longint line_urgent_most;
   void'($value$plusargs("rounds=%d", rounds));
   void'($value$plusargs("release_delay=%d", release_delay));
   bring_up();
@@ -104,16 +100,80 @@ task automatic test_bm_read_wait();
     drain();
   end
 
-  $display("continuing reads: %0d granted, longest wait %0d cycles (source %0d, cycle %0d), bound %0d",
-           rd_grants[RD_NEXT], rd_wait_most[RD_NEXT], rd_wait_source[RD_NEXT], rd_wait_cycle[RD_NEXT], bound);
+  // Copies of two broadcasts that end in one cycle start together on idle
+  // ports. Each transmit unit reads a copy's first cell and then its second
+  // one as urgent, so the urgent reads of the readers meet each other and
+  // the first reads, while errored frames that end just before keep the
+  // walker due and the 1 Gb/s ports write.
+  rx_drv[express_from].byte_mcycles = 256;
+  for (int round = 0; round < 2 * rounds; round++) begin
+    send(HOST, broadcast_frame(HOST, 7, 1518));
+    send(express_from, broadcast_frame(express_from, 1, 1518));
+    for (int index = 0; index < pmac_count(); index++) begin
+      int port = pmac_port(index);
+      gg_frame frame;
+      if (port == express_from) continue;
+      frame = class_frame(port, HOST, 4, 700);
+      frame.tuser = 1'b1;
+      send(port, frame);
+      frame = class_frame(port, HOST, 0, 700);
+      frame.tuser = 1'b1;
+      pmac_rx_drv[port].pending.push_back(frame);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) if (port_gbps(p) == 1) buffer_background(p, 1'b0, 500);
+    drain();
+  end
+  rx_drv[express_from].byte_mcycles = 512;
+  line_urgent_most = rd_wait_most[RD_URGENT];
+
+  // The rounds of the first part again, with every MAC but the express side
+  // of the merge taking a beat in every cycle once let go. The readers then
+  // need more read ops than the banks have, so their FIFOs run low and their
+  // reads turn urgent together. A frame may have a gap at this rate
+  // (transmit section), so gaps are counted here, not failed.
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    tx_mon[p].gaps_allowed = 1'b1;
+    merge[p].gaps_allowed = 1'b1;
+  end
+  for (int round = 0; round < rounds; round++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      tx_mon[p].beat_mcycles = 2048;
+      merge[p].pmac_beat_mcycles = 2048;
+    end
+    hold_transmit(1'b1);
+    send(express_from, broadcast_frame(express_from, 7, 1518));
+    send(pmac_from, broadcast_frame(pmac_from, 1, 1518));
+    repeat (900) @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      buffer_background(p, 1'b0, 2500);
+      if (is_pmac_port(p)) buffer_background(p, 1'b1, 2500);
+    end
+    repeat (release_delay) @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      tx_mon[p].beat_mcycles = 0;
+      merge[p].pmac_beat_mcycles = 0;
+    end
+    hold_transmit(1'b0);
+    drain();
+  end
+  foreach (tx_mon[p]) fast_gaps += tx_mon[p].gap_cycles + merge[p].gap_cycles;
+
+  $display("urgent reads: %0d granted, longest wait %0d cycles (source %0d, cycle %0d), bound %0d",
+           rd_grants[RD_URGENT], rd_wait_most[RD_URGENT], rd_wait_source[RD_URGENT], rd_wait_cycle[RD_URGENT], bound);
+  $display("urgent reads with every MAC at the line rate: longest wait %0d cycles", line_urgent_most);
+  $display("gaps inside frames with the MACs at one beat per cycle: %0d cycles", fast_gaps);
+  $display("continuing reads: %0d granted, longest wait %0d cycles (source %0d, cycle %0d), no bound of their own",
+           rd_grants[RD_NEXT], rd_wait_most[RD_NEXT], rd_wait_source[RD_NEXT], rd_wait_cycle[RD_NEXT]);
   $display("first reads: %0d granted, longest wait %0d cycles (source %0d, cycle %0d)", rd_grants[RD_FIRST],
            rd_wait_most[RD_FIRST], rd_wait_source[RD_FIRST], rd_wait_cycle[RD_FIRST]);
-  $display("requesting together: %0d of %0d readers (%05h up to cycle %0d), %0d first reads, %0d writers; %0d write grants, %0d discards walked",
-           rd_most_readers, sources, rd_most_mask, rd_most_cycle, rd_most_first, rd_most_writers, rd_write_grants, rd_walks);
-  check(rd_grants[RD_NEXT] > 0, "no continuing read granted");
-  check(rd_wait_most[RD_NEXT] <= bound,
-        $sformatf("continuing read of source %0d waited %0d cycles, above the bound of %0d", rd_wait_source[RD_NEXT],
-                  rd_wait_most[RD_NEXT], bound));
+  $display("requesting together: %0d of %0d readers (%05h up to cycle %0d), %0d urgent, %0d first reads",
+           rd_most_readers, sources, rd_most_mask, rd_most_cycle, rd_most_urgent, rd_most_first);
+  $display("writes: %0d requesting together, %0d granted; %0d discards walked", rd_most_writers, rd_write_grants,
+           rd_walks);
+  check(rd_grants[RD_URGENT] > 0, "no urgent read granted");
+  check(rd_wait_most[RD_URGENT] <= bound,
+        $sformatf("urgent read of source %0d waited %0d cycles, above the bound of %0d", rd_wait_source[RD_URGENT],
+                  rd_wait_most[RD_URGENT], bound));
 
   // the load must reach the case the bound is built on
   check(rd_most_readers == sources, $sformatf("at most %0d of %0d readers requested together", rd_most_readers,
