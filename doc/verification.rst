@@ -155,9 +155,9 @@ the transmit specification:
   the class is sending (from the cycle after its first beat to its estimated
   end), waiting (a head of the class may or must be visible) or resting, and
   both bounds move through every state the class may be in. While heads may
-  be hidden after a dequeue, the credit may also hold, but a class whose head
-  was surely visible before the gap never rests in it, so it keeps a positive
-  credit. A class surely
+  be hidden after a dequeue, the credit may also hold. A class whose head was
+  surely visible before the gap never rests in it, and unless it is the
+  class dequeued it waits through the gap and earns the idle slope. A class surely
   qualifies when its lower bound plus 24 times its slope is at least four
   cycles of slope above zero, and may qualify when its upper bound plus 24
   times its slope is no more than that below zero.
@@ -1093,8 +1093,8 @@ cycle.
 top_preempt_cbs_hidden fails: class 2 (preemptable) sends 1.814 Gb/s where
 1.897 to 2.102 Gb/s are allowed, while class 6 (express) sends 2.025 Gb/s. In
 the ``_pmac`` run classes 3 and 2 send 1.840 and 1.777 Gb/s, and the
-``_express`` run passes with 2.038 and 2.032 Gb/s. Since the model no longer
-lets a class whose head was visible before the gap lose its positive credit,
+``_express`` run passes with 2.038 and 2.032 Gb/s. Since the model lets a
+class whose head was visible before the gap only wait through it,
 top_random_classes also fails at the default parameters and at six of its
 corners (18 to 28 frames started while a shaped class of port 0 or 1 had to go
 first), and passes only at four ports. These tests are listed in

@@ -192,6 +192,7 @@ typedef struct {
   cbs_class_t cbs[GG_NUM_CLASSES];
   int64_t hide_from;
   int64_t hide_to;
+  int hide_class;
   int64_t last_start;
   int64_t last_end;
   int64_t last_est_end;
@@ -409,6 +410,7 @@ static void select_init(select_port_t *select) {
   select->wire_end = -(1ll << 60);
   select->hide_from = -(1ll << 40);
   select->hide_to = -(1ll << 40);
+  select->hide_class = -1;
   select->unsure_until = -(1ll << 40);
   for (int tclass = 0; tclass < GG_NUM_CLASSES; tclass++) {
     select->cbs[tclass].sending_from = -(1ll << 40);
@@ -1831,9 +1833,24 @@ static int64_t cbs_rest(const cbs_class_t *cbs, int64_t credit) {
   return credit > 0 ? 0 : credit;
 }
 
+// A class whose head was surely visible before the gap it is in, dequeued or
+// not, never rests in it
+static int head_seen_before_gap(const select_port_t *express, const select_port_t *pmac, int64_t cycle,
+                                int64_t seen_late) {
+  int64_t gap_from = INT64_MAX;
+  if (cycle >= express->hide_from && cycle <= express->hide_to) gap_from = express->hide_from;
+  if (cycle >= pmac->hide_from && cycle <= pmac->hide_to && pmac->hide_from < gap_from) gap_from = pmac->hide_from;
+  return gap_from != INT64_MAX && seen_late < gap_from;
+}
+
 static int cbs_sending(const cbs_class_t *cbs, int64_t cycle, int sure) {
   if (sure) return cycle >= cbs->sending_from + 2 && cycle <= cbs->sending_to - 1;
   return cycle >= cbs->sending_from + 1 && cycle <= cbs->sending_to + 1;
+}
+
+static int head_kept(const select_port_t *select, int tclass, int64_t cycle, int64_t seen_late) {
+  if (cycle < select->hide_from || cycle > select->hide_to) return 1;
+  return seen_late < select->hide_from && tclass != select->hide_class;
 }
 
 // Both bounds move through every state the class may be in at each cycle.
@@ -1850,17 +1867,15 @@ static void cbs_advance(int port, int split, int channel, int64_t to_cycle, cons
     if (split && class_channel(port, tclass) != channel && class_channel(port, tclass) != CHANNEL_MOVING) continue;
     for (int64_t cycle = cbs->cycle + 1; cycle <= to_cycle; cycle++) {
       int64_t low = cbs->credit_low, high = cbs->credit_high, next_low = INT64_MAX, next_high = INT64_MIN;
-      int64_t gap_from = INT64_MAX;
-      int send_sure, wait_sure, hidden, kept;
+      int send_sure, wait_sure, hidden;
       if (!cbs->enable || cycle <= cbs->enable_cycle) continue;
       send_sure = cbs_sending(cbs, cycle, 1);
-      if (cycle >= express->hide_from && cycle <= express->hide_to) gap_from = express->hide_from;
-      if (cycle >= pmac->hide_from && cycle <= pmac->hide_to && pmac->hide_from < gap_from) gap_from = pmac->hide_from;
-      hidden = gap_from != INT64_MAX;
-      wait_sure = seen_late[tclass] <= cycle && !hidden;
-
-      // a class whose head was surely visible before the gap never rests in it
-      kept = hidden && seen_late[tclass] < gap_from;
+      hidden = (cycle >= express->hide_from && cycle <= express->hide_to) ||
+               (cycle >= pmac->hide_from && cycle <= pmac->hide_to);
+      // a head surely seen before the gap, of a class not dequeued then, still waits
+      wait_sure = seen_late[tclass] <= cycle &&
+                  (!hidden || (head_kept(express, tclass, cycle, seen_late[tclass]) &&
+                               head_kept(pmac, tclass, cycle, seen_late[tclass])));
       if (cbs_sending(cbs, cycle, 0)) {
         next_low = cbs_send(cbs, low);
         next_high = cbs_send(cbs, high);
@@ -1869,13 +1884,14 @@ static void cbs_advance(int port, int split, int channel, int64_t to_cycle, cons
         if (cbs_wait(cbs, low) < next_low) next_low = cbs_wait(cbs, low);
         if (cbs_wait(cbs, high) > next_high) next_high = cbs_wait(cbs, high);
       }
-      if (!send_sure && !wait_sure && !kept) {
+      if (!send_sure && !wait_sure && !head_seen_before_gap(express, pmac, cycle, seen_late[tclass])) {
         if (cbs_rest(cbs, low) < next_low) next_low = cbs_rest(cbs, low);
         if (cbs_rest(cbs, high) > next_high) next_high = cbs_rest(cbs, high);
       }
 
-      // heads hidden after a dequeue: the credit may also hold
-      if (!send_sure && hidden) {
+      // heads hidden after a dequeue: the credit of a class that does not
+      // surely wait through the gap may also hold
+      if (!send_sure && hidden && !wait_sure) {
         if (low < next_low) next_low = low;
         if (high > next_high) next_high = high;
       }
@@ -2265,6 +2281,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   select->hide_from = (allowed ? dequeue_cycle : low) + 1;
   sources = model.num_ports + pmac_count();
   select->hide_to = high + (sources > 15 ? sources : 15) + QM_HEAD_LAT;
+  select->hide_class = frame.tclass;
   cbs_advance(port, split, channel, first_cycle, seen_early, seen_late);
   model.select[port].cbs[frame.tclass].sending_from = first_cycle;
   model.select[port].cbs[frame.tclass].sending_to =
