@@ -1096,7 +1096,7 @@ the ``_pmac`` run classes 3 and 2 send 1.840 and 1.777 Gb/s, and the
 ``_express`` run passes with 2.038 and 2.032 Gb/s. Since the model lets a
 class whose head was visible before the gap only wait through it,
 top_random_classes also fails at the default parameters and at six of its
-corners (18 to 28 frames started while a shaped class of port 0 or 1 had to go
+corners (19 to 32 frames started while a shaped class of port 0 or 1 had to go
 first), and passes only at four ports. These tests are listed in
 ``dv/known_failures.list`` as well.
 
