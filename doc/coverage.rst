@@ -59,15 +59,19 @@ branches     Both outcomes of an ``if`` that has no ``else``, and both arms of
              every ``?:`` operator.
 ===========  ===============================================================
 
-A point belongs to one instance, so the 13 transmit paths of the default
-build count 13 times. Only the suffix that Verilator gives a parameterized
-copy of a module is dropped, which lets the same instance at other parameters
-fall on the same point. Builds at other parameters therefore merge with the
-default build instance by instance: a point is hit when any build hit it, and
-an instance or a generate branch that only one build has adds points of its
-own. Examples are ports 13 to 15 at NUM_PORTS = 16, and the tie-offs that
-replace the stream gates, shaper and time-aware gate when EN_SGATE, EN_CBS and
-EN_TAS are 0. The report gives the number of points that only the other builds
+Verilator keeps one set of points for each copy of a module that it
+specializes by parameters. Instances with the same parameters share that set,
+and their path shows the generate index as ``[*]``, as for the 13 gate list
+engines (``g_tx[*].u_txsel.g_tas.u_tas.u_gcl``), where a point is hit when any
+port hits it. Modules that take the port number as a parameter are separate
+copies, so the 13 transmit paths of the default build count 13 times. Only
+the suffix that Verilator gives a parameterized copy of a module is dropped,
+which lets the same instance at other parameters fall on the same point.
+Builds at other parameters therefore merge with the default build path by
+path: a point is hit when any build hit it, and a path or a generate branch
+that only one build has adds points of its own. Examples are ports 13 to 15 at
+NUM_PORTS = 16, and the tie-offs that replace the stream gates, shaper and
+time-aware gate when EN_SGATE, EN_CBS and EN_TAS are 0. The report gives the number of points that only the other builds
 have and of points that only they hit.
 
 The report is written to ``build/cov/summary.txt`` and the annotated RTL to
@@ -161,15 +165,27 @@ A line selects a file glob, a line or line range (``glob:N-M``), or the points
 on lines that contain a text (``glob:"text"``). The run lists every exclusion
 that matched nothing.
 
-=========================  ===================================================
-Selector                   Reason
-=========================  ===================================================
-``rtl/*/gg_*_chk.sv``      Bound checkers hold only assertions and cover
-                           properties and are never synthesized. Their cover
-                           properties are reported with the cover points.
-``rtl/models/*.sv``        Simulation models of the PDK's RAM macros. In layout
-                           the macro itself is placed.
-=========================  ===================================================
+=============================  ===================================================
+Selector                       Reason
+=============================  ===================================================
+``rtl/*/gg_*_chk.sv``          Bound checkers hold only assertions and cover
+                               properties and are never synthesized. Their cover
+                               properties are reported with the cover points.
+``rtl/models/*.sv``            Simulation models of the PDK's RAM macros. In layout
+                               the macro itself is placed.
+``gg_ram_1r1w.sv:27-44``       ``macro_count`` and ``best_pack_log2`` only size the
+                               packing localparam, so they are evaluated at
+                               elaboration and never called in simulation.
+``gg_tb_ts_fifo.sv:49-69``     ``place_source`` only sets the ``SOURCE`` localparam
+                               of each capture place, likewise.
+=============================  ===================================================
+
+Verilator still gives such a function body line and branch points in every
+copy of the module, and none of them can be hit, because the compiler has already
+folded the function into a constant. In the default build they come to
+84 lines and 56 branches of ``common`` (3 lines and 2 branches for each of the
+28 paths of a RAM tiled from 1R1W macros) and 2 lines and 6 branches of
+``tb``.
 
 Cover points
 ------------
@@ -210,9 +226,16 @@ total    5112 of 5626, 90.9 %   8695 of 9528, 91.3 %
 
 Both totals meet the target, less than a point over it. ``common`` holds the
 RAM wrappers and FIFOs at every size the design uses, and the sizes that only
-other builds keep are counted even where no test runs them. ``tb`` and the
-branches of ``tx`` are below 90 % on their own, and their missed points have
-not been gone through. Of the points, 1,526 exist only in the reduced and
+other builds keep are counted even where no test runs them. ``common``,
+``tb`` and the branches of ``tx`` are below 90 % on their own. Their missed
+points were gone through after this run. In the default build every missed
+point of ``tb``, and most missed points of ``common``, lie in the function
+bodies that are now excluded. The tests tx_rate, tx_cbs_limits,
+tx_tas_past_base, fifo_arb and top_tas_past_base_all were added for the rest:
+the saturated time per byte, the shaper clamps, and the remainder path and
+read port waits of the gate list engine. The figures in the table are from
+before these changes, and ``make coverage`` has not been run in full on them.
+Of the points, 1,526 exist only in the reduced and
 corner builds, and 1,402 of them were hit there. The 27 cover points of the
 test plan were met. The coverage run took 2,239 s beside the tests, and the
 whole ``.ci/run`` 38 minutes. After the change that starts the longest test

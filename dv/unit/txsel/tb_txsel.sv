@@ -128,6 +128,7 @@ module tb_txsel;
   int queue_id[NUM_CLASSES][$];
   int hidden[NUM_CLASSES];
   bit stale_heads = 0;
+  int hide_cycles = 0;
   int next_id = 0;
   bit dequeued[int];
   int double_dequeues = 0;
@@ -166,6 +167,8 @@ module tb_txsel;
           void'(queue_id[c].pop_front());
         end
         hidden[c] = 4;
+        for (int k = 0; k < NUM_CLASSES; k++)
+          if (hide_cycles > 0 && (ch == 0 || k == c)) hidden[k] = hide_cycles;
       end
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -192,9 +195,11 @@ module tb_txsel;
     end
   end
 
-  // Transmit model per channel. The first beat is offered ACCEPT_CYCLES
+  // Transmit model per channel. The first beat is offered accept_cycles
   // after the dequeue and accepted once the window opens, or the copy is
-  // dropped when the latest start has passed. A stall holds it longer.
+  // dropped when the latest start has passed. A stall holds it longer. With
+  // shared_wire set, a first beat also waits until the other channel's frame
+  // has left the wire, express first, as a merge without a FIFO would.
   typedef struct {
     longint deq_cycle;
     int channel;
@@ -211,6 +216,8 @@ module tb_txsel;
   frame_t frames[$];
   int pending_index[2] = '{-1, -1};
   bit quick_drop = 0;
+  bit shared_wire = 0;
+  int accept_cycles = ACCEPT_CYCLES;
   longint stall_until[2] = '{0, 0};
   gg_class_t deq_class_q[2];
   int head_len_at_deq[2];
@@ -221,6 +228,7 @@ module tb_txsel;
   endfunction
 
   always @(posedge clk) begin
+    automatic bit wire_taken = 0;
     for (int ch = 0; ch < 2; ch++) begin
       started[ch] <= 1'b0;
       dropped[ch] <= 1'b0;
@@ -250,8 +258,10 @@ module tb_txsel;
       end
       if (pending_index[ch] >= 0) begin
         automatic int i = pending_index[ch];
-        if (cycle >= frames[i].deq_cycle + ACCEPT_CYCLES && cycle >= stall_until[ch] &&
-            now_units >= frames[i].start && !(busy[ch] && now_units < longint'(busy_end[ch]))) begin
+        if (cycle >= frames[i].deq_cycle + accept_cycles && cycle >= stall_until[ch] &&
+            now_units >= frames[i].start && !(busy[ch] && now_units < longint'(busy_end[ch])) &&
+            !(shared_wire && (wire_taken ||
+              (busy[1-ch] && now_units < longint'(busy_end[1-ch]))))) begin
           if (frames[i].bounded && now_units + 4 * UNIT > frames[i].latest) begin
             dropped[ch] <= 1'b1;
             frames[i].drop = 1;
@@ -262,6 +272,7 @@ module tb_txsel;
             busy_end[ch] <= gg_etime_t'(now_units + frame_units(frames[i].len, longint'(tpb[ch])));
             frames[i].sent = 1;
             frames[i].start_units = now_units;
+            wire_taken = 1;
           end
           pending_index[ch] = -1;
         end
@@ -615,6 +626,114 @@ module tb_txsel;
                 deq_cycles[ch].size(), ch, deq_cycles[1-ch].size()));
   endtask
 
+  // Frames sent from index first on, in start order, must follow each other
+  // on the wire without a gap of a cycle or more
+  task automatic check_back_to_back(int first, int expected, string mode);
+    frame_t sent[$];
+    int gaps = 0;
+    longint largest = 0;
+    for (int i = first; i < frames.size(); i++) if (frames[i].sent) sent.push_back(frames[i]);
+    sent.sort(f) with (f.start_units);
+    foreach (sent[k]) begin
+      if (k > 0) begin
+        longint prev_end = sent[k-1].start_units +
+            frame_units(sent[k-1].len, longint'(tpb[sent[k-1].channel]));
+        if (sent[k].start_units - prev_end > largest) largest = sent[k].start_units - prev_end;
+        if (sent[k].start_units - prev_end >= INCR) begin
+          gaps++;
+          if (gaps <= 4)
+            $display("%s: gap of %0d ns before frame %0d (class %0d)", mode,
+                     (sent[k].start_units - prev_end) / UNIT, k, sent[k].tclass);
+        end
+      end
+    end
+    expect_true(sent.size() == expected, $sformatf("%s: %0d frames sent, expected %0d", mode,
+                                                   sent.size(), expected));
+    expect_true(gaps == 0, $sformatf("%s: %0d gaps on the wire", mode, gaps));
+    $display("%s: %0d frames, largest gap %0d ps", mode, sent.size(), largest * 1000 / UNIT);
+  endtask
+
+  // Line rate. 64-byte frames (60 bytes without FCS) wait on an express and
+  // a preemptable class, and the transmit path offers each first beat 15
+  // cycles after the commit, two more than gg_tx takes for an unedited frame
+  // at the top level. Every frame must start as the one ahead leaves the
+  // wire: with preemption inactive, and active with either class alone and
+  // with both.
+  task automatic line_rate_run(int express, int preempt, string mode);
+    int first = frames.size();
+    fill(5, express, 60);
+    fill(1, preempt, 60);
+    wait_idle(20000);
+    check_back_to_back(first, express + preempt, mode);
+  endtask
+
+  task automatic test_line_rate();
+    accept_cycles = 14;
+    shared_wire = 1;
+    set_status(8'h02);
+    repeat (4) @(negedge clk);
+    line_rate_run(24, 24, "inactive");
+    preempt_active = 1;
+    repeat (8) @(negedge clk);
+    line_rate_run(24, 0, "active, express");
+    line_rate_run(0, 24, "active, preemptable");
+    line_rate_run(24, 24, "active, both");
+  endtask
+
+  // Shaper behind hidden heads. Class 3 is shaped at 2.5 Gb/s and has a
+  // backlog, and class 7 sends bursts of 20 frames every 10 us. After every
+  // express dequeue the head model hides every head for 18 cycles, close to
+  // the worst case of gg_qm with 17 dequeue sources. Class 3 earns credit
+  // while each burst blocks it, although its head is hidden most of that
+  // time, so over whole burst periods it must get its idle slope.
+  task automatic write_cbs(int tclass, real idle_gbps, int hi_bits, int lo_bits);
+    logic [CMD_DATA_W-1:0] e = '0;
+    e[31:0] = 32'(longint'(idle_gbps * 3.125 * 65536.0));
+    e[63:32] = 32'(longint'((idle_gbps - 10.0) * 3.125 * 65536.0));
+    e[95:64] = 32'(hi_bits);
+    e[127:96] = 32'(lo_bits);
+    e[128] = 1'b1;
+    write_cmd(TBL_CBS, PORT * 8 + tclass, e);
+  endtask
+
+  task automatic test_cbs_hidden();
+    localparam int PERIODS = 12;
+    localparam int PERIOD_CYCLES = 3200;
+    int count = 0;
+    longint from_units;
+    longint to_units;
+    real gbps;
+    shared_wire = 1;
+    hide_cycles = 18;
+    write_cbs(3, 2.5, 20000, -20000);
+    repeat (4) @(negedge clk);
+    fill(3, 400, 200);
+    repeat (2000) @(negedge clk);
+    from_units = now_units;
+    repeat (PERIODS) begin
+      fill(7, 20, 200);
+      repeat (PERIOD_CYCLES) @(negedge clk);
+    end
+    to_units = now_units;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      queue_len[c].delete();
+      queue_id[c].delete();
+    end
+    repeat (1000) @(negedge clk);
+
+    foreach (frames[i])
+      if (frames[i].sent && frames[i].tclass == 3 && frames[i].start_units >= from_units &&
+          frames[i].start_units < to_units)
+        count++;
+    gbps = count * 224.0 * 8.0 / (real'(to_units - from_units) / UNIT);
+    $display("class 3 behind class 7 bursts: %0d frames, %.3f Gb/s (idle slope 2.5)", count, gbps);
+    // Above the slope only by the credit that the window starts with, at
+    // most hi_credit and one frame
+    expect_true(gbps >= 0.97 * 2.5 && count * 224.0 * 8.0 <=
+                2.5 * (real'(to_units - from_units) / UNIT) + 20000.0 + 224.0 * 8.0, $sformatf(
+                "class 3 at %.3f Gb/s, idle slope 2.5 Gb/s", gbps));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "inactive";
     @(posedge rst_n);
@@ -629,6 +748,8 @@ module tb_txsel;
       "hold_inactive": test_hold(8'h02, 1'b0);
       "commit_gap": test_commit_gap(1);
       "commit_gap_express": test_commit_gap(0);
+      "line_rate": test_line_rate();
+      "cbs_hidden": test_cbs_hidden();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
