@@ -1112,6 +1112,18 @@ corners (19 to 32 frames started while a shaped class of port 0 or 1 had to go
 first), and passes only at four ports. These tests are listed in
 ``dv/known_failures.list`` as well.
 
+With the selector's fast wire end and the rule that a class keeps waiting
+while its head is hidden, top_line_rate sends 9.9984 Gb/s on every 10 Gb/s
+port and top_frer_line_rate 0.9998 of the line, and both pass, with no
+backlog growing. Both top_preempt_line_rate runs still fail at port 8, which
+sends 9.9580 Gb/s on the wire while the host port feeds it 64-byte frames
+that alternate between class 7 and the preemptable classes. Ports 9 to 11
+send 9.9934 Gb/s there. These two tests stay in ``dv/known_failures.list``.
+top_preempt_cbs_hidden passes with 2.025 and 2.018 Gb/s, the ``_pmac`` run
+with 2.031 and 2.048 Gb/s and the ``_express`` run with 2.038 and 2.032 Gb/s,
+and top_random_classes passes at the default parameters and at every corner.
+top_bm_read_wait gives the figures above.
+
 Running
 -------
 
