@@ -155,7 +155,9 @@ the transmit specification:
   the class is sending (from the cycle after its first beat to its estimated
   end), waiting (a head of the class may or must be visible) or resting, and
   both bounds move through every state the class may be in. While heads may
-  be hidden after a dequeue, the credit may also hold. A class surely
+  be hidden after a dequeue, the credit may also hold. A class whose head was
+  surely visible before the gap never rests in it, and unless it is the
+  class dequeued it waits through the gap and earns the idle slope. A class surely
   qualifies when its lower bound plus 24 times its slope is at least four
   cycles of slope above zero, and may qualify when its upper bound plus 24
   times its slope is no more than that below zero.
@@ -255,8 +257,9 @@ top_reset_traffic               Reset in mid-traffic, an access in the first cyc
 top_randinit                    Random traffic from a random initial state of ``gg_top``.
 top_line_rate                   64-byte frames at line rate on every port, each egress port
                                 fed by one ingress port of its speed. Zero loss, no receive
-                                beat held by tready, at least 99 % of line rate on every
-                                egress port.
+                                beat held by tready, at least 0.999 of line rate on every
+                                egress port, and no egress backlog that grows (see below).
+                                Run by make check.
 top_latency                     Single frames into an idle switch. Last byte in to first byte
                                 out must be at most 48 cycles, reports the worst figure.
 top_ats_two_ports               One instance fed from two 10 Gb/s ports whose frames end in
@@ -304,7 +307,41 @@ top_random_classes              Every class on every port from random sources, w
                                 credit (the last two where the features are built).
 top_random_classes_*            The same at the corners and on the reduced build, as for
                                 top_random.
+top_bm_read_wait                Every buffer reader requesting together. In each of four
+                                rounds the transmit interfaces are held while 1,518-byte
+                                broadcasts of an express and a preemptable class are queued
+                                for every interface, every receive interface then takes
+                                frames at line rate, with long errored frames for the
+                                discard walker, and all transmit interfaces are let go in
+                                one cycle, each MAC taking a beat every 2.048 cycles. Eight
+                                rounds follow in which two broadcasts that end in one cycle
+                                start together on idle ports, so that first reads and
+                                urgent second cells meet, and four rounds of the first kind
+                                in which every MAC but the merge's express side takes a
+                                beat in every cycle once let go. A probe on gg_bm's read
+                                ports measures each read's wait from its first eligible
+                                cycle (for an urgent read, its first eligible cycle as
+                                urgent) to its grant. No urgent read may wait longer than
+                                the bound B of the buffer section (19 cycles in the default
+                                build), no frame may have a gap while the MACs run at the
+                                line rate, all readers must have requested within two
+                                cycles of each other and the walker must have taken
+                                discards. The longest waits of continuing and first reads,
+                                which have no bound of their own, are printed, and so are
+                                the gaps at one beat per cycle, which the transmit section
+                                allows. Run by make check.
 ==============================  ==============================================================  ======
+
+The line rate tests measure each egress port over its 64-byte frames, from the
+first frame start to the last, at 84 bytes of line time per frame. With 200
+frames on a 10 Gb/s port the span is about 4,300 cycles, so one cycle of
+timing error moves the figure by less than 0.03 %, and every port must reach
+0.999 of its line rate. A port can still fall a little short of the line while
+its queue grows, so the tests also follow each egress port's backlog: the
+frames whose last byte came in on the port's ingress and that have not yet
+been handed over, at the end of every cycle. The largest backlog in the last
+quarter of the offered traffic must not exceed the largest in the first
+quarter by more than one frame. Every port prints its rate and both backlogs.
 
 Feature and register bus tests
 ------------------------------
@@ -744,9 +781,10 @@ top_frer_gate_insert         Untagged frames of up to 1,518 bytes gain a VLAN ta
                              overrun a close.
 top_frer_line_rate           64-byte R-TAG frames at line rate on every port, each
                              recovered and renumbered with its tag rewritten. Every egress
-                             port must run at line rate. Then single tagless frames, passed
-                             by take-no-sequence, numbered and given an R-TAG, must leave
-                             within 48 cycles.
+                             port must run at 0.999 of its line rate or more, with no
+                             backlog that grows, as in top_line_rate. Then single tagless
+                             frames, passed by take-no-sequence, numbered and given an
+                             R-TAG, must leave within 48 cycles. Run by make check.
 top_frer_reset_traffic       A reset while a compound stream is running. The FRER tables
                              must read zero with TakeAny set, and the stream runs again
                              once they are written.
@@ -819,8 +857,9 @@ top_preempt_latency              A 1,518-byte class 0 frame on the pMAC wire and
                                  printed.
 top_preempt_line_rate            64-byte frames on both interfaces of every preemption port in   FP-2
                                  both directions, every other port loaded as in
-                                 top_line_rate. Zero loss and at least 99 % of line rate on
-                                 each wire. ``_afs3`` runs at addFragSize 3.
+                                 top_line_rate. Zero loss, at least 0.999 of line rate on
+                                 each wire and no backlog that grows, as in top_line_rate.
+                                 ``_afs3`` runs at addFragSize 3. Run by make check.
 top_preempt_gated_drift          Class 0 preemptable, open 7 us in 10 us, beside express         FP-2
                                  64-byte frames at line rate for 3,000 frames each. Every
                                  segment checked against the list. ``_afs3`` at addFragSize 3.
@@ -870,7 +909,27 @@ top_preempt_random               top_random_mixed with random status, addFragSiz
                                  input on every preemption port, and pMAC receive traffic.
                                  Also at 4 ports with one and two preemption ports, 16 ports
                                  with four, and on the reduced build with EN_PREEMPT = 0.
+top_preempt_cbs_hidden           Two classes shaped to 2 Gb/s on port 8 with preemption
+                                 active, each offered 3 Gb/s of frames of 800 to 1,500 bytes,
+                                 beside unshaped class 4 (64-byte express frames at 4 Gb/s,
+                                 an express dequeue every 170 ns or so) and class 0 (long
+                                 preemptable frames at 5 Gb/s). Each shaped class must send
+                                 its idle slope's share of the wire within the tolerance
+                                 given below. The shaped classes are 6 (express) and 2
+                                 (preemptable), in ``_express`` 6 and 5, in ``_pmac`` 3 and 2.
+                                 Run by make check.
 ===============================  ==============================================================  ======
+
+In top_preempt_cbs_hidden a shaped class waits all along, so over the span
+from its first frame's start to its last frame's end its frame times (length
+plus 24 bytes at the port rate, whatever the cuts) must add up to the idle
+slope's share of that span. The credit-based shaper section lets each frame
+fall short by one cycle of sending (whole cycles) and by the hold of its own
+credit for QM_HEAD_LAT + NUM_SRC - 1 cycles after its dequeue, and the model
+tolerates four cycles of slope at each start. A frame may also start with
+credit down to -24 times the idle slope. The test allows these per frame of
+the class, and one longest frame for the two ends, and prints each class's
+rate beside the allowed range.
 
 The model leaves some preemption rules to the wire checker. It allows a
 frame by the release rule but never requires one, and it does not judge the
@@ -1050,8 +1109,8 @@ loss at line rate                                 none          none
 ================================================  ============  ========================
 
 The preemption figures below were measured by the preemption tests in the
-same run, where every preemption test passed. The line rate tests require at
-least 0.99 of the line rate on each wire.
+same run, where every preemption test passed. The line rate tests then required
+0.99 of the line rate on each wire.
 
 =====================================================  ============  ==================================
 Figure                                                 Limit         Measured
@@ -1061,6 +1120,44 @@ E to first beat, express ATS head, pMAC frame on wire  16 cycles     2 cycles (t
 64-byte frames on both interfaces, addFragSize 0       line rate     9.958 Gb/s lowest, ports 8 to 11
 64-byte frames on both interfaces, addFragSize 3       line rate     9.958 Gb/s lowest, ports 8 to 11
 =====================================================  ============  ==================================
+
+The line rate tests now require 0.999 of the line on every port. On release 1.2
+top_line_rate and top_frer_line_rate fail at the four preemption ports (9.9727
+Gb/s and 0.9973 of the line), and both top_preempt_line_rate runs fail at port
+8 (9.9580 Gb/s on the wire), while ports 9 to 11 reach 9.9934 Gb/s. No backlog
+grew in any of them. The four tests are listed in ``dv/known_failures.list``.
+
+top_bm_read_wait passes. On release 1.2, before urgent reads, the longest
+continuing read waited 29 cycles against the bound of 105 that the buffer
+section then gave, and all 17 readers requested within two cycles of each
+other. With urgent reads the longest urgent wait is 1 cycle with the MACs at
+the line rate and 3 cycles at one beat per cycle, against B = 19. At most
+three readers were urgent within two cycles of each other, so the test does
+not reach the bound's case of every source urgent at once. Continuing reads
+that are not urgent waited up to 47 cycles and first reads up to 23, with 8
+first reads requested in one cycle. No frame had a gap, also at one beat per
+cycle.
+top_preempt_cbs_hidden fails: class 2 (preemptable) sends 1.814 Gb/s where
+1.897 to 2.102 Gb/s are allowed, while class 6 (express) sends 2.025 Gb/s. In
+the ``_pmac`` run classes 3 and 2 send 1.840 and 1.777 Gb/s, and the
+``_express`` run passes with 2.038 and 2.032 Gb/s. Since the model lets a
+class whose head was visible before the gap only wait through it,
+top_random_classes also fails at the default parameters and at six of its
+corners (19 to 32 frames started while a shaped class of port 0 or 1 had to go
+first), and passes only at four ports. These tests are listed in
+``dv/known_failures.list`` as well.
+
+With the selector's fast wire end and the rule that a class keeps waiting
+while its head is hidden, top_line_rate sends 9.9984 Gb/s on every 10 Gb/s
+port and top_frer_line_rate 0.9998 of the line, and both pass, with no
+backlog growing. Both top_preempt_line_rate runs still fail at port 8, which
+sends 9.9580 Gb/s on the wire while the host port feeds it 64-byte frames
+that alternate between class 7 and the preemptable classes. Ports 9 to 11
+send 9.9934 Gb/s there. These two tests stay in ``dv/known_failures.list``.
+top_preempt_cbs_hidden passes with 2.025 and 2.018 Gb/s, the ``_pmac`` run
+with 2.031 and 2.048 Gb/s and the ``_express`` run with 2.038 and 2.032 Gb/s,
+and top_random_classes passes at the default parameters and at every corner.
+top_bm_read_wait gives the figures above.
 
 Running
 -------

@@ -1837,6 +1837,16 @@ static int64_t cbs_rest(const cbs_class_t *cbs, int64_t credit) {
   return credit > 0 ? 0 : credit;
 }
 
+// A class whose head was surely visible before the gap it is in, dequeued or
+// not, never rests in it
+static int head_seen_before_gap(const select_port_t *express, const select_port_t *pmac, int64_t cycle,
+                                int64_t seen_late) {
+  int64_t gap_from = INT64_MAX;
+  if (cycle >= express->hide_from && cycle <= express->hide_to) gap_from = express->hide_from;
+  if (cycle >= pmac->hide_from && cycle <= pmac->hide_to && pmac->hide_from < gap_from) gap_from = pmac->hide_from;
+  return gap_from != INT64_MAX && seen_late < gap_from;
+}
+
 static int cbs_sending(const cbs_class_t *cbs, int64_t cycle, int sure) {
   if (sure) return cycle >= cbs->sending_from + 2 && cycle <= cbs->sending_to - 1;
   return cycle >= cbs->sending_from + 1 && cycle <= cbs->sending_to + 1;
@@ -1878,13 +1888,14 @@ static void cbs_advance(int port, int split, int channel, int64_t to_cycle, cons
         if (cbs_wait(cbs, low) < next_low) next_low = cbs_wait(cbs, low);
         if (cbs_wait(cbs, high) > next_high) next_high = cbs_wait(cbs, high);
       }
-      if (!send_sure && !wait_sure) {
+      if (!send_sure && !wait_sure && !head_seen_before_gap(express, pmac, cycle, seen_late[tclass])) {
         if (cbs_rest(cbs, low) < next_low) next_low = cbs_rest(cbs, low);
         if (cbs_rest(cbs, high) > next_high) next_high = cbs_rest(cbs, high);
       }
 
-      // heads hidden after a dequeue: the credit may also hold
-      if (!send_sure && hidden) {
+      // heads hidden after a dequeue: the credit of a class that does not
+      // surely wait through the gap may also hold
+      if (!send_sure && hidden && !wait_sure) {
         if (low < next_low) next_low = low;
         if (high > next_high) next_high = high;
       }
