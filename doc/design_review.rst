@@ -399,3 +399,90 @@ for the 17 of the default build, which the buffer section now does.
        with a code of its own. The specification caps the limit within the
        horizon H with the pipeline margin and the burst term.
      - top_preempt_rx_limit, top_preempt_rx_limit_long.
+
+Code review of release 1.2
+--------------------------
+
+A code review of release 1.2 read the RTL, the specification and the test
+results against the requirements. Each finding below came with its failing
+case, and each is fixed in the design or the regression.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-1
+     - 64-byte frames back to back on a preemption port leave at 9.973 Gb/s
+       with preemption inactive and at 0.997 of the line with FRER streams,
+       because every commit waits 8 cycles for the wire model to take the last
+       first beat, which leaves half a cycle of a 21.5-cycle frame. An egress
+       port slower than its ingress grows its queue without bound. The tests
+       passed only because they allowed 0.99 of the line.
+     - missed target (loss in a longer run)
+     - The selector forms the wire end of an event that starts from the
+       model's settled state as one sum in the cycle after the first beat and
+       judges from it until the model catches up, so a commit can follow a
+       start after 3 cycles, as on other ports. Two assertions check that
+       the sum equals the model's result.
+     - top_line_rate, top_frer_line_rate, top_preempt_line_rate(_afs3), all
+       at 0.999 of the line on every port with a backlog check;
+       txsel_line_rate.
+   * - CR-2
+     - Every buffer reader asks at once, the first-cell reads of every port
+       are aligned, every port writes and the discard walker is due. A
+       continuing read of a 10 Gb/s copy can then wait 105 cycles, while the
+       word FIFO of gg_tx covers 58, so the frame has a gap, which a real MAC
+       sends as an underrun.
+     - data corruption
+     - Continuing reads whose FIFO, with the words in flight, is below a
+       watermark are urgent and go ahead of first reads, round robin among
+       themselves. Their wait is at most 19 cycles in the default build and
+       22 at 16 ports with four preemption ports, which the FIFO covers at
+       the line rate.
+     - bm_urgent_bound(_s20), tx_urgent_wait(_s20, _full_rate), the proof
+       read_bound, a_urgent_bound and a_no_gap in simulation,
+       top_bm_read_wait.
+   * - CR-3
+     - An express dequeue hides every head of its port for up to 20 cycles.
+       A waiting credit-based class of the same port, with positive credit
+       and its head hidden, is taken for empty and loses its credit, so it
+       receives less than its idle slope while another class keeps dequeuing.
+     - wrong result
+     - A class whose head was valid and was not dequeued keeps waiting while
+       its head is hidden, so it earns its idle slope and its credit is never
+       reset there. The transmit section states the rule.
+     - top_preempt_cbs_hidden(_express, _pmac); txsel_cbs_hidden.
+   * - CR-4
+     - The wire model's apply stage adds P + T and P + T + overhead in one
+       cycle with the select, the latest path of the full-size layout
+       estimate.
+     - missed target (timing margin)
+     - Both sums move into the stages before the apply cycle, and every 48-bit
+       sum of the model uses the split adder. The results are unchanged,
+       shown by a sequential equivalence proof of the old and new model.
+     - make synth; make pnr-unit UNIT=gg_txsel.
+   * - CR-5
+     - The shared modules (79.0% of lines), the time base (76.9% of branches)
+       and the transmit path (89.8% of branches) were each below the coverage
+       target of 90%, hidden by a total 0.9 points over it.
+     - missed target
+     - Tests of the rate division, the shaper's credit limits, gate lists from
+       a base in the past, the shared FIFO and arbiter at their corners. The
+       constant functions that only elaboration evaluates are excluded with
+       that reason.
+     - make coverage (each unit reported on its own); tx_rate,
+       tx_cbs_limits, tx_tas_past_base, fifo_arb, top_tas_past_base_all.
+   * - CR-6
+     - make check needs about 14,000 CPU-seconds, more than CI's 120 minutes
+       on a two-core machine, so no change could land there.
+     - missed target
+     - make check keeps every unit test, directed top-level test, proof,
+       mutant row and the default coverage builds. The long tests and the
+       tests and coverage builds at the parameter corners move to make
+       regress, which runs on every release.
+     - .ci/run on two and on eight cores; make regress.

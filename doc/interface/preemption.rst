@@ -432,9 +432,10 @@ Each channel has its own commit pacing. A channel commits only when:
   merge sends an express frame that it already holds ahead of a pMAC frame
   that is not yet on the wire, and the later commit makes that rarer.
 
-After a dequeue on one channel, gg_qm hides and refreshes the heads of that
-channel's source only, and serves the express dequeue first when both
-channels of a port dequeue in one cycle (queues section). On every port the
+After an express dequeue gg_qm hides every head of the port, and after a
+preemptable dequeue only the head of the dequeued class, so a preemptable
+dequeue never hides an express class. It serves the express dequeue first
+when both channels of a port dequeue in one cycle (queues section). On every port the
 selector holds the credit of a dequeued class for QM_HEAD_LAT + NUM_SRC - 1
 cycles, which covers gg_qm's worst case with NUM_SRC dequeue sources (20
 cycles in the default build, 23 with sixteen ports and four preemption

@@ -1,5 +1,6 @@
 # Selector of a port without preemption equal to the mutant, the list RAM
-# boxed. The flag feeds only the bound checker, which synthesis never reads.
+# boxed. The flag feeds only the bound checker, which synthesis never reads,
+# so the proof covers every register and output but the flag itself.
 read_slang @EQUIV@/ram_boxes.sv @GOLD@/rtl/gg_pkg.sv @GOLD@/rtl/tx/gg_tx_pkg.sv @GOLD@/rtl/tx/gg_txsel_pkg.sv @GOLD@/rtl/common/gg_gcl.sv @GOLD@/rtl/tx/gg_txsel_cbs.sv @GOLD@/rtl/tx/gg_txsel_walk.sv @GOLD@/rtl/tx/gg_txsel_tas.sv @GOLD@/rtl/tx/gg_txsel_wire.sv @GOLD@/rtl/tx/gg_txsel_rate.sv @GOLD@/rtl/tx/gg_txsel_preempt.sv @GOLD@/rtl/tx/gg_txsel_judge.sv @GOLD@/rtl/tx/gg_txsel_commit.sv @GOLD@/rtl/tx/gg_txsel.sv --top gg_txsel -G PMAC=0
 hierarchy -top gg_txsel
 proc
@@ -20,7 +21,7 @@ rename gg_txsel gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-equiv_make gold gate equiv
+equiv_make -blacklist @EQUIV@/m57_txsel_gap_used.blacklist gold gate equiv
 hierarchy -top equiv
 equiv_struct
 equiv_simple
