@@ -606,7 +606,9 @@ def main():
     parser.add_argument("--corners", default="dv/cov/corners.txt",
                         help="parameter sets of the top-level testbench that are built")
     parser.add_argument("--exclusions", default="dv/cov/exclusions.txt")
-    parser.add_argument("--known", default="dv/cov/known_failures.list")
+    parser.add_argument("--known", nargs="+",
+                        default=["dv/cov/known_failures.list", "dv/known_failures.list"],
+                        help="known failures: those of the coverage build and those of every build")
     parser.add_argument("--left-out", default="dv/cov/left_out.list",
                         help="tests left out of the run, each with its reason; empty for none")
     parser.add_argument("--list", action="store_true",
@@ -644,7 +646,7 @@ def main():
     if not tests:
         print("no tests selected")
         return 1
-    known = load_known(args.known)
+    known = set().union(*(load_known(path) for path in args.known))
     exclusions = load_exclusions(args.exclusions)
 
     # One build per file list, top and parameter set
