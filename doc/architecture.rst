@@ -178,7 +178,7 @@ gg_ats                                                   6
 gg_qm: admission, descriptor write, enqueue              5
 gg_txsel: select on an idle port                         2
 gg_qm: dequeue and descriptor read                       3
-gg_tx: read op, RAM, stagger, VLAN and tag edit, output  9
+gg_tx: read op, RAM, stagger, tag edits, output          9
 total (limit 48)                                         44
 ======================================================  ======
 

@@ -42,36 +42,36 @@ port, and both channels of a port dequeue from the same queues.
 Ports
 ~~~~~
 
-=====================  =========  ========================================================
-Signal                 Direction  Meaning
-=====================  =========  ========================================================
-ats_qm_item            in         Pipeline item, every cycle. Only ``ITEM_FRAME`` items
-                                  are used.
-qm_psfp_credit         out        One pulse for each frame that leaves the input queue.
-qm_bm_disc_valid       out        Discard request, held until ``bm_qm_disc_ready``.
-qm_bm_disc             out        Head cell, cell count, ``copies`` = 1 and ingress port.
-bm_qm_free_cells       in         Free cells of the buffer.
-qm_txsel_head[p][c]    out        Head of class c on port p, registered.
-txsel_qm_deq_valid[s]  in         Dequeue of the head of (``tclass``, ``shaped_queue``)
-                                  on the port of source s. Always accepted.
-qm_tx_copy_valid[s]    out        A copy dequeued by source s, valid for one cycle.
-qm_tx_copy[s]          out        Head cell, class and descriptor of the copy. The data is
-                                  shared by all sources and is meaningful only with its
-                                  valid.
-tx_qm_release_valid[s] in         A copy sent by source s left the port. Releases
-                                  ``cell_cnt`` cells from the count of (port of s,
-                                  ``tclass``).
-qm_csr_in_evt_valid    out        One counter event per frame, in pipeline order. Its
-                                  ``pmac`` field is ``eof.pmac``.
-qm_csr_drop_valid[p]   out        A copy refused by egress admission on port p. Many bits
-                                  can be set in one cycle.
-qm_csr_drop_len        out        Frame length for the refused copies.
-tb_now, tb_epoch       in         Local time and its epoch, used to extend E.
-csr_dcmd_valid,        in         Direct table commands.
+======================  =========  ========================================================
+Signal                  Direction  Meaning
+======================  =========  ========================================================
+ats_qm_item             in         Pipeline item, every cycle. Only ``ITEM_FRAME`` items
+                                   are used.
+qm_psfp_credit          out        One pulse for each frame that leaves the input queue.
+qm_bm_disc_valid        out        Discard request, held until ``bm_qm_disc_ready``.
+qm_bm_disc              out        Head cell, cell count, ``copies`` = 1 and ingress port.
+bm_qm_free_cells        in         Free cells of the buffer.
+qm_txsel_head[p][c]     out        Head of class c on port p, registered.
+txsel_qm_deq_valid[s]   in         Dequeue of the head of (``tclass``, ``shaped_queue``)
+                                   on the port of source s. Always accepted.
+qm_tx_copy_valid[s]     out        A copy dequeued by source s, valid for one cycle.
+qm_tx_copy[s]           out        Head cell, class and descriptor of the copy. The data is
+                                   shared by all sources and is meaningful only with its
+                                   valid.
+tx_qm_release_valid[s]  in         A copy sent by source s left the port. Releases
+                                   ``cell_cnt`` cells from the count of (port of s,
+                                   ``tclass``).
+qm_csr_in_evt_valid     out        One counter event per frame, in pipeline order. Its
+                                   ``pmac`` field is ``eof.pmac``.
+qm_csr_drop_valid[p]    out        A copy refused by egress admission on port p. Many bits
+                                   can be set in one cycle.
+qm_csr_drop_len         out        Frame length for the refused copies.
+tb_now, tb_epoch        in         Local time and its epoch, used to extend E.
+csr_dcmd_valid,         in         Direct table commands.
 csr_dcmd
-qm_csr_rsp             out        Read-back of the unit's tables.
-qm_init_done           out        Initialization finished.
-=====================  =========  ========================================================
+qm_csr_rsp              out        Read-back of the unit's tables.
+qm_init_done            out        Initialization finished.
+======================  =========  ========================================================
 
 Tables
 ~~~~~~
