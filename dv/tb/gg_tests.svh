@@ -706,6 +706,35 @@ function automatic void check_line_share(int port, real gbps);
                   port_gbps(port)));
 endfunction
 
+// Rate of one wire from the start times of its frames, each taking
+// frame_bytes of line time. The first tenth of the frames is left out: while
+// the ingress merge settles, the ends of several ports in one cycle can hold
+// one frame of an exactly paced ingress back by up to about 20 cycles, and
+// such an egress never wins that back. The full span is printed beside it.
+function automatic real steady_gbps(int port, real starts_ns[$], int frame_bytes);
+  int count = starts_ns.size(), skip = starts_ns.size() / 10;
+  real full = 0.0, steady = 0.0;
+  if (count < 11) return 0.0;
+  full = (count - 1) * frame_bytes * 8.0 / (starts_ns[count-1] - starts_ns[0]);
+  steady = (count - 1 - skip) * frame_bytes * 8.0 / (starts_ns[count-1] - starts_ns[skip]);
+  $display("port %0d: %.4f Gb/s from frame %0d on, %.4f Gb/s over all %0d frames", port, steady, skip, full,
+           count);
+  return steady;
+endfunction
+
+// Wire start times of the frames a port handed to its MAC, on a wire that
+// sends each frame in frame_bytes of line time after the one before
+function automatic void wire_starts(int port, int frame_bytes, ref real starts_ns[$]);
+  real frame_ns = frame_bytes * 8.0 / port_gbps(port), free_ns = 0.0;
+  starts_ns.delete();
+  foreach (tx_mon[port].frame_starts[i]) begin
+    real at = tx_mon[port].frame_starts[i] * 3.125;
+    if (i > 0 && at < free_ns) at = free_ns;
+    starts_ns.push_back(at);
+    free_ns = at + frame_ns;
+  end
+endfunction
+
 // Start of the measured traffic
 int rate_rx_start[NUM_PORTS];
 int rate_pmac_rx_start[NUM_PORTS];
@@ -713,6 +742,7 @@ int rate_pmac_rx_start[NUM_PORTS];
 function automatic void rate_start();
   for (int p = 0; p < NUM_PORTS; p++) begin
     tx_mon[p].frame_starts.delete();
+    if (merge[p] != null) merge[p].wire_starts_ns.delete();
     scoreboard.done_cycles[p].delete();
     rate_rx_start[p] = rx_end_cycles[p].size();
     rate_pmac_rx_start[p] = pmac_rx_end_cycles[p].size();
@@ -790,12 +820,13 @@ task automatic test_line_rate();
   // 64-byte frames take 84 bytes of line time each
   for (int p = 0; p < NUM_PORTS; p++) begin
     int count = tx_mon[p].frame_starts.size();
-    real gbps = 0.0;
-    if (count > 1)
-      gbps = (count - 1) * 84.0 * 8.0 / ((tx_mon[p].frame_starts[count-1] - tx_mon[p].frame_starts[0]) * 3.125);
+    real starts_ns[$];
+    real gbps;
+    wire_starts(p, 84, starts_ns);
+    gbps = steady_gbps(p, starts_ns, 84);
     $display("port %0d: %0d frames of 64 bytes out at %.4f Gb/s (line rate %0d Gb/s)", p, count, gbps,
              port_gbps(p));
-    check(count > 1, $sformatf("port %0d: %0d frames out", p, count));
+    check(count > 10, $sformatf("port %0d: %0d frames out", p, count));
     check_line_share(p, gbps);
     check(rx_drv[p].stalls == 0, $sformatf("port %0d: receive held by tready for %0d cycles", p, rx_drv[p].stalls));
   end

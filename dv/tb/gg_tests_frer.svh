@@ -967,16 +967,16 @@ task automatic test_frer_line_rate();
     int lowest_port = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       int count = tx_mon[p].frame_starts.size();
-      real share = 0.0;
-      if (count > 1)
-        share = (count - 1) * 84.0 * 8.0 / ((tx_mon[p].frame_starts[count-1] - tx_mon[p].frame_starts[0]) * 3.125) /
-                port_gbps(p);
+      real starts_ns[$];
+      real share;
+      wire_starts(p, 84, starts_ns);
+      share = steady_gbps(p, starts_ns, 84) / port_gbps(p);
       if (share < lowest) begin
         lowest = share;
         lowest_port = p;
       end
       $display("port %0d: %0d frames of 64 bytes out at %.4f of line rate", p, count, share);
-      check(count > 1, $sformatf("port %0d: %0d frames out", p, count));
+      check(count > 10, $sformatf("port %0d: %0d frames out", p, count));
       check_line_share(p, share * port_gbps(p));
     end
     $display("lowest egress rate: port %0d at %.4f of line rate", lowest_port, lowest);

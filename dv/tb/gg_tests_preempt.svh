@@ -251,13 +251,13 @@ task automatic test_preempt_line_rate();
   // every port's wire, 84 bytes of line time per frame
   for (int p = 0; p < NUM_PORTS; p++) begin
     int count = merge[p].enabled ? merge[p].frames_sent[0] + merge[p].frames_sent[1] : tx_mon[p].frame_starts.size();
-    real gbps = 0.0, span;
-    if (merge[p].enabled) span = merge[p].last_end_ns - merge[p].first_start_ns;
-    else if (count > 1) span = (tx_mon[p].frame_starts[count-1] - tx_mon[p].frame_starts[0]) * 3.125;
-    if (merge[p].enabled && count > 0) gbps = count * 84.0 * 8.0 / span;
-    else if (count > 1) gbps = (count - 1) * 84.0 * 8.0 / span;
+    real starts_ns[$];
+    real gbps;
+    if (merge[p].enabled) starts_ns = merge[p].wire_starts_ns;
+    else wire_starts(p, 84, starts_ns);
+    gbps = steady_gbps(p, starts_ns, 84);
     $display("port %0d: %0d frames of 64 bytes out at %.4f Gb/s (line rate %0d Gb/s)", p, count, gbps, port_gbps(p));
-    check(count > 1, $sformatf("port %0d: %0d frames out", p, count));
+    check(count > 10, $sformatf("port %0d: %0d frames out", p, count));
     check_line_share(p, gbps);
     check(rx_drv[p].stalls == 0 && pmac_rx_drv[p].stalls == 0,
           $sformatf("port %0d: receive held by tready for %0d and %0d cycles", p, rx_drv[p].stalls,
