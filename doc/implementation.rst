@@ -289,11 +289,13 @@ top was synthesized before that last change, which does not reach it, because
 the reduced build has no preemption port. The full-size synthesis also
 predates it.
 
-After release 1.2 the wire model of gg_txsel was changed so that no sum is
-left in the cycle that applies an event (see Paths mended in the RTL). On that
-RTL we ran ``make synth`` and ``make pnr-unit UNIT=gg_txsel JOBS=2``, whose
-figures are marked "after 1.2" below. No other unit was laid out again,
-because the change does not reach them.
+The fixes of the code review of release 1.2 changed gg_bm (urgent reads in
+the op scheduler), gg_tx (the urgent flag of its read requests) and gg_txsel
+(the fast wire end of a preemption port, the credit of hidden heads and the
+staged sums of the wire model). On that RTL we ran ``make synth`` and
+``make pnr-unit`` for those three units, whose figures are marked "after 1.2"
+below. No other unit was laid out again, because the changes do not reach
+them.
 
 Release 1.1 added frame replication and elimination (gg_frer) and changed gg_rx,
 gg_lkp, gg_tb, gg_psfp, gg_qm, gg_tx and gg_csr for it. It also splits gg_bm
@@ -327,14 +329,14 @@ the release except the guard band change and the mended wire end of gg_txsel.
 Figure                                       After 1.2    Release 1.2  Release 1.1  First run    Release 1.0
                                                                                     of 1.1
 ===========================================  ===========  ===========  ===========  ===========  ===========
-cells                                        1,993,193    1,988,075    1,707,997    1,695,089    1,608,443
-registers                                    450,595      450,595      388,387      387,313      372,520
+cells                                        1,995,864    1,988,075    1,707,997    1,695,089    1,608,443
+registers                                    451,124      450,595      388,387      387,313      372,520
 fakeram7_256x256 macros                      64           64           64           64           64
 fakeregfile_128x64 macros                    580          580          576          576          515
-area                                         645,914      645,216      601,095      599,164      570,259
-setup slack by the layout estimate (WC)      +85 ps       +36 ps       +34 ps       -93 ps       +54 ps
-setup slack before buffering (WC)            -167.6 ps    -121 ps      -220 ps      -352 ps      -204 ps
-endpoints with negative slack before         546          343          514          575          375
+area                                         646,278      645,216      601,095      599,164      570,259
+setup slack by the layout estimate (WC)      +39 ps       +36 ps       +34 ps       -93 ps       +54 ps
+setup slack before buffering (WC)            -164 ps      -121 ps      -220 ps      -352 ps      -204 ps
+endpoints with negative slack before         445          343          514          575          375
 buffering
 synthesis CPU time                           not kept     not kept     722 s        701 s        251 s
 ===========================================  ===========  ===========  ===========  ===========  ===========
@@ -348,21 +350,21 @@ gg_txsel miss (worst -121 ps, ``p_end_q`` back into itself in the wire model),
 product) and 1 of gg_psfp (-13 ps, the stream gate placement). The list engine
 path that was worst on release 1.1 no longer shows among the misses.
 
-After 1.2, with the sums of the wire model staged, the layout estimate meets
-the clock by 85 ps. Its latest path runs from ``lead_hold_p_q`` of gg_txsel
-(the local time plus the lead and the first-beat hold, which synthesis shares
-between the selectors and names after port 11) into the credit check of the
-shaper of port 3 (``credit_ok`` of gg_txsel_cbs), through two carry chains in
-series. The wire model no longer appears among the latest paths. Before
-buffering 546 endpoints miss: 417 of gg_txsel (worst -149.8 ps, ``pend_from_q`` into ``dividend_q`` of
-the list engine), 126 of gg_psfp (worst -167.6 ps, the meter's ``s4_q`` into a
-RAM macro) and 3 of gg_rx (worst -36.2 ps, ``rx_tkeep`` into a FIFO). None of
-them is in the wire model. A first run after the change, with only the moved
-sums split, still had 16 endpoints of the wire model below zero (worst -69 ps,
-``ev_time_q`` into ``sum_after_all_q``), so the sum stage was made split adds
-too. That run had 366 endpoints below zero with gg_txsel worst at -115.7 ps in
-the shaper credit, and shows again how far the figures before buffering move
-between runs.
+After 1.2 the layout estimate meets the clock by 39 ps. Its latest path runs
+from the local time of gg_tb into the estimated end of a frame in gg_tx
+(``busy_end_q`` of port 3, the local time plus the frame time), one 48-bit
+carry chain. The wire model no longer appears among the latest paths. Before
+buffering 445 endpoints miss: 397 of gg_txsel (worst -164 ps, ``pend_from_q``
+into ``dividend_q`` of the list engine), 21 of gg_psfp (-73 ps, the FRER body
+into the meter), 18 of gg_tx (-27 ps, a FIFO pointer) and 9 of gg_rx (-26 ps,
+``rx_tkeep`` into a FIFO). Runs of the wire model change alone had given
++85 ps and +86 ps by the estimate, with 546 and 366 endpoints below zero
+before buffering and the worst of them in the meter of gg_psfp and in the
+shaper credit, so these figures move by tens of picoseconds, and by hundreds
+before buffering, between runs whose RTL differs little. The first of those
+runs, with only the moved sums split, still had 16 endpoints of the wire
+model below zero (worst -69 ps, ``ev_time_q`` into ``sum_after_all_q``), so
+the sum stage was made split adds too.
 
 Of the 61 new macros, gg_frer holds 13, the FRER counter set of gg_csr 32 and
 the wider queue descriptors of gg_qm 16. No path missed by so much that
@@ -567,11 +569,10 @@ ports), gg_tx 14,810 and gg_rx 9,528 (four more instances each), gg_psfp
 2,572 (the merge of 17 sources), gg_csr 1,904 (the preemption counter set,
 four register file macros) and gg_qm 1,515 (the dequeue sources).
 
-The run after 1.2 gives gg_txsel 610,028 cells and 102,189 square micrometers
-with the same 118,057 registers, and in total 2,034,351 cells and 648,126
-square micrometers. The split adds of the four wire models cost about 32
-square micrometers, which is less than the other units moved between the two
-runs without a change (up to 142 square micrometers).
+The run after 1.2 gives gg_txsel 614,377 cells, 102,796 square micrometers and
+118,586 registers, gg_tx 436,482 cells and 62,820 square micrometers, gg_bm
+35,719 cells and 186,809 square micrometers, and in total 2,039,918 cells and
+648,872 square micrometers.
 
 These were the figures of the last run of release 1.1:
 
@@ -678,13 +679,21 @@ Every unit of release 1.2 passes every check. The first layout of the
 preemption selector in that run, before its last change, had 76,074 cells and
 +199 ps of setup slack at WC.
 
-After 1.2, ``make pnr-unit UNIT=gg_txsel JOBS=2`` laid out the selector with
-the staged wire sums. It passes every check with 75,861 cells, 1 macro and
-11,108 square micrometers, +159.5 ps of setup and +16.9 ps of hold slack at
-WC, +1,008.0 ps and +10.1 ps at BC, no DRC violation and 254 s of layout, and
-the routed netlist was proved equal to its RTL. Its latest path at WC runs
-from the input ``qm_txsel_head`` into ``elig_ok_q`` of the judge, with the
-input arriving at 40% of the period, so the wire model is not on it.
+After 1.2, ``make pnr-unit UNIT=<name> JOBS=2`` laid out the three changed
+units again, and each passes every check with its routed netlist proved equal
+to its RTL:
+
+=========  ======  ======  =========  ========  =======  ========  =======  ===  ========
+Unit       Cells   Macros  Area um2   WC setup  WC hold  BC setup  BC hold  DRC  Layout
+=========  ======  ======  =========  ========  =======  ========  =======  ===  ========
+gg_txsel   76,991  1       11,208     +124 ps   +12 ps   +1016 ps  +10 ps   0    127 s
+gg_bm      37,673  21      49,382     +116 ps   +18 ps   +347 ps   +10 ps   0    201 s
+gg_tx      29,786  0       3,977      +221 ps   +22 ps   +471 ps   +12 ps   0    82 s
+=========  ======  ======  =========  ========  =======  ========  =======  ===  ========
+
+A layout of gg_txsel with the staged wire sums alone had +159.5 ps of setup
+slack at WC, with its latest path from the input ``qm_txsel_head`` into
+``elig_ok_q`` of the judge.
 
 The second table gives the layouts of release 1.1, each measured by
 ``make pnr-unit UNIT=<name> JOBS=2``, one unit at a time. Cells are the standard cells of the final layout without
