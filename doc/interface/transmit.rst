@@ -208,9 +208,10 @@ software must write TBL_PORT_OUT for every port before traffic. Rates below
 2 Mb/s saturate the 28-bit time per byte at 2^28 - 1 units. For the guard
 band the selector uses the head length L plus 4 bytes, because a VLAN tag may
 be added, and the time per byte rounded up to 8 fraction bits, which keeps the
-multiplier short and adds at most 6 ns to a 1,522-byte frame. A time per byte that would round up past
-the largest such value (saturated rates) takes it, 2^28 - 2^8 units. gg_tx
-uses the exact sent length and time per byte for the estimated end.
+multiplier short and adds at most 6 ns to a 1,522-byte frame. A time per
+byte that would round up past the largest such value (saturated rates) takes
+it, 2^28 - 2^8 units. gg_tx uses the exact sent length and time per byte for
+the estimated end.
 
 The head length L is the stored frame length, plus 6 bytes for a copy that
 gains an R-TAG (queues section, Heads). A copy can grow by 10 bytes only when it
