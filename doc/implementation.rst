@@ -691,6 +691,10 @@ gg_bm      37,673  21      49,382     +116 ps   +18 ps   +347 ps   +10 ps   0   
 gg_tx      29,786  0       3,977      +221 ps   +22 ps   +471 ps   +12 ps   0    82 s
 =========  ======  ======  =========  ========  =======  ========  =======  ===  ========
 
+``make pnr-part-top`` synthesized the reduced top of the same RTL again
+(466,761 cells, +140 ps by the layout estimate), and its gate-level top_smoke
+(1,949 checks, 0 errors) and reset from X (6,008 cycles) passed.
+
 A layout of gg_txsel with the staged wire sums alone had +159.5 ps of setup
 slack at WC, with its latest path from the input ``qm_txsel_head`` into
 ``elig_ok_q`` of the judge.
