@@ -216,48 +216,45 @@ with its count.
 Results
 -------
 
-``make coverage`` ran inside ``make check`` (through ``.ci/run`` on a clean
-clone with an empty HOME, on eight cores) on release 1.2. It ran 150 tests on
-21 builds, four of them of the top-level testbench, and all passed:
+``make coverage`` ran inside ``make check`` through ``.ci/run`` on a clean
+clone with an empty HOME, on eight cores, on 2026-12-21. It ran 145 tests on
+20 builds, the default one of every testbench, and all passed:
 
 =======  =====================  =====================
 Unit     Lines                  Branches
 =======  =====================  =====================
 ats      164 of 165, 99.4 %     280 of 288, 97.2 %
-bm       201 of 201, 100 %      345 of 354, 97.5 %
-common   887 of 1123, 79.0 %    1134 of 1360, 83.4 %
+bm       214 of 214, 100 %      349 of 360, 96.9 %
+common   850 of 859, 99.0 %     1041 of 1116, 93.3 %
 csr      341 of 364, 93.7 %     445 of 448, 99.3 %
-frer     144 of 144, 100 %      342 of 348, 98.3 %
+frer     144 of 144, 100 %      341 of 348, 98.0 %
 lkp      178 of 178, 100 %      197 of 204, 96.6 %
 psfp     132 of 141, 93.6 %     284 of 294, 96.6 %
 qm       233 of 238, 97.9 %     346 of 362, 95.6 %
-rx       754 of 816, 92.4 %     1557 of 1672, 93.1 %
-tb       28 of 32, 87.5 %       40 of 52, 76.9 %
+rx       639 of 696, 91.8 %     1320 of 1426, 92.6 %
+tb       28 of 28, 100 %        40 of 40, 100 %
 top      2 of 2, 100 %          0 of 0
-tx       2048 of 2222, 92.2 %   3725 of 4146, 89.8 %
-total    5112 of 5626, 90.9 %   8695 of 9528, 91.3 %
+tx       1807 of 1928, 93.7 %   3354 of 3644, 92.0 %
+total    4732 of 4957, 95.5 %   7997 of 8530, 93.8 %
 =======  =====================  =====================
 
-Both totals meet the target, less than a point over it. ``common`` holds the
-RAM wrappers and FIFOs at every size the design uses, and the sizes that only
-other builds keep are counted even where no test runs them. ``common``,
-``tb`` and the branches of ``tx`` are below 90 % on their own. Their missed
-points were gone through after this run. In the default build every missed
-point of ``tb``, and most missed points of ``common``, lie in the function
-bodies that are now excluded. The tests tx_rate, tx_cbs_limits,
-tx_tas_past_base, fifo_arb and top_tas_past_base_all were added for the rest:
-the saturated time per byte, the shaper clamps, and the remainder path and
-read port waits of the gate list engine. The figures in the table are from
-before these changes, and ``make coverage`` has not been run in full on them.
-Of the points, 1,526 exist only in the reduced and
-corner builds, and 1,402 of them were hit there. The 27 cover points of the
-test plan were met. The coverage run took 2,239 s beside the tests, and the
-whole ``.ci/run`` 38 minutes. After the change that starts the longest test
-first, a second run took 1,971 s for coverage with the same figures, and
-34 minutes in all.
+Every unit meets the target on its own. On release 1.2 ``common`` (79.0 % of
+lines, 83.4 % of branches), ``tb`` (87.5 % and 76.9 %) and the branches of
+``tx`` (89.8 %) did not. In the default build every missed point of ``tb``,
+and most missed points of ``common``, lay in constant function bodies that only
+elaboration evaluates, which are now excluded with that reason. The tests
+tx_rate, tx_cbs_limits, tx_tas_past_base, fifo_arb and top_tas_past_base_all
+were added for the rest: the saturated time per byte, the shaper clamps, and
+the remainder path and read port waits of the gate list engine. The 27 cover
+points of the test plan were met. The coverage run took 655 s beside the
+tests, and the whole ``.ci/run`` 814 s. A two-core run of ``.ci/run`` gave the
+same figures, with 2,337 s for coverage.
 
-That run had the selection of ``make coverage-regress`` less the left-out
-tests. ``make coverage`` with the default builds alone has not yet run whole.
+``make coverage-regress``, with the reduced and corner builds and every test,
+merged 204 tests in 1,266 s on six cores to 95.2 % of lines and 93.6 % of
+branches, with every unit at 91.4 % or more. It lists top_frer_vector and
+top_frer_match as known failures, because under Verilator they miss the end
+alignment they check.
 
 Release 1.1 merged to 4,410 of 4,778 lines (92.3 %) and 7,225 of 7,790
 branches (92.7 %) over 118 tests on 18 builds.
