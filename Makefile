@@ -12,7 +12,7 @@ NPROC := $(shell nproc)
 BUILD ?= build
 FILELIST := rtl/gg.f
 TOP := gg_top
-MIN_PARAMS := EN_SGATE=0 EN_CBS=0 EN_TAS=0 EN_FRER=0 EN_PREEMPT=0
+MIN_PARAMS := EN_SGATE=0 EN_CBS=0 EN_TAS=0 EN_FRER=0 EN_PREEMPT=0 EN_CUT=0
 BUILDS := full min
 params_full :=
 params_min := $(MIN_PARAMS)
@@ -117,7 +117,7 @@ synth-run:
 
 # Reduced build: the whole top is synthesized and run at gate level. It is far
 # past what one layout run takes, so each unit is laid out and proved alone.
-PNR_PARAMS := NUM_PORTS=4 NUM_INST=64 NUM_CELLS=1024 EN_SGATE=0 EN_CBS=0 EN_TAS=0 EN_FRER=0 EN_PREEMPT=0
+PNR_PARAMS := NUM_PORTS=4 NUM_INST=64 NUM_CELLS=1024 EN_SGATE=0 EN_CBS=0 EN_TAS=0 EN_FRER=0 EN_PREEMPT=0 EN_CUT=0
 PNR_DIR = $(BUILD)/pnr
 PNR_NETLIST = $(CURDIR)/$(PNR_DIR)/synth/$(TOP).v
 PNR_KEEP_NETS := rst_n_sync ats_qm_item*

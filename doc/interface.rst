@@ -14,5 +14,6 @@ Gongga-ATS interface specification
 .. include:: interface/queues.rst
 .. include:: interface/transmit.rst
 .. include:: interface/preemption.rst
+.. include:: interface/cut_through.rst
 .. include:: interface/reset.rst
 .. include:: interface/bounds.rst

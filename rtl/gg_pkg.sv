@@ -89,6 +89,14 @@ package gg_pkg;
   localparam int QM_HEAD_LAT = 4;
   localparam int BM_WALKER_WAIT = 6;
 
+  // Cut-through. Frames of CUT_MIN_BYTES or more can be cut through. The read
+  // pipe is the grant of a read op to its first beat on the wire, with the
+  // largest tag-edit shift, and the allowance is added to the reception bound.
+  localparam int CUT_MIN_BYTES = 129;
+  localparam int CUT_TAG_GROWTH = 4;
+  localparam int CUT_READ_PIPE = 8;
+  localparam int CUT_RX_ALLOW_NS = 2048;
+
   // Every unit clears its RAM state in exactly this many cycles after reset
   localparam int INIT_MIN_CYCLES = 4096;
 
@@ -174,6 +182,8 @@ package gg_pkg;
     logic direct;
     gg_port_t direct_port;
     logic pmac;
+    logic header;
+    logic announced;
     gg_drop_e drop;
   } gg_eof_t;
 
@@ -279,6 +289,8 @@ package gg_pkg;
     gg_pmask_t encode_mask;
     logic sq_en;
     logic [SQ_W-1:0] sq;
+    // cut-through decision, kept per receive interface
+    logic cut;
     // shaping
     gg_time_t elig;
   } gg_fwd_t;
@@ -311,6 +323,9 @@ package gg_pkg;
     logic seq_valid;
     logic [SEQ_W-1:0] seq;
     gg_pmask_t encode_mask;
+    logic cut;
+    logic pending;
+    logic error;
   } gg_desc_t;
 
   // A frame copy handed from gg_qm to one port's gg_tx
@@ -324,7 +339,9 @@ package gg_pkg;
   typedef struct packed {
     gg_cell_t cell_index;
     gg_cell_t prev_cell;
+    gg_cell_t next_cell;
     logic link_en;
+    logic urgent;
     logic [WORD_CNT_W-1:0] words;
   } gg_wr_req_t;
 
@@ -351,6 +368,7 @@ package gg_pkg;
     gg_len_t len;
     gg_etime_t elig;
     logic [SQ_W-1:0] shaped_queue;
+    logic pending;
   } gg_head_t;
 
   typedef struct packed {
@@ -363,6 +381,45 @@ package gg_pkg;
     gg_class_t tclass;
     logic [CELL_CNT_W-1:0] cell_cnt;
   } gg_release_t;
+
+  // Write frontier of one receive interface. It shows the frame in progress
+  // from its first cell's allocation and, once the frame has ended, its end
+  // until the next frame's first cell is taken.
+  typedef struct packed {
+    logic active;
+    gg_cell_t head_cell;
+    logic [CELL_CNT_W-1:0] cells;
+    logic ended;
+    gg_len_t len;
+    logic error;
+  } gg_frontier_t;
+
+  // End of a cut-through frame, broadcast by gg_qm once its descriptor is complete
+  typedef struct packed {
+    gg_cell_t head_cell;
+    gg_cell_t tail_cell;
+    logic [CELL_CNT_W-1:0] cell_cnt;
+    gg_len_t len;
+    logic error;
+  } gg_cut_end_t;
+
+  // Cut-through configuration derived by gg_csr. rate_ok[e][i] is set when
+  // egress port e is no faster than ingress port i, rate_quarter[e][i] when
+  // four times its rate is at most port i's.
+  typedef struct packed {
+    gg_pmask_t enable;
+    logic [MAX_PORTS-1:0][NUM_CLASSES-1:0] prio_mask;
+    logic [MAX_PORTS-1:0][MAX_PORTS-1:0] rate_ok;
+    logic [MAX_PORTS-1:0][MAX_PORTS-1:0] rate_quarter;
+  } gg_cut_cfg_t;
+
+  // Cut-through copy outcomes counted per egress port
+  typedef enum logic [1:0] {
+    CUT_EVT_SENT = 2'd0,
+    CUT_EVT_ERROR = 2'd1,
+    CUT_EVT_UNDERRUN = 2'd2,
+    CUT_EVT_FLUSH = 2'd3
+  } gg_cut_evt_e;
 
   // PTP event timestamp capture
   typedef struct packed {
@@ -514,6 +571,17 @@ package gg_pkg;
   // continuing read is urgent. The words left cover the bound at one beat per cycle.
   function automatic int gg_urgent_words(int num_src);
     return (gg_urgent_read_bound(num_src) + 9) / 4 + 1;
+  endfunction
+
+  // Sources of the buffer's bounded class: every transmit interface and, with
+  // cut-through, the write ops of every network port's frame in progress
+  function automatic int gg_bounded_sources(int num_ports, int num_src, bit en_cut);
+    return en_cut ? num_src + num_ports - 1 : num_src;
+  endfunction
+
+  // Cells counted per copy at a cut-through frame's admission
+  function automatic logic [CELL_CNT_W-1:0] gg_cut_bound_cells(gg_len_t max_len);
+    return CELL_CNT_W'((32'(max_len) + 32'(CELL_BYTES - 1)) >> $clog2(CELL_BYTES));
   endfunction
 
   // Signed modulo compare of local times: a is later than b

@@ -10,6 +10,7 @@ module gg_top
     parameter bit EN_TAS = 1'b1,
     parameter bit EN_FRER = 1'b1,
     parameter bit EN_PREEMPT = 1'b1,
+    parameter bit EN_CUT = 1'b1,
     parameter logic [MAX_PORTS-1:0] PMAC_PORTS = gg_pmac_default(NUM_PORTS)
 ) (
     input logic clk,
@@ -208,6 +209,40 @@ module gg_top
   logic frer_csr_evt_valid;
   gg_frer_evt_t frer_csr_evt;
   logic frer_csr_latent;
+
+  // Cut-through
+  gg_cut_cfg_t csr_cut_cfg;
+  gg_frontier_t [NUM_SRC-1:0] rx_tx_frontier;
+  logic qm_tx_cut_end_valid;
+  gg_cut_end_t qm_tx_cut_end;
+  logic [NUM_SRC-1:0] tx_csr_cut_evt_valid;
+  gg_cut_evt_e [NUM_SRC-1:0] tx_csr_cut_evt;
+  logic [NUM_PORTS-1:0] rx_csr_bound_evt;
+
+  // Cut-through links not yet connected
+  assign csr_cut_cfg = '0;
+
+  assign rx_tx_frontier = '0;
+
+  assign rx_csr_bound_evt = '0;
+
+  assign qm_tx_cut_end_valid = 1'b0;
+  assign qm_tx_cut_end = '0;
+
+  assign tx_csr_cut_evt_valid = '0;
+  assign tx_csr_cut_evt = '{default: CUT_EVT_SENT};
+
+  logic unused_cut;
+  assign unused_cut = ^{
+          EN_CUT,
+          csr_cut_cfg,
+          rx_tx_frontier,
+          rx_csr_bound_evt,
+          qm_tx_cut_end_valid,
+          qm_tx_cut_end,
+          tx_csr_cut_evt_valid,
+          tx_csr_cut_evt
+      };
 
   // Reset synchronizer
   gg_rst_sync u_rst_sync (

@@ -14,6 +14,7 @@ module tb_top
     parameter bit EN_TAS = 1'b1,
     parameter bit EN_FRER = 1'b1,
     parameter bit EN_PREEMPT = 1'b1,
+    parameter bit EN_CUT = 1'b1,
     parameter logic [MAX_PORTS-1:0] PMAC_PORTS = gg_pmac_default(NUM_PORTS)
 );
 
@@ -125,6 +126,7 @@ module tb_top
       .EN_TAS   (EN_TAS),
       .EN_FRER   (EN_FRER),
       .EN_PREEMPT(EN_PREEMPT),
+      .EN_CUT    (EN_CUT),
       .PMAC_PORTS(PMAC_PORTS)
   ) u_dut (
       .clk           (clk),

@@ -208,7 +208,7 @@ module gg_bm
   gg_rd_req_t read_sel;
   logic unused_class;
 
-  assign unused_class = read_sel.first ^ read_sel.urgent;
+  assign unused_class = ^{read_sel.first, read_sel.urgent, write_sel.next_cell, write_sel.urgent};
 
   gg_bm_sched #(
       .NUM_SRC    (NUM_SRC),

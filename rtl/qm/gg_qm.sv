@@ -337,6 +337,9 @@ module gg_qm
     s1_desc.seq_valid = s1_frame_q.seq_valid;
     s1_desc.seq = s1_frame_q.seq;
     s1_desc.encode_mask = s1_frame_q.encode_mask;
+    s1_desc.cut = 1'b0;
+    s1_desc.pending = 1'b0;
+    s1_desc.error = 1'b0;
   end
 
   // Write the descriptor one cycle after admission. The copy count is the

@@ -182,6 +182,8 @@ module gg_rx
     op_new.cell_index = take_spare ? spare_cell : cur_cell_q;
     op_new.prev_cell = take_spare ? cur_cell_q : cur_prev_q;
     op_new.link_en = take_spare ? frame_cells != '0 : cur_link_q;
+    op_new.next_cell = '0;
+    op_new.urgent = 1'b0;
     if (close_store) begin
       op_new.words = WORD_CNT_W'(word_in_cell) + 1'b1;
     end else begin
