@@ -486,3 +486,84 @@ case, and each is fixed in the design or the regression.
        tests and coverage builds at the parameter corners move to make
        regress, which runs on every release.
      - .ci/run on two and on eight cores; make regress.
+
+Cut-through forwarding
+----------------------
+
+The plan for cut-through forwarding of unshaped classes was reviewed against
+the requirements and the whole plan by one reviewer who had no part in it.
+Each row below is a fault found in that plan, with the fix that the
+specification (cut-through section) now carries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CT-1
+     - A 1,518-byte frame F is cut through from 10G port 8 to idle port 9.
+       Port 9 reads head cell H as the only copy and frees it while 11 cells
+       are still to come. Port 2 takes H for a short frame G and writes G's
+       descriptor at index H. F's EOF record then writes F's length, tail and
+       error, and returns F's admission difference, into G's descriptor, and
+       G is sent as 12 cells along stale links.
+     - data corruption
+     - The head cell of a cut-through frame carries one extra reference,
+       dropped by gg_qm with a one-cell release after it has written the EOF
+       record's length, tail and error into the descriptor. A copy dequeued
+       after its writer moved on waits for the completed descriptor or the
+       end broadcast.
+     - top_cut_reuse; cell conservation proof and gg_bm checker with the
+       extra reference.
+   * - CT-2
+     - 1G port 4 to idle 1G port 5, a 1,000-byte frame: beat 17 is needed
+       before the read of cell 1 can return, because the link is written only
+       when cell 2 is allocated. The copy drops tvalid inside the frame and
+       the MAC aborts it, uncounted. At 10G the slack must cover unbounded
+       write and read grant waits.
+     - data corruption
+     - The write op of a cell writes its link to the next cell, taken at the
+       cell's last beat. Writes of cut-through ports and continuing reads of
+       cut-through copies are in the buffer's bounded class. The first beat
+       waits until the frontier leads by both grant bounds and the read pipe
+       at the egress rate. A missing beat ends the copy with tuser and counts
+       an underrun.
+     - top_cut_underrun, top_cut_latency, top_cut_line_rate.
+   * - CT-3
+     - A class with a 500-byte maximum SDU and a 5 us window: a 1,200-byte
+       frame judged as 500 bytes overruns the close by about 5 us. A
+       maximum-length frame that gains a tag overruns by 4 bytes. Windows
+       shorter than a maximum-length frame stall the class.
+     - missed target (gate overrun), hang
+     - A class maximum SDU below the maximum frame length takes the
+       priority out of the port's cut-through mask. The judged length is the
+       maximum frame length plus 4. A copy not started when its frame ends
+       is judged with its real length.
+     - top_cut_gate.
+   * - CT-4
+     - A filter with an ATS instance or a meter is committed for F's stream
+       while F is on the wire. F's EOF record gets an E after F's start and
+       spends bucket state, or is dropped red and counted twice. An errored
+       cut-through F also goes to the discard walker, which frees cells a
+       second time.
+     - data corruption
+     - The decision is made once at the header item and kept per receive
+       interface. The EOF record applies it, reads none of the tables that
+       made it and never goes to the discard walker.
+     - top_cut_commit, top_cut_errored.
+   * - CT-5
+     - A cut-through copy underruns because the receive MAC pauses. Its
+       remaining cells go to the one discard walker, which waits for the
+       frame's end, while every other discard queues behind it until cells
+       leak or the pipeline stalls.
+     - hang
+     - A copy that ended early reads and releases its own frame's cells as
+       they are written, and its port waits. gg_rx ends a frame of a
+       cut-through port at the reception bound. A header item with no
+       admitted copy falls back to store-and-forward. The host port and the
+       pMAC interfaces never cut through.
+     - top_cut_stall.
