@@ -127,6 +127,39 @@ port for admission accounting. gg_tx inserts, rewrites or strips the R-TAG per
 copy after the VLAN tag as edited, and only writes a tag when the frame has a
 number.
 
+Cut-through forwarding
+----------------------
+
+A long frame of an unshaped class does not need to wait for its last byte when
+nothing on its way needs its length. Such a frame is forwarded while it is
+still arriving, and the rest of it streams through the buffer behind the beats
+that already left. Everything that needs the length or the end of the frame
+(the eligibility rule, the meter, the maximum SDU checks, the stream gate,
+FRER) keeps the store-and-forward path, so a frame that needs any of them is
+simply not cut through and none of their rules change.
+
+gg_rx sends an early record, the header item, once the first cell of a frame
+on a cut-through network port is complete and the frame goes on. The header
+item travels the ordered pipeline like a frame, but every stage only reads its
+tables for it. gg_psfp decides there, once, whether the frame is cut through,
+and keeps the decision per receive interface, so the frame's EOF record only
+applies it and a commit in between changes nothing for that frame. gg_qm
+queues the copies at the header item, counting each at the maximum frame
+length, and corrects the count and completes the descriptor at the EOF record.
+The head cell holds one extra reference until then, so its index and its
+descriptor cannot be reused while the frame is still arriving.
+
+Each receive unit publishes a frontier, the number of its frame's cells whose
+write op has been granted, and a reader of a cut-through copy only reads cells
+behind it. The writes of cut-through ports and the reads of cut-through copies
+share the buffer's bounded class, so both waits have one bound, and gg_tx holds
+a copy's first beat until the frontier leads by enough to cover both waits at
+the egress rate. A copy whose frame turns out errored, or whose next beat is
+missing, ends at once with tuser raised. It then reads and frees the rest of
+its own cells as they arrive, so no discard ever waits for a frame that is
+still arriving, and gg_rx bounds how long a frame of a cut-through port may
+take to arrive.
+
 Buffer
 ------
 
