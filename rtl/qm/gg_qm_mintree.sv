@@ -66,6 +66,7 @@ module gg_qm_mintree
       leaf[i].elig = leaf_elig[i];
       leaf[i].len = leaf_len[i];
       leaf[i].shaped_queue = SQ_W'(i);
+      leaf[i].pending = 1'b0;
     end
     for (int g = 0; g < GROUPS; g++) begin
       group_best[g] = pick4(leaf[g*GROUP_SIZE+:GROUP_SIZE]);
