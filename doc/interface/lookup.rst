@@ -124,6 +124,15 @@ A frame that does not learn leaves the FDB exactly as it was. It makes no
 entry, moves no station and does not set the hit bit of its SA's entry. Its
 DA lookup and destination mask are the same as for a frame that learns.
 
+A header item (``eof.header`` set, Cut-through forwarding) is looked up like
+a frame and leaves with the same fields, but it never learns. It makes no
+entry, moves no station, sets no hit bit and never pulses
+``lkp_csr_learn_fail``. Aging is not affected, because it uses only the slots
+of NOP and SWEEP items. The frame learns at its EOF record, which the lookup
+takes like any other frame, also when the frame is cut through. The filter
+stage then drops the record's own forwarding result in favour of the one kept
+from the header item (Stream filters, gates and meters, Cut-through decision).
+
 The no_learn flag is meant for the member streams of a compound stream (see
 Frame replication and elimination). Their frames carry one SA on two or more
 ingress ports, so learning from them would move the SA from port to port. The

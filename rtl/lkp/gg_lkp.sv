@@ -163,8 +163,8 @@ module gg_lkp
     stream_set_s2 <= stream_hash(stream_key_s1);
     da_set_s2 <= fdb_hash(item_s1.eof.hdr.da, vid_s1);
     sa_set_s2 <= fdb_hash(item_s1.eof.hdr.sa, vid_s1);
-    learn_s2 <= frame_s1 && port_cfg_s1.learn_en && item_s1.eof.drop == DROP_NONE &&
-        !item_s1.eof.hdr.sa[40];
+    learn_s2 <= frame_s1 && !item_s1.eof.header && port_cfg_s1.learn_en &&
+        item_s1.eof.drop == DROP_NONE && !item_s1.eof.hdr.sa[40];
     filter_en_s2 <= port_cfg_s1.filter_en;
     link_local_s2 <= item_s1.eof.hdr.da[MAC_W-1:4] == LINK_LOCAL_PREFIX;
     direct_s2 <= item_s1.eof.direct && item_s1.eof.port == PORT_W'(HOST_PORT);

@@ -94,6 +94,7 @@ module tb_lkp;
   int moves;
   int fails;
   int unlearned;
+  int headers;
   int aged;
   int filtered;
   int stream_hits;
@@ -303,7 +304,10 @@ module tb_lkp;
       end
     end
 
-    if (!direct && learn_en[port] && it.eof.drop == DROP_NONE && !h.sa[40] && !filt &&
+    // A header item looks up but never learns
+    if (it.eof.header) begin
+      headers++;
+    end else if (!direct && learn_en[port] && it.eof.drop == DROP_NONE && !h.sa[40] && !filt &&
         no_learn) begin
       unlearned++;
     end else if (!direct && learn_en[port] && it.eof.drop == DROP_NONE && !h.sa[40] && !filt) begin
@@ -620,9 +624,11 @@ module tb_lkp;
         bit [11:0] vid = $urandom_range(0, 2) == 0 ? 12'd7 : 12'd1;
         gg_drop_e drop = $urandom_range(0, 15) == 0 ? DROP_RX_ERROR : DROP_NONE;
         bit direct = port == HOST && $urandom_range(0, 3) == 0;
+        gg_item_t item = frame(port, da, sa, is_tagged, vid, 3'($urandom), drop, direct,
+                               $urandom_range(0, 15));
+        if (port != HOST && $urandom_range(0, 7) == 0) item.eof.header = 1'b1;
         if (stim.size() != 0 && stim[$].kind == ITEM_FRAME) push(nop());
-        push(frame(port, da, sa, is_tagged, vid, 3'($urandom), drop, direct,
-                   $urandom_range(0, 15)));
+        push(item);
 
         // Now and then a tagged frame is followed at once by one to its SA, so
         // that a forward depends on a learn two cycles ahead whatever the
@@ -818,7 +824,7 @@ module tb_lkp;
 
     $display("items %0d frames %0d unicast %0d floods %0d learned %0d moves %0d fails %0d",
              checks, frames, unicast, floods, learned, moves, fails);
-    $display("not learned for their stream %0d", unlearned);
+    $display("not learned for their stream %0d header items %0d", unlearned, headers);
     $display("filtered %0d stream hits %0d ternary hits %0d reads %0d aged %0d dependent %0d",
              filtered, stream_hits, tcam_hits, reads, aged, dependent);
     foreach (exp_item[c]) begin
@@ -833,7 +839,7 @@ module tb_lkp;
       $error("directed scenario did not reach every case");
     end
     if (do_random && (dependent == 0 || fails == 0 || moves == 0 || reads == 0 ||
-                      unlearned == 0)) begin
+                      unlearned == 0 || headers == 0)) begin
       errors++;
       $error("random run did not reach every case");
     end
