@@ -157,6 +157,7 @@ module gg_top
   gg_item_t psfp_ats_item;
   gg_psfp_pkg::psfp_stage_t psfp_frer_stage;
   gg_psfp_pkg::psfp_stage_t frer_psfp_stage;
+  logic frer_psfp_stream_en;
   gg_item_t ats_qm_item;
   logic qm_psfp_credit;
   logic lkp_csr_learn_fail;
@@ -460,28 +461,31 @@ module gg_top
       .NUM_PORTS (NUM_PORTS),
       .NUM_SRC   (NUM_SRC),
       .PMAC_PORTS(PMAC_MASK),
-      .NUM_INST (NUM_INST),
-      .EN_SGATE (EN_SGATE)
+      .NUM_INST  (NUM_INST),
+      .EN_SGATE  (EN_SGATE),
+      .EN_CUT    (EN_CUT)
   ) u_psfp (
-      .clk               (clk),
-      .rst_n             (rst_n_sync),
-      .psfp_init_done    (psfp_init_done),
-      .tb_now            (tb_now),
-      .tb_ptp_now        (tb_ptp_now),
-      .rx_psfp_last      (rx_psfp_last),
-      .rx_psfp_eof_valid (rx_psfp_eof_valid),
-      .psfp_rx_eof_ready (psfp_rx_eof_ready),
-      .rx_psfp_eof       (rx_psfp_eof),
-      .csr_psfp_cmd_valid(csr_psfp_cmd_valid),
-      .psfp_csr_cmd_ready(psfp_csr_cmd_ready),
-      .csr_psfp_cmd      (csr_psfp_cmd),
-      .psfp_lkp_item     (psfp_lkp_item),
-      .lkp_psfp_item     (lkp_psfp_item),
-      .psfp_ats_item     (psfp_ats_item),
-      .qm_psfp_credit    (qm_psfp_credit),
-      .psfp_frer_stage   (psfp_frer_stage),
-      .frer_psfp_stage   (frer_psfp_stage),
-      .psfp_csr_rsp      (unit_csr_rsp[0])
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .psfp_init_done     (psfp_init_done),
+      .tb_now             (tb_now),
+      .tb_ptp_now         (tb_ptp_now),
+      .rx_psfp_last       (rx_psfp_last),
+      .rx_psfp_eof_valid  (rx_psfp_eof_valid),
+      .psfp_rx_eof_ready  (psfp_rx_eof_ready),
+      .rx_psfp_eof        (rx_psfp_eof),
+      .csr_psfp_cmd_valid (csr_psfp_cmd_valid),
+      .psfp_csr_cmd_ready (psfp_csr_cmd_ready),
+      .csr_psfp_cmd       (csr_psfp_cmd),
+      .psfp_lkp_item      (psfp_lkp_item),
+      .lkp_psfp_item      (lkp_psfp_item),
+      .psfp_ats_item      (psfp_ats_item),
+      .qm_psfp_credit     (qm_psfp_credit),
+      .psfp_frer_stage    (psfp_frer_stage),
+      .frer_psfp_stage    (frer_psfp_stage),
+      .frer_psfp_stream_en(frer_psfp_stream_en),
+      .csr_cut_cfg        (csr_cut_cfg),
+      .psfp_csr_rsp       (unit_csr_rsp[0])
   );
 
   // Frame replication and elimination, between the stream gate and the meter
@@ -489,18 +493,19 @@ module gg_top
       .NUM_INST(NUM_INST),
       .EN_FRER (EN_FRER)
   ) u_frer (
-      .clk               (clk),
-      .rst_n             (rst_n_sync),
-      .frer_init_done    (frer_init_done),
-      .tb_ms_count       (tb_ms_count),
-      .tb_ms_time        (tb_ms_time),
-      .lkp_psfp_item     (lkp_psfp_item),
-      .psfp_frer_stage   (psfp_frer_stage),
-      .frer_psfp_stage   (frer_psfp_stage),
-      .frer_csr_evt_valid(frer_csr_evt_valid),
-      .frer_csr_evt      (frer_csr_evt),
-      .frer_csr_latent   (frer_csr_latent),
-      .frer_csr_rsp      (unit_csr_rsp[5+2*NUM_PORTS])
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .frer_init_done     (frer_init_done),
+      .tb_ms_count        (tb_ms_count),
+      .tb_ms_time         (tb_ms_time),
+      .lkp_psfp_item      (lkp_psfp_item),
+      .psfp_frer_stage    (psfp_frer_stage),
+      .frer_psfp_stage    (frer_psfp_stage),
+      .frer_psfp_stream_en(frer_psfp_stream_en),
+      .frer_csr_evt_valid (frer_csr_evt_valid),
+      .frer_csr_evt       (frer_csr_evt),
+      .frer_csr_latent    (frer_csr_latent),
+      .frer_csr_rsp       (unit_csr_rsp[5+2*NUM_PORTS])
   );
 
   // Stream identification, forwarding and learning

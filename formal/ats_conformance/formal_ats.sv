@@ -58,6 +58,12 @@ module formal_ats
     item.kind = ats_init_done ? kind : ITEM_NOP;
     item.now = now_q;
     item.eof.arrival = now_q - TIME_W'(arrival_lag);
+    // The filter stage names no instance for a header item or a cut EOF
+    // record, and gives it E = a
+    if (item_free.eof.header || item_free.fwd.cut) begin
+      item.fwd.ats_en = 1'b0;
+      item.fwd.elig = item.eof.arrival;
+    end
 
     // Small lengths, rates and bursts keep the products narrow for the solver
 `ifdef FORMAL

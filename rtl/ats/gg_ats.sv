@@ -229,6 +229,7 @@ module gg_ats
       .init_done       (init_done_q),
       .kind            (psfp_ats_item.kind),
       .drop            (psfp_ats_item.eof.drop),
+      .bypass          (psfp_ats_item.eof.header || psfp_ats_item.fwd.cut),
       .ats_en          (psfp_ats_item.fwd.ats_en),
       .sweep_index     (psfp_ats_item.sweep_index),
       .cmd_op          (psfp_ats_item.cmd.op),

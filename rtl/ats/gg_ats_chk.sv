@@ -19,7 +19,11 @@ module gg_ats_chk
     input logic     discard_s4,
     input gg_time_t elig_s4,
     input gg_time_t arrival_s4,
-    input gg_time_t deadline_s4
+    input gg_time_t deadline_s4,
+
+    // Write-back stage
+    input logic bypass_s5,
+    input logic touch_s5
 );
 
   logic active;
@@ -97,6 +101,19 @@ module gg_ats_chk
       $past(
       psfp_ats_item.eof.drop, LATENCY
   ) == DROP_NONE |-> ats_qm_item.eof.drop inside {DROP_NONE, DROP_RESIDENCE});
+
+  // Header items and cut EOF records pass untouched and change no state
+  a_bypass_untouched :
+  assert property (@(posedge clk) disable iff (!checking)
+    settled && ats_qm_item.kind == ITEM_FRAME &&
+      (ats_qm_item.eof.header || ats_qm_item.fwd.cut) |-> ats_qm_item.eof.drop == $past(
+      psfp_ats_item.eof.drop, LATENCY
+  ) && ats_qm_item.fwd.elig == $past(
+      psfp_ats_item.fwd.elig, LATENCY
+  ));
+
+  a_bypass_no_state :
+  assert property (@(posedge clk) disable iff (!checking) bypass_s5 |-> !touch_s5);
 
   // Eligibility bounds of passed frames
   a_elig_after_arrival :
@@ -188,5 +205,7 @@ bind gg_ats gg_ats_chk #(
     .discard_s4      (discard_s4),
     .elig_s4         (elig_s4),
     .arrival_s4      (terms_s4.arrival),
-    .deadline_s4     (~terms_s4.not_deadline)
+    .deadline_s4     (~terms_s4.not_deadline),
+    .bypass_s5       (kind_s5 == ITEM_FRAME && (item_s5.eof.header || item_s5.fwd.cut)),
+    .touch_s5        (inst_touch_s5 || group_touch_s5)
 );

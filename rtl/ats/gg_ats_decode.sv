@@ -8,6 +8,7 @@ module gg_ats_decode
     input  logic                         init_done,
     input  gg_item_e                     kind,
     input  gg_drop_e                     drop,
+    input  logic                         bypass,
     input  logic                         ats_en,
     input  logic       [CMD_INDEX_W-1:0] sweep_index,
     input  gg_cmd_op_e                   cmd_op,
@@ -36,10 +37,11 @@ module gg_ats_decode
   logic cmd_live;
   logic write;
 
-  // Frames count only when not dropped upstream
+  // Frames count only when not dropped upstream. Header items and cut EOF
+  // records pass like dropped frames, with no look at any table.
   assign cmd_live = init_done && kind == ITEM_CMD;
   assign write = cmd_op == CMD_WRITE;
-  assign frame = init_done && kind == ITEM_FRAME && drop == DROP_NONE;
+  assign frame = init_done && kind == ITEM_FRAME && drop == DROP_NONE && !bypass;
   assign shaped = frame && ats_en;
   assign sweep_inst = init_done && kind == ITEM_SWEEP && sweep_index < CMD_INDEX_W'(NUM_INST);
   assign sweep_group = init_done && kind == ITEM_SWEEP && sweep_index < CMD_INDEX_W'(NUM_GROUPS);

@@ -26,6 +26,7 @@ module gg_frer
     /* verilator lint_on UNUSEDSIGNAL */
     input  psfp_stage_t             psfp_frer_stage,
     output psfp_stage_t             frer_psfp_stage,
+    output logic                    frer_psfp_stream_en,
     output logic                    frer_csr_evt_valid,
     output gg_frer_evt_t            frer_csr_evt,
     output logic                    frer_csr_latent,
@@ -88,6 +89,7 @@ module gg_frer
   // Function read, cycle T + 2 of psfp_frer_stage
   gg_item_t item_s2;
   logic valid_s2;
+  logic bypass_s2;
   gg_frer_stream_t entry_s2;
   gg_frer_recov_cfg_t cfg_rd_s2;
   gg_frer_recov_cfg_t cfg_s2;
@@ -143,6 +145,7 @@ module gg_frer
   logic [FRER_LOST_W-1:0] lost_s4;
   logic [SEQ_W-1:0] gen_value_s4;
   logic frame_s4;
+  logic bypass_s4;
   logic frer_en_s4;
   logic recov_drop_s4;
   gg_drop_e recov_drop_code_s4;
@@ -276,14 +279,19 @@ module gg_frer
     end
   end
 
-  // Function read
-  assign item_s2  = psfp_frer_stage.item;
+  // FRER use of the stream, for the filter stage's cut-through decision
+  assign frer_psfp_stream_en = frame_s1 && (entry_rd_s1.recov_en || entry_rd_s1.gen_en);
+
+  // Function read. Header items and cut EOF records pass without a look at
+  // the functions.
+  assign item_s2 = psfp_frer_stage.item;
   assign valid_s2 = item_s2.kind != ITEM_NOP;
+  assign bypass_s2 = item_s2.eof.header || item_s2.fwd.cut;
 
   always_comb begin
     op_s2 = '0;
     op_s2.frame = init_done_q && item_s2.kind == ITEM_FRAME && item_s2.eof.drop == DROP_NONE &&
-        entry_s2.recov_en;
+        !bypass_s2 && entry_s2.recov_en;
     op_s2.has_tag = item_s2.eof.hdr.rtag;
     recov_cmd_s2 = init_done_q && item_s2.kind == ITEM_CMD &&
         item_s2.cmd.table_id == TBL_FRER_RECOV && item_s2.cmd.index < CMD_INDEX_W'(NUM_FUNCS);
@@ -302,7 +310,7 @@ module gg_frer
 
   assign gen_cmd_s2 = init_done_q && item_s2.kind == ITEM_CMD &&
       item_s2.cmd.table_id == TBL_FRER_GEN && item_s2.cmd.index < CMD_INDEX_W'(NUM_FUNCS);
-  assign gen_read_s2 = (item_s2.kind == ITEM_FRAME && entry_s2.gen_en) || gen_cmd_s2;
+  assign gen_read_s2 = (item_s2.kind == ITEM_FRAME && !bypass_s2 && entry_s2.gen_en) || gen_cmd_s2;
   assign gen_func_s2 = (item_s2.kind == ITEM_FRAME) ? entry_s2.gen_func[FUNC_AW-1:0] :
       item_s2.cmd.index[FUNC_AW-1:0];
   assign read_s2 = item_s2.kind == ITEM_CMD && item_s2.cmd.op == CMD_READ &&
@@ -444,6 +452,7 @@ module gg_frer
 
   // Result of a frame
   assign frame_s4 = kind_s4 == ITEM_FRAME;
+  assign bypass_s4 = body_s4.eof.header || body_s4.fwd.cut;
   assign frer_en_s4 = entry_s4.recov_en || entry_s4.gen_en;
   assign recov_drop_s4 = op_s4.frame && !result_s4.passed;
 
@@ -457,13 +466,13 @@ module gg_frer
     end
   end
 
-  assign number_s4 = EN_FRER && frame_s4 && entry_s4.gen_en &&
+  assign number_s4 = EN_FRER && frame_s4 && !bypass_s4 && entry_s4.gen_en &&
       body_s4.eof.drop == DROP_NONE && !recov_drop_s4;
 
   always_comb begin
     eof_next_s4 = body_s4.eof;
     fwd_next_s4 = body_s4.fwd;
-    if (EN_FRER) begin
+    if (EN_FRER && !(frame_s4 && bypass_s4)) begin
       fwd_next_s4.frer_en = 1'b0;
       fwd_next_s4.seq_valid = 1'b0;
       fwd_next_s4.seq = '0;

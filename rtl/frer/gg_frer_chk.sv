@@ -23,6 +23,7 @@ module gg_frer_chk
 
     // Write-back stage
     input logic     kind_frame_s4,
+    input logic     bypass_s4,
     input gg_drop_e drop_in_s4,
     input logic     state_wr_en,
     input logic     gen_wr_en,
@@ -122,6 +123,19 @@ module gg_frer_chk
   assert property (@(posedge clk) disable iff (!rst_n || !active)
     frer_init_done && kind_frame_s4 && drop_in_s4 != DROP_NONE
       |-> !state_wr_en && !gen_wr_en && !evt_valid_next_s4);
+
+  // Header items and cut EOF records pass unchanged and change no state
+  a_bypass_no_state :
+  assert property (@(posedge clk) disable iff (!rst_n || !active)
+    frer_init_done && kind_frame_s4 && bypass_s4 |-> !state_wr_en && !gen_wr_en &&
+      !evt_valid_next_s4);
+
+  a_bypass_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n || !active)
+    settled && out.kind == ITEM_FRAME && (out.eof.header || out.fwd.cut) |->
+      frer_psfp_stage == $past(
+      psfp_frer_stage, LATENCY
+  ));
 
   // FRER fields
   if (EN_FRER) begin : g_fields
@@ -340,6 +354,7 @@ bind gg_frer gg_frer_chk #(
     .frer_csr_latent   (frer_csr_latent),
     .frer_csr_rsp      (frer_csr_rsp),
     .kind_frame_s4     (kind_s4 == ITEM_FRAME),
+    .bypass_s4         (bypass_s4),
     .drop_in_s4        (body_s4.eof.drop),
     .state_wr_en       (state_wr_en),
     .gen_wr_en         (gen_wr_en),

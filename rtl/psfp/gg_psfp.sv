@@ -11,7 +11,8 @@ module gg_psfp
     parameter int NUM_SRC = NUM_PORTS,
     parameter logic [MAX_PORTS-1:0] PMAC_PORTS = '0,
     parameter int NUM_INST = 512,
-    parameter bit EN_SGATE = 1'b1
+    parameter bit EN_SGATE = 1'b1,
+    parameter bit EN_CUT = 1'b1
 ) (
     input  logic         clk,
     // The bound checker samples the reset for disable iff
@@ -41,6 +42,9 @@ module gg_psfp
 
     output psfp_stage_t psfp_frer_stage,
     input  psfp_stage_t frer_psfp_stage,
+    input  logic        frer_psfp_stream_en,
+
+    input gg_cut_cfg_t csr_cut_cfg,
 
     output gg_rsp_t psfp_csr_rsp
 );
@@ -125,20 +129,24 @@ module gg_psfp
   );
 
   gg_psfp_filter #(
-      .NUM_INST(NUM_INST)
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_INST (NUM_INST),
+      .EN_CUT   (EN_CUT)
   ) u_filter (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_busy    (init_busy),
-      .init_index   (IDX_W'(init_count_q)),
-      .lkp_psfp_item(lkp_psfp_item),
-      .item_s1      (item_s1),
-      .meter_rd_s1  (meter_rd_s1),
-      .meter_id_s1  (meter_id_s1),
-      .view_gate    (view_gate),
-      .view         (view),
-      .stage_s2     (stage_s2),
-      .filter_rsp_s2(filter_rsp_s2)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_busy          (init_busy),
+      .init_index         (IDX_W'(init_count_q)),
+      .lkp_psfp_item      (lkp_psfp_item),
+      .csr_cut_cfg        (csr_cut_cfg),
+      .frer_psfp_stream_en(frer_psfp_stream_en),
+      .item_s1            (item_s1),
+      .meter_rd_s1        (meter_rd_s1),
+      .meter_id_s1        (meter_id_s1),
+      .view_gate          (view_gate),
+      .view               (view),
+      .stage_s2           (stage_s2),
+      .filter_rsp_s2      (filter_rsp_s2)
   );
 
   // Stream gates, or gates that are always open

@@ -3,8 +3,9 @@ module gg_psfp_chk
   import gg_pkg::*;
   import gg_psfp_pkg::*;
 #(
-    parameter int NUM_SRC  = 13,
-    parameter int NUM_INST = 512
+    parameter int NUM_PORTS = 13,
+    parameter int NUM_SRC   = 13,
+    parameter int NUM_INST  = 512
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +40,19 @@ module gg_psfp_chk
     input logic [10:0] meter_s4,
     input logic        meter_wr_s5,
     input logic        meter_cmd_s5,
-    input logic [10:0] meter_s5
+    input logic [10:0] meter_s5,
+
+    // Filter stage and meter write-back, for the cut-through checks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gg_item_t                 filter_item_s1,
+    input gg_item_t                 meter_item_s5,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                     filter_header_s1,
+    input logic                     filter_apply_s1,
+    input logic                     filter_cut_s1,
+    input logic     [MAX_PORTS-1:0] kept_cut,
+    input logic     [ NUM_INST-1:0] blocked,
+    input logic                     meter_frame_s5
 );
 
   localparam int LATENCY = 5 + FRER_LAT;
@@ -157,6 +170,79 @@ module gg_psfp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     meter_wr_s4 && meter_wr_s5 && meter_s4 == meter_s5 |-> meter_cmd_s4 || meter_cmd_s5);
 
+  // Cut-through. Per receive interface we follow the header item and its
+  // decision from the filter stage on, and check the EOF record behind it.
+  logic [MAX_PORTS-1:0] header_open_q;
+  logic [MAX_PORTS-1:0] header_cut_q;
+  logic filter_record_s1;
+  logic filter_bypass_s1;
+  gg_port_t filter_port_s1;
+
+  assign filter_port_s1 = filter_item_s1.eof.port;
+  assign filter_record_s1 = filter_item_s1.kind == ITEM_FRAME && !filter_item_s1.eof.pmac &&
+      !filter_item_s1.eof.header;
+  assign filter_bypass_s1 = filter_header_s1 || filter_apply_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_open_q <= '0;
+      header_cut_q  <= '0;
+    end else if (filter_header_s1) begin
+      header_open_q[filter_port_s1] <= 1'b1;
+      header_cut_q[filter_port_s1]  <= filter_cut_s1;
+    end else if (filter_record_s1) begin
+      header_open_q[filter_port_s1] <= 1'b0;
+      header_cut_q[filter_port_s1]  <= 1'b0;
+    end
+  end
+
+  a_header_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filter_header_s1 |-> filter_item_s1.kind == ITEM_FRAME && !filter_item_s1.eof.pmac &&
+      32'(filter_port_s1) < NUM_PORTS - 1);
+
+  a_header_then_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filter_header_s1 |-> !header_open_q[filter_port_s1]);
+
+  a_record_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filter_record_s1 |-> filter_item_s1.eof.announced == header_open_q[filter_port_s1]);
+
+  a_kept_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filter_record_s1 |-> filter_apply_s1 == (filter_item_s1.eof.announced &&
+      header_cut_q[filter_port_s1]));
+
+  a_kept_consumed :
+  assert property (@(posedge clk) disable iff (!rst_n) filter_record_s1 |=> !kept_cut[$past(
+      filter_port_s1
+  )]);
+
+  // No state changes for a header item or a cut EOF record
+  a_bypass_no_block :
+  assert property (@(posedge clk) disable iff (!rst_n) filter_bypass_s1 |=> $stable(blocked));
+
+  a_bypass_no_meter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    meter_frame_s5 |-> !meter_item_s5.eof.header && !meter_item_s5.fwd.cut);
+
+  // What leaves for the shaper
+  a_header_drop_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && $past(
+      started_q, LATENCY
+  ) && psfp_ats_item.kind == ITEM_FRAME &&
+      psfp_ats_item.eof.header |-> psfp_ats_item.eof.drop == $past(
+      lkp_psfp_item.eof.drop, LATENCY
+  ) && !psfp_ats_item.fwd.ats_en && !psfp_ats_item.fwd.frer_en);
+
+  a_cut_record_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psfp_ats_item.kind == ITEM_FRAME && psfp_ats_item.fwd.cut && !psfp_ats_item.eof.header |->
+      !psfp_ats_item.fwd.ats_en && !psfp_ats_item.fwd.frer_en && psfp_ats_item.fwd.dst_mask != '0 &&
+      psfp_ats_item.eof.drop inside {DROP_NONE, DROP_RX_ERROR, DROP_RX_OVERSIZE, DROP_RX_RUNT,
+        DROP_RX_NOBUF});
+
   // Handshake stability
   for (genvar p = 0; p < NUM_SRC; p++) begin : g_port
     a_eof_hold :
@@ -171,8 +257,9 @@ module gg_psfp_chk
 endmodule
 
 bind gg_psfp gg_psfp_chk #(
-    .NUM_SRC (NUM_SRC),
-    .NUM_INST(NUM_INST)
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_SRC  (NUM_SRC),
+    .NUM_INST (NUM_INST)
 ) u_psfp_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -200,5 +287,13 @@ bind gg_psfp gg_psfp_chk #(
     .meter_s4          (11'(u_meter.s3_q.meter)),
     .meter_wr_s5       (u_meter.s4_q.wr),
     .meter_cmd_s5      (u_meter.s4_q.cmd),
-    .meter_s5          (11'(u_meter.s4_q.meter))
+    .meter_s5          (11'(u_meter.s4_q.meter)),
+    .filter_item_s1    (u_filter.s1_item_q),
+    .meter_item_s5     (u_meter.s4_q.item),
+    .filter_header_s1  (u_filter.s1_header_q),
+    .filter_apply_s1   (u_filter.s1_apply_q),
+    .filter_cut_s1     (u_filter.s1_cut),
+    .kept_cut          (MAX_PORTS'(u_filter.kept_cut_q)),
+    .blocked           (u_filter.blocked_q),
+    .meter_frame_s5    (u_meter.s4_q.wr && u_meter.s4_q.frame)
 );

@@ -93,6 +93,9 @@ package ats_model_pkg;
         return;
       end
 
+      // Header items and cut EOF records pass untouched
+      if (item.eof.header || item.fwd.cut) return;
+
       // Unshaped frame, default group or none
       if (!item.fwd.ats_en) begin
         int k = item.eof.port * 8 + item.fwd.rx_prio;

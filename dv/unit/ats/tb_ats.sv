@@ -138,6 +138,8 @@ module tb_ats;
     item.fwd.ats_inst = gg_inst_t'(inst);
     item.eof.len = gg_len_t'(length);
     item.eof.drop = DROP_NONE;
+    item.eof.header = 1'b0;
+    item.fwd.cut = 1'b0;
     return item;
   endfunction
 
@@ -190,6 +192,10 @@ module tb_ats;
     @(posedge clk);
     item.now = gg_time_t'(now);
     if (item.kind == ITEM_FRAME) item.eof.arrival = gg_time_t'(now - delta);
+    // The filter stage gives header items and cut EOF records E = a
+    if (item.kind == ITEM_FRAME && (item.eof.header || item.fwd.cut)) begin
+      item.fwd.elig = item.eof.arrival;
+    end
     if (item.kind == ITEM_SWEEP) begin
       item.sweep_index = 16'(sweep_next);
       sweep_next = (sweep_next + 1) % NUM_INST;
@@ -600,6 +606,10 @@ module tb_ats;
       item = make_frame($urandom_range(NUM_PORTS - 1), $urandom_range(7), $urandom_range(9) != 0,
                         inst, random_len());
       if ($urandom_range(11) == 0) item.eof.drop = gg_drop_e'($urandom_range(1, 10));
+      if ($urandom_range(15) == 0) begin
+        if ($urandom_range(1) == 0) item.eof.header = 1'b1;
+        else item.fwd.cut = 1'b1;
+      end
       drive(item, random_delta());
     end else if (pick < 75) begin
       case ($urandom_range(5))

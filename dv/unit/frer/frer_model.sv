@@ -104,6 +104,10 @@ package frer_model_pkg;
         end
         return e;
       end
+      // Header items and cut EOF records pass untouched
+      if (item.kind == ITEM_FRAME && (item.eof.header || item.fwd.cut)) begin
+        return e;
+      end
       e.stage.item.fwd.frer_en = 1'b0;
       e.stage.item.fwd.seq_valid = 1'b0;
       e.stage.item.fwd.seq = '0;
@@ -117,6 +121,17 @@ package frer_model_pkg;
         default: ;
       endcase
       return e;
+    endfunction
+
+    // The stream's frames use a recovery or generation function
+    function bit stream_en(gg_item_t item);
+      gg_frer_stream_t entry;
+      if (!enabled || item.kind != ITEM_FRAME || !item.fwd.stream_hit ||
+          int'(item.fwd.stream) >= num_inst) begin
+        return 1'b0;
+      end
+      entry = gg_frer_stream_t'(stream[item.fwd.stream]);
+      return entry.recov_en || entry.gen_en;
     endfunction
 
     function void frame(ref expect_t e, input longint unsigned ref_time);

@@ -24,6 +24,8 @@ module tb_frer;
   psfp_stage_t stage_s1;
   psfp_stage_t stage_s2;
   psfp_stage_t out_stage;
+  logic stream_en;
+  logic stream_en_s2;
   logic evt_valid;
   gg_frer_evt_t evt;
   logic latent;
@@ -33,18 +35,19 @@ module tb_frer;
       .NUM_INST(NUM_INST),
       .EN_FRER (EN_FRER)
   ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .frer_init_done    (frer_init_done),
-      .tb_ms_count       (tb_ms_count),
-      .tb_ms_time        (tb_ms_time),
-      .lkp_psfp_item     (lkp_item),
-      .psfp_frer_stage   (stage_s2),
-      .frer_psfp_stage   (out_stage),
-      .frer_csr_evt_valid(evt_valid),
-      .frer_csr_evt      (evt),
-      .frer_csr_latent   (latent),
-      .frer_csr_rsp      (rsp)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .frer_init_done     (frer_init_done),
+      .tb_ms_count        (tb_ms_count),
+      .tb_ms_time         (tb_ms_time),
+      .lkp_psfp_item      (lkp_item),
+      .psfp_frer_stage    (stage_s2),
+      .frer_psfp_stage    (out_stage),
+      .frer_psfp_stream_en(stream_en),
+      .frer_csr_evt_valid (evt_valid),
+      .frer_csr_evt       (evt),
+      .frer_csr_latent    (latent),
+      .frer_csr_rsp       (rsp)
   );
 
   initial clk = 1'b0;
@@ -146,7 +149,9 @@ module tb_frer;
       item[w+:32] = $urandom;
     end
     item.kind = kind;
-    item.now  = TIME_W'(now_u);
+    item.now = TIME_W'(now_u);
+    item.eof.header = 1'b0;
+    item.fwd.cut = 1'b0;
     return item;
   endfunction
 
@@ -188,10 +193,21 @@ module tb_frer;
       0: item.eof.drop = DROP_RX_ERROR;
       1: late_drop = DROP_GATE;
       2: late_drop = DROP_SDU;
+      3: item.eof.header = 1'b1;
+      4: item.fwd.cut = 1'b1;
       default: ;
     endcase
     item.fwd.stream_hit = hit;
     item.fwd.stream = INST_W'(stream_index);
+    // Header items and cut EOF records come with the FRER fields clear
+    if (item.eof.header || item.fwd.cut) begin
+      item.fwd.frer_en = 1'b0;
+      item.fwd.seq_valid = 1'b0;
+      item.fwd.seq = '0;
+      item.fwd.encode_mask = '0;
+      item.fwd.sq_en = 1'b0;
+      item.fwd.sq = '0;
+    end
     item.eof.hdr.rtag = has_tag;
     item.eof.hdr.rtag_seq = seq;
     drive(item, late_drop, now_u - lag);
@@ -460,9 +476,18 @@ module tb_frer;
   endtask
 
   // The model takes each item in the cycle it reaches the unit
+  always @(posedge clk) stream_en_s2 <= stream_en;
+
   always @(negedge clk) begin
     if (rst_n) begin
       check_output();
+      if (stream_en_s2 !== model.stream_en(stage_s2.item)) begin
+        errors++;
+        if (errors < 10) begin
+          $error("cycle %0d: FRER use of the stream %0d, expected %0d", cycle, stream_en_s2,
+                 model.stream_en(stage_s2.item));
+        end
+      end
       expected.push_back(model.step(stage_s2, ref_s2));
       hand_expected.push_back(hand_s2);
     end else begin

@@ -53,6 +53,46 @@ module tb_psfp_gate;
       .gate_rsp_s2(gate_rsp_s2)
   );
 
+  // Filter stage beside the gates, for the cut-through decision. Its gate
+  // view comes from the testbench.
+  localparam int CUT_PORTS = 13;
+  localparam int CUT_HOST = CUT_PORTS - 1;
+
+  gg_item_t filter_item;
+  gg_cut_cfg_t cut_cfg;
+  logic frer_en_next;
+  logic frer_en_s1;
+  psfp_sg_view_t filter_view;
+  gg_item_t filter_item_s1;
+  logic filter_meter_rd;
+  gg_inst_t filter_meter_id;
+  logic [SGATE_W-1:0] filter_view_gate;
+  psfp_stage_t filter_stage;
+  logic [CMD_DATA_W-1:0] filter_rsp;
+
+  gg_psfp_filter #(
+      .NUM_PORTS(CUT_PORTS),
+      .NUM_INST (512),
+      .EN_CUT   (1'b1)
+  ) u_filter (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_busy          (init_busy),
+      .init_index         (9'(init_index)),
+      .lkp_psfp_item      (filter_item),
+      .csr_cut_cfg        (cut_cfg),
+      .frer_psfp_stream_en(frer_en_s1),
+      .item_s1            (filter_item_s1),
+      .meter_rd_s1        (filter_meter_rd),
+      .meter_id_s1        (filter_meter_id),
+      .view_gate          (filter_view_gate),
+      .view               (filter_view),
+      .stage_s2           (filter_stage),
+      .filter_rsp_s2      (filter_rsp)
+  );
+
+  always @(posedge clk) frer_en_s1 <= frer_en_next;
+
   function automatic void check(bit ok, string message);
     checks++;
     if (!ok) begin
@@ -659,10 +699,347 @@ module tb_psfp_gate;
     check(changes == 6, $sformatf("%0d of 6 changes seen", changes));
   endtask
 
+  // Cut-through decision of the filter stage. Each case is a header item and,
+  // two cycles behind it, the EOF record of its frame, whose lookup fields
+  // differ from the header item's. The expected decision follows the rule of
+  // the specification: no lookup drop, a stream whose filter enables no
+  // maximum SDU, gate, meter or ATS instance and no FRER function, no PTP
+  // event, and every destination a network port that is enabled, no faster
+  // than the ingress port and has the priority in its mask.
+  localparam int CUT_SLOW_EGRESS = 3;
+  localparam int CUT_FAST_INGRESS = 5;
+  localparam int CUT_LOW_MASK = 4;
+  localparam int CUT_DISABLED = 11;
+
+  typedef struct {
+    int port;
+    logic [15:0] dst;
+    int prio;
+    int stream;
+    bit frer;
+    bit ptp;
+    int msg_type;
+    gg_drop_e drop;
+  } cut_case_t;
+
+  logic [CMD_DATA_W-1:0] filter_entries[int];
+
+  function automatic logic [CMD_DATA_W-1:0] filter_entry(bit sdu_en, int max_sdu, bit block_en,
+                                                         bit gate_en, bit meter_en, bit ats_en);
+    logic [CMD_DATA_W-1:0] data = '0;
+    data[13:0] = 14'(max_sdu);
+    data[14] = sdu_en;
+    data[15] = block_en;
+    data[16] = gate_en;
+    data[21:17] = 5'd2;
+    data[22] = meter_en;
+    data[33:23] = 11'd9;
+    data[34] = ats_en;
+    data[45:35] = 11'd17;
+    return data;
+  endfunction
+
+  function automatic bit cut_expected(cut_case_t c);
+    logic [CMD_DATA_W-1:0] entry = '0;
+    if (c.stream >= 0 && c.stream < 512 && filter_entries.exists(c.stream)) begin
+      entry = filter_entries[c.stream];
+    end
+    if (c.drop != DROP_NONE || c.dst == '0 || c.frer) return 0;
+    if (entry[14] || entry[16] || entry[22] || entry[34]) return 0;
+    if (c.ptp && c.msg_type < 8) return 0;
+    for (int e = 0; e < 16; e++) begin
+      if (c.dst[e]) begin
+        if (e >= CUT_HOST || e == CUT_DISABLED) return 0;
+        if (e == CUT_SLOW_EGRESS && c.port == CUT_FAST_INGRESS) return 0;
+        if (e == CUT_LOW_MASK && c.prio >= 4) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic gg_item_t cut_item(cut_case_t c, bit header);
+    gg_item_t item = '0;
+    item.kind = ITEM_FRAME;
+    item.now = tb_now;
+    item.eof.port = PORT_W'(c.port);
+    item.eof.header = header;
+    item.eof.announced = !header;
+    item.eof.arrival = tb_now - 40'h100_0000;
+    item.eof.t_eof = tb_now;
+    item.eof.len = header ? '0 : 14'(600);
+    item.eof.head_cell = 14'(c.port * 64 + 5);
+    item.eof.hdr.ptp = c.ptp;
+    item.eof.hdr.ptp_msg_type = 4'(c.msg_type);
+    item.eof.drop = c.drop;
+    item.fwd.stream_hit = c.stream >= 0;
+    item.fwd.stream = INST_W'(c.stream >= 0 ? c.stream : 0);
+    item.fwd.dst_mask = c.dst;
+    item.fwd.untag_mask = 16'h0f0f;
+    item.fwd.vid = 12'd100;
+    item.fwd.rx_prio = 3'(c.prio);
+    item.fwd.prio = 3'(c.prio);
+    return item;
+  endfunction
+
+  task automatic filter_send(gg_item_t item, bit frer_en = 1'b0);
+    filter_item  <= item;
+    frer_en_next <= frer_en;
+    @(posedge clk);
+  endtask
+
+  task automatic filter_command(int index, logic [CMD_DATA_W-1:0] data);
+    gg_item_t item = '0;
+    item.kind = ITEM_CMD;
+    item.cmd.op = CMD_WRITE;
+    item.cmd.table_id = TBL_FILTER;
+    item.cmd.index = CMD_INDEX_W'(index);
+    item.cmd.data = data;
+    filter_send(item);
+    filter_entries[index] = data;
+  endtask
+
+  // Sends an item and returns what leaves the stage for it two cycles later
+  task automatic filter_pass(gg_item_t item, bit frer_en, output psfp_stage_t result);
+    filter_send(item, frer_en);
+    filter_send('0);
+    #0.5 result = filter_stage;
+  endtask
+
+  task automatic check_header(string name, cut_case_t c, bit expected, psfp_stage_t result);
+    check(result.item.eof.header && result.item.fwd.cut == expected, $sformatf(
+          "%s: header item decided cut %0d, expected %0d", name, result.item.fwd.cut, expected));
+    check(result.item.eof.drop == c.drop && !result.metered && !result.item.fwd.ats_en, $sformatf(
+          "%s: header item drop %s metered %0d ats_en %0d",
+          name,
+          result.item.eof.drop.name(),
+          result.metered,
+          result.item.fwd.ats_en
+          ));
+    check(result.item.fwd.elig == result.item.eof.arrival, $sformatf(
+          "%s: header item elig %h", name, result.item.fwd.elig));
+  endtask
+
+  // An EOF record of a cut frame brings the header item's fields and only
+  // its own receive drop reason
+  task automatic check_cut_record(string name, cut_case_t c, gg_drop_e rx_drop,
+                                  psfp_stage_t result);
+    gg_item_t kept = cut_item(c, 1'b1);
+    check(
+        result.item.fwd.cut && result.item.fwd.dst_mask == kept.fwd.dst_mask &&
+          result.item.fwd.vid == kept.fwd.vid && result.item.fwd.untag_mask == kept.fwd.untag_mask &&
+          result.item.fwd.stream_hit == kept.fwd.stream_hit && result.item.fwd.stream == kept.fwd.stream &&
+          result.item.fwd.prio == kept.fwd.rx_prio,
+        $sformatf(
+        "%s: EOF record fields cut %0d dst %h vid %0d",
+        name,
+        result.item.fwd.cut,
+        result.item.fwd.dst_mask,
+        result.item.fwd.vid
+        ));
+    check(
+        result.item.eof.drop == rx_drop && !result.metered && !result.item.fwd.ats_en &&
+          result.item.fwd.elig == result.item.eof.arrival,
+        $sformatf(
+        "%s: EOF record drop %s (expected %s) metered %0d ats_en %0d",
+        name,
+        result.item.eof.drop.name(),
+        rx_drop.name(),
+        result.metered,
+        result.item.fwd.ats_en
+        ));
+  endtask
+
+  task automatic check_plain_record(string name, gg_item_t sent, psfp_stage_t result);
+    check(!result.item.fwd.cut && result.item.fwd.dst_mask == sent.fwd.dst_mask, $sformatf(
+          "%s: EOF record takes cut %0d dst %h, expected the store-and-forward path",
+          name,
+          result.item.fwd.cut,
+          result.item.fwd.dst_mask
+          ));
+  endtask
+
+  // The EOF record's own lookup gives another mask and, where it is given,
+  // a lookup drop that the cut frame must not keep
+  function automatic gg_item_t record_of(cut_case_t c, gg_drop_e drop);
+    gg_item_t item = cut_item(c, 1'b0);
+    item.fwd.dst_mask = 16'h0080;
+    item.fwd.vid = 12'd200;
+    item.eof.drop = drop;
+    return item;
+  endfunction
+
+  task automatic cut_pair(string name, cut_case_t c, gg_drop_e record_drop = DROP_NONE);
+    psfp_stage_t result;
+    gg_item_t record = record_of(c, record_drop);
+    bit expected = cut_expected(c);
+    filter_pass(cut_item(c, 1'b1), c.frer, result);
+    check_header(name, c, expected, result);
+    filter_pass(record, 1'b0, result);
+    if (expected) begin
+      check_cut_record(
+          name, c, (record_drop inside {DROP_VLAN_INGRESS, DROP_NO_DEST}) ? DROP_NONE : record_drop,
+          result);
+    end else begin
+      check_plain_record(name, record, result);
+    end
+  endtask
+
+  task automatic test_cut();
+    cut_case_t base = '{
+        port: 0,
+        dst: 16'h0006,
+        prio: 0,
+        stream: -1,
+        frer: 0,
+        ptp: 0,
+        msg_type: 0,
+        drop: DROP_NONE
+    };
+    cut_case_t c;
+    cut_case_t other;
+    psfp_stage_t result;
+    gg_item_t record;
+    int cases = 0;
+    int cut_frames = 0;
+
+    cut_cfg = '0;
+    for (int e = 0; e < CUT_HOST; e++) begin
+      cut_cfg.enable[e] = e != CUT_DISABLED;
+      cut_cfg.prio_mask[e] = e == CUT_LOW_MASK ? 8'h0f : 8'hff;
+      for (int i = 0; i < CUT_HOST; i++) begin
+        cut_cfg.rate_ok[e][i] = !(e == CUT_SLOW_EGRESS && i == CUT_FAST_INGRESS);
+      end
+    end
+
+    // Filter entries: plain, meter, maximum SDU, gate, ATS and block alone
+    filter_command(10, '0);
+    filter_command(11, filter_entry(0, 0, 0, 0, 1, 0));
+    filter_command(12, filter_entry(1, 100, 0, 0, 0, 0));
+    filter_command(13, filter_entry(0, 0, 0, 1, 0, 0));
+    filter_command(14, filter_entry(0, 0, 0, 0, 0, 1));
+    filter_command(15, filter_entry(0, 100, 1, 0, 0, 0));
+    filter_view = '{state: '0, prev_state: '0, change_time: '0, settled: 1'b1};
+    filter_send('0);
+
+    // One rule at a time
+    cut_pair("no stream", base, DROP_NO_DEST);
+    for (int stream = 10; stream <= 15; stream++) begin
+      c = base;
+      c.stream = stream;
+      cut_pair($sformatf("stream %0d", stream), c);
+    end
+    c = base;
+    c.stream = 600;
+    cut_pair("handle past the filters", c);
+    c = base;
+    c.stream = 10;
+    c.frer = 1;
+    cut_pair("FRER stream", c);
+    c = base;
+    c.ptp = 1;
+    cut_pair("PTP event", c);
+    c.msg_type = 8;
+    cut_pair("PTP general message", c);
+    c = base;
+    c.dst = 16'h1002;
+    cut_pair("host destination", c);
+    c = base;
+    c.dst = 16'h0800;
+    cut_pair("disabled destination", c);
+    c = base;
+    c.dst = 16'(1) << CUT_SLOW_EGRESS;
+    c.port = CUT_FAST_INGRESS;
+    cut_pair("faster ingress", c);
+    c.port = CUT_FAST_INGRESS + 1;
+    cut_pair("equal ingress", c, DROP_VLAN_INGRESS);
+    c = base;
+    c.dst = 16'(1) << CUT_LOW_MASK;
+    c.prio = 5;
+    cut_pair("priority outside the mask", c);
+    c.prio = 2;
+    cut_pair("priority in the mask", c);
+    c = base;
+    c.dst = '0;
+    c.drop = DROP_NO_DEST;
+    cut_pair("no destination", c);
+    c = base;
+    c.port = 7;
+    cut_pair("receive error", c, DROP_RX_ERROR);
+    cut_pair("oversize", c, DROP_RX_OVERSIZE);
+
+    // The gate and the meter take the EOF record of a frame that was not cut,
+    // but never its header item
+    c = base;
+    c.stream = 13;
+    filter_pass(cut_item(c, 1'b1), 1'b0, result);
+    check_header("closed gate", c, 1'b0, result);
+    filter_pass(record_of(c, DROP_NONE), 1'b0, result);
+    check(result.item.eof.drop == DROP_GATE, $sformatf(
+          "closed gate: EOF record drop %s", result.item.eof.drop.name()));
+    c.stream = 11;
+    filter_pass(cut_item(c, 1'b1), 1'b0, result);
+    check_header("meter", c, 1'b0, result);
+    filter_pass(record_of(c, DROP_NONE), 1'b0, result);
+    check(result.metered, "meter: EOF record of the frame not cut is not metered");
+
+    // A commit between the two records changes nothing for a cut frame
+    c = base;
+    c.stream = 10;
+    filter_pass(cut_item(c, 1'b1), 1'b0, result);
+    check_header("commit between", c, 1'b1, result);
+    filter_command(10, filter_entry(1, 100, 1, 1, 1, 1));
+    filter_pass(record_of(c, DROP_NONE), 1'b0, result);
+    check_cut_record("commit between", c, DROP_NONE, result);
+    filter_command(10, '0);
+
+    // Interfaces keep their own decisions. A pMAC record of port 1 and the
+    // records of port 2 leave port 1's decision alone, and a later EOF record
+    // without a header item takes the store-and-forward path.
+    c = base;
+    c.port = 1;
+    c.dst = 16'h0005;
+    other = base;
+    other.port = 2;
+    other.dst = 16'h1001;
+    filter_pass(cut_item(c, 1'b1), 1'b0, result);
+    check_header("port 1", c, 1'b1, result);
+    filter_pass(cut_item(other, 1'b1), 1'b0, result);
+    check_header("port 2", other, 1'b0, result);
+    record = record_of(c, DROP_NONE);
+    record.eof.pmac = 1'b1;
+    record.eof.announced = 1'b0;
+    filter_pass(record, 1'b0, result);
+    check_plain_record("pMAC record of port 1", record, result);
+    record = record_of(other, DROP_NONE);
+    filter_pass(record, 1'b0, result);
+    check_plain_record("port 2", record, result);
+    filter_pass(record_of(c, DROP_NONE), 1'b0, result);
+    check_cut_record("port 1", c, DROP_NONE, result);
+    record = record_of(c, DROP_NONE);
+    record.eof.announced = 1'b0;
+    filter_pass(record, 1'b0, result);
+    check_plain_record("port 1 next frame", record, result);
+
+    // Header items and EOF records at the closest spacing, two cycles
+    c = base;
+    c.port = 9;
+    filter_send(cut_item(c, 1'b1));
+    filter_send('0);
+    #0.5 check_header("adjacent", c, 1'b1, filter_stage);
+    filter_send(record_of(c, DROP_NO_DEST));
+    filter_send('0);
+    #0.5 check_cut_record("adjacent", c, DROP_NONE, filter_stage);
+    filter_send('0);
+  endtask
+
   // Reset, clearing and dispatch
   initial begin
     item_s1 = '0;
     view_gate = '0;
+    filter_item = '0;
+    frer_en_next = 1'b0;
+    cut_cfg = '0;
+    filter_view = '0;
     init_busy = 1'b1;
     init_index = '0;
     model_reset();
@@ -679,6 +1056,7 @@ module tb_psfp_gate;
       "replace": test_replace();
       "pending": test_pending();
       "reset": test_reset();
+      "cut": test_cut();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
 
