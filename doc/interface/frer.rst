@@ -227,6 +227,18 @@ gg_frer adds FRER_LAT = 3 cycles to the ingress pipeline, so ``lkp_psfp_item``
 reaches ``psfp_ats_item`` eight cycles later instead of five, and the idle
 latency of the switch grows by three cycles.
 
+Cut-through
+~~~~~~~~~~~
+
+Header items and the EOF records of cut-through frames (``eof.header`` or
+``fwd.cut`` set, Cut-through forwarding) pass gg_frer unchanged. They run no
+recovery or generation function, count nothing and leave every FRER field as
+it came, which is zero. gg_frer still reads the stream entry of every frame,
+header items included, and tells the filter stage on ``frer_psfp_stream_en``,
+one cycle after the item was on ``lkp_psfp_item``, whether the stream's entry
+has recov_en or gen_en set. The filter stage needs that for its cut-through
+decision. The entry read for a cut EOF record is not used.
+
 Sweep
 ~~~~~
 

@@ -40,6 +40,18 @@ qm_psfp_credit      in         1 bit                       One credit returned b
 psfp_lkp_item       out        gg_item_t                   Issued item, from a register, every cycle.
 ==================  =========  ==========================  ==========================================
 
+Header items
+~~~~~~~~~~~~
+
+A header item of the cut-through path (Cut-through forwarding) is a record
+like an EOF record, and the merge makes no difference between the two. Its
+``rx_psfp_last`` pulse comes in the cycle the receive unit orders it, it waits
+in the source's record queue, it is issued as an ITEM_FRAME under the same
+rules and it spends a credit. gg_qm returns that credit for every header item,
+also for one whose frame is not cut through and which it otherwise ignores.
+So a frame that makes a header item takes two frame slots, and the order of
+its header item among other records is that of its own pulse.
+
 Merge order
 ~~~~~~~~~~~
 
@@ -124,7 +136,7 @@ Limits
 The order FIFO has 2^ceil(log2(6 x NUM_SRC + 4)) entries (128 in the
 default build) and takes a push from every cycle with a last-beat pulse, which
 cannot be held back. It cannot overflow as long as no source has more than two
-frames whose last beat has been accepted but whose record is not yet in the
-record queue. Frames still leave at most one every two cycles. The two
+records (header items and EOF records together) whose pulse has been seen but
+which are not yet in the record queue. Frames still leave at most one every two cycles. The two
 interfaces of a preemption port share one wire, so the port's frame rate, and
 with it the load on the merge, is the same as without preemption. The bound checker asserts that no push meets a full FIFO.

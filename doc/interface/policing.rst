@@ -19,22 +19,27 @@ changes no blocked, gate or meter state.
 Ports
 ~~~~~
 
-===============  =========  =============  ===================================================
-Signal           Direction  Type           Meaning
-===============  =========  =============  ===================================================
-lkp_psfp_item    in         gg_item_t      Item from the lookup, every cycle. Frames are at
-                                           least two cycles apart.
-psfp_ats_item    out        gg_item_t      The same item eight cycles later, from a register.
-psfp_frer_stage  out        psfp_stage_t   Filter and gate result of the item two cycles after
-                                           it arrived, to gg_frer.
-frer_psfp_stage  in         psfp_stage_t   The same record back from gg_frer, three cycles
-                                           later.
-psfp_csr_rsp     out        gg_rsp_t       Read-back, valid for one cycle, data zero otherwise.
-tb_now           in         gg_time_t      Local time.
-tb_ptp_now       in         gg_ptp_time_t  gPTP time, read by the stream gates only.
-psfp_init_done   out        1 bit          High from cycle 4,096 after reset (below) until
-                                           the next reset.
-===============  =========  =============  ===================================================
+===================  =========  =============  ===================================================
+Signal               Direction  Type           Meaning
+===================  =========  =============  ===================================================
+lkp_psfp_item        in         gg_item_t      Item from the lookup, every cycle. Frames are at
+                                               least two cycles apart.
+psfp_ats_item        out        gg_item_t      The same item eight cycles later, from a register.
+psfp_frer_stage      out        psfp_stage_t   Filter and gate result of the item two cycles after
+                                               it arrived, to gg_frer.
+frer_psfp_stage      in         psfp_stage_t   The same record back from gg_frer, three cycles
+                                               later.
+frer_psfp_stream_en  in         1 bit          The stream of the item that was on
+                                               ``lkp_psfp_item`` one cycle earlier uses a FRER
+                                               function (below).
+csr_cut_cfg          in         gg_cut_cfg_t   Cut-through configuration from gg_csr. Only
+                                               ``enable``, ``prio_mask`` and ``rate_ok`` are read.
+psfp_csr_rsp         out        gg_rsp_t       Read-back, valid for one cycle, data zero otherwise.
+tb_now               in         gg_time_t      Local time.
+tb_ptp_now           in         gg_ptp_time_t  gPTP time, read by the stream gates only.
+psfp_init_done       out        1 bit          High from cycle 4,096 after reset (below) until
+                                               the next reset.
+===================  =========  =============  ===================================================
 
 During the 4,096 cycles after reset every filter, gate list, gate parameter and
 meter entry is cleared to zero. Cycles are numbered as in the reset section.
@@ -279,6 +284,68 @@ meter m to ``item.now`` - H when its last update is older than that, keeping
 every fraction bit. Because the refill is linear and the clamps only cut, two
 refills give the same buckets as one, so the sweep never changes a color.
 It only keeps dt below 2^39 units, where local time would wrap.
+
+Cut-through decision
+~~~~~~~~~~~~~~~~~~~~
+
+In a build with EN_CUT the filter stage decides, for each header item, whether
+its frame is cut through (Cut-through forwarding, Decision). A header item
+reads its filter entry, and gg_frer reads its FRER stream entry, but it is
+never checked against the blocked state, the maximum SDU or its gate and it is
+never metered. It leaves with the drop reason the lookup gave it,
+``fwd.prio`` = ``fwd.rx_prio``, ``fwd.ats_en`` = 0, ``fwd.elig`` =
+``eof.arrival`` and ``fwd.cut`` set to the decision. The frame is cut through
+when every rule below holds.
+
+==========================  ================================================================
+Rule                        As checked
+==========================  ================================================================
+Lookup dropped nothing      ``eof.drop`` is DROP_NONE and ``fwd.dst_mask`` is not zero.
+No filter function          The stream has no filter entry (a miss, or a handle of NUM_INST
+                            or more), or its entry has sdu_en, gate_en, meter_en and ats_en
+                            clear. block_en alone does not matter, because only the maximum
+                            SDU check can block a stream.
+No FRER function            ``frer_psfp_stream_en`` is low, that is, the TBL_FRER_STREAM entry
+                            has recov_en and gen_en clear. It is always low without EN_FRER.
+No PTP event                Not ``hdr.ptp`` with ``hdr.ptp_msg_type`` below 8.
+Source                      ``eof.pmac`` clear and ``eof.port`` below NUM_PORTS - 1.
+Every destination e         e is below NUM_PORTS - 1, and ``enable[e]``,
+                            ``rate_ok[e][eof.port]`` and ``prio_mask[e][fwd.rx_prio]`` of
+                            ``csr_cut_cfg`` are set.
+==========================  ================================================================
+
+The configuration is sampled in the cycle the header item is on
+``lkp_psfp_item``, and the filter and FRER entries are those in force for the
+item in merge order.
+
+The decision and the lookup fields of the header item (``stream_hit``,
+``stream``, ``dst_mask``, ``untag_mask``, ``vid`` and ``rx_prio``) are kept in
+a register per network port, NUM_PORTS - 1 of them, written in the cycle after
+the header item is on ``lkp_psfp_item``. Every EOF record of the port's eMAC
+interface consumes the register, so a decision never outlives its frame. A
+pMAC record of the port leaves it alone.
+
+An EOF record with ``eof.announced`` set whose register holds a cut decision is
+a cut EOF record. It reads no filter or meter entry and leaves with the kept
+fields, ``fwd.prio`` = ``rx_prio``, ``fwd.cut`` = 1, ``fwd.elig`` =
+``eof.arrival`` and every other ``fwd`` field zero (green, no ATS instance, no
+FRER fields). The lookup has handled the record like any frame, so it learns,
+but its own forwarding result is dropped here, and of its drop reasons only
+those of the receive unit stay (DROP_RX_ERROR, DROP_RX_OVERSIZE, DROP_RX_RUNT
+and DROP_RX_NOBUF). Any other EOF record takes the path described above.
+
+For example, a header item from port 0 with destinations 1 and 2 is cut
+through. A commit then writes its stream's filter entry with meter_en set, and
+the EOF record's own lookup finds port 7 only. The EOF record still leaves
+with ports 1 and 2, unmetered and with ``fwd.cut`` set.
+
+A header item and the EOF record of its interface are at least two cycles
+apart on ``lkp_psfp_item``, which the register needs, because the record reads
+it one cycle after the header item has written it. The bound checker asserts
+that a header item is followed by an EOF record of its interface before the
+next header item, that ``eof.announced`` agrees with that pairing, that each
+EOF record applies and consumes the decision, and that no header item or cut
+EOF record changes a blocked state or a meter.
 
 Read-back
 ~~~~~~~~~

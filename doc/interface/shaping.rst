@@ -95,12 +95,20 @@ frame is as follows.
 Frame                          ``fwd.elig``        Discard test          State written
 =============================  ==================  ====================  =================
 ``eof.drop`` not DROP_NONE     unchanged           none                  none
+``eof.header`` or ``fwd.cut``  unchanged           none                  none
+set
 ``fwd.ats_en`` = 1             E (rule above)      E later than a + R    B[i] and G[g]
 ``ats_en`` = 0, default group  max(a, G[g])        E later than a + R    G[g]
 enabled
 ``ats_en`` = 0, default group  a                   none                  none
 disabled
 =============================  ==================  ====================  =================
+
+The first two rows take precedence, in that order. A header item or the EOF
+record of a cut-through frame (Cut-through forwarding) names no instance and
+goes to a class that is not an ATS class, so it passes like a dropped frame
+and touches no group, even when its port and priority have a default group.
+The filter stage has already given it ``fwd.elig`` = a.
 
 A frame dropped upstream passes with all its fields unchanged. Fields other
 than ``fwd.elig`` and ``eof.drop`` are passed on unchanged for frames, commands
