@@ -338,7 +338,6 @@ package gg_pkg;
   // Cell op requests to gg_bm
   typedef struct packed {
     gg_cell_t cell_index;
-    gg_cell_t prev_cell;
     gg_cell_t next_cell;
     logic link_en;
     logic urgent;

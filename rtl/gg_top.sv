@@ -222,10 +222,6 @@ module gg_top
   // Cut-through links not yet connected
   assign csr_cut_cfg = '0;
 
-  assign rx_tx_frontier = '0;
-
-  assign rx_csr_bound_evt = '0;
-
   assign qm_tx_cut_end_valid = 1'b0;
   assign qm_tx_cut_end = '0;
 
@@ -367,7 +363,8 @@ module gg_top
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx
     gg_rx #(
         .PORT_ID(p),
-        .HOST   (p == NUM_PORTS - 1)
+        .HOST   (p == NUM_PORTS - 1),
+        .EN_CUT (EN_CUT)
     ) u_rx (
         .clk              (clk),
         .rst_n            (rst_n_sync),
@@ -377,6 +374,8 @@ module gg_top
         .csr_dcmd         (csr_dcmd),
         .tb_now           (tb_now),
         .tb_ptp_now       (tb_ptp_now),
+        .csr_cut_cfg      (csr_cut_cfg),
+        .txsel_rx_tpb     (txsel_tx_tpb[p]),
         .s_tvalid         (rx_tvalid[p]),
         .s_tready         (rx_tready[p]),
         .s_tdata          (rx_tdata[p]),
@@ -397,7 +396,9 @@ module gg_top
         .psfp_rx_eof_ready(psfp_rx_eof_ready[p]),
         .rx_psfp_eof      (rx_psfp_eof[p]),
         .rx_tb_ts_valid   (rx_tb_ts_valid[p]),
-        .rx_tb_ts         (rx_tb_ts[p])
+        .rx_tb_ts         (rx_tb_ts[p]),
+        .rx_tx_frontier   (rx_tx_frontier[p]),
+        .rx_csr_bound_evt (rx_csr_bound_evt[p])
     );
   end
 
@@ -406,10 +407,17 @@ module gg_top
     if (PMAC_MASK[p]) begin : g_on
       localparam int SOURCE = NUM_PORTS + gg_pmac_index(PMAC_MASK, p);
 
+      // The pMAC unit never cuts through
+      logic bound_evt;
+      logic unused_bound;
+
+      assign unused_bound = bound_evt;
+
       gg_rx #(
           .PORT_ID(p),
           .HOST   (1'b0),
-          .PMAC   (1'b1)
+          .PMAC   (1'b1),
+          .EN_CUT (EN_CUT)
       ) u_rx (
           .clk              (clk),
           .rst_n            (rst_n_sync),
@@ -419,6 +427,8 @@ module gg_top
           .csr_dcmd         (csr_dcmd),
           .tb_now           (tb_now),
           .tb_ptp_now       (tb_ptp_now),
+          .csr_cut_cfg      (csr_cut_cfg),
+          .txsel_rx_tpb     (txsel_tx_tpb[SOURCE]),
           .s_tvalid         (pmac_rx_tvalid[p]),
           .s_tready         (pmac_rx_tready[p]),
           .s_tdata          (pmac_rx_tdata[p]),
@@ -439,7 +449,9 @@ module gg_top
           .psfp_rx_eof_ready(psfp_rx_eof_ready[SOURCE]),
           .rx_psfp_eof      (rx_psfp_eof[SOURCE]),
           .rx_tb_ts_valid   (rx_tb_ts_valid[SOURCE]),
-          .rx_tb_ts         (rx_tb_ts[SOURCE])
+          .rx_tb_ts         (rx_tb_ts[SOURCE]),
+          .rx_tx_frontier   (rx_tx_frontier[SOURCE]),
+          .rx_csr_bound_evt (bound_evt)
       );
     end else begin : g_off
       logic unused_rx;
@@ -536,7 +548,8 @@ module gg_top
       .NUM_PORTS (NUM_PORTS),
       .NUM_SRC   (NUM_SRC),
       .PMAC_PORTS(PMAC_MASK),
-      .NUM_CELLS(NUM_CELLS)
+      .NUM_CELLS (NUM_CELLS),
+      .EN_CUT    (EN_CUT)
   ) u_bm (
       .clk             (clk),
       .rst_n           (rst_n_sync),
@@ -708,7 +721,7 @@ module gg_top
     gg_tx #(
         .PORT_ID     (p),
         .HOST        (p == NUM_PORTS - 1),
-        .URGENT_WORDS(gg_urgent_words(NUM_SRC))
+        .URGENT_WORDS(gg_urgent_words(gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT)))
     ) u_tx (
         .clk                   (clk),
         .rst_n                 (rst_n_sync),
@@ -776,7 +789,7 @@ module gg_top
           .PORT_ID     (p),
           .HOST        (1'b0),
           .PMAC        (1'b1),
-          .URGENT_WORDS(gg_urgent_words(NUM_SRC))
+          .URGENT_WORDS(gg_urgent_words(gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT)))
       ) u_tx (
           .clk                   (clk),
           .rst_n                 (rst_n_sync),

@@ -89,16 +89,16 @@ module gg_bm_shadow
     for (int p = 0; p < NUM_PORTS; p++) begin
       copies_legal[p] = new_copies[p] != '0 && new_copies[p] <= 3'(NUM_PORTS);
       wr_legal[p] = !wr_req[p] || (cell_in_range(wr[p].cell_index) &&
-          !disc_names(wr[p].cell_index) && !(wr[p].link_en && disc_names(wr[p].prev_cell)) &&
+          !disc_names(wr[p].cell_index) && !(wr[p].link_en && disc_names(wr[p].next_cell)) &&
           held_q[CIDX_W'(wr[p].cell_index)] &&
           owner_q[CIDX_W'(wr[p].cell_index)] == PIDX_W'(p) &&
           claimed_q[CIDX_W'(wr[p].cell_index)] == '0 &&
           wr[p].words != '0 && wr[p].words <= 3'd4 &&
-          (!wr[p].link_en || (cell_in_range(wr[p].prev_cell) &&
-          wr[p].prev_cell != wr[p].cell_index &&
-          held_q[CIDX_W'(wr[p].prev_cell)] &&
-          owner_q[CIDX_W'(wr[p].prev_cell)] == PIDX_W'(p) &&
-          claimed_q[CIDX_W'(wr[p].prev_cell)] == '0)));
+          (!wr[p].link_en || (cell_in_range(wr[p].next_cell) &&
+          wr[p].next_cell != wr[p].cell_index &&
+          held_q[CIDX_W'(wr[p].next_cell)] &&
+          owner_q[CIDX_W'(wr[p].next_cell)] == PIDX_W'(p) &&
+          claimed_q[CIDX_W'(wr[p].next_cell)] == '0)));
       rd_legal[p] = !rd_req[p] || (cell_in_range(rd[p].cell_index) &&
           !disc_names(rd[p].cell_index) &&
           held_q[CIDX_W'(rd[p].cell_index)] && written_q[CIDX_W'(rd[p].cell_index)] &&
@@ -178,8 +178,8 @@ module gg_bm_shadow
         if (wr_gnt[p]) begin
           written_q[CIDX_W'(wr[p].cell_index)] <= 1'b1;
           if (wr[p].link_en) begin
-            link_q[CIDX_W'(wr[p].prev_cell)] <= CIDX_W'(wr[p].cell_index);
-            link_valid_q[CIDX_W'(wr[p].prev_cell)] <= 1'b1;
+            link_q[CIDX_W'(wr[p].cell_index)] <= CIDX_W'(wr[p].next_cell);
+            link_valid_q[CIDX_W'(wr[p].cell_index)] <= 1'b1;
           end
         end
       end

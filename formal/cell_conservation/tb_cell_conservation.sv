@@ -63,7 +63,7 @@ module tb_cell_conservation;
     logic [NUM_CELLS-1:0] writable;
     logic [NUM_CELLS-1:0] readable;
     int c;
-    int prev;
+    int next;
     int next;
     cmd_valid = $urandom_range(99) < 2;
     cmd = '0;
@@ -119,10 +119,10 @@ module tb_cell_conservation;
         wr[p].cell_index = CELL_W'(c);
         wr[p].words = 3'($urandom_range(4, 1));
         writable[c] = 1'b0;
-        prev = pick(writable);
-        if (prev >= 0 && $urandom_range(1) == 0) begin
+        next = pick(writable);
+        if (next >= 0 && $urandom_range(1) == 0) begin
           wr[p].link_en = 1'b1;
-          wr[p].prev_cell = CELL_W'(prev);
+          wr[p].next_cell = CELL_W'(next);
         end
       end
       rd[p] = '0;

@@ -3,6 +3,8 @@ module formal_sched
   import gg_pkg::*;
 #(
     parameter  int NUM_SRC = 5,
+    parameter  int NUM_PORTS = NUM_SRC,
+    parameter  bit EN_CUT = 1'b1,
     localparam int SIDX_W  = $clog2(NUM_SRC),
     localparam int WAIT_W  = 7
 ) (
@@ -16,7 +18,7 @@ module formal_sched
     input logic                     walker_req
 );
 
-  localparam int BOUND = gg_urgent_read_bound(NUM_SRC);
+  localparam int BOUND = gg_urgent_read_bound(gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT));
 
   // Reset in the first cycle
   logic started_q = 1'b0;
@@ -37,7 +39,9 @@ module formal_sched
   gg_rd_req_t read_sel;
 
   gg_bm_sched #(
+      .NUM_PORTS  (NUM_PORTS),
       .NUM_SRC    (NUM_SRC),
+      .EN_CUT     (EN_CUT),
       .WALKER_WAIT(BM_WALKER_WAIT)
   ) dut (
       .clk         (clk),
@@ -93,29 +97,42 @@ module formal_sched
     end
   end
 
-  // Urgent waits. An eligible urgent continuing read starts its wait at zero
-  // and counts every cycle it stays requested with the same record and is
-  // not granted. A changed record starts a new wait.
+  // Urgent waits. An eligible urgent continuing read, or an urgent write of
+  // a network port's eMAC writer (sources 0 to NUM_PORTS - 2), starts its
+  // wait at zero and counts every cycle it stays requested with the same
+  // record and is not granted. A changed record starts a new wait.
   logic [NUM_SRC-1:0] urgent;
   logic [NUM_SRC-1:0] held;
   logic [NUM_SRC-1:0][WAIT_W-1:0] wait_cycles;
   logic [NUM_SRC-1:0] track_q;
   gg_rd_req_t [NUM_SRC-1:0] track_rec_q;
   logic [NUM_SRC-1:0][WAIT_W-1:0] wait_q;
+  logic [NUM_SRC-1:0] urgent_write;
+  logic [NUM_SRC-1:0] write_held;
+  logic [NUM_SRC-1:0][WAIT_W-1:0] write_wait_cycles;
+  logic [NUM_SRC-1:0] write_track_q;
+  gg_wr_req_t [NUM_SRC-1:0] write_track_rec_q;
+  logic [NUM_SRC-1:0][WAIT_W-1:0] write_wait_q;
 
   always_comb begin
     for (int s = 0; s < NUM_SRC; s++) begin
       urgent[s] = rd_eligible[s] && rd[s].urgent && !rd[s].first;
       held[s] = track_q[s] && urgent[s] && rd[s] == track_rec_q[s];
       wait_cycles[s] = held[s] ? wait_q[s] : '0;
+      urgent_write[s] = EN_CUT && s < NUM_PORTS - 1 && wr_eligible[s] && wr[s].urgent;
+      write_held[s] = write_track_q[s] && urgent_write[s] && wr[s] == write_track_rec_q[s];
+      write_wait_cycles[s] = write_held[s] ? write_wait_q[s] : '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_q     <= '0;
-      track_rec_q <= '0;
-      wait_q      <= '0;
+      track_q           <= '0;
+      track_rec_q       <= '0;
+      wait_q            <= '0;
+      write_track_q     <= '0;
+      write_track_rec_q <= '0;
+      write_wait_q      <= '0;
     end else begin
       for (int s = 0; s < NUM_SRC; s++) begin
         track_q[s] <= urgent[s] && !rd_gnt[s];
@@ -123,6 +140,13 @@ module formal_sched
           track_rec_q[s] <= rd[s];
           if (wait_cycles[s] != '1) begin
             wait_q[s] <= wait_cycles[s] + 1'b1;
+          end
+        end
+        write_track_q[s] <= urgent_write[s] && !wr_gnt[s];
+        if (urgent_write[s] && !wr_gnt[s]) begin
+          write_track_rec_q[s] <= wr[s];
+          if (write_wait_cycles[s] != '1) begin
+            write_wait_q[s] <= write_wait_cycles[s] + 1'b1;
           end
         end
       end
@@ -145,6 +169,9 @@ module formal_sched
       if (urgent[s] && !rd_gnt[s] && wait_cycles[s] >= WAIT_W'(BOUND)) begin
         p_urgent_bound = 1'b0;
       end
+      if (urgent_write[s] && !wr_gnt[s] && write_wait_cycles[s] >= WAIT_W'(BOUND)) begin
+        p_urgent_bound = 1'b0;
+      end
     end
   end
 
@@ -164,6 +191,8 @@ module formal_sched
   logic scenario_walker_ahead;
   logic scenario_first_behind;
   logic scenario_write_behind;
+  logic scenario_write_wait_bound;
+  logic scenario_write_ahead;
 
   always_comb begin
     for (int s = 0; s < NUM_SRC; s++) begin
@@ -175,7 +204,10 @@ module formal_sched
       wait_cycles[read_source] == WAIT_W'(BOUND);
   assign scenario_walker_ahead = sel_disc && urgent != '0;
   assign scenario_first_behind = (urgent & rd_gnt) != '0 && first_ready != '0;
-  assign scenario_write_behind = (urgent & rd_gnt) != '0 && wr_eligible != '0;
+  assign scenario_write_behind = (urgent & rd_gnt) != '0 && (wr_eligible & ~urgent_write) != '0;
+  assign scenario_write_wait_bound = (urgent_write & wr_gnt) != '0 &&
+      write_wait_cycles[write_source] == WAIT_W'(BOUND);
+  assign scenario_write_ahead = (urgent_write & wr_gnt) != '0 && first_ready != '0;
 
   // Environment rules: requests of 1 to 4 words, an initialization that ends
   // once, and a walker that asks only after it and never in the cycle after
@@ -226,6 +258,10 @@ module formal_sched
       c_walker_ahead : cover (scenario_walker_ahead);
       c_first_behind : cover (scenario_first_behind);
       c_write_behind : cover (scenario_write_behind);
+      if (EN_CUT) begin
+        c_write_wait_bound : cover (scenario_write_wait_bound);
+        c_write_ahead : cover (scenario_write_ahead);
+      end
     end
   end
 `else
@@ -246,10 +282,24 @@ module formal_sched
     end
   end
 
+  gg_wr_req_t [NUM_SRC-1:0] wr_last_q;
+  logic [NUM_SRC-1:0] wr_changed;
+
+  always_ff @(posedge clk) wr_last_q <= wr;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      wr_changed[s] = wr[s] != wr_last_q[s];
+    end
+  end
+
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_source
     a_urgent_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
       urgent[s] && !rd_gnt[s] |=> ##[0:BOUND-1] (rd_gnt[s] || !rd_req[s] || rd_changed[s]));
+    a_urgent_write_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      urgent_write[s] && !wr_gnt[s] |=> ##[0:BOUND-1] (wr_gnt[s] || !wr_req[s] || wr_changed[s]));
   end
 
   a_read_eligible :
@@ -274,7 +324,10 @@ module formal_sched
   int unsigned c_walker_ahead_hits = 0;
   int unsigned c_first_behind_hits = 0;
   int unsigned c_write_behind_hits = 0;
+  int unsigned c_write_wait_bound_hits = 0;
+  int unsigned c_write_ahead_hits = 0;
   int unsigned longest_wait = 0;
+  int unsigned longest_write_wait = 0;
 
   c_wait_bound_sva :
   cover property (@(posedge clk) disable iff (!rst_n) scenario_wait_bound) c_wait_bound_hits++;
@@ -284,10 +337,19 @@ module formal_sched
   cover property (@(posedge clk) disable iff (!rst_n) scenario_first_behind) c_first_behind_hits++;
   c_write_behind_sva :
   cover property (@(posedge clk) disable iff (!rst_n) scenario_write_behind) c_write_behind_hits++;
+  c_write_wait_bound_sva :
+  cover property (@(posedge clk) disable iff (!rst_n) scenario_write_wait_bound)
+    c_write_wait_bound_hits++;
+  c_write_ahead_sva :
+  cover property (@(posedge clk) disable iff (!rst_n) scenario_write_ahead) c_write_ahead_hits++;
 
   always @(posedge clk) begin
     if (rst_n && (urgent & rd_gnt) != '0 && int'(wait_cycles[read_source]) > longest_wait) begin
       longest_wait <= int'(wait_cycles[read_source]);
+    end
+    if (rst_n && (urgent_write & wr_gnt) != '0 &&
+        int'(write_wait_cycles[write_source]) > longest_write_wait) begin
+      longest_write_wait <= int'(write_wait_cycles[write_source]);
     end
   end
 
@@ -302,6 +364,13 @@ module formal_sched
     missed += int'(c_first_behind_hits == 0);
     $display("%-24s %0d", "c_write_behind", c_write_behind_hits);
     missed += int'(c_write_behind_hits == 0);
+    if (EN_CUT) begin
+      $display("%-24s %0d (bound %0d)", "longest urgent write", longest_write_wait, BOUND);
+      $display("%-24s %0d", "c_write_wait_bound", c_write_wait_bound_hits);
+      missed += int'(c_write_wait_bound_hits == 0);
+      $display("%-24s %0d", "c_write_ahead", c_write_ahead_hits);
+      missed += int'(c_write_ahead_hits == 0);
+    end
     return missed;
   endfunction
 `endif

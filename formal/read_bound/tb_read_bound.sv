@@ -3,6 +3,8 @@ module tb_read_bound;
   import gg_pkg::*;
 
   parameter int NUM_SRC = 5;
+  parameter int NUM_PORTS = NUM_SRC;
+  parameter bit EN_CUT = 1'b1;
   localparam int CYCLES = 40000;
   localparam int PHASE_CYCLES = 400;
 
@@ -17,7 +19,9 @@ module tb_read_bound;
   always #5 clk = ~clk;
 
   formal_sched #(
-      .NUM_SRC(NUM_SRC)
+      .NUM_SRC  (NUM_SRC),
+      .NUM_PORTS(NUM_PORTS),
+      .EN_CUT   (EN_CUT)
   ) u_harness (
       .clk       (clk),
       .init_done (init_done),
@@ -28,9 +32,9 @@ module tb_read_bound;
       .walker_req(walker_req)
   );
 
-  // Phases. In a storm every source asks for urgent reads of one word, so
-  // the round robin and the walker share set the wait, and the walker asks
-  // again as soon as it may.
+  // Phases. In a storm every source asks for urgent reads of one word and
+  // urgent writes, so the round robin and the walker share set the wait, and
+  // the walker asks again as soon as it may.
   logic storm;
   int unsigned load;
 
@@ -46,7 +50,8 @@ module tb_read_bound;
   function automatic gg_wr_req_t new_write();
     gg_wr_req_t w;
     w = gg_wr_req_t'($bits(gg_wr_req_t)'({$urandom, $urandom}));
-    w.words = WORD_CNT_W'($urandom_range(4, 1));
+    w.words = WORD_CNT_W'(storm ? 1 : $urandom_range(4, 1));
+    w.urgent = storm || $urandom_range(1) == 0;
     return w;
   endfunction
 

@@ -9,7 +9,8 @@ module gg_bm
     parameter int NUM_PORTS = 13,
     parameter int NUM_SRC = NUM_PORTS,
     parameter logic [MAX_PORTS-1:0] PMAC_PORTS = '0,
-    parameter int NUM_CELLS = 4096
+    parameter int NUM_CELLS = 4096,
+    parameter bit EN_CUT = 1'b0
 ) (
     input  logic    clk,
     input  logic    rst_n,
@@ -61,7 +62,7 @@ module gg_bm
     op_kind_e kind;
     logic [SIDX_W-1:0] source;
     logic [CIDX_W-1:0] cell_index;
-    logic [CIDX_W-1:0] prev;
+    logic [CIDX_W-1:0] next;
     logic link_en;
     logic [WORD_CNT_W-1:0] words;
     logic [COPY_W-1:0] copies;
@@ -208,10 +209,12 @@ module gg_bm
   gg_rd_req_t read_sel;
   logic unused_class;
 
-  assign unused_class = ^{read_sel.first, read_sel.urgent, write_sel.next_cell, write_sel.urgent};
+  assign unused_class = ^{read_sel.first, read_sel.urgent, write_sel.urgent};
 
   gg_bm_sched #(
+      .NUM_PORTS  (NUM_PORTS),
       .NUM_SRC    (NUM_SRC),
+      .EN_CUT     (EN_CUT),
       .WALKER_WAIT(WALKER_WAIT)
   ) u_sched (
       .clk         (clk),
@@ -297,7 +300,7 @@ module gg_bm
       op_next.kind = OP_WRITE;
       op_next.source = write_source;
       op_next.cell_index = CIDX_W'(write_sel.cell_index);
-      op_next.prev = CIDX_W'(write_sel.prev_cell);
+      op_next.next = CIDX_W'(write_sel.next_cell);
       op_next.link_en = write_sel.link_en;
       op_next.words = write_sel.words;
     end else if (sel_read) begin
@@ -404,8 +407,8 @@ module gg_bm
       .rd_addr(bank_op_q[0].cell_index),
       .rd_data(link_rd_data),
       .wr_en  (link_wr_en),
-      .wr_addr(bank_op_q[0].prev),
-      .wr_data(bank_op_q[0].cell_index)
+      .wr_addr(bank_op_q[0].cell_index),
+      .wr_data(bank_op_q[0].next)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

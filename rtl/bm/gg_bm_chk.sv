@@ -6,6 +6,7 @@ module gg_bm_chk
     parameter int NUM_SRC = NUM_PORTS,
     parameter logic [MAX_PORTS-1:0] PMAC_PORTS = '0,
     parameter int NUM_CELLS = 4096,
+    parameter bit EN_CUT = 1'b0,
     parameter int WALKER_WAIT = 6,
     localparam int CIDX_W = $clog2(NUM_CELLS),
     localparam int PIDX_W = $clog2(NUM_PORTS),
@@ -23,6 +24,11 @@ module gg_bm_chk
     input logic [NUM_SRC-1:0] tx_bm_rd_req,
     input logic [NUM_SRC-1:0] bm_tx_rd_gnt,
     input logic [NUM_SRC-1:0] urgent_req,
+    input logic [NUM_SRC-1:0] urgent_write_req,
+    input logic sel_write,
+    input logic sel_read,
+    input logic [CIDX_W-1:0] write_cell,
+    input logic [CIDX_W-1:0] read_cell,
     input logic [NUM_BANKS-1:0] word_valid_q,
     input logic [NUM_BANKS-1:0][SIDX_W-1:0] word_source_q,
     input logic qm_bm_disc_valid,
@@ -241,23 +247,31 @@ module gg_bm_chk
   a_walker_pause :
   assert property (@(posedge clk) disable iff (!checking) sel_disc_q |-> !walker_req);
 
-  // Urgent read bound
-  // The wait counts the cycles in which an urgent continuing read is eligible and not
-  // granted. It restarts whenever the request drops out of the urgent class.
-  localparam int URGENT_BOUND = gg_urgent_read_bound(NUM_SRC);
+  // Bounded class wait
+  // The wait counts the cycles in which an urgent continuing read, or an urgent write of a
+  // network port, is eligible and not granted. It restarts whenever the request drops out of
+  // the class.
+  localparam int URGENT_BOUND = gg_urgent_read_bound(gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT));
   localparam int URGENT_WAIT_W = $clog2(URGENT_BOUND + 2);
 
   logic [NUM_SRC-1:0][URGENT_WAIT_W-1:0] urgent_wait_q;
+  logic [NUM_SRC-1:0][URGENT_WAIT_W-1:0] urgent_write_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       urgent_wait_q <= '0;
+      urgent_write_wait_q <= '0;
     end else begin
       for (int s = 0; s < NUM_SRC; s++) begin
         if (!urgent_req[s] || bm_tx_rd_gnt[s]) begin
           urgent_wait_q[s] <= '0;
         end else if (urgent_wait_q[s] != URGENT_WAIT_W'(URGENT_BOUND + 1)) begin
           urgent_wait_q[s] <= urgent_wait_q[s] + 1'b1;
+        end
+        if (!urgent_write_req[s] || bm_rx_wr_gnt[s]) begin
+          urgent_write_wait_q[s] <= '0;
+        end else if (urgent_write_wait_q[s] != URGENT_WAIT_W'(URGENT_BOUND + 1)) begin
+          urgent_write_wait_q[s] <= urgent_write_wait_q[s] + 1'b1;
         end
       end
     end
@@ -267,7 +281,35 @@ module gg_bm_chk
     a_urgent_bound :
     assert property (@(posedge clk) disable iff (!checking)
         urgent_req[s] |-> urgent_wait_q[s] <= URGENT_WAIT_W'(URGENT_BOUND));
+    a_urgent_write_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+        urgent_write_req[s] |-> urgent_write_wait_q[s] <= URGENT_WAIT_W'(URGENT_BOUND));
   end
+
+  // Written cells
+  // A cell is marked written at the grant of its write op and unmarked when it is freed, so a
+  // read op granted on an unmarked cell has overtaken its write.
+  logic written_q[NUM_CELLS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        written_q[c] <= 1'b0;
+      end
+    end else begin
+      if (free_s3) begin
+        written_q[free_cell_s3] <= 1'b0;
+      end
+      if (sel_write) begin
+        written_q[write_cell] <= 1'b1;
+      end
+    end
+  end
+
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!checking) sel_write |-> held_q[write_cell]);
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!checking) sel_read |-> written_q[read_cell]);
 
   // Op spacing keeps every reader at one word per cycle
   for (genvar j = 0; j < NUM_BANKS; j++) begin : g_word_j
@@ -285,6 +327,7 @@ bind gg_bm gg_bm_chk #(
     .NUM_SRC    (NUM_SRC),
     .PMAC_PORTS (PMAC_PORTS),
     .NUM_CELLS  (NUM_CELLS),
+    .EN_CUT     (EN_CUT),
     .WALKER_WAIT(WALKER_WAIT)
 ) u_gg_bm_chk (
     .clk             (clk),
@@ -297,6 +340,11 @@ bind gg_bm gg_bm_chk #(
     .tx_bm_rd_req    (tx_bm_rd_req),
     .bm_tx_rd_gnt    (bm_tx_rd_gnt),
     .urgent_req      (u_sched.urgent_req),
+    .urgent_write_req(u_sched.urgent_write_req),
+    .sel_write       (sel_write),
+    .sel_read        (sel_read),
+    .write_cell      (CIDX_W'(write_sel.cell_index)),
+    .read_cell       (CIDX_W'(read_sel.cell_index)),
     .walker_req      (walker_req),
     .word_valid_q    (word_valid_q),
     .word_source_q   (word_source_q),

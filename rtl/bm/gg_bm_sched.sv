@@ -2,9 +2,13 @@
 module gg_bm_sched
   import gg_pkg::*;
 #(
-    parameter int NUM_SRC = 13,
+    parameter int NUM_PORTS = 13,
+    parameter int NUM_SRC = NUM_PORTS,
+    parameter bit EN_CUT = 1'b0,
     parameter int WALKER_WAIT = 6,
-    localparam int SIDX_W = $clog2(NUM_SRC)
+    localparam int SIDX_W = $clog2(NUM_SRC),
+    localparam int NUM_BOUNDED = gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT),
+    localparam int BIDX_W = $clog2(NUM_BOUNDED)
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -30,23 +34,35 @@ module gg_bm_sched
   logic [NUM_SRC-1:0] read_gnt;
   logic [NUM_SRC-1:0][WORD_CNT_W-1:0] rd_busy_q;
   logic [NUM_SRC-1:0] urgent_req;
+  logic [NUM_SRC-1:0] urgent_write_req;
   logic [NUM_SRC-1:0] first_req;
   logic [NUM_SRC-1:0] other_req;
   logic [NUM_SRC-1:0] write_req;
+  logic [NUM_BOUNDED-1:0] bounded_req;
+  logic [NUM_BOUNDED-1:0] bounded_gnt;
+  logic [BIDX_W-1:0] bounded_index;
+  logic unused_index;
   logic [NUM_SRC-1:0] urgent_gnt;
+  logic [NUM_SRC-1:0] urgent_write_gnt;
   logic [NUM_SRC-1:0] first_gnt;
   logic [NUM_SRC-1:0] other_gnt;
   logic [NUM_SRC-1:0] write_gnt;
   logic [SIDX_W-1:0] urgent_port;
+  logic [SIDX_W-1:0] urgent_write_port;
+  logic [SIDX_W-1:0] other_write_port;
   logic [SIDX_W-1:0] first_port;
   logic [SIDX_W-1:0] other_port;
+  logic bounded_any;
+  logic bounded_write;
   logic urgent_any;
   logic first_any;
   logic other_any;
   logic write_any;
   logic sel_urgent;
+  logic sel_urgent_write;
   logic sel_first;
   logic sel_other;
+  logic sel_other_write;
   logic turn_write_q;
   logic [$clog2(WALKER_WAIT+1)-1:0] walker_age_q;
   logic walker_due;
@@ -59,21 +75,63 @@ module gg_bm_sched
       first_req[s] = init_done && tx_bm_rd_req[s] && tx_bm_rd[s].first && rd_busy_q[s] == '0;
       other_req[s] = init_done && tx_bm_rd_req[s] && !tx_bm_rd[s].first && !tx_bm_rd[s].urgent &&
           rd_busy_q[s] == '0;
-      write_req[s] = init_done && rx_bm_wr_req[s] && wr_busy_q[s] == '0;
+      // Only the eMAC writers of the network ports are bounded sources
+      urgent_write_req[s] = EN_CUT && s < NUM_PORTS - 1 && init_done && rx_bm_wr_req[s] &&
+          rx_bm_wr[s].urgent && wr_busy_q[s] == '0;
+      write_req[s] = init_done && rx_bm_wr_req[s] && !urgent_write_req[s] && wr_busy_q[s] == '0;
+    end
+  end
+
+  // Bounded class: urgent reads are sources 0 to NUM_SRC - 1 and urgent writes of port p are
+  // source NUM_SRC + p, all under one pointer
+  always_comb begin
+    bounded_req = '0;
+    for (int b = 0; b < NUM_BOUNDED; b++) begin
+      if (b < NUM_SRC) begin
+        bounded_req[b] = urgent_req[b];
+      end else begin
+        bounded_req[b] = urgent_write_req[b-NUM_SRC];
+      end
     end
   end
 
   gg_rr_arb #(
-      .N(NUM_SRC)
+      .N(NUM_BOUNDED)
   ) u_urgent_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (urgent_req),
-      .advance  (sel_urgent),
-      .gnt      (urgent_gnt),
-      .gnt_index(urgent_port),
-      .gnt_valid(urgent_any)
+      .req      (bounded_req),
+      .advance  (sel_urgent || sel_urgent_write),
+      .gnt      (bounded_gnt),
+      .gnt_index(bounded_index),
+      .gnt_valid(bounded_any)
   );
+
+  always_comb begin
+    urgent_gnt = '0;
+    urgent_write_gnt = '0;
+    for (int b = 0; b < NUM_BOUNDED; b++) begin
+      if (b < NUM_SRC) begin
+        urgent_gnt[b] = bounded_gnt[b];
+      end else begin
+        urgent_write_gnt[b-NUM_SRC] = bounded_gnt[b];
+      end
+    end
+    urgent_port = '0;
+    urgent_write_port = '0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (urgent_gnt[s]) begin
+        urgent_port = SIDX_W'(s);
+      end
+      if (urgent_write_gnt[s]) begin
+        urgent_write_port = SIDX_W'(s);
+      end
+    end
+  end
+
+  assign urgent_any = bounded_any;
+  assign unused_index = ^bounded_index;
+  assign bounded_write = urgent_write_gnt != '0;
 
   gg_rr_arb #(
       .N(NUM_SRC)
@@ -105,9 +163,9 @@ module gg_bm_sched
       .clk      (clk),
       .rst_n    (rst_n),
       .req      (write_req),
-      .advance  (sel_write),
+      .advance  (sel_other_write),
       .gnt      (write_gnt),
-      .gnt_index(write_source),
+      .gnt_index(other_write_port),
       .gnt_valid(write_any)
   );
 
@@ -127,13 +185,16 @@ module gg_bm_sched
   end
 
   // Class priority
-  // Urgent reads go ahead of first reads, so a frame in progress keeps its FIFO fed. They
-  // leave the write turn alone, and each class keeps its own round-robin pointer.
+  // The bounded class goes ahead of first reads, so a frame in progress keeps its FIFO fed and
+  // a cut-through frame keeps ahead of its readers. It leaves the write turn alone, and each
+  // class keeps its own round-robin pointer.
   assign slot_open = !walker_due;
   assign sel_read = sel_urgent || sel_first || sel_other;
-  assign sel_urgent = slot_open && urgent_any;
+  assign sel_write = sel_urgent_write || sel_other_write;
+  assign sel_urgent = slot_open && urgent_any && !bounded_write;
+  assign sel_urgent_write = slot_open && urgent_any && bounded_write;
   assign sel_first = slot_open && !urgent_any && first_any;
-  assign sel_write = slot_open && !urgent_any && !first_any && write_any &&
+  assign sel_other_write = slot_open && !urgent_any && !first_any && write_any &&
       (!other_any || turn_write_q);
   assign sel_other = slot_open && !urgent_any && !first_any && other_any &&
       (!write_any || !turn_write_q);
@@ -142,7 +203,8 @@ module gg_bm_sched
 
   assign read_gnt = (sel_urgent ? urgent_gnt : '0) | (sel_first ? first_gnt : '0) |
       (sel_other ? other_gnt : '0);
-  assign bm_rx_wr_gnt = sel_write ? write_gnt : '0;
+  assign bm_rx_wr_gnt = (sel_urgent_write ? urgent_write_gnt : '0) |
+      (sel_other_write ? write_gnt : '0);
   assign bm_tx_rd_gnt = read_gnt;
 
   function automatic logic [WORD_CNT_W-1:0] busy_of(logic [WORD_CNT_W-1:0] words);
@@ -155,7 +217,7 @@ module gg_bm_sched
       wr_busy_q <= '0;
       rd_busy_q <= '0;
     end else begin
-      if (sel_write) begin
+      if (sel_other_write) begin
         turn_write_q <= 1'b0;
       end else if (sel_other) begin
         turn_write_q <= 1'b1;
@@ -178,12 +240,13 @@ module gg_bm_sched
   // Fields of the granted requests
 
   assign read_source = sel_urgent ? urgent_port : (sel_first ? first_port : other_port);
+  assign write_source = sel_urgent_write ? urgent_write_port : other_write_port;
 
   always_comb begin
     write_sel = '0;
     read_sel  = '0;
     for (int s = 0; s < NUM_SRC; s++) begin
-      write_sel = write_sel | (write_gnt[s] ? rx_bm_wr[s] : '0);
+      write_sel = write_sel | (bm_rx_wr_gnt[s] ? rx_bm_wr[s] : '0);
       read_sel  = read_sel | (read_gnt[s] ? tx_bm_rd[s] : '0);
     end
   end

@@ -3,13 +3,16 @@
 // cells so that a cell start never waits. The header is parsed on the fly, and at the last beat
 // the frame's record is closed and held until the write op of its last cell has been granted.
 // On a pMAC interface the frame arrives in fragments, and one that took longer than the port's
-// reception time limit is dropped.
+// reception time limit is dropped. On a network port with cut-through enabled we also send a
+// header item once the first cell is complete, publish the write frontier and end a frame that
+// outlasts the reception bound.
 module gg_rx
   import gg_pkg::*;
 #(
     parameter int PORT_ID = 0,
     parameter bit HOST = 1'b0,
-    parameter bit PMAC = 1'b0
+    parameter bit PMAC = 1'b0,
+    parameter bit EN_CUT = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +22,8 @@ module gg_rx
     input gg_cmd_t csr_dcmd,
     input gg_time_t tb_now,
     input gg_ptp_time_t tb_ptp_now,
+    input gg_cut_cfg_t csr_cut_cfg,
+    input logic [TPB_W-1:0] txsel_rx_tpb,
 
     input  logic              s_tvalid,
     output logic              s_tready,
@@ -43,7 +48,10 @@ module gg_rx
     output gg_eof_t rx_psfp_eof,
 
     output logic       rx_tb_ts_valid,
-    output gg_ts_evt_t rx_tb_ts
+    output gg_ts_evt_t rx_tb_ts,
+
+    output gg_frontier_t rx_tx_frontier,
+    output logic         rx_csr_bound_evt
 );
 
   localparam int RING_DEPTH = 8;
@@ -53,7 +61,9 @@ module gg_rx
   localparam int SPARE_DEPTH = 2;
   localparam int BEATS_PER_WORD = WORD_W / BEAT_W;
   localparam int BEAT_IDX_W = LEN_W - 3;
-  localparam int TAG_W = 5;
+  localparam int TAG_W = CELL_CNT_W + 2;
+  localparam bit CUT_UNIT = EN_CUT && !HOST && !PMAC;
+  localparam int HEADER_BEAT = CELL_BYTES / (BEAT_W / 8) - 1;
   localparam int LANE_W = $clog2(BEATS_PER_WORD);
   localparam int VLAN_TAG_BYTES = 4;
 
@@ -68,17 +78,41 @@ module gg_rx
 
   logic unused_cfg;
 
-  assign unused_cfg = ^{csr_rx_cfg.age_period, csr_rx_cfg.time_incr, csr_rx_cfg.ptp_incr};
+  // Only the port's own enable bit is used
+  assign unused_cfg = ^{
+          csr_rx_cfg.age_period, csr_rx_cfg.time_incr, csr_rx_cfg.ptp_incr, csr_cut_cfg
+      };
 
   // Beat acceptance
+  // After the reception bound has ended a frame, its remaining beats are accepted and dropped
+  // up to tlast.
   logic ready_q;
+  logic drain_q;
+  logic bound_end;
+  logic beat_in;
   logic beat_take;
   logic last_take;
+  logic eof_push;
+  logic header_push;
+  logic record_push;
 
   assign s_tready = ready_q;
-  assign beat_take = s_tvalid && ready_q;
+  assign beat_in = s_tvalid && ready_q;
+  assign beat_take = beat_in && !drain_q && !bound_end;
   assign last_take = beat_take && s_tlast;
-  assign rx_psfp_last = last_take;
+  assign eof_push = last_take || bound_end;
+  assign record_push = eof_push || header_push;
+  assign rx_psfp_last = record_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= 1'b0;
+    end else if (bound_end) begin
+      drain_q <= !(beat_in && s_tlast);
+    end else if (beat_in && s_tlast) begin
+      drain_q <= 1'b0;
+    end
+  end
 
   // Frame position
   logic in_frame_q;
@@ -94,6 +128,7 @@ module gg_rx
   gg_len_t len_base;
   logic [LEN_W-3:0] len_high;
   logic [LEN_W-3:0] len_high_next;
+  logic [LEN_W:0] len_full;
   logic [3:0] len_low;
   logic [LEN_W:0] max_len;
   logic over_high;
@@ -131,12 +166,19 @@ module gg_rx
   assign over_high_next = len_high_next > max_len[LEN_W:3];
   assign at_high = len_high == max_len[LEN_W:3];
   assign at_high_next = len_high_next == max_len[LEN_W:3];
+  assign len_full = {len_high_next, len_base[2:0]};
 
   // Storage decisions
   logic storing_q;
   logic nobuf_q;
   logic oversize_q;
   logic cell_open_q;
+  logic cell_open_next;
+  logic frame_first;
+  logic cell_end;
+  logic next_want;
+  logic first_take;
+  logic next_take;
   logic storing_now;
   logic over_now;
   logic nobuf_now;
@@ -151,25 +193,35 @@ module gg_rx
   logic [1:0] spare_count;
   logic spare_full;
 
+  // The first cell is taken at the first beat. Every further cell is taken at the last beat of
+  // the cell before, so that the write op of that cell can carry the link. No further cell is
+  // taken once the frame has reached max_frame_len, because the next beat would be oversize.
+  assign frame_first = !in_frame_q;
+  assign cell_end = lane == LANE_W'(BEATS_PER_WORD - 1) && word_in_cell == 2'd3;
   assign storing_now = in_frame_q ? storing_q : 1'b1;
   assign over_low = len_low[2:0] > max_len[2:0];
   assign over_now = len_low[3] ? over_high_next || (at_high_next && over_low) :
       over_high || (at_high && over_low);
-  assign nobuf_now = storing_now && !over_now && cell_start && spare_empty;
+  assign nobuf_now = storing_now && !over_now &&
+      (frame_first ? spare_empty : cell_start && !cell_open_q);
   assign store = beat_take && storing_now && !over_now && !nobuf_now;
-  assign take_spare = store && cell_start;
-  assign close_store = store && (s_tlast || (lane == LANE_W'(BEATS_PER_WORD - 1) &&
-      word_in_cell == 2'd3));
-  assign close_drop = beat_take && over_now && cell_open_q;
+  assign first_take = store && frame_first;
+  assign next_want = store && cell_end && !s_tlast && len_full < max_len;
+  assign next_take = next_want && !spare_empty;
+  assign take_spare = first_take || next_take;
+  assign close_store = store && (s_tlast || cell_end);
+  assign close_drop = cell_open_q && ((beat_take && over_now) || bound_end);
+  // A cell taken ahead that gets no beat still gets a write op of one word
   assign push_word = (store && (s_tlast || lane == LANE_W'(BEATS_PER_WORD - 1))) ||
-      (close_drop && lane != '0);
+      (close_drop && (lane != '0 || word_in_cell == 2'd0));
   assign push_op = close_store || close_drop;
+  assign cell_open_next = next_take || (first_take && !push_op) || (cell_open_q && !push_op);
 
   // Cells of the frame
   gg_cell_t head_cell_q;
   gg_cell_t cur_cell_q;
-  gg_cell_t cur_prev_q;
-  logic cur_link_q;
+  logic frame_cut_q;
+  logic frame_cut;
   logic [CELL_CNT_W-1:0] cell_cnt_q;
   logic [CELL_CNT_W-1:0] frame_cells;
   logic [CELL_CNT_W-1:0] cell_cnt_next;
@@ -178,14 +230,18 @@ module gg_rx
   assign frame_cells   = in_frame_q ? cell_cnt_q : '0;
   assign cell_cnt_next = frame_cells + CELL_CNT_W'(take_spare);
 
+  // The enable is sampled with the first beat
+  assign frame_cut = CUT_UNIT && (in_frame_q ? frame_cut_q : csr_cut_cfg.enable[PORT_ID]);
+
   always_comb begin
-    op_new.cell_index = take_spare ? spare_cell : cur_cell_q;
-    op_new.prev_cell = take_spare ? cur_cell_q : cur_prev_q;
-    op_new.link_en = take_spare ? frame_cells != '0 : cur_link_q;
-    op_new.next_cell = '0;
-    op_new.urgent = 1'b0;
+    op_new.cell_index = first_take ? spare_cell : cur_cell_q;
+    op_new.next_cell = spare_cell;
+    op_new.link_en = next_take;
+    op_new.urgent = frame_cut;
     if (close_store) begin
       op_new.words = WORD_CNT_W'(word_in_cell) + 1'b1;
+    end else if (word_in_cell == 2'd0 && lane == '0) begin
+      op_new.words = WORD_CNT_W'(1);
     end else begin
       op_new.words = WORD_CNT_W'(word_in_cell) + WORD_CNT_W'(lane != '0);
     end
@@ -202,11 +258,14 @@ module gg_rx
       cell_open_q <= 1'b0;
       head_cell_q <= '0;
       cur_cell_q <= '0;
-      cur_prev_q <= '0;
-      cur_link_q <= 1'b0;
+      frame_cut_q <= 1'b0;
       cell_cnt_q <= '0;
+    end else if (bound_end) begin
+      in_frame_q  <= 1'b0;
+      cell_open_q <= 1'b0;
     end else if (beat_take) begin
       in_frame_q <= !s_tlast;
+      frame_cut_q <= frame_cut;
       if (beat_idx != '1) begin
         beat_idx_q <= beat_idx + 1'b1;
       end
@@ -215,18 +274,12 @@ module gg_rx
       nobuf_q <= (in_frame_q && nobuf_q) || nobuf_now;
       oversize_q <= (in_frame_q && oversize_q) || over_now;
       cell_cnt_q <= cell_cnt_next;
+      cell_open_q <= cell_open_next;
       if (take_spare) begin
         cur_cell_q <= spare_cell;
-        cur_prev_q <= cur_cell_q;
-        cur_link_q <= frame_cells != '0;
-        if (frame_cells == '0) begin
-          head_cell_q <= spare_cell;
-        end
       end
-      if (push_op) begin
-        cell_open_q <= 1'b0;
-      end else if (take_spare) begin
-        cell_open_q <= 1'b1;
+      if (first_take) begin
+        head_cell_q <= spare_cell;
       end
     end
   end
@@ -496,8 +549,85 @@ module gg_rx
     assign limit_hit   = 1'b0;
   end
 
-  // End-of-frame record
+  // Reception bound
+  if (CUT_UNIT) begin : g_bound
+    localparam int TPB_HALF_W = (TPB_W + 1) / 2;
+    localparam int PART_W = LEN_W + TPB_HALF_W;
+
+    logic [PART_W-1:0] span_low_q;
+    logic [PART_W-1:0] span_high_q;
+    logic [TIME_W-1:0] span_q;
+    logic [PART_W+TPB_HALF_W:0] span_sum;
+    gg_time_t deadline_q;
+    gg_time_t deadline_left;
+    logic bound_due;
+    logic expired_q;
+    logic bound_evt_q;
+
+    // The span max_frame_len x tpb + allowance is recomputed all the time in two stages, with
+    // the multiply split in halves of tpb, so a new rate or length applies two cycles late
+    assign span_sum = (PART_W + TPB_HALF_W + 1)'(span_low_q) +
+        ((PART_W + TPB_HALF_W + 1)'(span_high_q) << TPB_HALF_W) +
+        (PART_W + TPB_HALF_W + 1)'(64'(CUT_RX_ALLOW_NS) << TIME_FRAC_W);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        span_low_q  <= '0;
+        span_high_q <= '0;
+        span_q      <= '0;
+      end else begin
+        span_low_q  <= PART_W'(csr_rx_cfg.max_frame_len) * PART_W'(txsel_rx_tpb[TPB_HALF_W-1:0]);
+        span_high_q <= PART_W'(csr_rx_cfg.max_frame_len) *
+            PART_W'(txsel_rx_tpb[TPB_W-1:TPB_HALF_W]);
+        // Keep the span below half the wrap, so the deadline compare stays valid
+        if (span_sum[PART_W+TPB_HALF_W:TIME_W-2] != '0) begin
+          span_q <= {2'b00, {(TIME_W - 2) {1'b1}}};
+        end else begin
+          span_q <= TIME_W'(span_sum);
+        end
+      end
+    end
+
+    // As with the pMAC limit, the result is kept so that a wrap of local time cannot undo it
+    assign deadline_left = deadline_q - tb_now;
+    assign bound_due = in_frame_q && frame_cut_q && (expired_q || deadline_left[TIME_W-1]);
+    assign bound_end = bound_due && ready_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        deadline_q  <= '0;
+        expired_q   <= 1'b0;
+        bound_evt_q <= 1'b0;
+      end else begin
+        if (beat_take && !in_frame_q) begin
+          deadline_q <= tb_now + span_q;
+        end
+        if (beat_take && !in_frame_q) begin
+          expired_q <= 1'b0;
+        end else if (in_frame_q) begin
+          expired_q <= bound_due;
+        end
+        bound_evt_q <= bound_end;
+      end
+    end
+
+    assign rx_csr_bound_evt = bound_evt_q;
+  end else begin : g_no_bound
+    logic unused_bound;
+
+    assign unused_bound = ^{txsel_rx_tpb, frame_cut_q};
+    assign bound_end = 1'b0;
+    assign rx_csr_bound_evt = 1'b0;
+  end
+
+  // Records
+  // A header item and an end-of-frame record share the record queue, so the header item of a
+  // frame leaves after the record of the frame before and ahead of its own.
   gg_eof_t eof_new;
+  gg_eof_t header_new;
+  gg_eof_t record_new;
+  logic announced_q;
+  logic [TAG_W-1:0] record_tag;
   eof_entry_t eof_head;
   logic runt;
   logic [LEN_W:0] hdr_bytes;
@@ -518,10 +648,10 @@ module gg_rx
     eof_new.port = PORT_W'(PORT_ID);
     eof_new.cell_cnt = cell_cnt_next;
     if (frame_cells != '0 || take_spare) begin
-      eof_new.head_cell = (frame_cells == '0) ? spare_cell : head_cell_q;
+      eof_new.head_cell = first_take ? spare_cell : head_cell_q;
       eof_new.tail_cell = take_spare ? spare_cell : cur_cell_q;
     end
-    eof_new.len = frame_len;
+    eof_new.len = bound_end ? len_base : frame_len;
     eof_new.arrival = arrival;
     eof_new.t_eof = tb_now;
     eof_new.hdr = hdr_new;
@@ -532,9 +662,10 @@ module gg_rx
     eof_new.direct = tdest[PORT_W];
     eof_new.direct_port = tdest[PORT_W-1:0];
     eof_new.pmac = PMAC;
+    eof_new.announced = in_frame_q && announced_q;
 
     // Reasons in priority order
-    if (s_tuser) begin
+    if (bound_end || s_tuser) begin
       eof_new.drop = DROP_RX_ERROR;
     end else if ((in_frame_q && oversize_q) || over_now) begin
       eof_new.drop = DROP_RX_OVERSIZE;
@@ -549,14 +680,43 @@ module gg_rx
     end
   end
 
+  // Header item
+  // It is made at the last beat of the first cell when the next cell has been taken, so the
+  // frame is longer than one cell and no refusal is known yet.
+  assign header_push = frame_cut && next_take && beat_idx == BEAT_IDX_W'(HEADER_BEAT);
+
+  always_comb begin
+    header_new = eof_new;
+    header_new.head_cell = head_cell_q;
+    header_new.tail_cell = '0;
+    header_new.cell_cnt = '0;
+    header_new.len = '0;
+    header_new.header = 1'b1;
+    header_new.announced = 1'b0;
+    header_new.drop = DROP_NONE;
+  end
+
+  assign record_new = header_push ? header_new : eof_new;
+  assign record_tag = ops_pushed_q + TAG_W'(push_op);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      announced_q <= 1'b0;
+    end else if (header_push) begin
+      announced_q <= 1'b1;
+    end else if (eof_push) begin
+      announced_q <= 1'b0;
+    end
+  end
+
   gg_fifo #(
       .WIDTH($bits(eof_entry_t)),
       .DEPTH(EOFQ_DEPTH)
   ) u_eofq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (last_take),
-      .push_data({ops_pushed_q + TAG_W'(push_op), eof_new}),
+      .push     (record_push),
+      .push_data({record_tag, record_new}),
       .full     (eofq_full),
       .pop      (eofq_pop),
       .pop_data (eof_head),
@@ -583,7 +743,7 @@ module gg_rx
       opq_count
   )'(OPQ_DEPTH) && (eofq_count + $bits(
       eofq_count
-  )'(last_take) - $bits(
+  )'(record_push) - $bits(
       eofq_count
   )'(eofq_pop)) < $bits(
       eofq_count
@@ -595,6 +755,125 @@ module gg_rx
     end else begin
       ready_q <= ready_next;
     end
+  end
+
+  // Write frontier
+  logic frontier_load;
+
+  // Ops are counted as they are queued and granted, so a frame's granted cells are the grant
+  // count less the op count at its first cell, up to the op count at its end. The frontier
+  // holds an ended frame for at least a cycle. A frame that starts while the one shown has not
+  // yet been shown ended waits, and a third frame that starts meanwhile replaces it.
+  if (CUT_UNIT) begin : g_frontier
+    typedef struct packed {
+      logic active;
+      gg_cell_t head_cell;
+      logic [TAG_W-1:0] start;
+      logic known;
+      logic [TAG_W-1:0] stop;
+      gg_len_t len;
+      logic error;
+    } frame_view_t;
+
+    frame_view_t shown_q;
+    frame_view_t shown_next;
+    frame_view_t newest_q;
+    logic newer_q;
+    logic newer_next;
+    logic end_cells;
+    logic can_switch;
+    logic [TAG_W-1:0] granted_next;
+    logic [TAG_W-1:0] lag_start;
+    logic [TAG_W-1:0] lag_stop;
+    logic done;
+    gg_frontier_t frontier_q;
+    gg_frontier_t frontier_next;
+
+    assign end_cells = eof_push && eof_new.cell_cnt != '0;
+    assign can_switch = !frontier_q.active || frontier_q.ended;
+    assign frontier_load = can_switch && (first_take || newer_q);
+
+    always_comb begin
+      shown_next = shown_q;
+      newer_next = newer_q;
+      if (first_take && can_switch) begin
+        shown_next.active = 1'b1;
+        shown_next.head_cell = spare_cell;
+        shown_next.start = ops_pushed_q;
+        shown_next.known = end_cells;
+        newer_next = 1'b0;
+      end else if (first_take) begin
+        newer_next = 1'b1;
+      end else if (newer_q && can_switch) begin
+        shown_next = newest_q;
+        newer_next = 1'b0;
+        if (end_cells) begin
+          shown_next.known = 1'b1;
+        end
+      end else if (end_cells && !newer_q) begin
+        shown_next.known = 1'b1;
+      end
+      if (end_cells && !(newer_q && !can_switch) && !(first_take && !can_switch)) begin
+        shown_next.stop  = record_tag;
+        shown_next.len   = eof_new.len;
+        shown_next.error = eof_new.drop != DROP_NONE;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shown_q  <= '0;
+        newest_q <= '0;
+        newer_q  <= 1'b0;
+      end else begin
+        shown_q <= shown_next;
+        newer_q <= newer_next;
+        if (first_take) begin
+          newest_q.active <= 1'b1;
+          newest_q.head_cell <= spare_cell;
+          newest_q.start <= ops_pushed_q;
+          newest_q.known <= 1'b0;
+        end
+        if (end_cells) begin
+          newest_q.known <= 1'b1;
+          newest_q.stop  <= record_tag;
+          newest_q.len   <= eof_new.len;
+          newest_q.error <= eof_new.drop != DROP_NONE;
+        end
+      end
+    end
+
+    assign granted_next = ops_granted_q + TAG_W'(wr_take);
+    assign lag_start = granted_next - shown_next.start;
+    assign lag_stop = granted_next - shown_next.stop;
+    assign done = shown_next.known && !lag_stop[TAG_W-1];
+
+    always_comb begin
+      frontier_next = '0;
+      frontier_next.active = shown_next.active;
+      frontier_next.head_cell = shown_next.head_cell;
+      if (done) begin
+        frontier_next.cells = CELL_CNT_W'(shown_next.stop - shown_next.start);
+        frontier_next.ended = 1'b1;
+        frontier_next.len = shown_next.len;
+        frontier_next.error = shown_next.error;
+      end else if (!lag_start[TAG_W-1]) begin
+        frontier_next.cells = CELL_CNT_W'(lag_start);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frontier_q <= '0;
+      end else begin
+        frontier_q <= frontier_next;
+      end
+    end
+
+    assign rx_tx_frontier = frontier_q;
+  end else begin : g_no_frontier
+    assign rx_tx_frontier = '0;
+    assign frontier_load  = 1'b0;
   end
 
   // PTP event timestamps

@@ -2,7 +2,9 @@
 module gg_rx_chk
   import gg_pkg::*;
 #(
-    parameter bit PMAC = 1'b0
+    parameter bit PMAC = 1'b0,
+    parameter bit CUT_UNIT = 1'b0,
+    parameter int HEADER_BEAT = 15
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,7 +29,19 @@ module gg_rx_chk
     input logic bm_rx_alloc_gnt,
     input logic rx_psfp_eof_valid,
     input logic psfp_rx_eof_ready,
-    input gg_eof_t rx_psfp_eof
+    input gg_eof_t rx_psfp_eof,
+    input logic record_push,
+    input gg_eof_t record_new,
+    input logic frame_cut_q,
+    input logic in_frame_q,
+    input logic [LEN_W-4:0] beat_idx_q,
+    input logic beat_take,
+    input logic s_tlast,
+    input logic [CELL_CNT_W-1:0] cell_cnt_q,
+    input gg_frontier_t rx_tx_frontier,
+    input logic frontier_load,
+    input logic bound_end,
+    input logic drain_q
 );
 
   logic active_q;
@@ -80,7 +94,8 @@ module gg_rx_chk
   ));
   a_eof_cells :
   assert property (@(posedge clk) disable iff (!checking)
-      rx_psfp_eof_valid && rx_psfp_eof.drop == DROP_NONE |-> rx_psfp_eof.cell_cnt != '0);
+      rx_psfp_eof_valid && rx_psfp_eof.drop == DROP_NONE && !rx_psfp_eof.header |->
+      rx_psfp_eof.cell_cnt != '0);
 
   // Preemptable frames
   a_eof_pmac :
@@ -90,10 +105,84 @@ module gg_rx_chk
   assert property (@(posedge clk) disable iff (!checking)
       rx_psfp_eof_valid |-> PMAC || rx_psfp_eof.drop != DROP_RX_PMAC_LIMIT);
 
+  // Header items only from a cut-through frame at the last beat of its first cell
+  a_header_rule :
+  assert property (@(posedge clk) disable iff (!checking)
+      record_push && record_new.header |-> in_frame_q && frame_cut_q && beat_take && !s_tlast &&
+      beat_idx_q == (LEN_W - 3)'(HEADER_BEAT) && cell_cnt_q == CELL_CNT_W'(1) &&
+      record_new.drop == DROP_NONE);
+  a_header_empty :
+  assert property (@(posedge clk) disable iff (!checking)
+      record_push && record_new.header |-> record_new.cell_cnt == '0 && record_new.len == '0 &&
+      !record_new.announced);
+
+  // Record order: a header item is followed by its own announced record
+  logic unused_record;
+  logic open_in_q;
+  logic open_out_q;
+  logic record_take;
+
+  assign record_take = rx_psfp_eof_valid && psfp_rx_eof_ready;
+  assign unused_record = ^record_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_in_q  <= 1'b0;
+      open_out_q <= 1'b0;
+    end else begin
+      if (record_push) begin
+        open_in_q <= record_new.header;
+      end
+      if (record_take) begin
+        open_out_q <= rx_psfp_eof.header;
+      end
+    end
+  end
+
+  a_order_in :
+  assert property (@(posedge clk) disable iff (!checking)
+      record_push |-> (record_new.header ? !open_in_q : record_new.announced == open_in_q));
+  a_order_out :
+  assert property (@(posedge clk) disable iff (!checking)
+      record_take |-> (rx_psfp_eof.header ? !open_out_q : rx_psfp_eof.announced == open_out_q));
+
+  // Frontier
+  a_frontier_cells :
+  assert property (@(posedge clk) disable iff (!checking)
+      rx_tx_frontier.active && !frontier_load |=> rx_tx_frontier.active &&
+      rx_tx_frontier.cells >= $past(rx_tx_frontier.cells));
+  a_frontier_ended :
+  assert property (@(posedge clk) disable iff (!checking)
+      rx_tx_frontier.ended && !frontier_load |=> rx_tx_frontier.ended && $stable(
+      rx_tx_frontier
+  ));
+  a_frontier_hold :
+  assert property (@(posedge clk) disable iff (!checking)
+      frontier_load && rx_tx_frontier.active |-> rx_tx_frontier.ended);
+
+  // Reception bound
+  a_bound_cut_only :
+  assert property (@(posedge clk) disable iff (!checking) bound_end |-> frame_cut_q && in_frame_q);
+
+  // Units that never cut through
+  if (!CUT_UNIT) begin : g_no_cut
+    a_no_header :
+    assert property (@(posedge clk) disable iff (!checking) !(record_push && record_new.header));
+    a_no_frontier :
+    assert property (@(posedge clk) disable iff (!checking) rx_tx_frontier == '0);
+    a_no_bound :
+    assert property (@(posedge clk) disable iff (!checking) !bound_end && !drain_q);
+  end
+  a_drain_no_record :
+  assert property (@(posedge clk) disable iff (!checking)
+      drain_q |-> !record_push && !beat_take);
+
 endmodule
 
 bind gg_rx gg_rx_chk #(
-    .PMAC(PMAC)
+    .PMAC       (PMAC),
+    .CUT_UNIT   (CUT_UNIT),
+    .HEADER_BEAT(HEADER_BEAT)
 ) u_gg_rx_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -118,5 +207,17 @@ bind gg_rx gg_rx_chk #(
     .bm_rx_alloc_gnt  (bm_rx_alloc_gnt),
     .rx_psfp_eof_valid(rx_psfp_eof_valid),
     .psfp_rx_eof_ready(psfp_rx_eof_ready),
-    .rx_psfp_eof      (rx_psfp_eof)
+    .rx_psfp_eof      (rx_psfp_eof),
+    .record_push      (record_push),
+    .record_new       (record_new),
+    .frame_cut_q      (frame_cut_q),
+    .in_frame_q       (in_frame_q),
+    .beat_idx_q       (beat_idx_q),
+    .beat_take        (beat_take),
+    .s_tlast          (s_tlast),
+    .cell_cnt_q       (cell_cnt_q),
+    .rx_tx_frontier   (rx_tx_frontier),
+    .frontier_load    (frontier_load),
+    .bound_end        (bound_end),
+    .drain_q          (drain_q)
 );

@@ -38,6 +38,8 @@ package bm_model_pkg;
   class bm_model;
     int num_ports;
     int num_src;
+    int num_bounded;
+    bit en_cut;
     int port_of[];
     int num_cells;
     int init_cycles;
@@ -82,7 +84,7 @@ package bm_model_pkg;
 
     // Arbitration
     int ptr_alloc;
-    int ptr_urgent;
+    int ptr_bounded;
     int ptr_first;
     int ptr_write;
     int ptr_read;
@@ -120,12 +122,14 @@ package bm_model_pkg;
     int walker_requests;
     int priority_cases;
     int urgent_cases;
+    int urgent_writes;
     int adjacent_reads;
     longint last_read_cycle[int];
 
     // Sources NUM_PORTS and up are the pMAC interfaces of the ports in pmac_ports, ascending
-    function new(int num_ports, logic [MAX_PORTS-1:0] pmac_ports, int num_cells);
+    function new(int num_ports, logic [MAX_PORTS-1:0] pmac_ports, int num_cells, bit en_cut);
       this.num_ports = num_ports;
+      this.en_cut = en_cut;
       this.num_cells = num_cells;
       num_src = num_ports;
       port_of = new[num_ports + MAX_PMAC];
@@ -136,6 +140,7 @@ package bm_model_pkg;
           num_src++;
         end
       end
+      num_bounded = gg_bounded_sources(num_ports, num_src, en_cut);
       init_cycles = gg_init_cycles(num_cells);
       reserve = new[num_ports];
       shift = new[num_ports];
@@ -193,7 +198,7 @@ package bm_model_pkg;
       exp_rsp.delete();
       never_used = 0;
       ptr_alloc = num_src - 1;
-      ptr_urgent = num_src - 1;
+      ptr_bounded = num_bounded - 1;
       ptr_first = num_src - 1;
       ptr_write = num_src - 1;
       ptr_read = num_src - 1;
@@ -217,6 +222,20 @@ package bm_model_pkg;
         if (mask[p]) return p;
       end
       return -1;
+    endfunction
+
+    // The bounded class numbers urgent reads 0 to num_src - 1 and the urgent write of port p
+    // num_src + p
+    function int pick_bounded(logic [63:0] mask, int last);
+      for (int i = 1; i <= num_bounded; i++) begin
+        int b = (last + i) % num_bounded;
+        if (mask[b]) return b;
+      end
+      return -1;
+    endfunction
+
+    function bit bounded_writer(int source);
+      return en_cut && source < num_ports - 1;
     endfunction
 
     // Walker frees that may already show: undecided ones and settled ones not yet due
@@ -364,7 +383,7 @@ package bm_model_pkg;
     endfunction
 
     function void step(longint cycle, bm_in_t in, bm_out_t out, bit init_expected);
-      logic [MAXP-1:0] urgent_mask;
+      logic [63:0] bounded_mask;
       logic [MAXP-1:0] first_mask;
       logic [MAXP-1:0] write_mask;
       logic [MAXP-1:0] read_mask;
@@ -439,17 +458,20 @@ package bm_model_pkg;
       end
 
       // Op arbitration
-      urgent_mask = '0;
+      bounded_mask = '0;
       first_mask = '0;
       write_mask = '0;
       read_mask = '0;
       for (int p = 0; p < num_src; p++) begin
         if (in.rd_req[p] && cycle >= rd_free_at[p]) begin
           if (in.rd[p].first) first_mask[p] = 1'b1;
-          else if (in.rd[p].urgent) urgent_mask[p] = 1'b1;
+          else if (in.rd[p].urgent) bounded_mask[p] = 1'b1;
           else read_mask[p] = 1'b1;
         end
-        if (in.wr_req[p] && cycle >= wr_free_at[p]) write_mask[p] = 1'b1;
+        if (in.wr_req[p] && cycle >= wr_free_at[p]) begin
+          if (in.wr[p].urgent && bounded_writer(p)) bounded_mask[num_src+p] = 1'b1;
+          else write_mask[p] = 1'b1;
+        end
       end
       exp_wr = '0;
       exp_rd = '0;
@@ -458,10 +480,16 @@ package bm_model_pkg;
       walker_gnt = 0;
       if (op_ready && walker_req && walker_age == WALKER_WAIT) begin
         walker_gnt = 1;
-        if (urgent_mask != 0 || first_mask != 0 || write_mask != 0 || read_mask != 0)
+        if (bounded_mask != 0 || first_mask != 0 || write_mask != 0 || read_mask != 0)
           walker_due_grants++;
-      end else if (op_ready && urgent_mask != 0) begin
-        exp_rd[pick(urgent_mask, ptr_urgent)] = 1'b1;
+      end else if (op_ready && bounded_mask != 0) begin
+        int b = pick_bounded(bounded_mask, ptr_bounded);
+        ptr_bounded = b;
+        if (b < num_src) exp_rd[b] = 1'b1;
+        else begin
+          exp_wr[b-num_src] = 1'b1;
+          urgent_writes++;
+        end
         if (first_mask != 0) urgent_cases++;
         if (first_mask != 0 || write_mask != 0 || read_mask != 0) priority_cases++;
       end else if (op_ready && first_mask != 0) begin
@@ -500,12 +528,14 @@ package bm_model_pkg;
             data_known[x*WORDS_PER_CELL+k] = 1;
           end
           if (w.link_en) begin
-            link[w.prev_cell] = w.cell_index;
-            link_known[w.prev_cell] = 1;
+            link[x] = w.next_cell;
+            link_known[x] = 1;
           end
           wr_free_at[p] = cycle + w.words;
-          ptr_write = p;
-          turn_read = 1;
+          if (!(w.urgent && bounded_writer(p))) begin
+            ptr_write = p;
+            turn_read = 1;
+          end
           writes++;
         end
         if (exp_rd[p]) begin
@@ -523,8 +553,7 @@ package bm_model_pkg;
           last_read_cycle[x] = cycle;
           rd_free_at[p] = cycle + r.words;
           if (r.first) ptr_first = p;
-          else if (r.urgent) ptr_urgent = p;
-          else begin
+          else if (!r.urgent) begin
             ptr_read = p;
             turn_read = 0;
           end

@@ -6,6 +6,7 @@ module tb_bm;
   parameter int NUM_PORTS = 13;
   parameter logic [MAX_PORTS-1:0] PMAC_PORTS = '0;
   parameter int NUM_CELLS = 4096;
+  parameter bit EN_CUT = 1'b1;
 
   localparam int NUM_SRC = NUM_PORTS + gg_pmac_count(PMAC_PORTS);
 
@@ -45,7 +46,8 @@ module tb_bm;
       .NUM_PORTS (NUM_PORTS),
       .NUM_SRC   (NUM_SRC),
       .PMAC_PORTS(PMAC_PORTS),
-      .NUM_CELLS (NUM_CELLS)
+      .NUM_CELLS (NUM_CELLS),
+      .EN_CUT    (EN_CUT)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -111,15 +113,20 @@ module tb_bm;
   bit generate_frames;
   int csr_rate;
   int urgent_rate;
+  int urgent_write_rate;
   int tx_gap;
   int sweep_port;
 
-  // Waits of urgent reads, from the first eligible cycle to the grant
-  localparam int URGENT_BOUND = gg_urgent_read_bound(NUM_SRC);
+  // Waits in the bounded class, from the first eligible cycle to the grant
+  localparam int URGENT_BOUND = gg_urgent_read_bound(gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT));
   bit urgent_eligible[NUM_SRC];
   int urgent_wait[NUM_SRC];
   int urgent_wait_max;
   int urgent_grants;
+  bit urgent_write_eligible[NUM_SRC];
+  int urgent_write_wait[NUM_SRC];
+  int urgent_write_wait_max;
+  int urgent_write_grants;
 
   // Receive agents
   bit rx_active[NUM_SRC];
@@ -294,6 +301,21 @@ module tb_bm;
       end
     end
 
+    for (int p = 0; p < NUM_SRC; p++) begin
+      if (urgent_write_eligible[p]) begin
+        if (out.wr_gnt[p] === 1'b1) begin
+          urgent_write_grants++;
+          if (urgent_write_wait[p] > urgent_write_wait_max)
+            urgent_write_wait_max = urgent_write_wait[p];
+          urgent_write_wait[p] = 0;
+        end else begin
+          urgent_write_wait[p]++;
+        end
+      end else begin
+        urgent_write_wait[p] = 0;
+      end
+    end
+
     // Read grants move each copy on
     for (int p = 0; p < NUM_SRC; p++) begin
       if (out.rd_gnt[p] === 1'b1 && tx_busy[p]) begin
@@ -330,12 +352,17 @@ module tb_bm;
         next.alloc_req[p] = 1'b1;
       if (sweep_alloc && (port_of(p) == sweep_port || p == (sweep_port + 1) % NUM_PORTS))
         next.alloc_req[p] = 1'b1;
-      if (rx_active[p] && rx_written[p] < rx_cells[p].size() && $urandom_range(99) >= rx_idle) begin
+      // A cell is written once its successor is known: the next cell, a refusal or the end
+      if (rx_active[p] && rx_written[p] < rx_cells[p].size() &&
+          (rx_written[p] + 1 < rx_cells[p].size() || rx_written[p] + 1 == rx_planned[p] ||
+           rx_refused[p]) && $urandom_range(99) >= rx_idle) begin
         int i = rx_written[p];
         next.wr_req[p] = 1'b1;
         next.wr[p].cell_index = gg_cell_t'(rx_cells[p][i]);
-        next.wr[p].prev_cell = i > 0 ? gg_cell_t'(rx_cells[p][i-1]) : gg_cell_t'($urandom);
-        next.wr[p].link_en = i > 0;
+        next.wr[p].link_en = i + 1 < rx_cells[p].size();
+        next.wr[p].next_cell = i + 1 < rx_cells[p].size() ? gg_cell_t'(rx_cells[p][i+1]) :
+            gg_cell_t'($urandom);
+        next.wr[p].urgent = $urandom_range(99) < urgent_write_rate;
         next.wr[p].words = 3'(rx_words[p][i]);
         for (int k = 0; k < WORDS_PER_CELL; k++) next.wr_words[p][k] = rx_plan[p][k];
       end else begin
@@ -431,9 +458,12 @@ module tb_bm;
       out.free_cells = bm_qm_free_cells;
       out.rsp = bm_csr_rsp;
 
-      for (int p = 0; p < NUM_SRC; p++)
+      for (int p = 0; p < NUM_SRC; p++) begin
         urgent_eligible[p] = drv.rd_req[p] && drv.rd[p].urgent && !drv.rd[p].first &&
             out.init_done === 1'b1 && cycle >= model.rd_free_at[p];
+        urgent_write_eligible[p] = drv.wr_req[p] && drv.wr[p].urgent &&
+            model.bounded_writer(p) && out.init_done === 1'b1 && cycle >= model.wr_free_at[p];
+      end
       model.step(cycle, drv, out, cycle >= INIT_CYCLES);
       agents(out);
       if (csr_force) begin
@@ -531,6 +561,7 @@ module tb_bm;
     align_starts = 0;
     csr_rate = 0;
     urgent_rate = 20;
+    urgent_write_rate = 20;
     tx_gap = 0;
   endtask
 
@@ -591,7 +622,7 @@ module tb_bm;
     do_worst = $test$plusargs("worst");
     if (!$value$plusargs("worst_cycles=%d", worst_cycles)) worst_cycles = 20000;
 
-    model = new(NUM_PORTS, PMAC_PORTS, NUM_CELLS);
+    model = new(NUM_PORTS, PMAC_PORTS, NUM_CELLS, EN_CUT);
     model.trace = $test$plusargs("trace");
     defaults();
     generate_frames = 0;
@@ -663,23 +694,33 @@ module tb_bm;
       flush_rate = 40;
       align_starts = 1;
       urgent_rate = 100;
+      urgent_write_rate = 100;
       tx_gap = 24;
       tx_pause = 1;
       run_phase(3000);
       tx_pause = 0;
       urgent_wait_max = 0;
       urgent_grants = 0;
+      urgent_write_wait_max = 0;
+      urgent_write_grants = 0;
       run_phase(worst_cycles);
       drain();
       $display("urgent reads %0d, longest wait %0d cycles, bound %0d", urgent_grants,
                urgent_wait_max, URGENT_BOUND);
-      if (urgent_wait_max > URGENT_BOUND) begin
+      $display("urgent writes %0d, longest wait %0d cycles", urgent_write_grants,
+               urgent_write_wait_max);
+      if (urgent_wait_max > URGENT_BOUND || urgent_write_wait_max > URGENT_BOUND) begin
         errors++;
-        $error("urgent read waited %0d cycles, bound %0d", urgent_wait_max, URGENT_BOUND);
+        $error("bounded class waited %0d (read) and %0d (write) cycles, bound %0d",
+               urgent_wait_max, urgent_write_wait_max, URGENT_BOUND);
       end
       if (urgent_grants < 1000) begin
         errors++;
         $error("only %0d urgent reads", urgent_grants);
+      end
+      if (EN_CUT && urgent_write_grants < 1000) begin
+        errors++;
+        $error("only %0d urgent writes", urgent_write_grants);
       end
       for (int p = 0; p < NUM_PORTS; p++) admit(p, 16, 1);
     end
@@ -707,6 +748,7 @@ module tb_bm;
         align_starts = $urandom_range(3) == 0;
         csr_rate = $urandom_range(0, 30);
         urgent_rate = $urandom_range(0, 100);
+        urgent_write_rate = $urandom_range(0, 100);
         run_phase($urandom_range(2000, 12000));
         if ($urandom_range(1)) drain();
       end
