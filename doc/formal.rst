@@ -561,11 +561,17 @@ starts at zero in its first eligible cycle and grows by one in every cycle in
 which it is not granted. A dropped request or a changed record ends the wait,
 and a new record starts a new one.
 
-The bound is B = floor((8N − 1) / 7) for N sources (Cell buffer, Read grant
-bound), which is 5 at five sources, 9 at eight, 14 at 13 and 19 at the default
-17. Five sources are enough for every class to meet the urgent reads, and the
-worst wait there holds one slot of the due walker. Eight is the smallest size
-at which the worst wait holds two. Thirteen is the build without preemption.
+The scheduler is built with EN_CUT = 1, so the urgent writes of sources 0 to
+NUM_PORTS − 2 share the bounded class with the urgent reads, and the harness
+tracks their waits the same way (p_urgent_bound covers both, and the covers
+c_write_wait_bound and c_write_ahead reach a write granted after exactly B
+cycles and ahead of a first read). The tasks take NUM_PORTS = NUM_SRC, so the
+class has N_u = 2N − 1 sources. The bound is B = floor((8 N_u − 1) / 7)
+(Cell buffer, Read grant bound), which is 10 at five sources, 17 at eight and
+28 at 13. The simulation run with 17 sources takes 13 ports, the default build
+with B = 33. The step and time figures below were measured before the urgent
+writes joined the class. With them, the ``prove`` and ``pdr`` tasks at five
+sources have passed, and the others have not yet been rerun.
 
 =====================  ====================================================================
 Property               Holds that
@@ -636,7 +642,7 @@ The step is that of the ``prove`` task. The last two faults ran only in the
 faults and a_read_select on the fifth.
 
 The simulation runs (``formal_read_bound`` with five sources and
-``formal_read_bound_s2`` with 17, the default build) take 40,000 cycles in
+``formal_read_bound_s2`` with 17 and 13 ports, the default build) take 40,000 cycles in
 phases of 400. In every third phase each source asks for urgent reads of one
 word as soon as its last one is granted and the walker asks whenever it may,
 so the round robin and the walker share set the wait. The other phases use a

@@ -55,8 +55,9 @@ An op granted in cycle T uses bank k in cycle T + 1 + k for every k below its
 nor read.
 
 A write op writes ``rx_bm_wr_data`` of cycle T + 1 + k into word k of
-``cell_index``. If ``link_en`` is set it also writes link[``prev_cell``] =
-``cell_index`` in cycle T + 1.
+``cell_index``. If ``link_en`` is set it also writes link[``cell_index``] =
+``next_cell`` in cycle T + 1. A read op of the cell granted after cycle T
+therefore finds the link.
 
 A read op returns word k on ``bm_tx_rd_data`` with ``bm_tx_rd_valid`` in cycle
 T + 3 + k, so the read latency from grant to first word is three cycles. In
@@ -90,13 +91,16 @@ Arbitration
 A request is eligible when it is high, ``bm_init_done`` is high and its source
 is outside the spacing window above. A read with ``first`` = 0 and ``urgent`` = 1
 is an urgent read. The ``urgent`` field of a read with ``first`` = 1 is
-ignored. In every cycle the op slot goes to the first class in this list that
-has an eligible request:
+ignored. With EN_CUT = 1, a write with ``urgent`` = 1 from source p below
+NUM_PORTS − 1 (the eMAC unit of a network port) is an urgent write. The
+``urgent`` field of every other write, and of every write with EN_CUT = 0, is
+ignored. Urgent reads and urgent writes form the bounded class. In every cycle
+the op slot goes to the first class in this list that has an eligible request:
 
 1. the discard walker, once its request has waited W = 6 cycles,
-2. urgent reads,
+2. the bounded class,
 3. read ops with ``first`` = 1,
-4. write ops and the other read ops with ``first`` = 0, alternately,
+4. the other write ops and the other read ops with ``first`` = 0, alternately,
 5. the discard walker.
 
 The walker's wait count starts at zero when its request rises and grows by one
@@ -110,52 +114,75 @@ A transmit unit sets ``urgent`` while its word FIFO runs low (transmit section),
 so urgent reads are the ones that keep a frame on the wire without a gap. They
 go ahead of first reads, which only fetch a frame ahead of its start.
 
-Alternation uses one turn flag, which starts with writes. A write grant passes
-the turn to reads and a grant of a read of class 4 passes it to writes. Urgent
-reads leave the flag alone. When both kinds of class 4 have an eligible
+Alternation uses one turn flag, which starts with writes. A grant of a write of
+class 4 passes the turn to reads and a grant of a read of class 4 passes it to
+writes. The bounded class leaves the flag alone. When both kinds of class 4 have an eligible
 request, the one holding the turn wins. When only one has, it wins and takes
 the turn as above.
 
-Within urgent reads, first reads, the other reads and writes, four separate
-round-robin pointers choose the source. After a grant to source s, the sources
-above s come first in that class, in ascending order, followed by the sources
-from 0 up to s.
+Within the bounded class, first reads, the other reads and the other writes,
+four separate round-robin pointers choose the source. The bounded class has
+N_u = NUM_SRC + NUM_PORTS − 1 sources with EN_CUT = 1 and N_u = NUM_SRC
+without. Source r below NUM_SRC is the urgent read of reader r, and source
+NUM_SRC + p is the urgent write of port p. After a grant to source s, the
+sources above s come first in that class, in ascending order, followed by the
+sources from 0 up to s.
 
 Because frame records leave gg_rx only after the last write op of their frame
 was granted, and a read uses the same bank stagger, a read never overtakes the
-write of its cell.
+write of its cell. A cut-through copy keeps the same order, because its reader
+waits for the write frontier to show the cell written.
 
 Read grant bound
 ~~~~~~~~~~~~~~~~
 
-Take an urgent read of source r that is eligible from cycle t0 and stays
-requested with the same record until its grant in cycle t0 + D. With
-N = NUM_SRC, the slots before its grant can only go to:
+Take a request of the bounded class from source r that is eligible from cycle
+t0 and stays requested with the same record until its grant in cycle t0 + D.
+The slots before its grant can only go to:
 
-* urgent reads of the other sources, at most N − 1, because of the round robin,
+* the other sources of the bounded class, at most N_u − 1, because of the
+  round robin,
 * the walker once due, at most one in every W + 2 = 8 cycles, so at most
   ceil(D / 8).
 
-So D <= N − 1 + ceil(D / 8), and the longest wait is
+So D <= N_u − 1 + ceil(D / 8), and the longest wait is
 
-``B = floor((8N − 1) / 7)``
+``B = floor((8 N_u − 1) / 7)``
 
-=====================================  ===  ==
-Build                                  N    B
-=====================================  ===  ==
-13 ports, no preemption                13   14
-13 ports, preemption on ports 8 to 11  17   19
-16 ports, preemption on ports 8 to 11  20   22
-=====================================  ===  ==
+=====================================  =======  ===============  ==========
+Build                                  NUM_SRC  N_u (EN_CUT 1)   B (0 / 1)
+=====================================  =======  ===============  ==========
+13 ports, no preemption                13       25               14 / 28
+13 ports, preemption on ports 8 to 11  17       29               19 / 33
+16 ports, preemption on ports 8 to 11  20       35               22 / 39
+=====================================  =======  ===============  ==========
 
-The bound is reached when every source turns urgent in the same cycle and the
-walker is due. Writes and first reads never delay an urgent read, however many
-of them wait.
+The bound is reached when every source of the class turns urgent in the same
+cycle and the walker is due. The other writes and the first reads never delay
+the bounded class, however many of them wait. The transmit watermark follows
+B (transmit section).
 
 A transmit unit asks for its next cell four cycles after the grant of the one
-before, when the link is back, so a reader whose reads stay urgent is granted
-at least once in every B + 1 cycles (20 in the default build). This is what
-the transmit unit's watermark is sized against.
+before, when the link is back, so two urgent grants of one reader are at most
+B + 4 cycles apart. With EN_CUT = 1 that is 37 cycles in the default build,
+more than the 32.8 cycles in which a 10 Gb/s line sends a cell, so the bound
+alone does not keep a 10 Gb/s reader at its rate. The rates of the other
+sources do. A 1 Gb/s reader turns urgent only with its FIFO below the
+watermark U, and each grant adds four words, so after its first few cells it
+asks again at most once in the 246 cycles its line takes for three words. A
+1 Gb/s writer whose MAC keeps to its line pace asks once in the 328 cycles of a
+cell. Between two such requests a 10 Gb/s reader of the default build competes
+only with the twelve other 10 Gb/s sources (the other eight readers of ports 8
+to 12 and their pMAC interfaces, and the writers of ports 8 to 11) and the
+walker, so its wait is at most floor((8 × 13 − 1) / 7) = 14 cycles and its
+cells come at most 18 cycles apart. In a window of 246 cycles it therefore
+needs at most one wait of 37 cycles and waits of 18 cycles for the rest,
+37 + 7 × 18 = 163 cycles for the 7.5 cells its line takes. The watermark covers the one long
+wait. The limit of this argument is a receive MAC that falls behind its line
+pace and then catches up at one beat per cycle, or many 1 Gb/s copies that
+start together. Their sources can then ask as often as 10 Gb/s ones, the waits
+of B + 4 cycles can repeat, and a cut-through copy at 10 Gb/s can underrun
+(transmit section).
 
 Reads with ``first`` = 1 come next. A first read waits for at most N − 1 first
 reads of the other sources, the urgent reads and the due walker. In the case
@@ -360,6 +387,10 @@ a_share_limit                L(p) equals its definition over last cycle's values
 a_one_op                     At most one op is granted per cycle.
 a_walker_bound               A walker request of n cells is done within 8n cycles.
 a_urgent_bound               An urgent read is granted within B cycles of becoming eligible.
+a_urgent_write_bound         An urgent write is granted within B cycles of becoming eligible.
+a_write_held                 A write op is granted only for a held cell.
+a_read_after_write           A read op is granted only for a cell whose write op was granted
+                             since the cell was last freed.
 a_walker_pause               The walker never asks in the cycle after its grant.
 a_one_word_per_port          No source gets two read words in one cycle.
 a_alloc_port                 An allocation to a source counts against its port.

@@ -9,6 +9,9 @@ allocated, so a cell start never waits for gg_bm. While the beats go by, the
 unit parses the header. At the last beat it closes the frame's end-of-frame
 record, which goes to the merge in gg_psfp once the frame's last write op has
 been granted.
+On a network port with cut-through enabled the unit also sends a header item
+when the first cell is complete, and every eMAC unit of a network port
+publishes its write frontier (cut-through forwarding section).
 
 A preemption port has a second gg_rx on its pMAC receive interface (parameter
 ``PMAC`` = 1), which reports the same port number. The MAC merge delivers the
@@ -32,15 +35,19 @@ s_tdata, s_tkeep       in   Beat, byte 0 of the beat in bits 7:0
 s_tlast, s_tuser       in   Last beat of the frame, MAC error at the last beat
 s_tdest                in   Host port only: bit 4 direct flag, bits 3:0 port
 csr_dcmd_valid, _dcmd  in   Direct table command, read by the pMAC unit only
+csr_cut_cfg            in   Cut-through configuration, ``enable[PORT_ID]`` only
+txsel_rx_tpb           in   Time per byte of the port, for the reception bound
 rx_bm_alloc_req        out  Asks gg_bm for one cell
 bm_rx_alloc_gnt        in   Allocation answered, with ``bm_rx_alloc_ok`` and cell
 rx_bm_wr_req, _wr      out  Write op of one cell (gg_wr_req_t)
 bm_rx_wr_gnt           in   Write op taken
 rx_bm_wr_data          out  Word k of the taken op in cycle T + 1 + k
-rx_psfp_last           out  Pulse in the cycle the last beat is accepted
-rx_psfp_eof_valid      out  End-of-frame record offered (gg_eof_t)
+rx_psfp_last           out  Pulse in the cycle a record is queued
+rx_psfp_eof_valid      out  Record offered (gg_eof_t), end-of-frame or header item
 psfp_rx_eof_ready      in   Record taken
 rx_tb_ts_valid, _ts    out  PTP event arrival timestamp, one-cycle pulse
+rx_tx_frontier         out  Write frontier (gg_frontier_t), from a flop
+rx_csr_bound_evt       out  One-cycle pulse per frame ended by the reception bound
 =====================  ===  =====================================================
 
 MAC interface
@@ -109,7 +116,9 @@ Timestamps
 Let F be the cycle in which the first beat of a frame is accepted and L the
 cycle of its last beat. The record's ``arrival`` is ``tb_now`` of cycle F and
 its ``t_eof`` is ``tb_now`` of cycle L. ``rx_psfp_last`` is high in cycle L
-for every frame, errored ones included.
+for every frame, errored ones included, and in the cycle a header item is
+queued. For a frame ended by the reception bound, L is the cycle the bound
+ends it.
 
 In cycle L + 1, ``rx_tb_ts_valid`` pulses for a frame that is PTP, has a
 ``ptp_msg_type`` below 8 and ends with drop reason ``DROP_NONE``. The event
@@ -120,22 +129,31 @@ Cells and write ops
 
 The port keeps up to two allocated spare cells. It holds
 ``rx_bm_alloc_req`` high whenever it has fewer than two spares, also during
-initialization, so every port has both spares by the time ``s_tready`` rises. A refused request is simply asked again in the next cycle. Beat
-``16k`` of a frame (k = 0, 1, ...) starts cell k and takes the oldest spare.
-Spare cells belong to the port in gg_bm's accounting, and they stay with the
-port from one frame to the next. With two spares, a port at one beat per cycle
-sees a missing cell only after a refusal, or when an allocation request waits
-15 cycles or more for its grant with 64-byte frames (31 with frames of 128
-bytes or more).
+initialization, so every port has both spares by the time ``s_tready`` rises.
+A refused request is simply asked again in the next cycle. The first beat of a
+frame takes the oldest spare for cell 0. Cell k + 1 is taken at beat 16k + 15,
+the last beat of cell k, if that beat is stored, does not carry ``s_tlast`` and
+leaves the frame shorter than ``max_frame_len`` (a longer frame turns oversize
+at its next beat, so it needs no further cell). A frame therefore never holds
+more than ceil(``max_frame_len`` / 128) cells. Spare cells belong to the port
+in gg_bm's accounting, and they stay with the port from one frame to the next.
+With two spares, a port at one beat per cycle sees a missing cell only after a
+refusal, or when an allocation request waits 15 cycles or more for its grant
+with frames of 64 bytes or more.
 
 A cell gets exactly one write op. It is queued when the cell's fourth word is
-staged or when the frame stops being stored (its last beat, or the beat at
-which it turns oversize). The op carries the cell, the number of words the
-cell holds (1 to 4, a partial last word counts as one) and, for every cell of
-the frame but the first, ``link_en`` = 1 with ``prev_cell`` set to the frame's
-previous cell. Ops are requested in the order they were queued. After a grant
-in cycle T for an op of w words, word k is driven in cycle T + 1 + k and
-``rx_bm_wr_req`` stays low until cycle T + w.
+staged or when the frame stops being stored (its last beat, the beat at which
+it turns oversize, or the reception bound). The op carries the cell and the
+number of words the cell holds (1 to 4, a partial last word counts as one). A
+cell that was taken ahead and gets no beat before the frame stops still gets an
+op of one word, whose data are undefined. The op of a cell that was followed by
+a next cell at its last beat has ``link_en`` = 1 and ``next_cell`` set to that
+cell, so the link of every cell but the frame's last is written with the cell's
+own write op. ``urgent`` is set on every op of a frame whose first beat was
+accepted while the port's cut-through enable was set. Ops are requested in the
+order they were queued. After a grant in cycle T for an op of w words, word k
+is driven in cycle T + 1 + k and ``rx_bm_wr_req`` stays low until cycle
+T + w.
 
 Errors
 ~~~~~~
@@ -146,7 +164,7 @@ carries the first one in this list:
 ===================  ===========================================================
 Reason               Condition
 ===================  ===========================================================
-DROP_RX_ERROR        ``s_tuser`` high on the last beat
+DROP_RX_ERROR        ``s_tuser`` high on the last beat, or the reception bound
 DROP_RX_OVERSIZE     length above ``max_frame_len``
 DROP_RX_RUNT         length below the header: 14 bytes, plus 4 with a VLAN tag
                      and 6 with an R-TAG (14, 18, 20 or 24 bytes)
@@ -158,9 +176,10 @@ A frame with ``s_tuser`` or a runt is stored like a good frame. An oversize
 frame is stored up to the beat that takes its byte count above
 ``max_frame_len``. That beat and every later one are dropped, and the open cell
 gets its write op with the words staged so far. A frame that finds no spare
-cell at a cell start loses that beat and the rest of the frame, without any
-backpressure, and it keeps the cells it already has. In both cases the port
-goes on counting bytes to the last beat.
+cell, at its first beat or at the last beat of a cell, loses every beat of the
+cell that got none and the rest of the frame, without any backpressure, and it
+keeps the cells it already has. In both cases the port goes on counting bytes
+to the last beat.
 
 Every frame, errored or not, yields exactly one record. The record of an
 errored frame lists every cell the frame was given, so gg_qm can hand them to
@@ -184,10 +203,13 @@ hdr            parsed header
 direct         host port: ``s_tdest[4]`` of the first beat, else 0
 direct_port    host port: ``s_tdest[3:0]`` of the first beat, else 0
 pmac           1 in the pMAC unit of a preemption port, else 0
+header         0
+announced      1 when the frame made a header item, else 0
 drop           reason from the table above, or DROP_NONE
 =============  ==============================================================
 
-Records leave in frame order. A record is offered from the cycle after the
+Records leave in the order they were queued, so a header item leaves after the
+record of the frame before and ahead of its own frame's record. A record is offered from the cycle after the
 grant of the frame's last write op, and never before cycle L + 1. Without
 waiting for gg_bm, a frame with cells is therefore offered in cycle L + 2 at
 the earliest and a frame without cells in cycle L + 1. Once offered, the record
@@ -198,6 +220,94 @@ with two words. Its write op is queued at the end of cycle 107 and requested in
 cycle 108. If gg_bm grants it in cycle 108, the words are on
 ``rx_bm_wr_data`` in cycles 109 and 110 and the record is offered from cycle
 109, with ``arrival`` taken in cycle 100 and ``t_eof`` in cycle 107.
+
+Header item
+~~~~~~~~~~~
+
+The eMAC unit of a network port (never the host port, never a pMAC unit)
+samples the port's bit of ``csr_cut_cfg.enable`` with the first beat of every
+frame. If it was set, the unit queues a header item at beat 15, the last beat
+of the frame's first cell, when that beat is stored, does not carry
+``s_tlast`` and takes the frame's second cell. The frame is then longer than
+128 bytes, and no error is known yet. The header item is a record with these
+fields, and it is released like an end-of-frame record, from the cycle after
+the grant of the first cell's write op.
+
+=============  ==============================================================
+Field          Value
+=============  ==============================================================
+port           PORT_ID
+head_cell      first cell of the frame
+tail_cell      0
+cell_cnt       0
+len            0
+arrival        ``tb_now`` of cycle F
+t_eof          ``tb_now`` of the cycle of beat 15
+hdr            parsed header, as in the end-of-frame record
+direct, pmac   0
+header         1
+announced      0
+drop           DROP_NONE
+=============  ==============================================================
+
+``rx_psfp_last`` is high in the cycle of beat 15, so the merge orders the
+header item by that cycle as it orders an end-of-frame record by cycle L.
+
+Write frontier
+~~~~~~~~~~~~~~
+
+Every eMAC unit of a network port publishes ``rx_tx_frontier`` from a flop, for
+every frame that has at least one cell, whatever its enable. The pMAC units
+and the host port drive it to zero.
+
+=========  ===================================================================
+Field      Value
+=========  ===================================================================
+active     1 from the cycle after the first frame's cell 0 is taken
+head_cell  cell 0 of the frame shown
+cells      write ops of that frame granted up to the cycle before
+ended      the frame has ended and its last write op has been granted
+len        the record's ``len`` while ``ended`` is set, else 0
+error      1 while ``ended`` is set and the record's ``drop`` is not DROP_NONE
+=========  ===================================================================
+
+A frame is shown from the cycle after its cell 0 is taken, if the frame shown
+before has ended and has been shown ended for at least one cycle. Otherwise it
+is shown from the cycle after that happens. The ended frame stays shown, with
+``cells`` equal to its cell count, until the next frame is shown. Within one
+frame ``cells`` never falls, and once ``ended`` is set the frontier does not
+change until the next frame is shown. Write ops are granted in order, so the
+frame before is always complete by the time the next one's first op is
+granted, and the next frame is normally shown within a cycle of that. If a
+further frame takes its cell 0 while one is still waiting to be shown, the
+waiting frame is never shown and the newer one takes its place. That needs a
+whole frame to arrive while a write op waits, and a transmit unit then takes
+that frame's end from gg_qm.
+
+Example: a 200-byte frame with ``s_tvalid`` high from cycle 100 takes cell 0
+in cycle 100 and cell 1 in cycle 115, and its last beat is in cycle 124. The
+frontier shows it from cycle 101 with ``cells`` = 0, if the frame before was
+already shown ended. If the write op of cell 0 is granted in cycle 116 and that
+of cell 1 in cycle 126, ``cells`` is 1 from cycle 117, and the frontier shows
+``ended`` with ``cells`` = 2 and ``len`` = 200 from cycle 127.
+
+Reception bound
+~~~~~~~~~~~~~~~
+
+A frame whose enable was sampled set is given the deadline
+``tb_now + max_frame_len x tpb + 2,048 x 2^16`` in cycle F, with tpb the
+port's ``txsel_rx_tpb``. The product is recomputed in every cycle in two
+stages, so a change of ``max_frame_len`` or of the port's rate takes two cycles
+to apply, and it is capped at 2^38 local time units. In the first cycle with
+``s_tready`` high in which ``tb_now`` has passed the deadline (taken without
+wrap, as for the pMAC limit), the unit ends the frame. It queues the record
+with DROP_RX_ERROR, ``len`` as the bytes stored so far and every cell the frame
+was given, closes the open cell, raises ``rx_psfp_last`` and pulses
+``rx_csr_bound_evt`` in the next cycle. A beat accepted in that cycle is
+dropped. Every later beat up to and including the one with ``s_tlast`` is
+accepted and dropped, with ``s_tready`` as usual, and the next frame starts
+after it. A frame that was not cut-through enabled at F is never ended by the
+bound.
 
 Preemptable frames
 ~~~~~~~~~~~~~~~~~~
@@ -261,4 +371,10 @@ that grants come only with requests, that every write op has one to four words
 and is requested only after the previous op's words are out, that ``s_tready``
 stays low before ``init_done``, that a record stays stable while it waits,
 that a record without a drop reason has at least one cell, and that only a
-pMAC unit sets ``pmac`` or gives DROP_RX_PMAC_LIMIT.
+pMAC unit sets ``pmac`` or gives DROP_RX_PMAC_LIMIT. For cut-through it checks
+that a header item comes only from an enabled frame at beat 15 with one cell
+taken, that each header item is followed by its own announced record, both
+where records are queued and where they are taken, that ``cells`` never falls
+and an ended frontier never changes within one frame, that a new frame is shown
+only after the old one was shown ended, and that the units that never cut
+through make no header item, frontier or bound.
