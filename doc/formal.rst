@@ -570,8 +570,8 @@ class has N_u = 2N − 1 sources. The bound is B = floor((8 N_u − 1) / 7)
 (Cell buffer, Read grant bound), which is 10 at five sources, 17 at eight and
 28 at 13. The simulation run with 17 sources takes 13 ports, the default build
 with B = 33. The step and time figures below were measured before the urgent
-writes joined the class. With them, the ``prove`` and ``pdr`` tasks at five
-sources have passed, and the others have not yet been rerun.
+writes joined the class. With them, the ``prove``, ``pdr`` and ``pdr8`` tasks
+have passed, and ``pdr13`` and the cover tasks have not yet been rerun.
 
 =====================  ====================================================================
 Property               Holds that

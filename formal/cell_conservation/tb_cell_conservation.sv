@@ -63,7 +63,7 @@ module tb_cell_conservation;
     logic [NUM_CELLS-1:0] writable;
     logic [NUM_CELLS-1:0] readable;
     int c;
-    int next;
+    int link_to;
     int next;
     cmd_valid = $urandom_range(99) < 2;
     cmd = '0;
@@ -119,10 +119,10 @@ module tb_cell_conservation;
         wr[p].cell_index = CELL_W'(c);
         wr[p].words = 3'($urandom_range(4, 1));
         writable[c] = 1'b0;
-        next = pick(writable);
-        if (next >= 0 && $urandom_range(1) == 0) begin
+        link_to = pick(writable);
+        if (link_to >= 0 && $urandom_range(1) == 0) begin
           wr[p].link_en = 1'b1;
-          wr[p].next_cell = CELL_W'(next);
+          wr[p].next_cell = CELL_W'(link_to);
         end
       end
       rd[p] = '0;

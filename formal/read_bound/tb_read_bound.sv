@@ -89,7 +89,14 @@ module tb_read_bound;
       if (wr_req[s] && wr_taken[s]) begin
         wr_req[s] = $urandom_range(99) < load;
         wr[s] = new_write();
-      end else if (!wr_req[s] && $urandom_range(99) < load) begin
+      end else if (wr_req[s]) begin
+        pick = $urandom_range(63);
+        if (pick == 0) begin
+          wr_req[s] = 1'b0;
+        end else if (pick == 1) begin
+          wr[s] = new_write();
+        end
+      end else if ($urandom_range(99) < load) begin
         wr_req[s] = 1'b1;
         wr[s] = new_write();
       end
