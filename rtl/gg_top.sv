@@ -220,8 +220,6 @@ module gg_top
   logic [NUM_PORTS-1:0] rx_csr_bound_evt;
 
   // Cut-through links not yet connected
-  assign csr_cut_cfg = '0;
-
   assign rx_tx_frontier = '0;
 
   assign rx_csr_bound_evt = '0;
@@ -300,6 +298,9 @@ module gg_top
       .NUM_INST  (NUM_INST),
       .NUM_CELLS (NUM_CELLS),
       .EN_PREEMPT(EN_PREEMPT),
+      .EN_CBS    (EN_CBS),
+      .EN_TAS    (EN_TAS),
+      .EN_CUT    (EN_CUT),
       .PMAC_PORTS(PMAC_MASK),
       .NUM_SRC   (NUM_SRC)
   ) u_csr (
@@ -358,6 +359,10 @@ module gg_top
       .tx_csr_drop_valid    (tx_csr_drop_valid),
       .tx_csr_drop_len      (tx_csr_drop_len),
       .txsel_csr_hold_evt   (txsel_csr_hold_evt),
+      .csr_cut_cfg          (csr_cut_cfg),
+      .tx_csr_cut_evt_valid (tx_csr_cut_evt_valid),
+      .tx_csr_cut_evt       (tx_csr_cut_evt),
+      .rx_csr_bound_evt     (rx_csr_bound_evt),
       .frer_csr_evt_valid   (frer_csr_evt_valid),
       .frer_csr_evt         (frer_csr_evt),
       .frer_csr_latent      (frer_csr_latent)

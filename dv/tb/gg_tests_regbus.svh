@@ -181,7 +181,7 @@ function automatic void build_reg_table();
   for (int word = 0; word < 8; word++) add_reg(REG_STAGE0 + 16'(4 * word), REG_KIND_RW, 32'hffff_ffff, 0);
   add_reg(REG_CMD, REG_KIND_CONST, 0, 0);
   add_reg(REG_CNT_CTRL, REG_KIND_CONST, 0, 0);
-  add_reg(REG_CNT_SEL, REG_KIND_RW, 32'hc000_ffff, 0);
+  add_reg(REG_CNT_SEL, REG_KIND_RW, 32'he000_ffff, 0);
   for (int word = 0; word < 16; word++) add_reg(REG_CNT_DATA0 + 16'(4 * word), REG_KIND_CONST, 0, 0);
   for (int word = 0; word < 8; word++) add_reg(16'h0140 + 16'(4 * word), REG_KIND_CONST, 0, 0);
   foreach (unlisted_addr[i]) add_reg(unlisted_addr[i], REG_KIND_UNLISTED, 0, 0);

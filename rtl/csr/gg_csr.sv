@@ -10,6 +10,9 @@ module gg_csr
     parameter int                   NUM_INST   = 512,
     parameter int                   NUM_CELLS  = 4096,
     parameter bit                   EN_PREEMPT = 1'b1,
+    parameter bit                   EN_CBS     = 1'b1,
+    parameter bit                   EN_TAS     = 1'b1,
+    parameter bit                   EN_CUT     = 1'b1,
     parameter logic [MAX_PORTS-1:0] PMAC_PORTS = '0,
     parameter int                   NUM_SRC    = NUM_PORTS + gg_pmac_count(PMAC_PORTS)
 ) (
@@ -76,6 +79,11 @@ module gg_csr
     input gg_len_t    [  NUM_SRC-1:0] tx_csr_drop_len,
     input logic       [NUM_PORTS-1:0] txsel_csr_hold_evt,
 
+    output gg_cut_cfg_t                 csr_cut_cfg,
+    input  logic        [  NUM_SRC-1:0] tx_csr_cut_evt_valid,
+    input  gg_cut_evt_e [  NUM_SRC-1:0] tx_csr_cut_evt,
+    input  logic        [NUM_PORTS-1:0] rx_csr_bound_evt,
+
     input logic         frer_csr_evt_valid,
     input gg_frer_evt_t frer_csr_evt,
     input logic         frer_csr_latent
@@ -104,6 +112,8 @@ module gg_csr
   localparam logic [CSR_ADDR_W-1:0] ADDR_CMD = 16'h0080;
   localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_CTRL = 16'h0090;
   localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_SEL = 16'h0094;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CUT_CTRL = 16'h00a0;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_CUT_MASK = 16'h00b0;
   localparam logic [CSR_ADDR_W-1:0] ADDR_CNT_DATA = 16'h0100;
   localparam logic [CSR_ADDR_W-1:0] ADDR_TS_IN = 16'h0140;
   localparam logic [CSR_ADDR_W-1:0] ADDR_TS_OUT = 16'h0150;
@@ -127,10 +137,7 @@ module gg_csr
   localparam logic [CSR_DATA_W-1:0] BUILD_VALUE = {
     16'(NUM_INST), EN_PREEMPT, 4'h0, 3'(NUM_PMAC), 8'(NUM_PORTS)
   };
-  localparam logic [1:0] CNT_SET_PORT = 2'd0;
-  localparam logic [1:0] CNT_SET_FRER = 2'd1;
-  localparam logic [1:0] CNT_SET_STREAM = 2'd2;
-  localparam logic [1:0] CNT_SET_PMAC = 2'd3;
+  localparam int CUT_MASK_WORDS = MAX_PORTS / 4;
 
   // Source count of the top
   if (NUM_SRC != NUM_PORTS + NUM_PMAC || (!EN_PREEMPT && NUM_PMAC != 0)) begin : g_bad_sources
@@ -166,6 +173,10 @@ module gg_csr
         ADDR_CNT_CTRL
     ) || word == word_of(
         ADDR_CNT_SEL
+    ) || word == word_of(
+        ADDR_CUT_CTRL
+    ) || in_block(
+        addr, ADDR_CUT_MASK, 14'(CUT_MASK_WORDS)
     ) || in_block(
         addr, ADDR_CNT_DATA, 14'd16
     ) || in_block(
@@ -481,7 +492,7 @@ module gg_csr
   logic                   snap_start_q;
   logic                   snap_busy;
   logic                   snap_done;
-  logic [            1:0] cnt_sel_set_q;
+  logic [            2:0] cnt_sel_set_q;
   logic [CMD_INDEX_W-1:0] cnt_sel_index_q;
   logic                   cnt_rd_en;
   logic [ CSR_DATA_W-1:0] cnt_rd_data;
@@ -489,14 +500,16 @@ module gg_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_start_q    <= 1'b0;
-      cnt_sel_set_q   <= CNT_SET_PORT;
+      cnt_sel_set_q   <= '0;
       cnt_sel_index_q <= '0;
     end else begin
       snap_start_q <= wr_to(
           wr_en, wr_addr, ADDR_CNT_CTRL
       ) && wr_data[0] && !snap_busy && !snap_start_q;
+      // Bit 29 extends the set field past 3, so that sets 0 to 3 keep their
+      // codes in bits 31:30.
       if (wr_to(wr_en, wr_addr, ADDR_CNT_SEL)) begin
-        cnt_sel_set_q   <= wr_data[31:30];
+        cnt_sel_set_q   <= {wr_data[29], wr_data[31:30]};
         cnt_sel_index_q <= wr_data[CMD_INDEX_W-1:0];
       end
     end
@@ -507,7 +520,8 @@ module gg_csr
   gg_csr_cnt #(
       .NUM_PORTS (NUM_PORTS),
       .NUM_INST  (NUM_INST),
-      .PMAC_PORTS(PMAC_PORTS)
+      .PMAC_PORTS(PMAC_PORTS),
+      .EN_CUT    (EN_CUT)
   ) u_cnt (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -516,9 +530,7 @@ module gg_csr
       .snap_busy      (snap_busy),
       .snap_done      (snap_done),
       .rd_en          (cnt_rd_en),
-      .rd_stream      (cnt_sel_set_q == CNT_SET_STREAM),
-      .rd_frer        (cnt_sel_set_q == CNT_SET_FRER),
-      .rd_pmac        (cnt_sel_set_q == CNT_SET_PMAC),
+      .rd_set         (cnt_sel_set_q),
       .rd_index       (cnt_sel_index_q),
       .rd_word        (rd_addr[5:2]),
       .rd_data        (cnt_rd_data),
@@ -531,9 +543,36 @@ module gg_csr
       .gate_drop_valid(tx_csr_drop_valid),
       .gate_drop_len  (tx_csr_drop_len),
       .hold_valid     (txsel_csr_hold_evt),
+      .cut_valid      (tx_csr_cut_evt_valid),
+      .cut_evt        (tx_csr_cut_evt),
+      .bound_valid    (rx_csr_bound_evt),
       .frer_evt_valid (frer_csr_evt_valid),
       .frer_evt       (frer_csr_evt)
   );
+
+  // Cut-through enables and masks
+  gg_pmask_t cut_ctrl;
+
+  if (EN_CUT) begin : g_cut
+    gg_csr_cut #(
+        .NUM_PORTS(NUM_PORTS),
+        .EN_CBS   (EN_CBS),
+        .EN_TAS   (EN_TAS)
+    ) u_cut (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .ctrl_wr       (wr_to(wr_en, wr_addr, ADDR_CUT_CTRL)),
+        .ctrl_data     (wr_data[MAX_PORTS-1:0]),
+        .csr_dcmd_valid(cmd_direct_valid_q),
+        .csr_dcmd      (csr_dcmd),
+        .max_frame_len (max_frame_len_q),
+        .cut_ctrl      (cut_ctrl),
+        .csr_cut_cfg   (csr_cut_cfg)
+    );
+  end else begin : g_no_cut
+    assign cut_ctrl = '0;
+    assign csr_cut_cfg = '0;
+  end
 
   // Interrupt
   logic [IRQ_W-1:0] irq_status_q;
@@ -653,7 +692,15 @@ module gg_csr
       ):
       reg_rdata = {cmd_busy_q, cmd_error_q, 5'h00, cmd_op_q, 3'h0, cmd_table_q, cmd_index_q};
       word_of(ADDR_CNT_CTRL): reg_rdata = 32'(snap_busy || snap_start_q);
-      word_of(ADDR_CNT_SEL): reg_rdata = {cnt_sel_set_q, 14'h0, cnt_sel_index_q};
+      word_of(
+          ADDR_CNT_SEL
+      ):
+      reg_rdata = {cnt_sel_set_q[1:0], cnt_sel_set_q[2], 13'h0, cnt_sel_index_q};
+      word_of(ADDR_CUT_CTRL): reg_rdata = 32'(cut_ctrl);
+      word_of(ADDR_CUT_MASK): reg_rdata = csr_cut_cfg.prio_mask[3:0];
+      word_of(ADDR_CUT_MASK) + 1: reg_rdata = csr_cut_cfg.prio_mask[7:4];
+      word_of(ADDR_CUT_MASK) + 2: reg_rdata = csr_cut_cfg.prio_mask[11:8];
+      word_of(ADDR_CUT_MASK) + 3: reg_rdata = csr_cut_cfg.prio_mask[15:12];
       word_of(
           ADDR_TS_IN
       ):

@@ -5,7 +5,9 @@ module gg_csr_chk
     parameter int                   NUM_PORTS  = 13,
     parameter int                   NUM_INST   = 512,
     parameter int                   NUM_CELLS  = 4096,
-    parameter logic [MAX_PORTS-1:0] PMAC_PORTS = '0
+    parameter logic [MAX_PORTS-1:0] PMAC_PORTS = '0,
+    parameter bit                   EN_CUT     = 1'b1,
+    parameter int                   NUM_SRC    = NUM_PORTS + gg_pmac_count(PMAC_PORTS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,6 +55,12 @@ module gg_csr_chk
     input gg_drop_evt_t [3*NUM_PORTS-1:0] acc,
     input logic                           snap_busy,
     input logic                           snap_start,
+
+    input logic        [  NUM_SRC-1:0] tx_csr_evt_valid,
+    input gg_cut_cfg_t                 csr_cut_cfg,
+    input logic        [  NUM_SRC-1:0] tx_csr_cut_evt_valid,
+    input gg_cut_evt_e [  NUM_SRC-1:0] tx_csr_cut_evt,
+    input logic        [NUM_PORTS-1:0] rx_csr_bound_evt,
 
     input logic         frer_csr_evt_valid,
     // verilator lint_off UNUSEDSIGNAL
@@ -152,6 +160,56 @@ module gg_csr_chk
   a_snap_start_idle :
   assert property (snap_start |-> !snap_busy);
 
+  // Cut-through configuration and events. Only network ports cut through, and
+  // a sent copy is also a transmitted one.
+  localparam int HOST_PORT = NUM_PORTS - 1;
+  localparam gg_pmask_t PRESENT = gg_pmask_t'((32'd1 << NUM_PORTS) - 1);
+  localparam gg_pmask_t NETWORK = gg_pmask_t'((32'd1 << HOST_PORT) - 1);
+
+  typedef logic [MAX_PORTS-1:0][NUM_CLASSES-1:0] mask_table_t;
+  typedef logic [MAX_PORTS-1:0][MAX_PORTS-1:0] pair_table_t;
+
+  function automatic mask_table_t present_masks();
+    mask_table_t masks;
+    masks = '0;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      masks[e] = '1;
+    end
+    return masks;
+  endfunction
+
+  function automatic pair_table_t present_pairs();
+    pair_table_t pairs;
+    pairs = '0;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      pairs[e] = PRESENT;
+    end
+    return pairs;
+  endfunction
+
+  localparam mask_table_t PRESENT_MASKS = present_masks();
+  localparam pair_table_t PRESENT_PAIRS = present_pairs();
+
+  a_cut_enable_ports :
+  assert property ((csr_cut_cfg.enable & ~NETWORK) == '0);
+  a_cut_absent_ports :
+  assert property ((csr_cut_cfg.prio_mask & ~PRESENT_MASKS) == '0 &&
+                   (csr_cut_cfg.rate_ok & ~PRESENT_PAIRS) == '0 &&
+                   (csr_cut_cfg.rate_quarter & ~PRESENT_PAIRS) == '0);
+  a_cut_quarter_ok :
+  assert property ((csr_cut_cfg.rate_quarter & ~csr_cut_cfg.rate_ok) == '0);
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_cut_src
+    a_cut_sent_tx :
+    assert property (tx_csr_cut_evt_valid[s] && tx_csr_cut_evt[s] == CUT_EVT_SENT |->
+                     tx_csr_evt_valid[s]);
+  end
+  a_cut_host_evt :
+  assert property (!tx_csr_cut_evt_valid[HOST_PORT] && !rx_csr_bound_evt[HOST_PORT]);
+  if (!EN_CUT) begin : g_no_cut
+    a_no_cut :
+    assert property (csr_cut_cfg == '0 && tx_csr_cut_evt_valid == '0 && rx_csr_bound_evt == '0);
+  end
+
   // Initialization length
   a_init_exact :
   assert property ($rose(rst_n) |-> !csr_init_done [* INIT_CYCLES] ##1 csr_init_done)
@@ -163,49 +221,56 @@ bind gg_csr gg_csr_chk #(
     .NUM_PORTS (NUM_PORTS),
     .NUM_INST  (NUM_INST),
     .NUM_CELLS (NUM_CELLS),
-    .PMAC_PORTS(PMAC_PORTS)
+    .PMAC_PORTS(PMAC_PORTS),
+    .EN_CUT    (EN_CUT),
+    .NUM_SRC   (NUM_SRC)
 ) u_csr_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .init_done          (init_done),
-    .csr_init_done      (csr_init_done),
-    .s_axil_awvalid     (s_axil_awvalid),
-    .s_axil_awready     (s_axil_awready),
-    .s_axil_wvalid      (s_axil_wvalid),
-    .s_axil_wready      (s_axil_wready),
-    .s_axil_bvalid      (s_axil_bvalid),
-    .s_axil_bready      (s_axil_bready),
-    .s_axil_bresp       (s_axil_bresp),
-    .s_axil_arvalid     (s_axil_arvalid),
-    .s_axil_arready     (s_axil_arready),
-    .s_axil_rvalid      (s_axil_rvalid),
-    .s_axil_rready      (s_axil_rready),
-    .s_axil_rdata       (s_axil_rdata),
-    .s_axil_rresp       (s_axil_rresp),
-    .irq                (irq),
-    .aw_push            (u_axil.aw_push),
-    .aw_full            (u_axil.aw_full),
-    .w_push             (u_axil.w_push),
-    .w_full             (u_axil.w_full),
-    .wr_en              (wr_en),
-    .wr_hold            (wr_hold),
-    .rd_en              (rd_en),
-    .rd_busy            (u_axil.rd_busy_q),
-    .csr_psfp_cmd_valid (csr_psfp_cmd_valid),
-    .psfp_csr_cmd_ready (psfp_csr_cmd_ready),
-    .csr_psfp_cmd       (csr_psfp_cmd),
-    .csr_dcmd_valid     (csr_dcmd_valid),
-    .cmd_busy           (cmd_busy_q),
-    .qm_csr_in_evt_valid(qm_csr_in_evt_valid),
-    .qm_csr_in_evt      (qm_csr_in_evt),
-    .txsel_csr_hold_evt (txsel_csr_hold_evt),
-    .evt_push           (u_cnt.in_evt_valid_q),
-    .evt_full           (u_cnt.evt_full),
-    .acc                (u_cnt.acc_q),
-    .snap_busy          (u_cnt.snap_busy_q),
-    .snap_start         (snap_start_q),
-    .frer_csr_evt_valid (frer_csr_evt_valid),
-    .frer_csr_evt       (frer_csr_evt),
-    .frer_push          (u_cnt.frer_evt_valid_q),
-    .frer_full          (u_cnt.frer_full)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .init_done           (init_done),
+    .csr_init_done       (csr_init_done),
+    .s_axil_awvalid      (s_axil_awvalid),
+    .s_axil_awready      (s_axil_awready),
+    .s_axil_wvalid       (s_axil_wvalid),
+    .s_axil_wready       (s_axil_wready),
+    .s_axil_bvalid       (s_axil_bvalid),
+    .s_axil_bready       (s_axil_bready),
+    .s_axil_bresp        (s_axil_bresp),
+    .s_axil_arvalid      (s_axil_arvalid),
+    .s_axil_arready      (s_axil_arready),
+    .s_axil_rvalid       (s_axil_rvalid),
+    .s_axil_rready       (s_axil_rready),
+    .s_axil_rdata        (s_axil_rdata),
+    .s_axil_rresp        (s_axil_rresp),
+    .irq                 (irq),
+    .aw_push             (u_axil.aw_push),
+    .aw_full             (u_axil.aw_full),
+    .w_push              (u_axil.w_push),
+    .w_full              (u_axil.w_full),
+    .wr_en               (wr_en),
+    .wr_hold             (wr_hold),
+    .rd_en               (rd_en),
+    .rd_busy             (u_axil.rd_busy_q),
+    .csr_psfp_cmd_valid  (csr_psfp_cmd_valid),
+    .psfp_csr_cmd_ready  (psfp_csr_cmd_ready),
+    .csr_psfp_cmd        (csr_psfp_cmd),
+    .csr_dcmd_valid      (csr_dcmd_valid),
+    .cmd_busy            (cmd_busy_q),
+    .qm_csr_in_evt_valid (qm_csr_in_evt_valid),
+    .qm_csr_in_evt       (qm_csr_in_evt),
+    .txsel_csr_hold_evt  (txsel_csr_hold_evt),
+    .evt_push            (u_cnt.in_evt_valid_q),
+    .evt_full            (u_cnt.evt_full),
+    .acc                 (u_cnt.acc_q),
+    .snap_busy           (u_cnt.snap_busy_q),
+    .snap_start          (snap_start_q),
+    .tx_csr_evt_valid    (tx_csr_evt_valid),
+    .csr_cut_cfg         (csr_cut_cfg),
+    .tx_csr_cut_evt_valid(tx_csr_cut_evt_valid),
+    .tx_csr_cut_evt      (tx_csr_cut_evt),
+    .rx_csr_bound_evt    (rx_csr_bound_evt),
+    .frer_csr_evt_valid  (frer_csr_evt_valid),
+    .frer_csr_evt        (frer_csr_evt),
+    .frer_push           (u_cnt.frer_evt_valid_q),
+    .frer_full           (u_cnt.frer_full)
 );

@@ -1,5 +1,5 @@
-// Per-port, per-stream, per-recovery-function and preemption 64-bit counters
-// in RAM with an atomic snapshot. Each set has a three-stage read-modify-write
+// Per-port, per-stream, per-recovery-function, preemption and cut-through
+// 64-bit counters in RAM with an atomic snapshot. Each set has a three-stage read-modify-write
 // pipeline with bypasses. The port and stream sets are fed by ingress events,
 // the port set also by per-port accumulators of transmitted, refused and
 // gate-dropped copies that are drained in turn, and the FRER set by recovery
@@ -11,6 +11,7 @@ module gg_csr_cnt
     parameter  int                   NUM_PORTS  = 13,
     parameter  int                   NUM_INST   = 512,
     parameter  logic [MAX_PORTS-1:0] PMAC_PORTS = '0,
+    parameter  bit                   EN_CUT     = 1'b1,
     localparam int                   NUM_PMAC   = gg_pmac_count(PMAC_PORTS),
     localparam int                   NUM_SRC    = NUM_PORTS + NUM_PMAC
 ) (
@@ -23,9 +24,7 @@ module gg_csr_cnt
     output logic snap_done,
 
     input  logic                   rd_en,
-    input  logic                   rd_stream,
-    input  logic                   rd_frer,
-    input  logic                   rd_pmac,
+    input  logic [            2:0] rd_set,
     input  logic [CMD_INDEX_W-1:0] rd_index,
     input  logic [            3:0] rd_word,
     output logic [ CSR_DATA_W-1:0] rd_data,
@@ -39,6 +38,10 @@ module gg_csr_cnt
     input logic       [  NUM_SRC-1:0] gate_drop_valid,
     input gg_len_t    [  NUM_SRC-1:0] gate_drop_len,
     input logic       [NUM_PORTS-1:0] hold_valid,
+
+    input logic        [  NUM_SRC-1:0] cut_valid,
+    input gg_cut_evt_e [  NUM_SRC-1:0] cut_evt,
+    input logic        [NUM_PORTS-1:0] bound_valid,
 
     input logic         frer_evt_valid,
     input gg_frer_evt_t frer_evt
@@ -66,6 +69,13 @@ module gg_csr_cnt
   localparam int ACC_LEN_W = LEN_W + 1;
   localparam int PMAC_DEPTH = NUM_PORTS * PMAC_KINDS;
   localparam int PMAC_ADDR_W = $clog2(PMAC_DEPTH);
+  localparam int CUT_DEPTH = NUM_PORTS * 8;
+  localparam int CUT_ADDR_W = $clog2(CUT_DEPTH);
+  localparam logic [2:0] SET_PORT = 3'd0;
+  localparam logic [2:0] SET_FRER = 3'd1;
+  localparam logic [2:0] SET_STREAM = 3'd2;
+  localparam logic [2:0] SET_PMAC = 3'd3;
+  localparam logic [2:0] SET_CUT = 3'd4;
   localparam int CLEAR_DEPTH = (PORT_DEPTH > NUM_INST) ? PORT_DEPTH : NUM_INST;
   localparam int CLEAR_W = $clog2(CLEAR_DEPTH + 1);
   localparam int EVT_FIFO_DEPTH = 4;
@@ -182,6 +192,7 @@ module gg_csr_cnt
 
   // Snapshot phase
   logic                                      pmac_sweep_busy;
+  logic                                      cut_sweep_busy;
   logic                                      phase_q;
   logic                                      snap_busy_q;
   logic                                      port_sweep_q;
@@ -481,7 +492,7 @@ module gg_csr_cnt
         stream_sweep_addr_q <= '0;
         frer_sweep_addr_q   <= '0;
       end else if (snap_busy_q && !port_sweep_q && !stream_sweep_q && !frer_sweep_q &&
-                   !sweep_in_flight && !pmac_sweep_busy) begin
+                   !sweep_in_flight && !pmac_sweep_busy && !cut_sweep_busy) begin
         snap_busy_q <= 1'b0;
         snap_done   <= 1'b1;
       end
@@ -630,7 +641,7 @@ module gg_csr_cnt
       .WIDTH($bits(port_entry_t))
   ) u_port_snap (
       .clk    (clk),
-      .rd_en  (rd_en && !rd_stream && !rd_frer && !rd_pmac),
+      .rd_en  (rd_en && rd_set == SET_PORT),
       .rd_addr(PORT_ADDR_W'(rd_index)),
       .rd_data(port_snap_rd_data),
       .wr_en  (clear_q || port_copy),
@@ -656,7 +667,7 @@ module gg_csr_cnt
       .op_phase  (stream_s0.phase),
       .op_addr   (stream_s0.addr),
       .op_add    (stream_s0.incr),
-      .rd_en     (rd_en && rd_stream),
+      .rd_en     (rd_en && rd_set == SET_STREAM),
       .rd_addr   (STREAM_ADDR_W'(rd_index)),
       .rd_data   (stream_snap_rd_data)
   );
@@ -675,7 +686,7 @@ module gg_csr_cnt
       .op_phase  (frer_s0.phase),
       .op_addr   (frer_s0.addr),
       .op_add    (frer_s0.add),
-      .rd_en     (rd_en && rd_frer),
+      .rd_en     (rd_en && rd_set == SET_FRER),
       .rd_addr   (FRER_ADDR_W'(rd_index)),
       .rd_data   (frer_snap_rd_data)
   );
@@ -702,7 +713,7 @@ module gg_csr_cnt
         .tx_valid  (tx_valid_q[NUM_SRC-1:NUM_PORTS]),
         .tx_len    (tx_len_q[NUM_SRC-1:NUM_PORTS]),
         .hold_valid(hold_valid_q),
-        .rd_en     (rd_en && rd_pmac),
+        .rd_en     (rd_en && rd_set == SET_PMAC),
         .rd_addr   (PMAC_ADDR_W'(rd_index)),
         .rd_data   (pmac_words)
     );
@@ -714,10 +725,38 @@ module gg_csr_cnt
     assign pmac_words = '0;
   end
 
+  // Cut-through set
+  logic [2*CNT_W-1:0] cut_words;
+
+  if (EN_CUT) begin : g_cut
+    gg_csr_cnt_cut #(
+        .NUM_PORTS (NUM_PORTS),
+        .PMAC_PORTS(PMAC_PORTS)
+    ) u_cut (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .clear      (clear_q),
+        .clear_addr (CUT_ADDR_W'(clear_addr_q)),
+        .snap_take  (snap_start && !snap_busy_q),
+        .sweep_busy (cut_sweep_busy),
+        .cut_valid  (cut_valid),
+        .cut_evt    (cut_evt),
+        .tx_len_q   (tx_len_q),
+        .bound_valid(bound_valid),
+        .rd_en      (rd_en && rd_set == SET_CUT),
+        .rd_addr    (CUT_ADDR_W'(rd_index)),
+        .rd_data    (cut_words)
+    );
+  end else begin : g_no_cut
+    logic unused_cut;
+
+    assign unused_cut = ^{cut_valid, cut_evt, bound_valid};
+    assign cut_sweep_busy = 1'b0;
+    assign cut_words = '0;
+  end
+
   // Window read
-  logic                         rd_stream_q;
-  logic                         rd_frer_q;
-  logic                         rd_pmac_q;
+  logic [                  2:0] rd_set_q;
   logic                         rd_in_range_q;
   logic [                  3:0] rd_word_q;
   logic [          2*CNT_W-1:0] port_words;
@@ -726,24 +765,19 @@ module gg_csr_cnt
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_stream_q   <= 1'b0;
-      rd_frer_q     <= 1'b0;
-      rd_pmac_q     <= 1'b0;
+      rd_set_q      <= SET_PORT;
       rd_in_range_q <= 1'b0;
       rd_word_q     <= '0;
     end else if (rd_en) begin
-      rd_stream_q <= rd_stream;
-      rd_frer_q   <= rd_frer;
-      rd_pmac_q   <= rd_pmac;
-      if (rd_stream) begin
-        rd_in_range_q <= rd_index < CMD_INDEX_W'(NUM_INST);
-      end else if (rd_frer) begin
-        rd_in_range_q <= rd_index < CMD_INDEX_W'(NUM_FUNCS);
-      end else if (rd_pmac) begin
-        rd_in_range_q <= rd_index < CMD_INDEX_W'(PMAC_DEPTH);
-      end else begin
-        rd_in_range_q <= rd_index < CMD_INDEX_W'(PORT_DEPTH);
-      end
+      rd_set_q <= rd_set;
+      case (rd_set)
+        SET_PORT: rd_in_range_q <= rd_index < CMD_INDEX_W'(PORT_DEPTH);
+        SET_FRER: rd_in_range_q <= rd_index < CMD_INDEX_W'(NUM_FUNCS);
+        SET_STREAM: rd_in_range_q <= rd_index < CMD_INDEX_W'(NUM_INST);
+        SET_PMAC: rd_in_range_q <= rd_index < CMD_INDEX_W'(PMAC_DEPTH);
+        SET_CUT: rd_in_range_q <= rd_index < CMD_INDEX_W'(CUT_DEPTH);
+        default: rd_in_range_q <= 1'b0;
+      endcase
       rd_word_q <= rd_word;
     end
   end
@@ -755,17 +789,25 @@ module gg_csr_cnt
   always_comb begin
     rd_data = '0;
     if (rd_in_range_q) begin
-      if (rd_stream_q) begin
-        rd_data = stream_words[rd_word_q*CSR_DATA_W+:CSR_DATA_W];
-      end else if (rd_frer_q) begin
-        rd_data = frer_words[rd_word_q*CSR_DATA_W+:CSR_DATA_W];
-      end else if (rd_pmac_q) begin
-        if (rd_word_q < 4'd4) begin
-          rd_data = pmac_words[rd_word_q[1:0]*CSR_DATA_W+:CSR_DATA_W];
+      case (rd_set_q)
+        SET_STREAM: rd_data = stream_words[rd_word_q*CSR_DATA_W+:CSR_DATA_W];
+        SET_FRER:   rd_data = frer_words[rd_word_q*CSR_DATA_W+:CSR_DATA_W];
+        SET_PMAC: begin
+          if (rd_word_q < 4'd4) begin
+            rd_data = pmac_words[rd_word_q[1:0]*CSR_DATA_W+:CSR_DATA_W];
+          end
         end
-      end else if (rd_word_q < 4'd4) begin
-        rd_data = port_words[rd_word_q[1:0]*CSR_DATA_W+:CSR_DATA_W];
-      end
+        SET_CUT: begin
+          if (rd_word_q < 4'd4) begin
+            rd_data = cut_words[rd_word_q[1:0]*CSR_DATA_W+:CSR_DATA_W];
+          end
+        end
+        default: begin
+          if (rd_word_q < 4'd4) begin
+            rd_data = port_words[rd_word_q[1:0]*CSR_DATA_W+:CSR_DATA_W];
+          end
+        end
+      endcase
     end
   end
 

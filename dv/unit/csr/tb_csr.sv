@@ -7,6 +7,9 @@ module tb_csr;
   parameter int NUM_INST = 512;
   parameter int NUM_CELLS = 4096;
   parameter logic [MAX_PORTS-1:0] PMAC_PORTS = gg_pmac_default(NUM_PORTS);
+  parameter bit EN_CBS = 1'b1;
+  parameter bit EN_TAS = 1'b1;
+  parameter bit EN_CUT = 1'b1;
   localparam int NUM_PMAC = gg_pmac_count(PMAC_PORTS);
   localparam int NUM_SRC = NUM_PORTS + NUM_PMAC;
   localparam int PREEMPT_KINDS = 4;
@@ -22,6 +25,10 @@ module tb_csr;
   localparam logic [15:0] A_PNOW0 = 16'h0048, A_PNOW1 = 16'h004c, A_PNOW2 = 16'h0050;
   localparam logic [15:0] A_STAGE = 16'h0060, A_CMD = 16'h0080, A_CNTC = 16'h0090;
   localparam logic [15:0] A_CNTS = 16'h0094, A_CNTD = 16'h0100, A_TSIN = 16'h0140;
+  localparam logic [15:0] A_CUT_CTRL = 16'h00a0, A_CUT_MASK = 16'h00b0;
+  localparam int CUT_KINDS = 5;
+  localparam int HOST_PORT = NUM_PORTS - 1;
+  localparam logic [31:0] NETWORK_MASK = (32'd1 << HOST_PORT) - 1;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -66,6 +73,10 @@ module tb_csr;
   logic frer_evt_valid = 0;
   gg_frer_evt_t frer_evt = '0;
   logic frer_latent = 0;
+  gg_cut_cfg_t cut_cfg;
+  logic [NUM_SRC-1:0] cut_valid = '0;
+  gg_cut_evt_e [NUM_SRC-1:0] cut_evt = '{default: CUT_EVT_SENT};
+  logic [NUM_PORTS-1:0] bound_evt = '0;
 
   gg_rst_sync u_sync (
       .clk(clk),
@@ -104,6 +115,9 @@ module tb_csr;
       .NUM_INST  (NUM_INST),
       .NUM_CELLS (NUM_CELLS),
       .EN_PREEMPT(1'b1),
+      .EN_CBS    (EN_CBS),
+      .EN_TAS    (EN_TAS),
+      .EN_CUT    (EN_CUT),
       .PMAC_PORTS(PMAC_PORTS),
       .NUM_SRC   (NUM_SRC)
   ) u_csr (
@@ -162,6 +176,10 @@ module tb_csr;
       .tx_csr_drop_valid(gate_valid),
       .tx_csr_drop_len(gate_len),
       .txsel_csr_hold_evt(hold_evt),
+      .csr_cut_cfg(cut_cfg),
+      .tx_csr_cut_evt_valid(cut_valid),
+      .tx_csr_cut_evt(cut_evt),
+      .rx_csr_bound_evt(bound_evt),
       .frer_csr_evt_valid(frer_evt_valid),
       .frer_csr_evt(frer_evt),
       .frer_csr_latent(frer_latent)
@@ -232,7 +250,8 @@ module tb_csr;
   function automatic bit mapped(logic [15:0] addr);
     int word = addr >> 2;
     return word <= 5 || (word >= 8 && word <= 20 && word != 15) || (word >= 24 && word < 32) ||
-        word == 32 || word == 36 || word == 37 || (word >= 64 && word < 88);
+        word == 32 || word == 36 || word == 37 || word == 40 || (word >= 44 && word < 48) ||
+        (word >= 64 && word < 88);
   endfunction
 
   function automatic bit held_by_command(logic [15:0] addr);
@@ -243,6 +262,7 @@ module tb_csr;
     case (addr & 16'hfffc)
       A_MFL: return 32'h3fff;
       A_IRQE: return 32'hff;
+      A_CUT_CTRL: return EN_CUT ? NETWORK_MASK : 32'h0;
       16'h0024: return 32'hffff_ffff;
       default: return (held_by_command(addr) && (addr >> 2) != (A_CMD >> 2)) ? 32'hffff_ffff : 0;
     endcase
@@ -276,6 +296,7 @@ module tb_csr;
       model_regs[A_MFL] = 1518;
       model_regs[A_IRQE] = 0;
       model_regs[16'h0024] = 0;
+      model_regs[A_CUT_CTRL] = 0;
       for (int k = 0; k < 8; k++) model_regs[A_STAGE+4*k] = 0;
     end else begin
       int complete;
@@ -751,6 +772,10 @@ module tb_csr;
   int unsigned hold_total;
   int unsigned limit_total;
   longint unsigned snap_frer_cnt[NUM_FUNCS][8];
+  longint unsigned cut_frames[NUM_PORTS][8];
+  longint unsigned cut_octets[NUM_PORTS][8];
+  longint unsigned snap_cut_frames[NUM_PORTS][8];
+  longint unsigned snap_cut_octets[NUM_PORTS][8];
   int traffic_mode;  // 0 off, 1 random, 2 worst case, 3 every source every cycle
   int frer_mode;  // 0 off, 1 random, 2 every cycle, 3 three cycles in four
   int unsigned frer_events;
@@ -949,7 +974,157 @@ module tb_csr;
         snap_frer_cnt    = frer_cnt;
         snap_preempt_frames = preempt_frames;
         snap_preempt_octets = preempt_octets;
+        snap_cut_frames = cut_frames;
+        snap_cut_octets = cut_octets;
       end
+    end
+  end
+
+  // Cut-through configuration model. It follows the mask rule of the
+  // specification from the register writes and the accepted direct WRITE
+  // commands. A change written in cycle H shows in the masks and rate bits
+  // from cycle H + 4, and a CUT_CTRL write in the enables from H + 1.
+  int unsigned cut_rate[NUM_PORTS];
+  logic [2:0] cut_class_map[NUM_PORTS][8];
+  bit cut_shaped[NUM_PORTS][8];
+  int unsigned cut_max_sdu[NUM_PORTS][8];
+  int unsigned cut_max_frame_len;
+  logic [MAX_PORTS-1:0] cut_ctrl_model;
+  gg_cut_cfg_t cut_cfg_hist[int unsigned];
+  int unsigned cut_cfg_checks;
+  int unsigned cut_cfg_changes;
+
+  function automatic gg_cut_cfg_t cut_expected();
+    gg_cut_cfg_t cfg;
+    cfg = '0;
+    cfg.enable = cut_ctrl_model;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      for (int p = 0; p < 8; p++) begin
+        int c;
+        bit shaper_on, sdu_short;
+        c = cut_class_map[e][p];
+        shaper_on = EN_CBS && cut_shaped[e][c];
+        sdu_short = EN_TAS && cut_max_sdu[e][c] != 0 && cut_max_sdu[e][c] < cut_max_frame_len;
+        cfg.prio_mask[e][p] = EN_CUT && c != 5 && c != 6 && !shaper_on && !sdu_short;
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        cfg.rate_ok[e][i] = EN_CUT && cut_rate[e] <= cut_rate[i];
+        cfg.rate_quarter[e][i] = EN_CUT && 4 * cut_rate[e] <= cut_rate[i];
+      end
+    end
+    return cfg;
+  endfunction
+
+  always @(negedge clk) begin
+    #0.07;
+    if (!rst_n_sync) begin
+      foreach (cut_rate[e]) begin
+        cut_rate[e] = 10000;
+        for (int p = 0; p < 8; p++) begin
+          cut_class_map[e][p] = 3'(p);
+          cut_shaped[e][p] = 0;
+          cut_max_sdu[e][p] = 0;
+        end
+      end
+      cut_max_frame_len = 1518;
+      cut_ctrl_model = '0;
+      cut_cfg_hist.delete();
+    end else begin
+      gg_cut_cfg_t expected;
+      if (cut_cfg_hist.exists(cyc - 4)) begin
+        expected = cut_cfg_hist[cyc-4];
+        expected.enable = cut_ctrl_model;
+        check(cut_cfg == expected, $sformatf("csr_cut_cfg %h, expected %h", cut_cfg, expected));
+        cut_cfg_checks++;
+        if (cut_cfg_hist.exists(cyc - 5) && cut_cfg_hist[cyc-5] != cut_cfg_hist[cyc-4])
+          cut_cfg_changes++;
+      end
+      if (cut_cfg_hist.exists(cyc - 8)) cut_cfg_hist.delete(cyc - 8);
+      if (model_wr_done) begin
+        logic [255:0] entry;
+        int table_id, index;
+        entry = staged();
+        table_id = model_wr_data[20:16];
+        index = model_wr_data[15:0];
+        if (model_wr_addr == A_MFL) cut_max_frame_len = model_wr_data[13:0];
+        if (model_wr_addr == A_CUT_CTRL && EN_CUT) cut_ctrl_model = model_wr_data[MAX_PORTS-1:0] & NETWORK_MASK;
+        if (model_wr_addr == A_CMD && !model_wr_data[24] && index < table_size(table_id)) begin
+          case (table_id)
+            16: begin
+              cut_rate[index] = entry[15:0];
+              for (int p = 0; p < 8; p++) cut_class_map[index][p] = entry[16+3*p+:3];
+            end
+            18: cut_shaped[index/8][index%8] = entry[128];
+            23: cut_max_sdu[index/8][index%8] = entry[13:0];
+            default: ;
+          endcase
+        end
+      end
+      cut_cfg_hist[cyc] = cut_expected();
+    end
+  end
+
+  // Cut-through events: every transmit source of a network port and the
+  // reception bound of every network port. A sent copy is also a transmitted
+  // one, so SENT raises the source's tx_valid.
+  int cut_mode;  // 0 off, 1 random, 2 every source every cycle
+  int unsigned cut_events;
+
+  function automatic int source_port(int s);
+    return (s < NUM_PORTS) ? s : gg_pmac_port(PMAC_PORTS, s - NUM_PORTS);
+  endfunction
+
+  always @(posedge clk) begin
+    #0.2;
+    cut_valid = '0;
+    bound_evt = '0;
+    if (cut_mode != 0 && rst_n_sync && csr_init_done) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (source_port(s) != HOST_PORT) begin
+          cut_valid[s] = (cut_mode == 2) || $urandom_range(0, 3) == 0;
+          cut_evt[s] = gg_cut_evt_e'($urandom_range(0, 3));
+          if (cut_valid[s] && cut_evt[s] == CUT_EVT_SENT) begin
+            tx_valid[s] = 1;
+            tx_len[s] = LEN_W'($urandom_range(0, 1) ? $urandom_range(129, 1518) : $urandom_range(1, 16383));
+          end
+        end
+      end
+      for (int p = 0; p < HOST_PORT; p++) bound_evt[p] = (cut_mode == 2) || $urandom_range(0, 7) == 0;
+    end
+  end
+
+  // Counted ahead of the snapshot copy of the same cycle
+  always @(negedge clk) begin
+    #0.04;
+    if (!rst_n_sync) begin
+      foreach (cut_frames[p, k]) begin
+        cut_frames[p][k] = 0;
+        cut_octets[p][k] = 0;
+        snap_cut_frames[p][k] = 0;
+        snap_cut_octets[p][k] = 0;
+      end
+    end else begin
+      check(!(cut_valid != 0 || bound_evt != 0) || csr_init_done, "cut-through event before init");
+      for (int s = 0; s < NUM_SRC; s++) begin
+        int p;
+        p = source_port(s);
+        if (cut_valid[s]) begin
+          cut_events++;
+          case (cut_evt[s])
+            CUT_EVT_SENT: begin
+              cut_frames[p][0]++;
+              cut_octets[p][0] += tx_len[s];
+            end
+            CUT_EVT_ERROR: cut_frames[p][1]++;
+            CUT_EVT_UNDERRUN: begin
+              cut_frames[p][1]++;
+              cut_frames[p][2]++;
+            end
+            default: cut_frames[p][3]++;
+          endcase
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) if (bound_evt[p]) cut_frames[p][4]++;
     end
   end
 
@@ -1068,6 +1243,82 @@ module tb_csr;
     end
     check_preempt_snapshot();
   endtask
+
+  task automatic check_cut_snapshot();
+    logic [31:0] lo, hi;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < 8; k++) begin
+        longint unsigned frames, octets;
+        frames = EN_CUT ? snap_cut_frames[p][k] : 0;
+        octets = EN_CUT ? snap_cut_octets[p][k] : 0;
+        wr(A_CNTS, 32'h2000_0000 | (p * 8 + k));
+        rd(A_CNTD + 0, lo);
+        rd(A_CNTD + 4, hi);
+        check({hi, lo} == frames, $sformatf(
+              "cut-through port %0d kind %0d frames %0d, expected %0d", p, k, {hi, lo}, frames));
+        rd(A_CNTD + 8, lo);
+        rd(A_CNTD + 12, hi);
+        check({hi, lo} == octets, $sformatf(
+              "cut-through port %0d kind %0d octets %0d, expected %0d", p, k, {hi, lo}, octets));
+      end
+    end
+    rd(A_CNTD + 16, lo);
+    check(lo == 0, "cut-through window word 4 not zero");
+    rd(A_CNTS, lo);
+    check(lo == (32'h2000_0000 | (NUM_PORTS * 8 - 1)), "CNT_SEL read back of set 4");
+    wr(A_CNTS, 32'h2000_0000 | (NUM_PORTS * 8));
+    rd(A_CNTD, lo);
+    rd(A_CNTD + 8, hi);
+    check(lo == 0 && hi == 0, "cut-through entry past the set not zero");
+    // Sets 5 to 7 do not exist
+    for (int set = 5; set < 8; set++) begin
+      wr(A_CNTS, ((set % 4) << 30) | 32'h2000_0000 | 1);
+      rd(A_CNTD, lo);
+      check(lo == 0, $sformatf("set %0d window not zero", set));
+    end
+    // Bit 29 clear keeps the port set
+    wr(A_CNTS, 32'h0000_0000 | (1 * KINDS + 12));
+    rd(A_CNTD, lo);
+    check(lo == snap_port_frames[1][12][31:0], "set 0 not selected with bit 29 clear");
+  endtask
+
+  task automatic check_cut_masks(input string where);
+    gg_cut_cfg_t expected;
+    logic [31:0] value;
+    expected = cut_expected();
+    for (int k = 0; k < 4; k++) begin
+      rd(A_CUT_MASK + 4 * k, value);
+      check(value == expected.prio_mask[4*k+:4], $sformatf(
+            "%s: CUT_MASK%0d %h, expected %h", where, k, value, expected.prio_mask[4*k+:4]));
+    end
+    rd(A_CUT_CTRL, value);
+    check(value == 32'(expected.enable), $sformatf("%s: CUT_CTRL %h", where, value));
+  endtask
+
+  task automatic stage_entry(input logic [255:0] entry);
+    for (int k = 0; k < 8; k++) wr(A_STAGE + 4 * k, entry[32*k+:32]);
+  endtask
+
+  function automatic logic [255:0] random_entry();
+    return {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  // Rates around the quarter and equal thresholds
+  function automatic int unsigned random_rate();
+    int unsigned rates[8] = '{10, 100, 1000, 2500, 2501, 10000, 9999, 40000};
+    return ($urandom_range(0, 3) == 0) ? $urandom_range(0, 65535) : rates[$urandom_range(0, 7)];
+  endfunction
+
+  function automatic int unsigned random_sdu();
+    case ($urandom_range(0, 5))
+      0: return 0;
+      1: return cut_max_frame_len;
+      2: return cut_max_frame_len - 1;
+      3: return cut_max_frame_len + 1;
+      4: return $urandom_range(64, 2000);
+      default: return $urandom_range(0, 16383);
+    endcase
+  endfunction
 
   task automatic take_snapshot();
     wait_status_clear(32'h4, 100);
@@ -1214,6 +1465,14 @@ module tb_csr;
     rd(A_ID, value);
     check(value == 32'h4747_0102, "ID after write");
     check(csr_cfg.max_frame_len == 1518, "cfg max_frame_len");
+    check_cut_masks("reset");
+    // Priorities 5 and 6 map to the ATS classes after reset
+    for (int k = 0; k < 4; k++) begin
+      logic [31:0] expected_mask;
+      for (int j = 0; j < 4; j++) expected_mask[8*j+:8] = (EN_CUT && 4 * k + j < NUM_PORTS) ? 8'h9f : 8'h00;
+      rd(A_CUT_MASK + 4 * k, value);
+      check(value == expected_mask, $sformatf("CUT_MASK%0d after reset %h", k, value));
+    end
 
     $display("cycle %0d: %s", cyc, "Read and write together");
     // Read and write together, random timing
@@ -1702,6 +1961,133 @@ module tb_csr;
           "counts did not pass 2^32");
     check(frer_cnt[2][7] < 64'h100, "count did not wrap at 2^64");
 
+    $display("cycle %0d: %s", cyc, "Cut-through enables and masks");
+    begin
+      int unsigned before_changes;
+      before_changes = cut_cfg_changes;
+      check_cut_masks("after the table commands");
+      wr(A_CUT_CTRL, 32'hffff_ffff);
+      rd(A_CUT_CTRL, value);
+      check(value == (EN_CUT ? NETWORK_MASK : 32'h0), $sformatf("CUT_CTRL all ones read %h", value));
+      wr(A_CUT_CTRL, 32'(1 << HOST_PORT) | 32'h1);
+      rd(A_CUT_CTRL, value);
+      check(value == (EN_CUT ? 32'h1 : 32'h0), "CUT_CTRL host bit not ignored");
+      // One class of one port at a time, then random commits
+      if (EN_CUT) begin
+        logic [255:0] entry;
+        entry = '0;
+        stage_entry(entry);
+        for (int c = 0; c < 8; c++) begin
+          command(0, 18, 8 + c);
+          command(0, 18, 16 + c);
+          command(0, 23, 8 + c);
+          command(0, 23, 16 + c);
+        end
+        entry[15:0] = 16'd10000;
+        for (int p = 0; p < 8; p++) entry[16+3*p+:3] = 3'(p);
+        stage_entry(entry);
+        command(0, 16, 0);
+        command(0, 16, 1);
+        entry[15:0] = 16'd1000;
+        for (int p = 0; p < 8; p++) entry[16+3*p+:3] = 3'(7 - p);
+        stage_entry(entry);
+        command(0, 16, 2);
+        check_cut_masks("reversed map of port 2");
+        rd(A_CUT_MASK, value);
+        check(value[23:16] == 8'hf9, $sformatf("port 2 reversed map mask %h", value[23:16]));
+        check(cut_cfg.rate_ok[2][0] && !cut_cfg.rate_ok[0][2] && cut_cfg.rate_quarter[2][0] &&
+              !cut_cfg.rate_quarter[0][2] && cut_cfg.rate_ok[0][1] && !cut_cfg.rate_quarter[0][1],
+              "rate bits of a 1,000 Mb/s port against 10,000 Mb/s");
+        entry = '0;
+        entry[128] = 1;
+        stage_entry(entry);
+        command(0, 18, 1 * 8 + 3);
+        entry = '0;
+        entry[13:0] = 14'd1000;
+        stage_entry(entry);
+        command(0, 23, 1 * 8 + 4);
+        check_cut_masks("shaper on class 3 and SDU 1000 on class 4 of port 1");
+        rd(A_CUT_MASK, value);
+        check(value[15:8] == (EN_CBS ? 8'h80 : 8'h88) | (EN_TAS ? 8'h07 : 8'h17),
+              $sformatf("port 1 mask %h", value[15:8]));
+        wr(A_MFL, 1000);
+        check_cut_masks("MAX_FRAME_LEN at the SDU");
+        wr(A_MFL, 1001);
+        check_cut_masks("MAX_FRAME_LEN one past the SDU");
+        wr(A_MFL, 1518);
+      end
+      for (int i = 0; i < 150; i++) begin
+        logic [255:0] entry;
+        int choice;
+        entry = random_entry();
+        choice = $urandom_range(0, 9);
+        case (choice)
+          0, 1: begin
+            entry[15:0] = 16'(random_rate());
+            if ($urandom_range(0, 1)) for (int p = 0; p < 8; p++) entry[16+3*p+:3] = 3'(p);
+            stage_entry(entry);
+            command(0, 16, $urandom_range(0, NUM_PORTS - 1));
+          end
+          2, 3: begin
+            stage_entry(entry);
+            command(0, 18, $urandom_range(0, NUM_PORTS * 8 - 1));
+          end
+          4, 5: begin
+            entry[13:0] = 14'(random_sdu());
+            stage_entry(entry);
+            command(0, 23, $urandom_range(0, NUM_PORTS * 8 - 1));
+          end
+          6: wr(A_MFL, $urandom_range(0, 1) ? $urandom_range(900, 2100) : $urandom);
+          7: wr(A_CUT_CTRL, $urandom);
+          8: begin
+            // refused and READ commands change nothing
+            stage_entry(entry);
+            command(0, 16 + 2 * $urandom_range(0, 1), NUM_PORTS * 8 + $urandom_range(0, 3));
+            command(1, 16 + 2 * $urandom_range(0, 1) + 5 * $urandom_range(0, 1), 0);
+          end
+          default: begin
+            // two commits back to back, masks read at once
+            entry[15:0] = 16'(random_rate());
+            stage_entry(entry);
+            wr(A_CMD, (16 << 16) | $urandom_range(0, NUM_PORTS - 1));
+            entry[13:0] = 14'(random_sdu());
+            stage_entry(entry);
+            wr(A_CMD, (23 << 16) | $urandom_range(0, NUM_PORTS * 8 - 1));
+            wait_status_clear(32'h2, 200);
+          end
+        endcase
+        check_cut_masks($sformatf("random step %0d (%0d)", i, choice));
+      end
+      check(!EN_CUT || cut_cfg_changes - before_changes > 60, $sformatf(
+            "only %0d configuration changes", cut_cfg_changes - before_changes));
+      wr(A_MFL, 1518);
+    end
+
+    $display("cycle %0d: %s", cyc, "Cut-through counters");
+    if (EN_CUT) begin
+      cut_mode = 1;
+      traffic_mode = 1;
+      repeat (300) @(posedge clk);
+      take_snapshot();
+      check_cut_snapshot();
+      cut_mode = 2;
+      traffic_mode = 3;
+      repeat (400) @(posedge clk);
+      take_snapshot();
+      repeat (100) @(posedge clk);
+      cut_mode = 0;
+      traffic_mode = 0;
+      check_cut_snapshot();
+      check_snapshot(2);
+      repeat (50) @(posedge clk);
+      take_snapshot();
+      check_cut_snapshot();
+      check(cut_events > 300 * HOST_PORT, $sformatf("only %0d cut-through events", cut_events));
+    end else begin
+      take_snapshot();
+      check_cut_snapshot();
+    end
+
     // Epoch wrap with the fast increment
     begin
       logic [7:0] epoch_before;
@@ -1716,6 +2102,7 @@ module tb_csr;
     traffic_mode = 2;
     frer_mode    = 3;
     ts_traffic   = 1;
+    cut_mode     = EN_CUT ? 2 : 0;
     repeat (100) @(posedge clk);
     #0.7 rst_n = 0;
     repeat (3) @(posedge clk);
@@ -1741,13 +2128,18 @@ module tb_csr;
     repeat (100) @(posedge clk);
     traffic_mode = 0;
     frer_mode = 0;
+    cut_mode = 0;
     repeat (50) @(posedge clk);
     take_snapshot();
     check_snapshot(8);
     check_frer_snapshot(8);
+    check_cut_snapshot();
+    check_cut_masks("after reset");
 
     $display("refused copies %0d, timestamp drops %0d, longest snapshot %0d, checks %0d",
              refused_total, ts_drops, snap_longest, checks);
+    $display("cut-through events %0d, configuration checks %0d, changes %0d", cut_events,
+             cut_cfg_checks, cut_cfg_changes);
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
     $finish;
