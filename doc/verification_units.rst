@@ -205,15 +205,26 @@ FRER counters               Recovery events at random, in three cycles of four a
                             300-cycle run of events in every cycle. Four live counters are
                             preloaded through the register file model to just below 2^32,
                             2^33 and 2^64, so the counts carry into the high word and wrap.
+cut-through masks           CUT_CTRL with every bit set and with the host bit, then 150
+                            random steps: TBL_PORT_OUT with rates around the equal and
+                            quarter limits, TBL_CBS, TBL_TAS_MAXSDU at MAX_FRAME_LEN and
+                            one byte either side, MAX_FRAME_LEN, refused and READ
+                            commands, and two commits back to back. A model of the mask
+                            rule checks ``csr_cut_cfg`` in every cycle, four cycles
+                            behind the writes, and CUT_MASK after every step.
+cut-through counters        Random events and then an event on every transmit source and
+                            every network port in every cycle, with SENT on a transmitted
+                            copy, and a snapshot taken while they run.
 interrupt                   CMD_DONE, and a one-cycle pulse of ``frer_csr_latent``, which
                             must set FRER_LATENT and ``irq`` until software clears it.
 reset in mid-traffic        Reset under full event load, a read offered in the first cycle.
 ==========================  ================================================================
 
-The suite runs as ``make test TESTS=csr`` in four builds: the default
+The suite runs as ``make test TESTS=csr`` in seven builds: the default
 (csr_default), from a random start state (csr_randinit), at 4 ports and 64
-instances (csr_small) and at 16 ports and 2,048 instances (csr_large). All four
-pass. In csr_large no checked field is wide enough to name a missing port,
+instances (csr_small), at 16 ports and 2,048 instances (csr_large), at 10 ports
+with one preemption port (csr_pmac_one), without the shaper and the gate
+(csr_cut_reduced) and without cut-through (csr_no_cut). All seven pass. In csr_large no checked field is wide enough to name a missing port,
 handle, meter, instance, group or function, so only the index and history
 length checks refuse there.
 

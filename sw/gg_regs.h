@@ -28,6 +28,9 @@
 #define GG_CMD              0x0080u
 #define GG_CNT_CTRL         0x0090u
 #define GG_CNT_SEL          0x0094u
+#define GG_CUT_CTRL         0x00A0u
+#define GG_CUT_MASK(k)      (0x00B0u + 4u * (k))
+#define GG_CUT_MASK_WORDS   4u
 #define GG_CNT_DATA(k)      (0x0100u + 4u * (k))
 #define GG_CNT_DATA_WORDS   16u
 #define GG_TS_IN_INFO       0x0140u
@@ -131,6 +134,14 @@
 #define GG_PREEMPT_RX_LIMIT_RESET    0x080000u
 #define GG_PREEMPT_RX_LIMIT_MAX      0x380000u
 
+/* CUT_CTRL, bit p enables port p (network ports only) */
+#define GG_CUT_CTRL_PORT(p)     (1u << (p))
+
+/* CUT_MASK(k), the priority mask of port 4k + j in byte j */
+#define GG_CUT_MASK_WORD(port)  ((uint32_t)(port) / 4u)
+#define GG_CUT_MASK_SHIFT(port) (8u * ((uint32_t)(port) % 4u))
+#define GG_CUT_MASK_PRIO(p)     (1u << (p))
+
 /* CNT_CTRL */
 #define GG_CNT_CTRL_SNAP        (1u << 0)
 
@@ -141,6 +152,8 @@
 #define GG_CNT_SEL_FRER         (1u << 30)
 #define GG_CNT_SEL_STREAM       (2u << 30)
 #define GG_CNT_SEL_PREEMPT      (3u << 30)
+#define GG_CNT_SEL_SET_HIGH     (1u << 29)
+#define GG_CNT_SEL_CUT          GG_CNT_SEL_SET_HIGH
 #define GG_CNT_PORT_INDEX(port, kind) ((uint32_t)(port) * 16u + (uint32_t)(kind))
 
 /* Port counter kinds (RX_DROP kinds equal the drop reason, and the three
@@ -186,6 +199,16 @@
 #define GG_CNT_PMAC_LIMIT       2u
 #define GG_CNT_HOLD             3u
 #define GG_CNT_PREEMPT_KINDS    4u
+
+/* Cut-through counters, frames and octets at the port counter words. Only
+   CUT_TX counts octets. */
+#define GG_CNT_CUT_INDEX(port, kind) ((uint32_t)(port) * 8u + (uint32_t)(kind))
+#define GG_CNT_CUT_TX           0u
+#define GG_CNT_CUT_ERROR        1u
+#define GG_CNT_CUT_UNDERRUN     2u
+#define GG_CNT_CUT_FLUSH        3u
+#define GG_CNT_CUT_RX_BOUND     4u
+#define GG_CNT_CUT_KINDS        5u
 
 /* FRER counters, one entry per recovery function, counter c at words 2c
    and 2c + 1 */

@@ -100,6 +100,8 @@ Offset      Name            Access  Reset         Contents
 0x0080      CMD             RW      0x0000_0000   Table command, a write starts it
 0x0090      CNT_CTRL        RW      0x0000_0000   Counter snapshot
 0x0094      CNT_SEL         RW      0x0000_0000   Counter entry shown in the window
+0x00A0      CUT_CTRL        RW      0x0000_0000   Cut-through enable per network port
+0x00B0      CUT_MASK0..3    RO      build         Cut-through priority masks, four ports a word
 0x0100      CNT_DATA0..15   RO      \-            Counter window, 16 words up to 0x013C
 0x0140      TS_IN_INFO      RO      \-            Ingress timestamp head, a read pops it
 0x0144      TS_IN_TIME0     RO      0x0000_0000   Popped ingress timestamp bits 31:0
@@ -363,13 +365,63 @@ polls STATUS until cmd_busy is clear, or waits for CMD_DONE. To read the entry
 back it writes 0x0110_0003 to CMD, waits the same way, and reads STAGE0 to
 STAGE7.
 
+Cut-through
+~~~~~~~~~~~
+
+CUT_CTRL holds the cut-through enable of every network port, bit p for port p.
+Bits of the host port (NUM_PORTS - 1) and of ports at or above NUM_PORTS read
+zero and ignore writes, so after writing 0xFFFF_FFFF to CUT_CTRL the default
+build reads 0x0000_0FFF. The enables drive ``csr_cut_cfg.enable`` from cycle
+H + 1 of the write, like the global configuration.
+
+CUT_MASKk shows the cut-through priority masks of ports 4k to 4k + 3, port
+4k + j in bits 8j + 7 to 8j. Bit p of a port's mask is set when priority p may
+be cut through to that port, following the rule of the cut-through forwarding
+section (Decision). We keep the fields that the rule reads, the rate_mbps and
+prio_to_class of TBL_PORT_OUT, the enable of TBL_CBS and the max_sdu of
+TBL_TAS_MAXSDU, from every accepted direct WRITE, together with MAX_FRAME_LEN.
+In a build without the credit-based shaper no class counts as shaped, and in a
+build without the time-aware gate no class has a maximum SDU. The host port
+gets a mask by the same rule, although its enable is always clear. The masks
+of missing ports read zero. After reset every port maps priority p to class p
+and has no shaper and no maximum SDU, so each present port reads 0x9F
+(priorities 5 and 6 go to the ATS classes), and the default build reads
+0x9F9F_9F9F in CUT_MASK0 to CUT_MASK2 and 0x0000_009F in CUT_MASK3.
+
+The same fields give the rate bits of ``csr_cut_cfg``. For present ports e and
+i, ``rate_ok[e][i]`` is set when rate_mbps of e is at most that of i, and
+``rate_quarter[e][i]`` when four times rate_mbps of e is at most that of i.
+Both are clear for missing ports. For example, with port 0 at 10,000 Mb/s and
+port 2 at 1,000 Mb/s, ``rate_ok[2][0]`` and ``rate_quarter[2][0]`` are set and
+``rate_ok[0][2]`` is clear.
+
+A change takes effect in the masks, in CUT_MASK and in the rate bits from cycle
+H + 4, where H is the write cycle of the CMD write that issues the table WRITE
+or of the MAX_FRAME_LEN write. Until then they show the state before it, and
+all of them change in the same cycle, so ``csr_cut_cfg`` always shows the
+masks of one configuration. Note that a read of CUT_MASK performed before
+H + 4 returns the old masks, which is the one exception to the read rule of Bus
+timing. Software that waits for the command to complete, or reads another
+register first, always sees the new masks. Refused commands and READ commands
+change nothing.
+
+In a build with EN_CUT = 0, CUT_CTRL and CUT_MASK0 to CUT_MASK3 read zero and
+ignore writes, and ``csr_cut_cfg`` is zero.
+
+====================  ======  ===============================================================
+Register              Bits    Field
+====================  ======  ===============================================================
+CUT_CTRL              15:0    Enable of port p in bit p, network ports only
+CUT_MASKk             31:0    Mask of port 4k + j in bits 8j + 7:8j, priority p in bit 8j + p
+====================  ======  ===============================================================
+
 Counters
 ~~~~~~~~
 
-Counters are 64 bits and wrap at 2^64. They are kept in four sets. Every port
-counter entry and every preemption counter entry holds a frame count and an
-octet count, every stream entry holds eight frame counts, and every FRER entry
-holds the eight counts of one recovery function. An ingress or egress event
+Counters are 64 bits and wrap at 2^64. They are kept in five sets. Every port
+counter entry, every preemption counter entry and every cut-through entry
+holds a frame count and an octet count, every stream entry holds eight frame
+counts, and every FRER entry holds the eight counts of one recovery function. An ingress or egress event
 adds one frame and its length to its entry.
 The length is L (no FCS) for the receive kinds, REFUSED and TX_GATE_DROP
 (``tx_csr_drop_len``), and the length that the transmit port reports for TX.
@@ -377,8 +429,9 @@ The length is L (no FCS) for the receive kinds, REFUSED and TX_GATE_DROP
 Every event is counted, at any rate the units can produce it: one ingress event
 every two cycles, a transmitted and a gate-dropped copy on every transmit
 source in every cycle, a refused copy on every port in every cycle, a hold
-request on every preemption port every two cycles, and one recovery event in
-every cycle. A port has two transmit sources when it is a preemption port, its
+request on every preemption port every two cycles, one recovery event in
+every cycle, and a cut-through event on every transmit source and a reception
+bound event on every port in every cycle. A port has two transmit sources when it is a preemption port, its
 eMAC unit (source p) and its pMAC unit (source NUM_PORTS + i for the i-th
 preemption port in ascending order), so its TX sum can grow by two copies in a
 cycle. Transmitted, refused, gate-dropped copies and hold requests are first
@@ -396,6 +449,12 @@ sweep taking every other free cycle) and every 4 × 2 × NUM_PMAC cycles in
 the preemption set, so its 16-bit frame sum holds at most 384 copies and
 never overflows. The pMAC sources therefore add nothing to the event queue,
 which holds ingress events only, and the sums absorb any transmit rate.
+
+The cut-through set has no events of its own in its pipeline. Its five sums
+per port are drained in a fixed turn, one a cycle, so each is drained exactly
+once every 5 × NUM_PORTS cycles (80 at 16 ports) and holds at most two events
+per cycle of that turn. The turn also copies the set for a snapshot, in the
+5 × NUM_PORTS cycles after it starts.
 
 Port counters, one entry per port and kind. The entry index is port × 16 +
 kind.
@@ -469,6 +528,29 @@ frame replication and elimination section. They count the ``frer_csr_evt``
 events, at most one per cycle. An event names its function, adds one to each
 counter whose flag it carries and adds its lost count to LOST.
 
+Cut-through counters, one entry per port and kind. The entry index is port × 8
++ kind, with the kinds CUT_TX (0), CUT_ERROR (1), UNDERRUN (2), CUT_FLUSH (3)
+and RX_BOUND (4) of the counters table of the cut-through forwarding section.
+Kinds 5 to 7 read zero. The transmit kinds come from ``tx_csr_cut_evt_valid``
+and ``tx_csr_cut_evt`` of each transmit source and count on the source's port,
+so a pMAC source counts on its preemption port. RX_BOUND counts
+``rx_csr_bound_evt`` of the port.
+
+==================  ===========================================================
+Event               Counts
+==================  ===========================================================
+CUT_EVT_SENT        one frame and ``tx_csr_evt_len`` of the same source and
+                    cycle in CUT_TX
+CUT_EVT_ERROR       one frame in CUT_ERROR
+CUT_EVT_UNDERRUN    one frame in CUT_ERROR and one in UNDERRUN
+CUT_EVT_FLUSH       one frame in CUT_FLUSH
+bound event         one frame in RX_BOUND
+==================  ===========================================================
+
+Only CUT_TX has octets. For example, a copy on the pMAC interface of port 8
+that runs out of beats adds one to entries 8 × 8 + 1 and 8 × 8 + 2. In a build
+with EN_CUT = 0 the set reads zero.
+
 Software reads counters only from a snapshot. A write of 1 to CNT_CTRL bit 0
 starts a snapshot. If the write cycle is H, the snapshot holds exactly the
 counter events seen at the unit's inputs in cycles H and earlier, for every
@@ -477,7 +559,8 @@ accumulating in flops. CNT_CTRL bit 0 (and STATUS snap_busy) reads 1 until the
 copy is complete, then SNAP_DONE is set. Counting goes on without loss while
 the copy is taken. A snapshot takes at most max(2 × NUM_INST, 64 × NUM_PORTS)
 + 8 cycles (1,032 in the default build). The preemption set needs only
-16 × NUM_PORTS of them. A start written while a snapshot is
+16 × NUM_PORTS of them, and the cut-through set 5 × NUM_PORTS + 3. A start
+written while a snapshot is
 running is ignored. The snapshot bank is zero after reset.
 
 The FRER set is copied in the cycles that bring no recovery event, and it
@@ -489,21 +572,27 @@ snapshot by up to its length.
 
 CNT_SEL picks the entry shown in the window at CNT_DATA0 to CNT_DATA15.
 
-=====  ======  ===============================================================
-Bits   Field   Meaning
-=====  ======  ===============================================================
-15:0   index   Entry index (port × 16 + kind, stream handle, recovery function
-               or port × 4 + kind)
-31:30  set     0 port counters, 1 FRER counters, 2 stream counters,
-               3 preemption counters
-=====  ======  ===============================================================
+=====  ========  ===============================================================
+Bits   Field     Meaning
+=====  ========  ===============================================================
+15:0   index     Entry index (port × 16 + kind, stream handle, recovery function,
+                 port × 4 + kind or port × 8 + kind)
+29     set_high  Adds 4 to the set number
+31:30  set       0 port counters, 1 FRER counters, 2 stream counters,
+                 3 preemption counters, and with set_high 0 cut-through counters
+=====  ========  ===============================================================
 
-A port or preemption entry shows its frame count in CNT_DATA0 (low) and
+The set number is 4 × set_high + set. Sets 0 to 3 keep the codes they had
+before set 4 was added, because software that writes zero to bit 29 selects
+them as before. Sets 5 to 7 do not exist, and their window reads zero with
+OKAY.
+
+A port, preemption or cut-through entry shows its frame count in CNT_DATA0 (low) and
 CNT_DATA1 (high) and its octet count in CNT_DATA2 and CNT_DATA3. Words 4 to 15
 read zero. A stream
 or FRER entry shows counter c in CNT_DATA(2c) (low) and CNT_DATA(2c + 1)
 (high). An index beyond the set reads zero with OKAY. CNT_SEL reads back bits
-31:30 and 15:0 as written. The window reads the snapshot bank
+31:29 and 15:0 as written. The window reads the snapshot bank
 at each access, so the two halves of a count always agree. Reads during a
 snapshot return a mix of old and new values.
 
@@ -511,7 +600,9 @@ For example, the octets received without error on port 2 are read by writing
 0x0000_0020 to CNT_SEL and reading CNT_DATA2 and CNT_DATA3. The duplicates
 that recovery function 5 discarded are read by writing 0x4000_0005 to CNT_SEL
 and reading CNT_DATA2 and CNT_DATA3. The hold requests of port 9 are read by
-writing 0xC000_0027 to CNT_SEL and reading CNT_DATA0 and CNT_DATA1.
+writing 0xC000_0027 to CNT_SEL and reading CNT_DATA0 and CNT_DATA1. The
+underruns of port 9 (entry 9 × 8 + 2) are read by writing 0x2000_004A to
+CNT_SEL and reading CNT_DATA0 and CNT_DATA1.
 
 Timestamp FIFOs
 ~~~~~~~~~~~~~~~
