@@ -3,9 +3,9 @@
 // cells so that a cell start never waits. The header is parsed on the fly, and at the last beat
 // the frame's record is closed and held until the write op of its last cell has been granted.
 // On a pMAC interface the frame arrives in fragments, and one that took longer than the port's
-// reception time limit is dropped. On a network port with cut-through enabled we also send a
-// header item once the first cell is complete, publish the write frontier and end a frame that
-// outlasts the reception bound.
+// reception time limit is dropped. On a network port with cut-through enabled gg_rx_cut also
+// sends a header item once the first cell is complete, publishes the write frontier and ends a
+// frame that outlasts the reception bound.
 module gg_rx
   import gg_pkg::*;
 #(
@@ -549,77 +549,6 @@ module gg_rx
     assign limit_hit   = 1'b0;
   end
 
-  // Reception bound
-  if (CUT_UNIT) begin : g_bound
-    localparam int TPB_HALF_W = (TPB_W + 1) / 2;
-    localparam int PART_W = LEN_W + TPB_HALF_W;
-
-    logic [PART_W-1:0] span_low_q;
-    logic [PART_W-1:0] span_high_q;
-    logic [TIME_W-1:0] span_q;
-    logic [PART_W+TPB_HALF_W:0] span_sum;
-    gg_time_t deadline_q;
-    gg_time_t deadline_left;
-    logic bound_due;
-    logic expired_q;
-    logic bound_evt_q;
-
-    // The span max_frame_len x tpb + allowance is recomputed all the time in two stages, with
-    // the multiply split in halves of tpb, so a new rate or length applies two cycles late
-    assign span_sum = (PART_W + TPB_HALF_W + 1)'(span_low_q) +
-        ((PART_W + TPB_HALF_W + 1)'(span_high_q) << TPB_HALF_W) +
-        (PART_W + TPB_HALF_W + 1)'(64'(CUT_RX_ALLOW_NS) << TIME_FRAC_W);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        span_low_q  <= '0;
-        span_high_q <= '0;
-        span_q      <= '0;
-      end else begin
-        span_low_q  <= PART_W'(csr_rx_cfg.max_frame_len) * PART_W'(txsel_rx_tpb[TPB_HALF_W-1:0]);
-        span_high_q <= PART_W'(csr_rx_cfg.max_frame_len) *
-            PART_W'(txsel_rx_tpb[TPB_W-1:TPB_HALF_W]);
-        // Keep the span below half the wrap, so the deadline compare stays valid
-        if (span_sum[PART_W+TPB_HALF_W:TIME_W-2] != '0) begin
-          span_q <= {2'b00, {(TIME_W - 2) {1'b1}}};
-        end else begin
-          span_q <= TIME_W'(span_sum);
-        end
-      end
-    end
-
-    // As with the pMAC limit, the result is kept so that a wrap of local time cannot undo it
-    assign deadline_left = deadline_q - tb_now;
-    assign bound_due = in_frame_q && frame_cut_q && (expired_q || deadline_left[TIME_W-1]);
-    assign bound_end = bound_due && ready_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        deadline_q  <= '0;
-        expired_q   <= 1'b0;
-        bound_evt_q <= 1'b0;
-      end else begin
-        if (beat_take && !in_frame_q) begin
-          deadline_q <= tb_now + span_q;
-        end
-        if (beat_take && !in_frame_q) begin
-          expired_q <= 1'b0;
-        end else if (in_frame_q) begin
-          expired_q <= bound_due;
-        end
-        bound_evt_q <= bound_end;
-      end
-    end
-
-    assign rx_csr_bound_evt = bound_evt_q;
-  end else begin : g_no_bound
-    logic unused_bound;
-
-    assign unused_bound = ^{txsel_rx_tpb, frame_cut_q};
-    assign bound_end = 1'b0;
-    assign rx_csr_bound_evt = 1'b0;
-  end
-
   // Records
   // A header item and an end-of-frame record share the record queue, so the header item of a
   // frame leaves after the record of the frame before and ahead of its own.
@@ -680,34 +609,8 @@ module gg_rx
     end
   end
 
-  // Header item
-  // It is made at the last beat of the first cell when the next cell has been taken, so the
-  // frame is longer than one cell and no refusal is known yet.
-  assign header_push = frame_cut && next_take && beat_idx == BEAT_IDX_W'(HEADER_BEAT);
-
-  always_comb begin
-    header_new = eof_new;
-    header_new.head_cell = head_cell_q;
-    header_new.tail_cell = '0;
-    header_new.cell_cnt = '0;
-    header_new.len = '0;
-    header_new.header = 1'b1;
-    header_new.announced = 1'b0;
-    header_new.drop = DROP_NONE;
-  end
-
   assign record_new = header_push ? header_new : eof_new;
   assign record_tag = ops_pushed_q + TAG_W'(push_op);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      announced_q <= 1'b0;
-    end else if (header_push) begin
-      announced_q <= 1'b1;
-    end else if (eof_push) begin
-      announced_q <= 1'b0;
-    end
-  end
 
   gg_fifo #(
       .WIDTH($bits(eof_entry_t)),
@@ -757,124 +660,43 @@ module gg_rx
     end
   end
 
-  // Write frontier
+  // Cut-through
   logic frontier_load;
 
-  // Ops are counted as they are queued and granted, so a frame's granted cells are the grant
-  // count less the op count at its first cell, up to the op count at its end. The frontier
-  // holds an ended frame for at least a cycle. A frame that starts while the one shown has not
-  // yet been shown ended waits, and a third frame that starts meanwhile replaces it.
-  if (CUT_UNIT) begin : g_frontier
-    typedef struct packed {
-      logic active;
-      gg_cell_t head_cell;
-      logic [TAG_W-1:0] start;
-      logic known;
-      logic [TAG_W-1:0] stop;
-      gg_len_t len;
-      logic error;
-    } frame_view_t;
-
-    frame_view_t shown_q;
-    frame_view_t shown_next;
-    frame_view_t newest_q;
-    logic newer_q;
-    logic newer_next;
-    logic end_cells;
-    logic can_switch;
-    logic [TAG_W-1:0] granted_next;
-    logic [TAG_W-1:0] lag_start;
-    logic [TAG_W-1:0] lag_stop;
-    logic done;
-    gg_frontier_t frontier_q;
-    gg_frontier_t frontier_next;
-
-    assign end_cells = eof_push && eof_new.cell_cnt != '0;
-    assign can_switch = !frontier_q.active || frontier_q.ended;
-    assign frontier_load = can_switch && (first_take || newer_q);
-
-    always_comb begin
-      shown_next = shown_q;
-      newer_next = newer_q;
-      if (first_take && can_switch) begin
-        shown_next.active = 1'b1;
-        shown_next.head_cell = spare_cell;
-        shown_next.start = ops_pushed_q;
-        shown_next.known = end_cells;
-        newer_next = 1'b0;
-      end else if (first_take) begin
-        newer_next = 1'b1;
-      end else if (newer_q && can_switch) begin
-        shown_next = newest_q;
-        newer_next = 1'b0;
-        if (end_cells) begin
-          shown_next.known = 1'b1;
-        end
-      end else if (end_cells && !newer_q) begin
-        shown_next.known = 1'b1;
-      end
-      if (end_cells && !(newer_q && !can_switch) && !(first_take && !can_switch)) begin
-        shown_next.stop  = record_tag;
-        shown_next.len   = eof_new.len;
-        shown_next.error = eof_new.drop != DROP_NONE;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        shown_q  <= '0;
-        newest_q <= '0;
-        newer_q  <= 1'b0;
-      end else begin
-        shown_q <= shown_next;
-        newer_q <= newer_next;
-        if (first_take) begin
-          newest_q.active <= 1'b1;
-          newest_q.head_cell <= spare_cell;
-          newest_q.start <= ops_pushed_q;
-          newest_q.known <= 1'b0;
-        end
-        if (end_cells) begin
-          newest_q.known <= 1'b1;
-          newest_q.stop  <= record_tag;
-          newest_q.len   <= eof_new.len;
-          newest_q.error <= eof_new.drop != DROP_NONE;
-        end
-      end
-    end
-
-    assign granted_next = ops_granted_q + TAG_W'(wr_take);
-    assign lag_start = granted_next - shown_next.start;
-    assign lag_stop = granted_next - shown_next.stop;
-    assign done = shown_next.known && !lag_stop[TAG_W-1];
-
-    always_comb begin
-      frontier_next = '0;
-      frontier_next.active = shown_next.active;
-      frontier_next.head_cell = shown_next.head_cell;
-      if (done) begin
-        frontier_next.cells = CELL_CNT_W'(shown_next.stop - shown_next.start);
-        frontier_next.ended = 1'b1;
-        frontier_next.len = shown_next.len;
-        frontier_next.error = shown_next.error;
-      end else if (!lag_start[TAG_W-1]) begin
-        frontier_next.cells = CELL_CNT_W'(lag_start);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        frontier_q <= '0;
-      end else begin
-        frontier_q <= frontier_next;
-      end
-    end
-
-    assign rx_tx_frontier = frontier_q;
-  end else begin : g_no_frontier
-    assign rx_tx_frontier = '0;
-    assign frontier_load  = 1'b0;
-  end
+  gg_rx_cut #(
+      .CUT_UNIT   (CUT_UNIT),
+      .TAG_W      (TAG_W),
+      .HEADER_BEAT(HEADER_BEAT)
+  ) u_cut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .max_frame_len   (csr_rx_cfg.max_frame_len),
+      .txsel_rx_tpb    (txsel_rx_tpb),
+      .tb_now          (tb_now),
+      .ready_q         (ready_q),
+      .in_frame_q      (in_frame_q),
+      .beat_take       (beat_take),
+      .beat_idx        (beat_idx),
+      .frame_cut       (frame_cut),
+      .frame_cut_q     (frame_cut_q),
+      .first_take      (first_take),
+      .next_take       (next_take),
+      .spare_cell      (spare_cell),
+      .head_cell_q     (head_cell_q),
+      .eof_push        (eof_push),
+      .eof_new         (eof_new),
+      .record_tag      (record_tag),
+      .ops_pushed_q    (ops_pushed_q),
+      .ops_granted_q   (ops_granted_q),
+      .wr_take         (wr_take),
+      .bound_end       (bound_end),
+      .header_push     (header_push),
+      .header_new      (header_new),
+      .announced_q     (announced_q),
+      .frontier_load   (frontier_load),
+      .rx_tx_frontier  (rx_tx_frontier),
+      .rx_csr_bound_evt(rx_csr_bound_evt)
+  );
 
   // PTP event timestamps
   logic ts_valid_q;

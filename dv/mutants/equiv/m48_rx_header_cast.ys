@@ -1,5 +1,5 @@
 # Receive port equal to the mutant: the header length sum keeps its width
-read_slang @GOLD@/rtl/gg_pkg.sv @GOLD@/rtl/common/gg_fifo.sv @GOLD@/rtl/rx/gg_rx.sv --top gg_rx
+read_slang @GOLD@/rtl/gg_pkg.sv @GOLD@/rtl/common/gg_fifo.sv @GOLD@/rtl/rx/gg_rx_cut.sv @GOLD@/rtl/rx/gg_rx.sv --top gg_rx
 hierarchy -top gg_rx
 proc
 flatten
@@ -8,7 +8,7 @@ async2sync
 opt_clean
 rename gg_rx gold
 design -stash gold
-read_slang @GATE@/rtl/gg_pkg.sv @GATE@/rtl/common/gg_fifo.sv @GATE@/rtl/rx/gg_rx.sv --top gg_rx
+read_slang @GATE@/rtl/gg_pkg.sv @GATE@/rtl/common/gg_fifo.sv @GATE@/rtl/rx/gg_rx_cut.sv @GATE@/rtl/rx/gg_rx.sv --top gg_rx
 hierarchy -top gg_rx
 proc
 flatten
