@@ -526,6 +526,18 @@ new module made the same proof fail. The unit tests of the selector and the
 preemption tests ``top_preempt_line_rate``, ``top_preempt_line_rate_afs3``,
 ``top_preempt_cbs`` and ``top_preempt_latency`` passed on it.
 
+The cut-through logic of gg_rx (the header item, the reception bound with its
+multiply and the write frontier) moved into a module of its own, gg_rx_cut,
+when gg_rx grew past the split guide. The move changed no behaviour. We
+synthesized the new gg_rx and proved the netlist equal to the old RTL and to
+the new one with the equivalence step of ``make pnr``, for a network port with
+cut-through built (PORT_ID 0, EN_CUT 1), the host port (PORT_ID 12), a pMAC
+unit (PORT_ID 1) and the default parameters. A fault planted in a copy of the
+old RTL, once in the deadline of the reception bound and once in the error flag
+of the frontier, made the proof against the network-port netlist fail. The
+network port synthesizes to the same cells, registers and slack estimate as
+before, and ``top_smoke`` and ``top_latency`` passed on the new module.
+
 Paths from inputs to outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
