@@ -17,6 +17,7 @@ PROOFS = {
     "frer_recovery": ["formal/frer_recovery/units.f"],
     "txsel_preempt": ["formal/txsel_preempt/units.f"],
     "read_bound": ["rtl/bm/bm.f"],
+    "cut_read_order": ["rtl/bm/bm.f"],
 }
 COMMON = ["rtl/gg_pkg.sv", "rtl/models/fakeregfile_128x64.sv", "rtl/common/gg_ram_1p_tile.sv", "rtl/common/gg_fifo.sv", "rtl/common/gg_rr_arb.sv",
           "rtl/common/gg_ram_1p.sv", "rtl/common/gg_ram_1r1w.sv"]

@@ -59,7 +59,8 @@ module formal_bm_cut
 
   gg_bm #(
       .NUM_PORTS(NUM_PORTS),
-      .NUM_CELLS(NUM_CELLS)
+      .NUM_CELLS(NUM_CELLS),
+      .EN_CUT   (1'b1)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
