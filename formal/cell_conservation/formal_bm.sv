@@ -5,17 +5,18 @@ module formal_bm
     parameter int NUM_PORTS = 4,
     parameter int NUM_CELLS = 16
 ) (
-    input logic                                clk,
-    input logic                                cmd_valid,
-    input gg_cmd_t                             cmd,
-    input logic          [NUM_PORTS-1:0]       alloc_req,
-    input logic          [NUM_PORTS-1:0]       wr_req,
-    input gg_wr_req_t    [NUM_PORTS-1:0]       wr,
-    input logic          [NUM_PORTS-1:0]       rd_req,
-    input gg_rd_req_t    [NUM_PORTS-1:0]       rd,
-    input logic                                disc_valid,
-    input gg_disc_t                            disc,
-    input logic          [NUM_PORTS-1:0][2:0]  new_copies
+    input logic                            clk,
+    input logic                            cmd_valid,
+    input gg_cmd_t                         cmd,
+    input logic       [NUM_PORTS-1:0]      alloc_req,
+    input logic       [NUM_PORTS-1:0]      wr_req,
+    input gg_wr_req_t [NUM_PORTS-1:0]      wr,
+    input logic       [NUM_PORTS-1:0]      rd_req,
+    input gg_rd_req_t [NUM_PORTS-1:0]      rd,
+    input logic                            disc_valid,
+    input gg_disc_t                        disc,
+    input logic       [NUM_PORTS-1:0][2:0] new_copies,
+    input logic       [NUM_PORTS-1:0]      new_cut
 );
 
   localparam int CIDX_W = $clog2(NUM_CELLS);
@@ -27,20 +28,20 @@ module formal_bm
   always_ff @(posedge clk) started_q <= 1'b1;
   assign rst_n = started_q;
 
-  logic                                 bm_init_done;
-  logic             [NUM_PORTS-1:0]     live;
-  gg_rsp_t                              bm_csr_rsp;
-  logic             [NUM_PORTS-1:0]     alloc_gnt;
-  logic             [NUM_PORTS-1:0]     alloc_ok;
-  gg_cell_t         [NUM_PORTS-1:0]     alloc_cell;
-  logic             [NUM_PORTS-1:0]     wr_gnt;
-  logic             [NUM_PORTS-1:0]     rd_gnt;
-  logic             [NUM_PORTS-1:0]     rd_valid;
-  gg_word_t         [NUM_PORTS-1:0]     rd_data;
-  logic             [NUM_PORTS-1:0]     link_valid;
-  gg_cell_t         [NUM_PORTS-1:0]     link;
-  logic                                 disc_ready;
-  logic             [CELL_W:0]          free_cells;
+  logic                     bm_init_done;
+  logic     [NUM_PORTS-1:0] live;
+  gg_rsp_t                  bm_csr_rsp;
+  logic     [NUM_PORTS-1:0] alloc_gnt;
+  logic     [NUM_PORTS-1:0] alloc_ok;
+  gg_cell_t [NUM_PORTS-1:0] alloc_cell;
+  logic     [NUM_PORTS-1:0] wr_gnt;
+  logic     [NUM_PORTS-1:0] rd_gnt;
+  logic     [NUM_PORTS-1:0] rd_valid;
+  gg_word_t [NUM_PORTS-1:0] rd_data;
+  logic     [NUM_PORTS-1:0] link_valid;
+  gg_cell_t [NUM_PORTS-1:0] link;
+  logic                     disc_ready;
+  logic     [     CELL_W:0] free_cells;
 
   // Nothing is offered before initialization ends, so the state at that point
   // is known and the proof can start from it.
@@ -55,6 +56,7 @@ module formal_bm
   gg_rd_req_t [NUM_PORTS-1:0] rd_in;
   logic disc_valid_in;
   logic [NUM_PORTS-1:0][2:0] new_copies_in;
+  logic [NUM_PORTS-1:0] new_cut_in;
 
 `ifdef WARM_START
   // Warm start. Port 0 allocates, writes and reads every cell once, one cell
@@ -99,6 +101,7 @@ module formal_bm
     rd_in = rd;
     disc_valid_in = disc_valid && !warm;
     new_copies_in = new_copies;
+    new_cut_in = warm ? '0 : new_cut;
     if (warm && warm_cell_q != (CIDX_W + 1)'(NUM_CELLS)) begin
       new_copies_in[0] = 3'd1;
       alloc_req_in[0] = warm_step_q == 2'd0;
@@ -122,11 +125,13 @@ module formal_bm
   assign rd_in = rd;
   assign disc_valid_in = disc_valid;
   assign new_copies_in = new_copies;
+  assign new_cut_in = new_cut;
 `endif
 
   gg_bm #(
       .NUM_PORTS(NUM_PORTS),
-      .NUM_CELLS(NUM_CELLS)
+      .NUM_CELLS(NUM_CELLS),
+      .EN_CUT   (1'b1)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -166,30 +171,31 @@ module formal_bm
       .NUM_PORTS(NUM_PORTS),
       .NUM_CELLS(NUM_CELLS)
   ) u_shadow (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .alloc_gnt   (alloc_gnt),
-      .alloc_ok    (alloc_ok),
-      .alloc_cell  (alloc_cell),
-      .new_copies  (new_copies_in),
-      .alloc_count (dut.u_count.g_flops.mem_q[CIDX_W'(alloc_cell[0])]),
-      .wr_req      (wr_req_in),
-      .wr          (wr_in),
-      .wr_gnt      (wr_gnt),
-      .rd_req      (rd_req_in),
-      .rd          (rd_in),
-      .rd_gnt      (rd_gnt),
-      .disc_valid  (disc_valid_in),
-      .disc        (disc),
-      .disc_ready  (disc_ready),
-      .walker_gnt  (walker_gnt),
-      .walker_cell (walker_cell),
-      .free_cells  (free_cells),
-      .list_fetch  (dut.fetch),
-      .list_count  (dut.list_count_q),
-      .list_push   (dut.u_free_list.wr_en),
-      .list_cell   (dut.u_free_list.wr_data),
-      .env_ok      ()
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_gnt  (alloc_gnt),
+      .alloc_ok   (alloc_ok),
+      .alloc_cell (alloc_cell),
+      .new_copies (new_copies_in),
+      .new_cut    (new_cut_in),
+      .alloc_count(dut.u_count.g_flops.mem_q[CIDX_W'(alloc_cell[0])]),
+      .wr_req     (wr_req_in),
+      .wr         (wr_in),
+      .wr_gnt     (wr_gnt),
+      .rd_req     (rd_req_in),
+      .rd         (rd_in),
+      .rd_gnt     (rd_gnt),
+      .disc_valid (disc_valid_in),
+      .disc       (disc),
+      .disc_ready (disc_ready),
+      .walker_gnt (walker_gnt),
+      .walker_cell(walker_cell),
+      .free_cells (free_cells),
+      .list_fetch (dut.fetch),
+      .list_count (dut.list_count_q),
+      .list_push  (dut.u_free_list.wr_en),
+      .list_cell  (dut.u_free_list.wr_data),
+      .env_ok     ()
   );
 
 endmodule

@@ -14,6 +14,7 @@ module gg_bm_shadow
     input  logic       [NUM_PORTS-1:0]      alloc_ok,
     input  gg_cell_t   [NUM_PORTS-1:0]      alloc_cell,
     input  logic       [NUM_PORTS-1:0][2:0] new_copies,
+    input  logic       [NUM_PORTS-1:0]      new_cut,
     input  logic       [   COPY_W-1:0]      alloc_count,
     input  logic       [NUM_PORTS-1:0]      wr_req,
     input  gg_wr_req_t [NUM_PORTS-1:0]      wr,
@@ -45,6 +46,11 @@ module gg_bm_shadow
   logic [NUM_CELLS-1:0][2:0] ops_q;
   logic [NUM_CELLS-1:0][CIDX_W-1:0] link_q;
   logic [NUM_CELLS-1:0] link_valid_q;
+
+  // Head cells of cut-through frames. Their count target is copies + 1, and the extra reference
+  // is claimed by a one-cell discard, which may meet the reads of the copies on the cell.
+  logic [NUM_CELLS-1:0] cut_q;
+  logic [NUM_CELLS-1:0] extra_q;
 
   logic [CELL_W:0] free_q;
   logic [FREE_STAGE-1:0] free_pipe_q;
@@ -79,7 +85,12 @@ module gg_bm_shadow
   assign disc_head = CIDX_W'(disc.head_cell);
   assign disc_next = link_q[disc_head];
 
-  // A frame offered for discard is complete, so no writer touches its cells
+  logic disc_cut;
+
+  assign disc_cut = disc_valid && disc.cell_cnt == 8'd1 && cut_q[disc_head];
+
+  // A frame offered for discard is complete, so no writer touches its cells. Only the one-cell
+  // discard of a cut-through head meets the reads of its copies.
   function automatic logic disc_names(gg_cell_t index);
     return disc_valid && disc.cell_cnt != '0 && (CIDX_W'(index) == disc_head ||
         (disc.cell_cnt == 8'd2 && CIDX_W'(index) == disc_next));
@@ -100,9 +111,10 @@ module gg_bm_shadow
           owner_q[CIDX_W'(wr[p].next_cell)] == PIDX_W'(p) &&
           claimed_q[CIDX_W'(wr[p].next_cell)] == '0)));
       rd_legal[p] = !rd_req[p] || (cell_in_range(rd[p].cell_index) &&
-          !disc_names(rd[p].cell_index) &&
+          (!disc_names(rd[p].cell_index) || disc_cut) &&
           held_q[CIDX_W'(rd[p].cell_index)] && written_q[CIDX_W'(rd[p].cell_index)] &&
-          claimed_q[CIDX_W'(rd[p].cell_index)] < copies_q[CIDX_W'(rd[p].cell_index)] &&
+          claimed_q[CIDX_W'(rd[p].cell_index)] + 3'(extra_q[CIDX_W'(rd[p].cell_index)]) <
+          copies_q[CIDX_W'(rd[p].cell_index)] &&
           copies_match(rd[p].copies, copies_q[CIDX_W'(rd[p].cell_index)]) &&
           rd[p].in_port == PORT_W'(owner_q[CIDX_W'(rd[p].cell_index)]) &&
           rd[p].words != '0 && rd[p].words <= 3'd4);
@@ -113,8 +125,9 @@ module gg_bm_shadow
         claimed_q[disc_head] < copies_q[disc_head] &&
         copies_match(disc.copies, copies_q[disc_head]) &&
         disc.in_port == PORT_W'(owner_q[disc_head]) &&
+        (!cut_q[disc_head] || (disc.cell_cnt == 8'd1 && extra_q[disc_head])) &&
         (disc.cell_cnt == 8'd1 || (link_valid_q[disc_head] && disc_next != disc_head &&
-        held_q[disc_next] && written_q[disc_next] &&
+        !cut_q[disc_next] && held_q[disc_next] && written_q[disc_next] &&
         claimed_q[disc_next] < copies_q[disc_next] &&
         copies_match(disc.copies, copies_q[disc_next]) &&
         disc.in_port == PORT_W'(owner_q[disc_next]))));
@@ -130,6 +143,23 @@ module gg_bm_shadow
   logic [CIDX_W-1:0] op_cell;
   logic op_frees;
   logic disc_take;
+  logic [NUM_CELLS-1:0][2:0] claim_add;
+
+  // A read grant and a discard can claim the same cell in one cycle
+  always_comb begin
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      claim_add[c] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (rd_gnt[p] && CIDX_W'(rd[p].cell_index) == CIDX_W'(c)) begin
+          claim_add[c] = claim_add[c] + 3'd1;
+        end
+      end
+      if (disc_take && (disc_head == CIDX_W'(c) ||
+          (disc.cell_cnt == 8'd2 && disc_next == CIDX_W'(c)))) begin
+        claim_add[c] = claim_add[c] + 3'd1;
+      end
+    end
+  end
 
   always_comb begin
     alloc_port = '0;
@@ -162,6 +192,8 @@ module gg_bm_shadow
       ops_q <= '0;
       link_q <= '0;
       link_valid_q <= '0;
+      cut_q <= '0;
+      extra_q <= '0;
       free_q <= (CELL_W + 1)'(NUM_CELLS);
       free_pipe_q <= '0;
       free_cell_pipe_q <= '0;
@@ -185,15 +217,12 @@ module gg_bm_shadow
       end
 
       // Claims by readers and discards
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (rd_gnt[p]) begin
-          claimed_q[CIDX_W'(rd[p].cell_index)] <= claimed_q[CIDX_W'(rd[p].cell_index)] + 3'd1;
-        end
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        claimed_q[c] <= claimed_q[c] + claim_add[c];
       end
       if (disc_take) begin
-        claimed_q[disc_head] <= claimed_q[disc_head] + 3'd1;
-        if (disc.cell_cnt == 8'd2) begin
-          claimed_q[disc_next] <= claimed_q[disc_next] + 3'd1;
+        if (cut_q[disc_head]) begin
+          extra_q[disc_head] <= 1'b0;
         end
         walk_left_q <= 2'(disc.cell_cnt);
         walk_step_q <= 1'b0;
@@ -222,7 +251,9 @@ module gg_bm_shadow
         pool_q[alloc_index] <= 1'b0;
         written_q[alloc_index] <= 1'b0;
         owner_q[alloc_index] <= alloc_port;
-        copies_q[alloc_index] <= new_copies[alloc_port];
+        copies_q[alloc_index] <= new_copies[alloc_port] + 3'(new_cut[alloc_port]);
+        cut_q[alloc_index] <= new_cut[alloc_port];
+        extra_q[alloc_index] <= new_cut[alloc_port];
         claimed_q[alloc_index] <= '0;
         ops_q[alloc_index] <= '0;
         link_valid_q[alloc_index] <= 1'b0;
@@ -236,6 +267,44 @@ module gg_bm_shadow
   logic scenario_walker_second;
   logic scenario_count_rise;
   logic scenario_alloc_reused;
+  logic scenario_cut_freed;
+  logic scenario_read_meets_discard;
+  logic scenario_read_behind_write;
+  logic [1:0] op_prev_q;
+  logic [1:0] op_prev_walker_q;
+  logic [1:0][CIDX_W-1:0] op_prev_cell_q;
+  logic op_walker_near;
+  logic [NUM_PORTS-1:0] read_ahead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_prev_q <= '0;
+      op_prev_walker_q <= '0;
+      op_prev_cell_q <= '0;
+    end else begin
+      op_prev_q <= {op_prev_q[0], op_any};
+      op_prev_walker_q <= {op_prev_walker_q[0], walker_gnt};
+      op_prev_cell_q <= {op_prev_cell_q[0], op_cell};
+    end
+  end
+
+  always_comb begin
+    op_walker_near = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (op_prev_q[k] && op_prev_cell_q[k] == op_cell && (op_prev_walker_q[k] || walker_gnt) &&
+          !(op_prev_walker_q[k] && walker_gnt)) begin
+        op_walker_near = 1'b1;
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      read_ahead[p] = rd_gnt[p] && link_valid_q[CIDX_W'(rd[p].cell_index)] &&
+          !written_q[link_q[CIDX_W'(rd[p].cell_index)]];
+    end
+  end
+
+  assign scenario_cut_freed = list_push && cut_q[list_cell] && copies_q[list_cell] > 3'd2;
+  assign scenario_read_meets_discard = op_any && cut_q[op_cell] && op_walker_near;
+  assign scenario_read_behind_write = read_ahead != '0;
 
   assign scenario_alloc_beside_held = alloc_any && held_q != '0;
   assign scenario_last_of_copies = list_push && copies_q[list_cell] > 3'd1;
@@ -283,6 +352,9 @@ module gg_bm_shadow
       c_last_of_copies: cover (scenario_last_of_copies);
       c_walker_second: cover (scenario_walker_second);
       c_count_rise: cover (scenario_count_rise);
+      c_cut_freed: cover (scenario_cut_freed);
+      c_read_meets_discard: cover (scenario_read_meets_discard);
+      c_read_behind_write: cover (scenario_read_behind_write);
 `ifdef WARM_START
       c_alloc_reused: cover (scenario_alloc_reused);
 `endif
@@ -314,6 +386,9 @@ module gg_bm_shadow
   int unsigned c_walker_second_hits = 0;
   int unsigned c_count_rise_hits = 0;
   int unsigned c_alloc_reused_hits = 0;
+  int unsigned c_cut_freed_hits = 0;
+  int unsigned c_read_meets_discard_hits = 0;
+  int unsigned c_read_behind_write_hits = 0;
 
   c_alloc_beside_held_sva: cover property (@(posedge clk) disable iff (!rst_n)
     scenario_alloc_beside_held)
@@ -326,6 +401,14 @@ module gg_bm_shadow
     c_count_rise_hits++;
   c_alloc_reused_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_alloc_reused)
     c_alloc_reused_hits++;
+  c_cut_freed_sva: cover property (@(posedge clk) disable iff (!rst_n) scenario_cut_freed)
+    c_cut_freed_hits++;
+  c_read_meets_discard_sva: cover property (@(posedge clk) disable iff (!rst_n)
+    scenario_read_meets_discard)
+    c_read_meets_discard_hits++;
+  c_read_behind_write_sva: cover property (@(posedge clk) disable iff (!rst_n)
+    scenario_read_behind_write)
+    c_read_behind_write_hits++;
 
   function automatic int report_covers();
     int missed = 0;
@@ -339,6 +422,12 @@ module gg_bm_shadow
     missed += int'(c_count_rise_hits == 0);
     $display("%-24s %0d", "c_alloc_reused", c_alloc_reused_hits);
     missed += int'(c_alloc_reused_hits == 0);
+    $display("%-24s %0d", "c_cut_freed", c_cut_freed_hits);
+    missed += int'(c_cut_freed_hits == 0);
+    $display("%-24s %0d", "c_read_meets_discard", c_read_meets_discard_hits);
+    missed += int'(c_read_meets_discard_hits == 0);
+    $display("%-24s %0d", "c_read_behind_write", c_read_behind_write_hits);
+    missed += int'(c_read_behind_write_hits == 0);
     return missed;
   endfunction
 `endif

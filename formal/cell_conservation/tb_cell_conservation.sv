@@ -18,6 +18,7 @@ module tb_cell_conservation;
   logic disc_valid;
   gg_disc_t disc;
   logic [NUM_PORTS-1:0][2:0] new_copies;
+  logic [NUM_PORTS-1:0] new_cut;
 
   always #5 clk = ~clk;
 
@@ -35,7 +36,8 @@ module tb_cell_conservation;
       .rd        (rd),
       .disc_valid(disc_valid),
       .disc      (disc),
-      .new_copies(new_copies)
+      .new_copies(new_copies),
+      .new_cut   (new_cut)
   );
 
   // Random pick among the cells that pass a filter, -1 when none does
@@ -65,6 +67,7 @@ module tb_cell_conservation;
     int c;
     int link_to;
     int next;
+    logic disc_cut;
     cmd_valid = $urandom_range(99) < 2;
     cmd = '0;
     cmd.op = CMD_WRITE;
@@ -72,11 +75,13 @@ module tb_cell_conservation;
     cmd.index = CMD_INDEX_W'($urandom_range(NUM_PORTS));
     cmd.data[CELL_W-1:0] = CELL_W'($urandom_range(6));
     cmd.data[16+:4] = 4'($urandom_range(3));
-    // Discards of one cell, or of two linked cells with the same copy count
+    // Discards of one cell, or of two linked cells with the same copy count. A cut-through head
+    // is only discarded alone, once, for its extra reference.
     disc = '0;
     for (int k = 0; k < NUM_CELLS; k++) begin
       readable[k] = u_harness.u_shadow.held_q[k] && u_harness.u_shadow.written_q[k] &&
-          u_harness.u_shadow.claimed_q[k] < u_harness.u_shadow.copies_q[k];
+          u_harness.u_shadow.claimed_q[k] < u_harness.u_shadow.copies_q[k] &&
+          (!u_harness.u_shadow.cut_q[k] || u_harness.u_shadow.extra_q[k]);
     end
     c = pick(readable);
     disc_valid = c >= 0 && $urandom_range(3) == 0;
@@ -86,7 +91,8 @@ module tb_cell_conservation;
       disc.copies = COPY_W'(u_harness.u_shadow.copies_q[c]);
       disc.in_port = PORT_W'(u_harness.u_shadow.owner_q[c]);
       next = int'(u_harness.u_shadow.link_q[c]);
-      if (u_harness.u_shadow.link_valid_q[c] && next != c && readable[next] &&
+      if (!u_harness.u_shadow.cut_q[c] && !u_harness.u_shadow.cut_q[next] &&
+          u_harness.u_shadow.link_valid_q[c] && next != c && readable[next] &&
           u_harness.u_shadow.copies_q[next] == u_harness.u_shadow.copies_q[c] &&
           u_harness.u_shadow.owner_q[next] == u_harness.u_shadow.owner_q[c]) begin
         disc.cell_cnt = 8'd2;
@@ -96,10 +102,12 @@ module tb_cell_conservation;
       disc_valid = 1'b1;
       disc = '0;
     end
+    disc_cut = disc_valid && disc.cell_cnt == 8'd1 && u_harness.u_shadow.cut_q[disc.head_cell[3:0]];
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       alloc_req[p] = $urandom_range(2) == 0;
       new_copies[p] = 3'($urandom_range(NUM_PORTS, 1));
+      new_cut[p] = $urandom_range(2) == 0;
       for (int k = 0; k < NUM_CELLS; k++) begin
         writable[k] = u_harness.u_shadow.held_q[k] && u_harness.u_shadow.owner_q[k] == 2'(p) &&
             u_harness.u_shadow.claimed_q[k] == '0 &&
@@ -107,8 +115,9 @@ module tb_cell_conservation;
             !(disc_valid && disc.cell_cnt == 8'd2 &&
             u_harness.u_shadow.link_q[disc.head_cell[3:0]] == 4'(k));
         readable[k] = u_harness.u_shadow.held_q[k] && u_harness.u_shadow.written_q[k] &&
-            u_harness.u_shadow.claimed_q[k] < u_harness.u_shadow.copies_q[k] &&
-            !(disc_valid && disc.cell_cnt != '0 && disc.head_cell == CELL_W'(k)) &&
+            u_harness.u_shadow.claimed_q[k] + 3'(u_harness.u_shadow.extra_q[k]) <
+            u_harness.u_shadow.copies_q[k] &&
+            !(disc_valid && disc.cell_cnt != '0 && disc.head_cell == CELL_W'(k) && !disc_cut) &&
             !(disc_valid && disc.cell_cnt == 8'd2 &&
             u_harness.u_shadow.link_q[disc.head_cell[3:0]] == 4'(k));
       end
@@ -121,7 +130,7 @@ module tb_cell_conservation;
         writable[c] = 1'b0;
         link_to = pick(writable);
         if (link_to >= 0 && $urandom_range(1) == 0) begin
-          wr[p].link_en = 1'b1;
+          wr[p].link_en   = 1'b1;
           wr[p].next_cell = CELL_W'(link_to);
         end
       end
@@ -169,6 +178,7 @@ module tb_cell_conservation;
     disc_valid = 1'b0;
     disc = '0;
     new_copies = {NUM_PORTS{3'd1}};
+    new_cut = '0;
     wait (u_harness.bm_init_done);
     repeat (CYCLES) begin
       @(negedge clk);
