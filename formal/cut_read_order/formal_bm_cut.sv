@@ -304,7 +304,6 @@ module formal_bm_cut
       cell_pos_q <= '0;
       cell_words_q <= '0;
       word_written_q <= '0;
-      word_data_q <= '0;
       wr_stage_valid_q <= '0;
       wr_stage_cell_q <= '0;
       wr_stage_words_q <= '0;
@@ -318,7 +317,6 @@ module formal_bm_cut
       for (int k = 0; k < NUM_BANKS; k++) begin
         if (wr_stage_valid_q[k] && wr_stage_words_q[k] > WORD_CNT_W'(k)) begin
           word_written_q[wr_stage_cell_q[k]][k] <= 1'b1;
-          word_data_q[wr_stage_cell_q[k]][k] <= write_data;
         end
         if (dut.bank_en[k] && dut.bank_we[k]) begin
           bank_written_q[CIDX_W'(dut.bank_op_q[k].cell_index)][k] <= 1'b1;
@@ -336,6 +334,15 @@ module formal_bm_cut
         cell_written_q[CIDX_W'(alloc_cell[0])] <= 1'b0;
         word_written_q[CIDX_W'(alloc_cell[0])] <= '0;
         bank_written_q[CIDX_W'(alloc_cell[0])] <= '0;
+      end
+    end
+  end
+
+  // Word data, valid while its written flag is set
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      if (wr_stage_valid_q[k] && wr_stage_words_q[k] > WORD_CNT_W'(k)) begin
+        word_data_q[wr_stage_cell_q[k]][k] <= write_data;
       end
     end
   end
