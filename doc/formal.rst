@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We check six invariants of the switch with SymbiYosys at a small build: four
+We check seven invariants of the switch with SymbiYosys at a small build: four
 ports, 16 cells and 64 shaper instances (the smallest instance count the
 shaper takes), eight instances with a short history for frame replication
 and elimination, the selector of one preemption port, and the cell op
@@ -35,6 +35,9 @@ txsel preemption      gg_txsel  one frame committed across both      formal/txse
 urgent read bound     gg_bm     an urgent read is granted within     formal/read_bound
                                 its bound, one op per cycle, grants
                                 only to eligible requests
+cut read order        gg_bm     a read of a cut-through copy never   formal/cut_read_order
+                                overtakes the write of its cell,
+                                and returns the data written
 ====================  ========  ===================================  ========================
 
 Running
@@ -100,6 +103,14 @@ granted on it, its link and whether it sits on the free list. A freeing op
 granted in cycle T is expected to push its cell in cycle T + 3 and raise F in
 cycle T + 4, as the buffer specification states.
 
+At allocation the solver also decides whether the cell is the head cell of a
+cut-through frame. Such a cell has a count target of copies + 1, so with four
+ports it can need five ops before it is freed. The copies read it with
+copies + 1 in their ops, and the extra reference is dropped by a one-cell
+discard (head cell, one cell, copies + 1), as the cut-through section of the
+specification describes. The harness builds gg_bm with EN_CUT = 1, so the
+write ops, which carry a free ``urgent`` bit, are in the bounded class.
+
 =====================  ====================================================================
 Property               Holds that
 =====================  ====================================================================
@@ -127,18 +138,43 @@ c_last_of_copies       A cell with two or more copies is pushed onto the free li
 c_walker_second        The discard walker follows a link to the second cell of a frame.
 c_alloc_reused         A cell that was allocated and freed before is allocated again
                        (``reuse`` tasks and simulation only).
+c_cut_freed            A cut-through head with a target of three or more is pushed onto
+                       the free list.
+c_read_meets_discard   A read op and the walker op of the extra reference act on one
+                       cut-through head one or two cycles apart, so the count of one
+                       is forwarded to the other.
+c_read_behind_write    A cell is read while the cell its link names has not been
+                       written yet, as a cut-through copy reads behind the writer.
 =====================  ====================================================================
 
 The environment may allocate on any port in any cycle and write the
 admission table at any time. A write op names a cell its port holds that no
-reader has claimed, and a link write names two such cells. A read op names a
-written cell with copies still unclaimed and gives that cell's copy count
-(zero for one copy) and owner. A discard names a written frame of one or two
-linked cells with the same copy count and owner. No read or write touches a
-cell that is offered for discard in the same cycle, because a frame is
-complete before it is discarded. Data words are tied to zero, because no
-property depends on them. Frames of more than two cells in the walker are
-left out.
+reader has claimed. With ``link_en`` it writes link[cell] = ``next_cell``,
+and the next cell must be another such cell. A read op names a written cell
+with copies still unclaimed and gives that cell's copy count (zero for one
+copy) and owner. Because the link is written with the cell, a cell can be read
+while the cells behind it are still being written, and the environment allows
+that. On a cut-through head the reads leave one claim for the discard of the
+extra reference. That discard names the head alone, comes once, and may be
+offered in the same cycle as reads of the head. Any other discard names a
+written frame of one or two linked cells with the same copy count and owner,
+none of them a cut-through head, and no read or write touches its cells in
+the cycle it is offered, because such a frame is complete before it is
+discarded. Data words are tied to zero, because no property depends on them.
+Frames of more than two cells in the walker are left out.
+
+To check that the cut-through part of the proof can fail, we ran the
+``prove`` task on two copies of gg_bm outside the tree. A count target capped
+at four fails at step 8, and only a cut-through head of four copies can reach
+it, because the other cells have at most NUM_PORTS copies. Taking the count
+forwarding from the op two stages ahead away fails at step 7.
+
+==========================================================  ==================  ============
+Fault                                                       Property            Step
+==========================================================  ==================  ============
+count target of an op capped at four                        p_free_exact        8
+no forwarding of the count from the op two stages ahead     p_free_exact        7
+==========================================================  ==================  ============
 
 Queue order
 -----------
@@ -657,6 +693,102 @@ The proof covers the scheduler alone. It does not show that gg_tx sets
 above, and it says nothing about first reads, writes or the other continuing
 reads, which have no bound of their own.
 
+Cut-through read order
+----------------------
+
+A cut-through copy reads the cells of its frame while the receive unit is
+still writing them, so the buffer has to keep every read behind the write of
+its cell although the frame record no longer orders them. The harness
+``formal_bm_cut`` builds gg_bm with four ports, 16 cells and EN_CUT = 1 and
+puts a writer and two readers around it that follow the cut-through section
+of the specification.
+
+Port 0 is the writer. Like a receive unit it keeps two spare cells, the one
+being filled and the next, starts a frame on the first spare, and issues one
+write op per cell in order with ``urgent`` set. Every cell but the last has
+four words and writes link[cell] = next cell, and the last has one to four
+words and no link. A frame has at most four cells. The writer publishes its
+frontier from a flop: ``active`` and the head cell from the cycle after the
+frame starts, ``cells`` counting the granted write ops, and ``ended`` from the
+cycle after the grant of the last write op, held until the next frame starts.
+Once the frame has ended, a one-cell discard (head cell, one cell, copies + 1)
+drops the extra reference of the head.
+
+Ports 1 and 2 are the readers, one copy each. A reader takes every frame it
+sees start on the frontier, reads the head cell with ``first`` set and then
+the cell named by the link that each read returns. It asks for cell k only
+while the frontier, or the end it latched from the frontier, shows more than k
+cells written. Its ops carry copies + 1 on the head cell and copies on the
+others, and always read four words. The solver chooses when every request is
+made, the frame lengths, the words of the last cell, the ``urgent`` bit of
+every read and the data of every written word.
+
+The shadow records for every cell the frame number and position of its write
+op at the grant, for every word the data on the write data in the cycle the
+word is written, and for every bank whether the bank has written the cell. An
+allocation clears all three for its cell.
+
+=====================  ====================================================================
+Property               Holds that
+=====================  ====================================================================
+p_read_after_write     A granted read op names a cell whose write op was granted earlier,
+                       for the reader's own frame and at the reader's position in it.
+p_bank_after_write     Every bank read of a cell comes after that bank wrote the cell
+                       since its allocation (words beyond the write op's ``words`` are
+                       not checked).
+p_read_valid           A reader gets a word exactly in cycles T + 3 to T + 6 of a read
+                       op granted in cycle T.
+p_read_data            Every word read that the write op wrote equals the data written.
+=====================  ====================================================================
+
+=====================  ====================================================================
+Cover                  Reached when
+=====================  ====================================================================
+c_read_at_frontier     A read of cell k > 0 is granted in the cycle after the write op of
+                       cell k, the first cycle the frontier shows it.
+c_read_in_frame        A read of cell k > 0 is granted before the frame has ended.
+c_data_later_cell      A word of a cell after the head is read back and compared.
+c_copies_adjacent      The two readers are granted the same cell in adjacent cycles.
+c_frame_read           A reader finishes a frame of two or more cells.
+=====================  ====================================================================
+
+The proof writes and compares only the low four bits of every word, because
+every bit of a word takes the same path through the banks. That keeps the
+banks small enough for the solver. The simulation runs write random 256-bit
+words and compare them whole.
+
+The ``prove`` task runs abc bmc3 to depth 16 and the ``cover`` task smtbmc
+with yices to depth 12, counted from the end of initialization. The covers
+are reached at steps 4 (c_copies_adjacent), 7 (c_read_at_frontier and
+c_read_in_frame), 10 (c_data_later_cell) and 11 (c_frame_read). At depth 20,
+abc bmc3 needed about 80 s for step 17 alone and twice that for each further
+step, beyond the time budget of a task.
+
+To check that the proof can fail, we ran the ``prove`` task on two copies of
+gg_bm outside the tree. Both failed p_read_after_write at step 7:
+
+==========================================================  ==================  ============
+Fault                                                       Property            Step
+==========================================================  ==================  ============
+buffer of release 1.2, which ignores ``next_cell``           p_read_after_write  7
+link RAM written one cycle late                             p_read_after_write  7
+==========================================================  ==================  ============
+
+The simulation runs (``formal_cut_read_order`` and ``formal_cut_read_order_s2``)
+take 30,000 cycles, in which the writer and the readers change their pace
+every 500 cycles, so the readers sometimes wait on the frontier and sometimes
+lag behind it. A new frame starts only once both readers have taken the one
+before, so every copy is read, every cell comes back, and cells are used many
+times over (about 1,600 frames in a run). A run fails below 500 frames.
+
+The proof covers the buffer only. It takes a frontier and readers that keep
+the rules of the specification, and it does not show that gg_rx publishes its
+frontier that way or that gg_tx waits for it (gg_rx_chk and the top-level
+tests check those). It has one writer, no traffic of other ports, no walker op
+beside the one-cell discard, no errored frame and no reused cell, because a
+cold start hands out 16 never-used cells first and the depth ends before they
+run out. The simulation runs reuse cells.
+
 Results
 -------
 
@@ -695,6 +827,8 @@ read_bound_pdr8                     abc pdr          unbounded  pass          29
 read_bound_pdr13                    abc pdr          unbounded  pass          227 s       215 s
 read_bound_cover                    smtbmc yices     24 cycles  all reached   1 s         1 s
 read_bound_cover8                   smtbmc yices     24 cycles  all reached   8 s         7 s
+cut_read_order_prove                abc bmc3         16 cycles  pass          64 s        66 s
+cut_read_order_cover                smtbmc yices     12 cycles  all reached   35 s        34 s
 ==================================  ===============  =========  ============  ==========  ==========
 
 The two txsel_preempt rows were measured apart from the rest, through
@@ -726,6 +860,13 @@ two-core run.
 In ``make check`` under ``taskset -c 6,7`` on 2026-12-21, one task at a time
 beside the tests and coverage, every one of the 25 tasks passed, and the
 longest took 273 s wall (``queue_order_fifo``), under a quarter of its limit.
+
+The cell conservation and cut read order tasks were last run through
+``formal/run.py`` with one job, beside other jobs on the machine, after the
+cut-through heads and the link at the write op went in. The cell conservation
+tasks took 16 s (``prove``), 8 s (``cover``), 20 s (``reuse``) and 10 s
+(``reuse_cover``) wall, and the cut read order rows are in the table. The
+cell conservation rows of the table are from the run before.
 
 Every task but the three ``pdr`` tasks of the urgent read bound is bounded.
 The queue block induction and abc pdr on the cell buffer did not close within
@@ -793,6 +934,9 @@ than its depth. In particular:
 - The shaper proof uses narrow lengths, rates and bursts, and the cell
   conservation proof walks discards of at most two cells. The simulation runs
   use wider values.
+- The cut read order proof has one writer and two readers on a cold buffer,
+  so it never reuses a cell, and it compares four bits of every word. The
+  simulation runs reuse cells and compare whole words.
 - The whole queue manager harness uses epoch zero and a local time that
   starts at zero, so the epoch extension of E in its decode stage is not
   proved across a wrap. The queue block harness crosses both wraps.
