@@ -770,7 +770,7 @@ gg_bm outside the tree. Both failed p_read_after_write at step 7:
 ==========================================================  ==================  ============
 Fault                                                       Property            Step
 ==========================================================  ==================  ============
-buffer of release 1.2, which ignores ``next_cell``           p_read_after_write  7
+buffer of release 1.2, which ignores ``next_cell``          p_read_after_write  7
 link RAM written one cycle late                             p_read_after_write  7
 ==========================================================  ==================  ============
 
