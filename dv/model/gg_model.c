@@ -251,6 +251,29 @@ typedef struct {
   int color;
 } stream_event_t;
 
+// Cut-through state of one eMAC receive interface, from its header item to its
+// EOF record, with the decision and forwarding fields that the EOF applies
+#define CUT_CTRL_HISTORY 16
+#define UNDERRUN_LOG 256
+
+typedef struct {
+  int active;
+  int no_learn;
+  int64_t first_cycle;
+  gg_decision_t decision;
+} cut_rx_t;
+
+typedef struct {
+  int64_t from;
+  uint32_t mask;
+} cut_ctrl_t;
+
+typedef struct {
+  uint64_t serial;
+  int port;
+  int valid;
+} underrun_t;
+
 typedef struct {
   int num_ports;
   int num_inst;
@@ -334,6 +357,25 @@ typedef struct {
   int pmac_rx_len[GG_MAX_PORTS];
   int tx_channel[GG_MAX_PORTS];
   int tx_mode[GG_MAX_PORTS];
+
+  // cut-through
+  int en_cut;
+  cut_ctrl_t cut_ctrl[CUT_CTRL_HISTORY];
+  int cut_ctrl_count;
+  cut_rx_t cut_rx[GG_MAX_PORTS];
+  uint64_t cut_count[GG_MAX_PORTS][GG_CUT_KINDS];
+  uint64_t cut_octets[GG_MAX_PORTS][GG_CUT_KINDS];
+  uint64_t cut_admitted[GG_MAX_PORTS];
+  uint64_t cut_missing[GG_MAX_PORTS];
+  uint64_t cut_frames;
+  int underrun_allowed[GG_MAX_PORTS];
+  uint64_t underrun_unexplained[GG_MAX_PORTS];
+  uint64_t underrun_maybe[GG_MAX_PORTS];
+  underrun_t underrun_log[UNDERRUN_LOG];
+  int underrun_next;
+  gg_decision_t header_ring[DECISION_RING];
+  uint64_t header_head;
+  uint64_t header_tail;
 } gg_model_t;
 
 static gg_model_t model;
@@ -468,9 +510,10 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
 // Reset of the switch at a cycle: every frame held is lost and time restarts
 void gg_model_reset(long long zero_cycle, int incr) {
   int ports = model.num_ports, inst = model.num_inst, cells = model.num_cells, en_sgate = model.en_sgate;
-  int en_cbs = model.en_cbs, en_tas = model.en_tas, en_preempt = model.en_preempt;
+  int en_cbs = model.en_cbs, en_tas = model.en_tas, en_preempt = model.en_preempt, en_cut = model.en_cut;
   uint32_t pmac_mask = model.pmac_mask;
   gg_model_init(ports, inst, cells);
+  model.en_cut = en_cut;
   model.en_preempt = en_preempt;
   model.pmac_mask = pmac_mask;
   model.en_sgate = en_sgate;
@@ -1140,6 +1183,9 @@ long long gg_model_pmac_rx_frame(int port, long long first_cycle, long long last
   return rx_frame(port, model.pmac_rx_buf[port], len, first_cycle, last_cycle, tuser, 0, 1);
 }
 
+static long long cut_eof(int port, const uint8_t *bytes, int len, const header_t *header,
+                         const gg_decision_t *received);
+
 static long long rx_frame(int port, const uint8_t *bytes, int len, long long first_cycle, long long last_cycle,
                           int tuser, int tdest, int pmac) {
   header_t header;
@@ -1148,8 +1194,11 @@ static long long rx_frame(int port, const uint8_t *bytes, int len, long long fir
   int handle = 0, no_learn = 0;
   uint32_t all_ports = (1u << model.num_ports) - 1;
 
+  cut_rx_t *cut_rx = pmac ? NULL : &model.cut_rx[port];
+  int announced = cut_rx != NULL && cut_rx->active;
+
   memset(&decision, 0, sizeof(decision));
-  decision.serial = model.serial++;
+  decision.serial = announced ? cut_rx->decision.serial : model.serial++;
   decision.port = port;
   decision.len = len & 0x3fff;
   decision.arrival = time_at(first_cycle);
@@ -1166,6 +1215,12 @@ static long long rx_frame(int port, const uint8_t *bytes, int len, long long fir
   else if (pmac && last_cycle > first_cycle &&
            (int64_t)(decision.t_eof - decision.arrival) > model.preempt[port].rx_limit)
     decision.drop = GG_DROP_RX_PMAC_LIMIT;
+
+  // a cut-through frame applies the decision kept at its header item
+  if (announced) {
+    cut_rx->active = 0;
+    if (cut_rx->decision.cut) return cut_eof(port, bytes, len, &header, &decision);
+  }
 
   // classification
   decision.rx_prio = header.tagged ? header.pcp : model.port_in[port].default_prio;
@@ -1317,7 +1372,7 @@ void gg_model_tx_byte(int port, int value) {
 }
 
 static int same_bytes(const gg_expect_t *entry, int port) {
-  return entry->len == model.tx_len[port] && memcmp(entry->data, model.tx_buf[port], (size_t)entry->len) == 0;
+  return entry->data != NULL && entry->len == model.tx_len[port] && memcmp(entry->data, model.tx_buf[port], (size_t)entry->len) == 0;
 }
 
 void gg_model_tx_pop(int port, int queue);
@@ -1326,7 +1381,10 @@ void gg_model_tx_pop(int port, int queue);
 // admission or to the time-aware gate
 static void skip_head(int port, int queue) {
   gg_expect_t *head = model.expect[port][queue].head;
-  if (!head->oversize && (model.tolerant[port] & TOLERATE_REFUSED)) {
+  if (head->cut && !head->errored) model.cut_missing[port]++;
+  if (head->cut && head->errored) {
+    model.cut_count[port][GG_CUT_FLUSH]++;
+  } else if (!head->oversize && (model.tolerant[port] & TOLERATE_REFUSED)) {
     model.refused_octets[port] += (uint64_t)head->in_len;
     model.refused[port]++;
   } else {
@@ -1350,7 +1408,7 @@ int gg_model_tx_match(int port) {
       if (same_bytes(entry, port)) {
         int skippable = 1;
         for (gg_expect_t *ahead = model.expect[port][queue].head; ahead != entry; ahead = ahead->next)
-          if (!ahead->oversize) skippable = 0;
+          if (!ahead->oversize && !(ahead->cut && ahead->errored)) skippable = 0;
         if (!model.tolerant[port] && !skippable) return -1;
         while (model.expect[port][queue].head != entry) skip_head(port, queue);
         return queue;
@@ -1424,6 +1482,7 @@ void gg_model_tx_report(int port) {
   for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
     for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next) {
       int equal = 0, len = entry->len < model.tx_len[port] ? entry->len : model.tx_len[port];
+      if (entry->data == NULL) continue;
       for (int i = 0; i < len; i++) equal += entry->data[i] == model.tx_buf[port][i];
       if (equal > best_equal) {
         best_equal = equal;
@@ -1439,7 +1498,7 @@ void gg_model_tx_report(int port) {
   }
   printf("port %d: nearest expected serial %llu from port %d, %d bytes:", port, (unsigned long long)best->serial,
          best->in_port, best->len);
-  for (int i = 0; i < best->len && i < 48; i++) printf(" %02x", best->data[i]);
+  for (int i = 0; i < best->len && i < 48 && best->data; i++) printf(" %02x", best->data[i]);
   printf("\n");
 }
 
@@ -1448,16 +1507,18 @@ void gg_model_tx_report(int port) {
 int gg_model_outstanding(int port) {
   int count = 0;
   for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
-    for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next) count += !entry->oversize;
+    for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
+      count += !entry->oversize && !(entry->cut && entry->errored);
   return count;
 }
 
 void gg_model_report_outstanding(int port) {
   for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
     for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
-      printf("port %d: not sent: serial %llu from port %d, class %d queue %d, %d bytes\n", port,
+      printf("port %d: not sent: serial %llu from port %d, class %d queue %d, %d bytes%s\n", port,
              (unsigned long long)entry->serial, entry->in_port, queue / GG_SHAPED_QUEUES,
-             queue % GG_SHAPED_QUEUES, entry->len);
+             queue % GG_SHAPED_QUEUES, entry->len,
+             entry->cut ? (entry->pending ? ", cut through, end not seen" : entry->errored ? ", cut through, errored" : ", cut through") : "");
 }
 
 // Drops the model counted, per ingress port and code
@@ -1475,8 +1536,10 @@ void gg_model_flush(void) {
       while (model.expect[port][queue].head) gg_model_tx_pop(port, queue);
     model.rx_len[port] = 0;
     model.tx_len[port] = 0;
+    model.cut_rx[port].active = 0;
   }
   model.ring_head = model.ring_tail;
+  model.header_head = model.header_tail;
 }
 
 // Transmission selection. The selector judges every head at the judged
@@ -1521,6 +1584,17 @@ void gg_model_qm_item(long long serial, long long cycle) {
           entry->seen_late = cycle + ITEM_TO_HEAD + HEAD_TO_DEQ + (copy - 1) + input_wait_slack;
         }
   }
+}
+
+// Copies of a cut-through frame whose header item was not seen are seen from
+// its EOF record on
+void gg_model_qm_item_unseen(long long serial, long long cycle) {
+  int seen = 0;
+  for (int port = 0; port < model.num_ports; port++)
+    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+      for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
+        if (entry->serial == (uint64_t)serial && entry->seen_early != NOT_SEEN) seen = 1;
+  if (!seen) gg_model_qm_item(serial, cycle);
 }
 
 // Time per byte is 28 bits wide, so rates below 2 Mb/s saturate
@@ -2084,6 +2158,11 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   frame.shaped = queue % GG_SHAPED_QUEUES;
   model.message[0] = 0;
   describe(seen, sizeof(seen), &frame);
+  if (frame.entry->seen_early == NOT_SEEN) {
+    snprintf(model.message, sizeof(model.message), "port %d: %s starts in cycle %lld before its item reached the queues",
+             port, seen, first_cycle);
+    return 1;
+  }
   if (frame.entry->passed_by >= 0) {
     snprintf(model.message, sizeof(model.message),
              "port %d: %s starts in cycle %lld after serial %lld, which it had to precede (passed it at gPTP %lld ns)",
@@ -2361,3 +2440,366 @@ long long gg_model_starts(int kind) { return (long long)model.starts[kind % GG_S
 
 // Cycles in which a class surely had a head waiting and surely too little credit
 long long gg_model_credit_wait_cycles(void) { return (long long)model.credit_wait_cycles; }
+
+// Cut-through forwarding
+#define PTP_ETYPE 0x88f7
+#define CYCLE_PS 3125
+#define CUT_RX_ALLOW_PS 2048000ll
+
+void gg_model_set_cut(int en_cut) { model.en_cut = en_cut; }
+
+// CUT_CTRL as in force from a cycle on
+void gg_model_cut_ctrl(long long cycle, int mask) {
+  if (model.cut_ctrl_count == CUT_CTRL_HISTORY) {
+    memmove(&model.cut_ctrl[0], &model.cut_ctrl[1], sizeof(cut_ctrl_t) * (CUT_CTRL_HISTORY - 1));
+    model.cut_ctrl_count--;
+  }
+  model.cut_ctrl[model.cut_ctrl_count].from = cycle;
+  model.cut_ctrl[model.cut_ctrl_count].mask = (uint32_t)mask;
+  model.cut_ctrl_count++;
+}
+
+static int cut_enabled_at(int port, int64_t cycle) {
+  uint32_t mask = 0;
+  if (!model.en_cut || port >= model.host_port) return 0;
+  for (int index = 0; index < model.cut_ctrl_count; index++)
+    if (model.cut_ctrl[index].from <= cycle) mask = model.cut_ctrl[index].mask;
+  return (mask >> port) & 1;
+}
+
+// Priorities that an egress port takes cut through: a class that is not an
+// ATS class, has no credit-based shaper on and no maximum SDU below the
+// maximum frame length
+static int cut_prio_mask(int port) {
+  int mask = 0;
+  if (!model.en_cut || port >= model.num_ports) return 0;
+  for (int prio = 0; prio < 8; prio++) {
+    int tclass = model.port_out[port].prio_to_class[prio];
+    int max_sdu = model.tas[port].max_sdu[tclass];
+    if (tclass == 5 || tclass == 6) continue;
+    if (model.en_cbs && model.select[port].cbs[tclass].enable) continue;
+    if (model.en_tas && max_sdu != 0 && max_sdu < model.max_frame_len) continue;
+    mask |= 1 << prio;
+  }
+  return mask;
+}
+
+int gg_model_cut_prio_mask(int port) { return cut_prio_mask(port); }
+
+// First cycle past the reception bound of a frame whose first beat came in
+// first_cycle, or -1 when no bound applies
+long long gg_model_cut_bound_cycle(int port, long long first_cycle) {
+  int rate = model.port_out[port].rate_mbps;
+  int64_t bound_ps;
+  if (!cut_enabled_at(port, first_cycle) || rate <= 0) return -1;
+  bound_ps = (int64_t)model.max_frame_len * 8000000ll / rate + CUT_RX_ALLOW_PS;
+  return first_cycle + bound_ps / CYCLE_PS + 1;
+}
+
+// Header item of the frame in progress on an eMAC interface, made in cycle
+// `cycle` when its first cell is complete and the frame goes on. Returns the
+// frame's serial number, or -1 when the receive unit makes no header item.
+long long gg_model_rx_header(int port, long long first_cycle, long long cycle) {
+  cut_rx_t *cut_rx = &model.cut_rx[port];
+  gg_decision_t *decision = &cut_rx->decision;
+  uint32_t all_ports = (1u << model.num_ports) - 1;
+  header_t header;
+  int handle = 0, cut;
+  vlan_entry_t *vlan;
+  fdb_entry_t *da_entry;
+
+  if (!cut_enabled_at(port, first_cycle) || model.rx_len[port] < GG_CELL_BYTES ||
+      model.max_frame_len < GG_CELL_BYTES)
+    return -1;
+  memset(cut_rx, 0, sizeof(*cut_rx));
+  cut_rx->active = 1;
+  cut_rx->first_cycle = first_cycle;
+  decision->serial = model.serial++;
+  decision->port = port;
+  decision->header = 1;
+  decision->arrival = time_at(first_cycle);
+  decision->t_eof = time_at(cycle);
+  decision->elig = decision->arrival;
+  parse(model.rx_buf[port], GG_CELL_BYTES, &header);
+
+  // lookup without learning
+  decision->rx_prio = header.tagged ? header.pcp : model.port_in[port].default_prio;
+  decision->prio = decision->rx_prio;
+  decision->vid = (header.tagged && header.vid != 0) ? header.vid : model.port_in[port].pvid;
+  vlan = &model.vlan[decision->vid];
+  decision->untag_mask = vlan->untag;
+  decision->stream_hit = stream_lookup(header.da, decision->vid, decision->rx_prio, &handle, &cut_rx->no_learn);
+  decision->stream = decision->stream_hit ? handle : 0;
+  if ((header.da >> 4) == 0x0180C200000ull) {
+    decision->dst_mask = 1u << model.host_port;
+  } else if (model.port_in[port].ingress_filter && !((vlan->member >> port) & 1)) {
+    decision->drop = GG_DROP_VLAN_INGRESS;
+  } else if ((da_entry = fdb_find(header.da, decision->vid)) != NULL) {
+    decision->dst_mask = da_entry->mask & vlan->member;
+  } else {
+    decision->dst_mask = vlan->member;
+  }
+  decision->dst_mask &= all_ports & ~(1u << port);
+  if (decision->drop == GG_DROP_NONE && decision->dst_mask == 0) decision->drop = GG_DROP_NO_DEST;
+
+  // decision
+  cut = decision->drop == GG_DROP_NONE && header.etype != PTP_ETYPE;
+  if (cut && decision->stream_hit) {
+    const filter_t *filter = &model.filter[decision->stream % MAX_INST];
+    if (filter->sdu_en || filter->gate_en || filter->meter_en || filter->ats_en ||
+        frer_stream_enabled(decision->stream))
+      cut = 0;
+  }
+  for (int out_port = 0; out_port < model.num_ports && cut; out_port++) {
+    if (!((decision->dst_mask >> out_port) & 1)) continue;
+    if (!cut_enabled_at(out_port, cycle) || out_port == model.host_port ||
+        model.port_out[out_port].rate_mbps > model.port_out[port].rate_mbps ||
+        !((cut_prio_mask(out_port) >> decision->prio) & 1))
+      cut = 0;
+  }
+  decision->cut = cut;
+
+  // every copy is queued now, its end still to come
+  if (cut) {
+    model.cut_frames++;
+    for (int out_port = 0; out_port < model.num_ports; out_port++) {
+      gg_expect_t *entry;
+      int tclass = model.port_out[out_port].prio_to_class[decision->prio];
+      if (!((decision->dst_mask >> out_port) & 1)) continue;
+      entry = calloc(1, sizeof(*entry));
+      entry->serial = decision->serial;
+      entry->in_port = port;
+      entry->in_len = model.max_frame_len;
+      entry->queue = tclass * GG_SHAPED_QUEUES;
+      entry->elig = decision->elig;
+      entry->seen_early = NOT_SEEN;
+      entry->seen_late = NOT_SEEN;
+      entry->passed_by = -1;
+      entry->cut = 1;
+      entry->pending = 1;
+      expect_push(out_port, entry->queue, entry);
+      model.cut_admitted[out_port]++;
+      model.copies_out++;
+    }
+  }
+  model.header_ring[model.header_tail % DECISION_RING] = *decision;
+  model.header_tail++;
+  return (long long)decision->serial;
+}
+
+// A copy ended early on a frame that turned out errored: the transmit unit
+// may have counted it as an underrun or not, depending on which it saw first
+static void underrun_explained(underrun_t *log) {
+  model.cut_count[log->port][GG_CUT_UNDERRUN]--;
+  model.underrun_maybe[log->port]++;
+  if (!model.underrun_allowed[log->port]) model.underrun_unexplained[log->port]--;
+  log->valid = 0;
+}
+
+// EOF record of a cut-through frame: learning, receive counters and checks,
+// and the end of every copy
+static long long cut_eof(int port, const uint8_t *bytes, int len, const header_t *header,
+                         const gg_decision_t *received) {
+  cut_rx_t *cut_rx = &model.cut_rx[port];
+  gg_decision_t decision = cut_rx->decision;
+  gg_frer_fwd_t frer_fwd;
+  int stored = len < GG_MAX_FRAME ? len : GG_MAX_FRAME;
+
+  memset(&frer_fwd, 0, sizeof(frer_fwd));
+  decision.header = 0;
+  decision.len = len & 0x3fff;
+  decision.t_eof = received->t_eof;
+  decision.drop = received->drop;
+  if (decision.drop == GG_DROP_NONE && model.port_in[port].learn_en && !((header->sa >> 40) & 1) &&
+      !(decision.stream_hit && cut_rx->no_learn))
+    fdb_learn(header->sa, decision.vid, port);
+
+  for (int out_port = 0; out_port < model.num_ports; out_port++)
+    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+      for (gg_expect_t *entry = model.expect[out_port][queue].head; entry; entry = entry->next) {
+        if (entry->serial != decision.serial) continue;
+        entry->pending = 0;
+        entry->in_len = len & 0x3fff;
+        entry->errored = decision.drop != GG_DROP_NONE;
+        entry->data = edit_frame(bytes, stored, header, &decision, &frer_fwd, out_port, &entry->len);
+      }
+  if (decision.drop != GG_DROP_NONE) {
+    for (int index = 0; index < UNDERRUN_LOG; index++) {
+      underrun_t *log = &model.underrun_log[index];
+      if (!log->valid || log->serial != decision.serial) continue;
+      underrun_explained(log);
+    }
+  }
+  model.drops[port][decision.drop]++;
+  model.drop_octets[port][decision.drop] += (uint64_t)(len & 0x3fff);
+  if (decision.drop == GG_DROP_NONE) stream_count(&decision);
+  model.ring[model.ring_tail % DECISION_RING] = decision;
+  model.ring_tail++;
+  return (long long)decision.serial;
+}
+
+// A frame ended by the reception bound in cycle `cycle`, in merge order
+long long gg_model_rx_bound(int port, long long first_cycle, long long cycle) {
+  model.cut_count[port][GG_CUT_RX_BOUND]++;
+  return gg_model_rx_frame(port, first_cycle, cycle, 1, 0);
+}
+
+// Expected bytes of a cut-through copy so far: the whole edited frame once
+// its end is known, else the edit of what its receive port has taken
+static const uint8_t *cut_expected(const gg_expect_t *entry, int port, int *len, uint8_t **scratch) {
+  const cut_rx_t *cut_rx = &model.cut_rx[entry->in_port];
+  int stored = model.rx_len[entry->in_port];
+  header_t header;
+  gg_frer_fwd_t frer_fwd;
+  *scratch = NULL;
+  if (!entry->pending) {
+    *len = entry->len;
+    return entry->data;
+  }
+  if (!cut_rx->active || cut_rx->decision.serial != entry->serial) {
+    *len = 0;
+    return NULL;
+  }
+  if (stored > GG_MAX_FRAME) stored = GG_MAX_FRAME;
+  memset(&frer_fwd, 0, sizeof(frer_fwd));
+  parse(model.rx_buf[entry->in_port], stored, &header);
+  *scratch = edit_frame(model.rx_buf[entry->in_port], stored, &header, &cut_rx->decision, &frer_fwd, port, len);
+  return *scratch;
+}
+
+// A copy seen ending with tuser, whose first compared bytes must be the start
+// of a cut-through copy. Copies of errored frames queued ahead of it were
+// flushed. Returns the queue, or -1 when no cut-through copy matches.
+int gg_model_tx_cut_error(int port, int compared) {
+  for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+    for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next) {
+      uint8_t *scratch;
+      int len, match;
+      const uint8_t *expected;
+      if (!entry->cut) {
+        if (model.tolerant[port]) continue;
+        break;
+      }
+      expected = cut_expected(entry, port, &len, &scratch);
+      match = expected != NULL && compared <= len && memcmp(expected, model.tx_buf[port], (size_t)compared) == 0;
+      free(scratch);
+      if (!match) {
+        if (entry->errored || model.tolerant[port]) continue;
+        break;
+      }
+      while (model.expect[port][queue].head != entry) skip_head(port, queue);
+      model.cut_count[port][GG_CUT_ERROR]++;
+      if (entry->errored) model.underrun_maybe[port]++;
+      if (!entry->errored) {
+        underrun_t *log = &model.underrun_log[model.underrun_next];
+        model.underrun_next = (model.underrun_next + 1) % UNDERRUN_LOG;
+        log->serial = entry->serial;
+        log->port = port;
+        log->valid = 1;
+        model.cut_count[port][GG_CUT_UNDERRUN]++;
+        if (!model.underrun_allowed[port]) model.underrun_unexplained[port]++;
+      }
+      return queue;
+    }
+  return -1;
+}
+
+// A whole copy seen on a port: counted as cut through when it was queued so
+void gg_model_tx_done(int port, int queue, int octets) {
+  gg_expect_t *head = model.expect[port][queue].head;
+  if (head && head->cut) {
+    model.cut_count[port][GG_CUT_TX]++;
+    model.cut_octets[port][GG_CUT_TX] += (uint64_t)octets;
+  }
+  gg_model_tx_pop(port, queue);
+}
+
+// A cut-through frame that the EOF record found refused a cell. Its copies
+// end early or are flushed, and underruns seen on it are explained.
+int gg_model_cut_refused(long long serial, int in_port, int len) {
+  int found = 0;
+  for (int port = 0; port < model.num_ports; port++)
+    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+      for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
+        if (entry->serial == (uint64_t)serial && entry->cut) {
+          entry->errored = 1;
+          found = 1;
+        }
+  for (int index = 0; index < UNDERRUN_LOG; index++) {
+    underrun_t *log = &model.underrun_log[index];
+    if (!log->valid || log->serial != (uint64_t)serial) continue;
+    underrun_explained(log);
+    found = 1;
+  }
+  stream_uncount((uint64_t)serial);
+  model.drops[in_port][GG_DROP_NONE]--;
+  model.drops[in_port][GG_DROP_RX_NOBUF]++;
+  model.drop_octets[in_port][GG_DROP_NONE] -= (uint64_t)len;
+  model.drop_octets[in_port][GG_DROP_RX_NOBUF] += (uint64_t)len;
+  return found;
+}
+
+void gg_model_set_underrun_allowed(int port, int on) { model.underrun_allowed[port] = on; }
+long long gg_model_underruns_unexplained(int port) { return (long long)model.underrun_unexplained[port]; }
+long long gg_model_cut_count(int port, int kind) { return (long long)model.cut_count[port][kind % GG_CUT_KINDS]; }
+long long gg_model_cut_octets(int port, int kind) { return (long long)model.cut_octets[port][kind % GG_CUT_KINDS]; }
+long long gg_model_underruns_maybe(int port) { return (long long)model.underrun_maybe[port]; }
+long long gg_model_cut_admitted(int port) { return (long long)model.cut_admitted[port]; }
+long long gg_model_cut_missing(int port) { return (long long)model.cut_missing[port]; }
+long long gg_model_cut_frames(void) { return (long long)model.cut_frames; }
+
+// Cut flag of the frame decision popped last
+int gg_model_last_cut(void) { return model.ring[(model.ring_head - 1) % DECISION_RING].cut; }
+
+// Header items in merge order, for the shaper monitor. Items that are not cut
+// through may go on as bubbles, so those ahead of the port's item are passed
+// over. Returns 0 when no header item of the port is left, -1 when a
+// cut-through header item of another port comes first.
+int gg_model_next_header(int port, long long *serial, long long *arrival, int *cut, int *dst_mask, int *stream_hit,
+                         int *stream, int *vid, int *rx_prio, int *prio, int *untag_mask) {
+  while (model.header_head != model.header_tail) {
+    gg_decision_t *decision = &model.header_ring[model.header_head % DECISION_RING];
+    if (decision->drop == GG_DROP_CODES || (decision->port != port && !decision->cut)) {
+      model.header_head++;
+      continue;
+    }
+    *serial = (long long)decision->serial;
+    if (decision->port != port) return -1;
+    model.header_head++;
+    *arrival = (long long)decision->arrival;
+    *cut = decision->cut;
+    *dst_mask = (int)decision->dst_mask;
+    *stream_hit = decision->stream_hit;
+    *stream = decision->stream;
+    *vid = decision->vid;
+    *rx_prio = decision->rx_prio;
+    *prio = decision->prio;
+    *untag_mask = (int)decision->untag_mask;
+    return 1;
+  }
+  return 0;
+}
+
+// Cut-through header items the model made that were not seen yet
+int gg_model_pending_headers(void) {
+  int count = 0;
+  for (uint64_t index = model.header_head; index != model.header_tail; index++) {
+    const gg_decision_t *decision = &model.header_ring[index % DECISION_RING];
+    count += decision->cut && decision->drop != GG_DROP_CODES;
+  }
+  return count;
+}
+
+// A frame whose first cell was refused makes no header item, and so its
+// frame is not cut through: its header item and copies are withdrawn
+void gg_model_cut_header_missing(long long serial) {
+  for (uint64_t index = model.header_head; index != model.header_tail; index++) {
+    gg_decision_t *decision = &model.header_ring[index % DECISION_RING];
+    if (decision->serial == (uint64_t)serial) decision->drop = GG_DROP_CODES;
+  }
+  for (int port = 0; port < model.num_ports; port++)
+    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+      for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
+        if (entry->serial == (uint64_t)serial && entry->cut) model.cut_admitted[port]--;
+  model.cut_frames--;
+}

@@ -10,6 +10,17 @@
 #define GG_SHAPED_QUEUES 16
 #define GG_QUEUES_PER_PORT (GG_NUM_CLASSES * GG_SHAPED_QUEUES)
 #define GG_ENTRY_WORDS 8
+#define GG_CELL_BYTES 128
+
+// Cut-through counter kinds of counter set 4
+enum gg_cut_kind {
+  GG_CUT_TX = 0,
+  GG_CUT_ERROR = 1,
+  GG_CUT_UNDERRUN = 2,
+  GG_CUT_FLUSH = 3,
+  GG_CUT_RX_BOUND = 4,
+  GG_CUT_KINDS = 5
+};
 
 // Drop codes, as the pipeline records them
 enum gg_drop {
@@ -88,6 +99,9 @@ typedef struct gg_decision {
   int ats_en;
   int ats_inst;
   uint64_t elig;
+  // header item, and the cut-through decision it and its EOF record carry
+  int header;
+  int cut;
 } gg_decision_t;
 
 // One expected copy on one egress port
@@ -105,6 +119,10 @@ typedef struct gg_expect {
   int64_t passed_by;
   int64_t passed_at;
   int oversize;
+  // cut-through copy: queued at the header item, its end not yet known, its frame errored
+  int cut;
+  int pending;
+  int errored;
   struct gg_expect *next;
 } gg_expect_t;
 

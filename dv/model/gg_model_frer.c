@@ -252,6 +252,12 @@ void frer_commit(uint64_t now, int table, int index, const uint32_t *data) {
 }
 
 // Recovery, then generation, of one frame in merge order
+// Whether a stream handle has recovery or generation on
+int frer_stream_enabled(int stream) {
+  if (!frer.enable || stream < 0 || stream >= MAX_STREAMS) return 0;
+  return frer.stream[stream].recov_en || frer.stream[stream].gen_en;
+}
+
 void frer_frame(uint64_t serial, int stream_hit, int stream, int rtag, int rtag_seq, uint64_t t_eof, int *drop,
                 gg_frer_fwd_t *fwd) {
   frer_stream_t *entry;

@@ -33,5 +33,6 @@ void frer_frame(uint64_t serial, int stream_hit, int stream, int rtag, int rtag_
 uint64_t frer_ms_of(uint64_t time);
 void frer_set_time_step(uint64_t units_per_cycle);
 int frer_settle_time(uint64_t now);
+int frer_stream_enabled(int stream);
 
 #endif

@@ -97,6 +97,7 @@ package gg_tb_pkg;
   import "DPI-C" function longint gg_model_gate_drops(int port);
   import "DPI-C" function longint gg_model_gate_drop_octets(int port);
   import "DPI-C" function void gg_model_qm_item(longint serial, longint item_cycle);
+  import "DPI-C" function void gg_model_qm_item_unseen(longint serial, longint item_cycle);
   import "DPI-C" function int gg_model_tx_check(int port, int queue_index, longint first_cycle, longint last_cycle);
   import "DPI-C" function string gg_model_message();
   import "DPI-C" function longint gg_model_starts(int kind);
@@ -122,6 +123,30 @@ package gg_tb_pkg;
                                                          int tuser);
   import "DPI-C" function void gg_model_tx_channel(int port, int channel, int mode);
   import "DPI-C" function longint gg_model_preempt_count(int port, int kind, int octets);
+  import "DPI-C" function void gg_model_set_cut(int en_cut);
+  import "DPI-C" function void gg_model_cut_ctrl(longint from_cycle, int mask);
+  import "DPI-C" function int gg_model_cut_prio_mask(int port);
+  import "DPI-C" function longint gg_model_cut_bound_cycle(int port, longint first_cycle);
+  import "DPI-C" function longint gg_model_rx_header(int port, longint first_cycle, longint header_cycle);
+  import "DPI-C" function longint gg_model_rx_bound(int port, longint first_cycle, longint bound_cycle);
+  import "DPI-C" function int gg_model_tx_cut_error(int port, int compared);
+  import "DPI-C" function void gg_model_tx_done(int port, int queue_index, int octets);
+  import "DPI-C" function int gg_model_cut_refused(longint serial, int in_port, int len);
+  import "DPI-C" function void gg_model_set_underrun_allowed(int port, int on);
+  import "DPI-C" function longint gg_model_underruns_unexplained(int port);
+  import "DPI-C" function longint gg_model_underruns_maybe(int port);
+  import "DPI-C" function longint gg_model_cut_count(int port, int kind);
+  import "DPI-C" function longint gg_model_cut_octets(int port, int kind);
+  import "DPI-C" function longint gg_model_cut_admitted(int port);
+  import "DPI-C" function longint gg_model_cut_frames();
+  import "DPI-C" function longint gg_model_cut_missing(int port);
+  import "DPI-C" function int gg_model_last_cut();
+  import "DPI-C" function int gg_model_next_header(int port, output longint serial, output longint arrival,
+                                                   output int cut, output int dst_mask, output int stream_hit,
+                                                   output int stream, output int vid, output int rx_prio,
+                                                   output int prio, output int untag_mask);
+  import "DPI-C" function int gg_model_pending_headers();
+  import "DPI-C" function void gg_model_cut_header_missing(longint serial);
 
   // Register map
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -161,6 +186,18 @@ package gg_tb_pkg;
   localparam int START_GATE_HELD = 3;
   localparam int DROP_CODES = 12;
   localparam int DROP_RX_PMAC_LIMIT_CODE = 15;
+
+  // Cut-through control, its derived priority masks (port p in byte p mod 4
+  // of word p / 4) and counter set 4 (entry port x 8 + kind)
+  localparam logic [15:0] REG_CUT_CTRL = 16'h00A0;
+  localparam logic [15:0] REG_CUT_MASK0 = 16'h00B0;
+  localparam logic [31:0] CNT_SEL_CUT = 32'h2000_0000;
+  localparam int CUT_KINDS = 5;
+  localparam int CNT_CUT_TX = 0;
+  localparam int CNT_CUT_ERROR = 1;
+  localparam int CNT_UNDERRUN = 2;
+  localparam int CNT_CUT_FLUSH = 3;
+  localparam int CNT_RX_BOUND = 4;
 
   // Preemption counters, selected by CNT_SEL bits 31:30 = 3
   localparam int CNT_PMAC_RX = 0;
@@ -221,6 +258,8 @@ package gg_tb_pkg;
     int gap;
     int pause_at;
     int pause_cycles;
+    // a MAC that stops for good before this byte, leaving tvalid low
+    int hang_at = -1;
 
     function automatic int len();
       return data.size();
@@ -262,6 +301,7 @@ package gg_tb_pkg;
     longint next_mcycle;
     bit abort;
     bit busy;
+    bit hung;
     int sent;
     longint stalls;
     int bubbles;
@@ -331,6 +371,13 @@ package gg_tb_pkg;
             keep[i] = 1'b1;
           end
 
+          if (frame.hang_at >= 0 && beat * 8 >= frame.hang_at) begin
+            hung = 1'b1;
+            while (!abort) @(posedge vif.clk);
+            hung = 1'b0;
+            break;
+          end
+
           // wait for the beat's slot at line rate, and now and then a little longer
           while ((cycle + 1) * 1000 < next_mcycle && !abort) @(posedge vif.clk);
           while (bubbles > 0 && $urandom_range(99) < bubbles && !abort) @(posedge vif.clk);
@@ -373,6 +420,7 @@ package gg_tb_pkg;
     longint rx_last_cycle[longint];
     longint received[16];
     longint received_octets[16];
+    longint cut_errors[16];
     longint max_latency;
     longint min_latency;
     longint max_elig_delay;
@@ -431,7 +479,26 @@ package gg_tb_pkg;
       received[port]++;
       received_octets[port] += gg_model_tx_len(port);
       if (keep_done) done_cycles[port].push_back(cycle);
-      gg_model_tx_pop(port, match);
+      gg_model_tx_done(port, match, gg_model_tx_len(port));
+      gg_model_tx_clear(port);
+    endfunction
+
+    // A copy that ended with tuser: the start of a cut-through copy whose frame
+    // was errored, or an underrun, which the model cannot predict. The bytes of
+    // the last beat are left out of the comparison.
+    function automatic void frame_cut_error(int port, longint first_cycle, int last_beat_bytes);
+      int compared = gg_model_tx_len(port) - last_beat_bytes;
+      int match = gg_model_tx_cut_error(port, compared);
+      checks++;
+      if (match < 0) begin
+        fail($sformatf("port %0d: frame of %0d bytes ended with tuser, and no cut-through copy starts with it", port,
+                       gg_model_tx_len(port)));
+        gg_model_tx_report(port);
+      end else begin
+        cut_errors[port]++;
+        if (gg_model_tx_check(port, match, first_cycle, cycle) != 0) fail(gg_model_message());
+        gg_model_tx_pop(port, match);
+      end
       gg_model_tx_clear(port);
     endfunction
 
@@ -453,6 +520,13 @@ package gg_tb_pkg;
       end
       check(gg_model_pending_decisions() == 0,
             $sformatf("%0d model decisions never seen after the shaper", gg_model_pending_decisions()));
+      check(gg_model_pending_headers() == 0,
+            $sformatf("%0d cut-through header items of the model never seen after the shaper",
+                      gg_model_pending_headers()));
+      for (int port = 0; port < num_ports; port++)
+        check(gg_model_underruns_unexplained(port) == 0,
+              $sformatf("port %0d: %0d cut-through copies ended early on frames without error", port,
+                        gg_model_underruns_unexplained(port)));
     endfunction
   endclass
 
@@ -532,11 +606,16 @@ package gg_tb_pkg;
           checks += 2;
           if (!bit'(vif.tlast ? (count > 0 && vif.tkeep == 8'((1 << count) - 1)) : vif.tkeep == 8'hff))
             fail($sformatf("port %0d: tkeep %0h with tlast %0d", port, vif.tkeep, vif.tlast));
-          if (!bit'(!vif.tuser)) fail($sformatf("port %0d: tuser raised", port));
+          if (!bit'(!vif.tuser) && !(vif.tlast === 1'b1 && vif.tuser === 1'b1))
+            fail($sformatf("port %0d: tuser raised", port));
           if (port == scoreboard.host_port)
             check(int'(vif.tid) == first_tid, "host port: TID changes inside a frame");
           for (int i = 0; i < count; i++) gg_model_tx_byte(port, int'(vif.tdata[8*i+:8]));
-          if (vif.tlast) begin
+          if (vif.tlast && vif.tuser === 1'b1) begin
+            in_frame = 1'b0;
+            scoreboard.frame_cut_error(port, first_cycle, count);
+            previous_end = cycle;
+          end else if (vif.tlast) begin
             in_frame = 1'b0;
             frames++;
             scoreboard.frame_done(port, first_cycle, first_tid, previous_end);
@@ -726,6 +805,29 @@ package gg_tb_pkg;
     task automatic preempt_counter(int port, int kind, output longint frames, output longint octets);
       logic [31:0] low, high;
       write(REG_CNT_SEL, 32'hc000_0000 | (port * 4 + kind));
+      read(REG_CNT_DATA0, low);
+      read(REG_CNT_DATA0 + 4, high);
+      frames = {high, low};
+      read(REG_CNT_DATA0 + 8, low);
+      read(REG_CNT_DATA0 + 12, high);
+      octets = {high, low};
+    endtask
+
+    // CUT_CTRL drives the receive units and the decision from cycle H + 1
+    task automatic set_cut_ctrl(int mask);
+      write(REG_CUT_CTRL, mask);
+      gg_model_cut_ctrl(bus.last_write_cycle + 1, mask);
+    endtask
+
+    task automatic cut_mask(int port, output logic [7:0] mask);
+      logic [31:0] value;
+      read(REG_CUT_MASK0 + 16'(4 * (port / 4)), value);
+      mask = value[8*(port%4)+:8];
+    endtask
+
+    task automatic cut_counter(int port, int kind, output longint frames, output longint octets);
+      logic [31:0] low, high;
+      write(REG_CNT_SEL, CNT_SEL_CUT | (port * 8 + kind));
       read(REG_CNT_DATA0, low);
       read(REG_CNT_DATA0 + 4, high);
       frames = {high, low};

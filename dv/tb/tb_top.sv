@@ -205,25 +205,63 @@ module tb_top
   int rx_first_tdest;
   bit model_on;
 
+  // Cut-through: the header item of an eMAC frame goes into the merge order
+  // in the cycle its first cell's last beat is taken without tlast. On a port
+  // with cut-through enabled, a frame still running at its reception bound
+  // ends there, and its beats up to tlast are left out.
+  int rx_beats[NUM_PORTS];
+  longint rx_bound_cycle[NUM_PORTS];
+  bit rx_bound_hit[NUM_PORTS];
+  int bounds_watched;
+  localparam int CELL_BEATS = 16;
+
   always @(posedge clk) begin
     if (!rst_n || !model_on) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         rx_in_frame[p] = 1'b0;
         pmac_rx_in_frame[p] = 1'b0;
+        rx_bound_cycle[p] = -1;
+        rx_bound_hit[p] = 1'b0;
       end
-    end else if ((|(rx_tvalid & rx_tready)) !== 1'b1 && (|(pmac_rx_tvalid & pmac_rx_tready)) !== 1'b1) begin
+      bounds_watched = 0;
+    end else if ((|(rx_tvalid & rx_tready)) !== 1'b1 && (|(pmac_rx_tvalid & pmac_rx_tready)) !== 1'b1 &&
+                 bounds_watched == 0) begin
       take_commits();
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (rx_tvalid[p] && rx_tready[p] === 1'b1) begin
+        if (rx_in_frame[p] && !rx_bound_hit[p] && rx_bound_cycle[p] >= 0 && cycle >= rx_bound_cycle[p]) begin
+          longint serial;
+          serial = gg_model_rx_bound(p, rx_first_cycle[p], cycle);
+          scoreboard.rx_last_cycle[serial] = cycle;
+          rx_end_cycles[p].push_back(cycle);
+          last_frame_end_cycle = cycle;
+          rx_bound_hit[p] = 1'b1;
+          bounds_watched--;
+        end
+        if (rx_tvalid[p] && rx_tready[p] === 1'b1 && rx_bound_hit[p]) begin
+          if (rx_tlast[p]) begin
+            rx_in_frame[p] = 1'b0;
+            rx_bound_hit[p] = 1'b0;
+            rx_bound_cycle[p] = -1;
+          end
+        end else if (rx_tvalid[p] && rx_tready[p] === 1'b1) begin
           automatic int count = 0;
           if (!rx_in_frame[p]) begin
             rx_in_frame[p] = 1'b1;
             rx_first_cycle[p] = cycle;
+            rx_beats[p] = 0;
             if (p == HOST) rx_first_tdest = int'(host_rx_tdest);
+            rx_bound_cycle[p] = gg_model_cut_bound_cycle(p, cycle);
+            if (rx_bound_cycle[p] >= 0) bounds_watched++;
           end
           for (int i = 0; i < 8; i++) if (rx_tkeep[p][i]) count = i + 1;
           for (int i = 0; i < count; i++) gg_model_rx_byte(p, int'(rx_tdata[p][8*i+:8]));
+          rx_beats[p]++;
+          if (rx_beats[p] == CELL_BEATS && !rx_tlast[p]) void'(gg_model_rx_header(p, rx_first_cycle[p], cycle));
+          if (rx_tlast[p] && rx_bound_cycle[p] >= 0) begin
+            bounds_watched--;
+            rx_bound_cycle[p] = -1;
+          end
           if (rx_tlast[p]) begin
             longint serial;
             serial = gg_model_rx_frame(p, rx_first_cycle[p], cycle, int'(rx_tuser[p]),
@@ -406,6 +444,52 @@ module tb_top
     model_on = 1'b1;
   endtask
 
+  // Cut-through on every network port, or off. A test that turns it on gets
+  // the cut-through counters and masks checked at its end.
+  bit cut_used;
+  bit cut_random = 1'b1;
+
+  task automatic set_cut_through(bit on);
+    int mask = on ? (1 << (NUM_PORTS - 1)) - 1 : 0;
+    regs.set_cut_ctrl(mask);
+    if (on) cut_used = 1'b1;
+  endtask
+
+  // Counter set 4 against the model. A copy ended early on an errored frame
+  // may also have counted as an underrun, so UNDERRUN is checked within that
+  // range. Every admitted copy counts once in CUT_TX, CUT_ERROR or CUT_FLUSH,
+  // unless the port may lose copies to the gate.
+  task automatic check_cut_counters();
+    longint frames[CUT_KINDS], octets[CUT_KINDS];
+    logic [7:0] mask;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      longint sum;
+      for (int kind = 0; kind < CUT_KINDS; kind++) begin
+        regs.cut_counter(p, kind, frames[kind], octets[kind]);
+        if (kind == CNT_UNDERRUN)
+          check(frames[kind] >= gg_model_cut_count(p, kind) &&
+                frames[kind] <= gg_model_cut_count(p, kind) + gg_model_underruns_maybe(p) && octets[kind] == 0,
+                $sformatf("port %0d: UNDERRUN reads %0d frames, %0d octets, model %0d to %0d frames", p,
+                          frames[kind], octets[kind], gg_model_cut_count(p, kind),
+                          gg_model_cut_count(p, kind) + gg_model_underruns_maybe(p)));
+        else
+          check(frames[kind] == gg_model_cut_count(p, kind) && octets[kind] == gg_model_cut_octets(p, kind),
+                $sformatf("port %0d: cut-through kind %0d reads %0d frames, %0d octets, model %0d, %0d", p, kind,
+                          frames[kind], octets[kind], gg_model_cut_count(p, kind), gg_model_cut_octets(p, kind)));
+      end
+      sum = frames[CNT_CUT_TX] + frames[CNT_CUT_ERROR] + frames[CNT_CUT_FLUSH];
+      if (!tolerant[p][TOLERATE_GATE])
+        check(sum == gg_model_cut_admitted(p) - gg_model_cut_missing(p),
+              $sformatf("port %0d: %0d cut-through copies counted in CUT_TX, CUT_ERROR and CUT_FLUSH, %0d admitted",
+                        p, sum, gg_model_cut_admitted(p) - gg_model_cut_missing(p)));
+      regs.cut_mask(p, mask);
+      check(int'(mask) == gg_model_cut_prio_mask(p),
+            $sformatf("port %0d: CUT_MASK %02h, model %02h", p, mask, gg_model_cut_prio_mask(p)));
+    end
+    $display("cut-through: %0d frames, %0d copies ended early", gg_model_cut_frames(),
+             scoreboard.cut_errors.sum());
+  endtask
+
   // The first access is offered in the first cycle after reset ends, and its
   // handshake must come in the cycle init_done rises.
   task automatic wait_init();
@@ -438,6 +522,7 @@ module tb_top
   initial begin
     string name;
     longint limit;
+    int cut_plusarg;
 
     // the interface handles are set by the port blocks at time zero
     #1;
@@ -445,6 +530,7 @@ module tb_top
     gg_model_set_features(int'(EN_SGATE), int'(EN_CBS), int'(EN_TAS));
     gg_model_set_frer(int'(EN_FRER));
     gg_model_set_preempt(int'(EN_PREEMPT), int'(PMAC_PORTS));
+    gg_model_set_cut(int'(EN_CUT));
     scoreboard = new(NUM_PORTS);
     axil = new(axil_if);
     regs = new(axil);
@@ -465,6 +551,7 @@ module tb_top
       join_none
     end
     if ($value$plusargs("watchdog=%d", limit)) watchdog_cycles = limit;
+    if ($value$plusargs("cut=%d", cut_plusarg)) cut_random = cut_plusarg != 0;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     $display("test %s: %0d ports, %0d instances, %0d cells, gates %0d, shaper %0d, time-aware gate %0d, FRER %0d, preemption %0d on ports %04h",
              name, NUM_PORTS, NUM_INST, NUM_CELLS, EN_SGATE, EN_CBS, EN_TAS, EN_FRER, EN_PREEMPT,
