@@ -254,6 +254,7 @@ task automatic finish_test();
   scoreboard.final_check();
   if (!skip_counters) check_counters();
   if (!skip_counters && stream_counters_on) check_model_stream_counters();
+  if (!skip_counters && cut_used) check_cut_counters();
   $display("frames in %0d, copies expected %0d, checks %0d, errors %0d", gg_model_frames_in(),
            gg_model_copies_out(), checks, errors);
   for (int code = 1; code < DROP_CODES; code++) begin
@@ -507,6 +508,7 @@ task automatic test_random_mixed();
     set_tolerant(p, 1);
   end
   tolerate_nobuf = 1'b1;
+  if (EN_CUT && cut_random) set_cut_through(1'b1);
   learn_stations();
 
   // tagged priority 6 frames to stations 0 to 3 are shaped at 1 Gb/s
