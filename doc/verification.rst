@@ -973,6 +973,82 @@ the specification, and it is kept to catch a change that drops far more
 frames than the seed's one. The missing copies must still equal TX_GATE_DROP
 exactly.
 
+Cut-through tests
+-----------------
+
+The model follows the cut-through section of the specification. The receive
+monitor counts the beats of every eMAC frame of a network port, and when the
+16th beat is taken without ``tlast`` it hands the model a header item in that
+cycle's place in the merge order, as it does for a frame end. We take the
+header item's place to be the cycle in which the last beat of the first cell
+is accepted, because the specification places header items in the one order
+FIFO but does not name their cycle. The model makes no header item when
+CUT_CTRL of the port was clear in the cycle of the first beat, or when the
+maximum frame length is below 128 bytes. A header item reads the tables as
+they stand at its place and changes nothing (no learning, no meter, gate,
+FRER or ATS state). It decides the frame as the Decision subsection says, with
+the priority masks worked out from TBL_PORT_OUT, TBL_CBS, TBL_TAS_MAXSDU and
+MAX_FRAME_LEN, and queues every copy of a cut-through frame at once, so later
+frames of the same queue go behind it. The EOF record of such a frame learns
+and counts as any frame, applies the kept decision and completes the copies
+with the edited bytes, or marks them errored.
+
+The shaper monitor checks header items against the model's, in merge order
+among themselves: the port, the arrival time, ``cut`` and, for a cut-through
+frame, the forwarding fields. Header items that are not cut through may go on
+as bubbles, so the monitor passes over those of the model that never appear.
+The EOF record of a cut-through frame must carry ``announced`` and ``cut``,
+its receive drop reason and the kept forwarding fields, and gets no E check.
+CUT_CTRL takes effect in the model from the cycle after its write.
+
+A copy that ends with ``tuser`` is matched by the bytes before its last beat,
+which must be the start of a cut-through copy at the head of its queue. On an
+errored frame it counts as CUT_ERROR. On a frame the model took as good it is
+an underrun, which the model cannot predict: it counts in CUT_ERROR and
+UNDERRUN, and fails the test at the end unless the test allows underruns on
+that port or the frame turns out errored later (a refused cell that only the
+EOF record shows). A copy of an errored frame that never comes is taken as
+flushed once a later frame of its queue is seen, or at the end. So each copy
+is accepted either way, and at the end counter set 4 must match the model
+kind by kind, UNDERRUN within the copies of errored frames that may have
+counted as one, and CUT_TX + CUT_ERROR + CUT_FLUSH of every port must equal
+its admitted cut-through copies. ``tvalid`` dropping inside a copy still fails.
+
+On a port with cut-through enabled, a frame still running at its reception
+bound, MAX_FRAME_LEN × tpb + 2,048 ns after its first beat with tpb from the
+port's rate_mbps, ends in the model in that cycle as DROP_RX_ERROR and counts
+in RX_BOUND. The monitor then leaves out its beats up to ``tlast``. The
+receive driver can pause inside a frame at a given byte for a given number of
+cycles, or stop for good at a given byte (``hang_at``) until the test lets it
+go. CUT_TX counts the length as sent, like TX.
+
+The random suite (top_random_mixed and its corner runs) enables cut-through on
+every network port, unless ``+cut=0`` is given, which top_random_mixed_store
+does. Its frames of 60 to 1,518 bytes include many above 128 bytes. The tests
+below are listed in ``dv/tb/tests.list``.
+
+======================  ===============================================================  ======
+Test                    What it does                                                     Review
+======================  ===============================================================  ======
+top_cut_commit_filter   A 1,500-byte frame of a stream with a plain filter is cut        CT-4
+                        through from port 0 to port 1, and while it is received the
+                        filter gets an ATS instance, a red meter or a closed stream
+                        gate. The frame is sent whole, and the next one of the stream
+                        is shaped or dropped on the store-and-forward path.
+top_cut_errored_copies  Errored broadcasts (``tuser`` and oversize) in a VLAN of the     CT-4
+                        1 Gb/s ports, while two destinations send long frames, so
+                        copies end early on idle ports and are flushed on busy ones.
+                        Both outcomes must occur, and the buffer must hold all its
+                        cells again at the end.
+top_cut_mac_stall       Port 0 pauses for 100 cycles (within the gap limit, no           CT-5
+                        underrun allowed), for 1,000 cycles (underrun allowed) and
+                        past the reception bound. Port 2 stops for good inside a frame
+                        and is let go after its bound. Six other ports send discards
+                        of every kind at line rate alongside. Every port then forwards
+                        again, the counters are exact and no cell is lost.
+top_random_mixed_store  The random suite with cut-through off.
+======================  ===============================================================  ======
+
 Meter and counter tests
 -----------------------
 
