@@ -1014,10 +1014,12 @@ kind by kind, UNDERRUN within the copies of errored frames that may have
 counted as one, and CUT_TX + CUT_ERROR + CUT_FLUSH of every port must equal
 its admitted cut-through copies. ``tvalid`` dropping inside a copy still fails.
 
-On a port with cut-through enabled, a frame still running at its reception
-bound, MAX_FRAME_LEN × tpb + 2,048 ns after its first beat with tpb from the
-port's rate_mbps, ends in the model in that cycle as DROP_RX_ERROR and counts
-in RX_BOUND. The monitor then leaves out its beats up to ``tlast``. The
+On a port with cut-through enabled at its first beat, a frame still running
+in the first cycle whose local time has passed its arrival plus
+MAX_FRAME_LEN × tpb + 2,048 ns (tpb rounded up to 16 fraction bits from the
+port's rate_mbps, as the selector takes it) ends in the model in that cycle as
+DROP_RX_ERROR, with the bytes taken before it, and counts in RX_BOUND. The
+monitor then leaves out its beats up to ``tlast``. The
 receive driver can pause inside a frame at a given byte for a given number of
 cycles, or stop for good at a given byte (``hang_at``) until the test lets it
 go. CUT_TX counts the length as sent, like TX.

@@ -2443,8 +2443,7 @@ long long gg_model_credit_wait_cycles(void) { return (long long)model.credit_wai
 
 // Cut-through forwarding
 #define PTP_ETYPE 0x88f7
-#define CYCLE_PS 3125
-#define CUT_RX_ALLOW_PS 2048000ll
+#define CUT_RX_ALLOW_NS 2048ll
 
 void gg_model_set_cut(int en_cut) { model.en_cut = en_cut; }
 
@@ -2486,14 +2485,17 @@ static int cut_prio_mask(int port) {
 
 int gg_model_cut_prio_mask(int port) { return cut_prio_mask(port); }
 
-// First cycle past the reception bound of a frame whose first beat came in
-// first_cycle, or -1 when no bound applies
+// Cycle in which the reception bound ends a frame whose first beat came in
+// first_cycle: the first in which local time has passed arrival + max frame
+// length x tpb + 2,048 ns, with the selector's time per byte of the port and
+// the product capped at 2^38 units. Returns -1 when no bound applies.
 long long gg_model_cut_bound_cycle(int port, long long first_cycle) {
   int rate = model.port_out[port].rate_mbps;
-  int64_t bound_ps;
-  if (!cut_enabled_at(port, first_cycle) || rate <= 0) return -1;
-  bound_ps = (int64_t)model.max_frame_len * 8000000ll / rate + CUT_RX_ALLOW_PS;
-  return first_cycle + bound_ps / CYCLE_PS + 1;
+  int64_t tpb = rate < 2 ? TPB_MAX : ((8000ll << 16) + rate - 1) / rate;
+  int64_t product = (int64_t)model.max_frame_len * tpb;
+  if (!cut_enabled_at(port, first_cycle)) return -1;
+  if (product > (1ll << 38)) product = 1ll << 38;
+  return gg_model_cycle_of_time((long long)time_at(first_cycle) + product + (CUT_RX_ALLOW_NS << TIME_FRAC) + 1);
 }
 
 // Header item of the frame in progress on an eMAC interface, made in cycle
@@ -2509,7 +2511,7 @@ long long gg_model_rx_header(int port, long long first_cycle, long long cycle) {
   fdb_entry_t *da_entry;
 
   if (!cut_enabled_at(port, first_cycle) || model.rx_len[port] < GG_CELL_BYTES ||
-      model.max_frame_len < GG_CELL_BYTES)
+      model.max_frame_len <= GG_CELL_BYTES)
     return -1;
   memset(cut_rx, 0, sizeof(*cut_rx));
   cut_rx->active = 1;
@@ -2543,7 +2545,8 @@ long long gg_model_rx_header(int port, long long first_cycle, long long cycle) {
   if (decision->drop == GG_DROP_NONE && decision->dst_mask == 0) decision->drop = GG_DROP_NO_DEST;
 
   // decision
-  cut = decision->drop == GG_DROP_NONE && header.etype != PTP_ETYPE;
+  cut = decision->drop == GG_DROP_NONE &&
+        !(header.etype == PTP_ETYPE && (model.rx_buf[port][header.header_len] & 0xf) < 8);
   if (cut && decision->stream_hit) {
     const filter_t *filter = &model.filter[decision->stream % MAX_INST];
     if (filter->sdu_en || filter->gate_en || filter->meter_en || filter->ats_en ||
