@@ -104,6 +104,9 @@ package gg_tb_merge_pkg;
     int sent;
     int fragments;
     int mode;
+    // a cut-through copy ended early, and the bytes of its last beat
+    bit tuser;
+    int last_count;
     real segment_start[$];
     real segment_end[$];
   endclass
@@ -264,7 +267,7 @@ package gg_tb_merge_pkg;
       if (!bit'(vif.tlast ? (count > 0 && vif.tkeep == 8'((1 << count) - 1)) : vif.tkeep == 8'hff))
         fail($sformatf("port %0d: tkeep %0h with tlast %0d on the %0s interface", port, vif.tkeep, vif.tlast,
                        side ? "pMAC" : "eMAC"));
-      if (!bit'(!vif.tuser))
+      if (!bit'(!vif.tuser) && !(vif.tlast === 1'b1 && vif.tuser === 1'b1))
         fail($sformatf("port %0d: tuser raised on the %0s interface", port, side ? "pMAC" : "eMAC"));
       for (int i = 0; i < count; i++) frame.data.push_back(vif.tdata[8*i+:8]);
       fifo_bytes[side] += count;
@@ -274,6 +277,8 @@ package gg_tb_merge_pkg;
       end
       last_tx_cycle = now;
       if (vif.tlast) begin
+        frame.tuser = vif.tuser === 1'b1;
+        frame.last_count = count;
         frame.complete = 1'b1;
         frame.last_cycle = now;
         open_frame[side] = null;
@@ -380,7 +385,8 @@ package gg_tb_merge_pkg;
       check_binding(frame);
       check_windows(frame);
       gg_model_tx_channel(port, side, frame.mode);
-      scoreboard.frame_done(port, frame.first_cycle, 0, previous_end[side]);
+      if (frame.tuser) scoreboard.frame_cut_error(port, frame.first_cycle, frame.last_count);
+      else scoreboard.frame_done(port, frame.first_cycle, 0, previous_end[side]);
       previous_end[side] = frame.last_cycle;
       frames_sent[side]++;
       octets_sent[side] += frame.data.size();
