@@ -995,8 +995,10 @@ with the edited bytes, or marks them errored.
 
 The shaper monitor checks header items against the model's, in merge order
 among themselves: the port, the arrival time, ``cut`` and, for a cut-through
-frame, the forwarding fields. Header items that are not cut through may go on
-as bubbles, so the monitor passes over those of the model that never appear.
+frame, the forwarding fields. In tests that let the buffer refuse cells, a
+frame may make no header item, so the monitor passes over header items of the
+model that are not cut through and never appear, and withdraws a cut-through
+one when its frame's EOF record comes without ``announced``.
 The EOF record of a cut-through frame must carry ``announced`` and ``cut``,
 its receive drop reason and the kept forwarding fields, and gets no E check.
 CUT_CTRL takes effect in the model from the cycle after its write.
@@ -1013,6 +1015,15 @@ is accepted either way, and at the end counter set 4 must match the model
 kind by kind, UNDERRUN within the copies of errored frames that may have
 counted as one, and CUT_TX + CUT_ERROR + CUT_FLUSH of every port must equal
 its admitted cut-through copies. ``tvalid`` dropping inside a copy still fails.
+
+A frame whose header item admitted no copy falls back to store-and-forward
+and is queued at its EOF record, which the ports do not show. On a port that
+may refuse copies, a cut-through copy taken as refused is therefore kept
+aside. If it comes after all, its frame fell back: the refusal is taken back,
+and none of the frame's copies counts as cut through. A fallback that leaves
+the order unchanged is not seen, so on such ports CUT_TX may read lower than
+the model's count, by at most the copies it counted there, and the sum above
+is not checked.
 
 On a port with cut-through enabled at its first beat, a frame still running
 in the first cycle whose local time has passed its arrival plus

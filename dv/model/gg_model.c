@@ -255,10 +255,10 @@ typedef struct {
 // EOF record, with the decision and forwarding fields that the EOF applies
 #define CUT_CTRL_HISTORY 16
 #define UNDERRUN_LOG 256
+#define CUT_TX_LOG 1024
 
 typedef struct {
   int active;
-  int no_learn;
   int64_t first_cycle;
   gg_decision_t decision;
 } cut_rx_t;
@@ -367,6 +367,15 @@ typedef struct {
   uint64_t cut_octets[GG_MAX_PORTS][GG_CUT_KINDS];
   uint64_t cut_admitted[GG_MAX_PORTS];
   uint64_t cut_missing[GG_MAX_PORTS];
+  // copies of cut-through frames taken as refused, kept in case the frame fell back
+  gg_expect_t *fallback[GG_MAX_PORTS];
+  struct {
+    uint64_t serial;
+    int port;
+    int octets;
+  } cut_tx_log[CUT_TX_LOG];
+  int cut_tx_next;
+  uint64_t cut_tx_unsure[GG_MAX_PORTS];
   uint64_t cut_frames;
   int underrun_allowed[GG_MAX_PORTS];
   uint64_t underrun_unexplained[GG_MAX_PORTS];
@@ -471,7 +480,17 @@ void gg_model_init(int num_ports, int num_inst, int num_cells) {
         entry = next;
       }
     }
+  for (int port = 0; port < GG_MAX_PORTS; port++) {
+    gg_expect_t *entry = model.fallback[port];
+    while (entry) {
+      gg_expect_t *next = entry->next;
+      free(entry->data);
+      free(entry);
+      entry = next;
+    }
+  }
   memset(&model, 0, sizeof(model));
+  for (int index = 0; index < CUT_TX_LOG; index++) model.cut_tx_log[index].port = -1;
   model.num_ports = num_ports;
   model.num_inst = num_inst;
   model.num_cells = num_cells;
@@ -1387,11 +1406,68 @@ static void skip_head(int port, int queue) {
   } else if (!head->oversize && (model.tolerant[port] & TOLERATE_REFUSED)) {
     model.refused_octets[port] += (uint64_t)head->in_len;
     model.refused[port]++;
+
+    // A frame whose header item admitted no copy is queued at its EOF
+    // record instead, behind frames that the model put after it
+    if (head->cut) {
+      expect_queue_t *fifo = &model.expect[port][queue];
+      fifo->head = head->next;
+      if (!fifo->head) fifo->tail = NULL;
+      fifo->count--;
+      head->next = model.fallback[port];
+      model.fallback[port] = head;
+      return;
+    }
   } else {
     model.gate_drop_octets[port] += (uint64_t)head->in_len;
     model.gate_drops[port]++;
   }
   gg_model_tx_pop(port, queue);
+}
+
+// A copy taken as refused that comes after all: its frame fell back to
+// store-and-forward, so none of its copies is cut through. The copy goes back
+// to the head of its queue and the refusal is taken back.
+static int cut_fallback(int port) {
+  gg_expect_t **link = &model.fallback[port];
+  for (gg_expect_t *entry = model.fallback[port]; entry; link = &entry->next, entry = entry->next) {
+    expect_queue_t *fifo = &model.expect[port][entry->queue];
+    uint64_t serial = entry->serial;
+    int was_cut = entry->cut;
+    if (!same_bytes(entry, port)) continue;
+    *link = entry->next;
+    entry->next = fifo->head;
+    fifo->head = entry;
+    if (!fifo->tail) fifo->tail = entry;
+    fifo->count++;
+    model.refused[port]--;
+    model.refused_octets[port] -= (uint64_t)entry->in_len;
+    if (was_cut) model.cut_missing[port]--;
+    for (int other = 0; other < model.num_ports; other++) {
+      for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
+        for (gg_expect_t *copy = model.expect[other][queue].head; copy; copy = copy->next)
+          if (copy->serial == serial && copy->cut) {
+            copy->cut = 0;
+            model.cut_admitted[other]--;
+          }
+      for (gg_expect_t *copy = model.fallback[other]; copy; copy = copy->next)
+        if (copy->serial == serial && copy->cut) {
+          copy->cut = 0;
+          model.cut_admitted[other]--;
+          model.cut_missing[other]--;
+        }
+    }
+    for (int index = 0; index < CUT_TX_LOG; index++)
+      if (model.cut_tx_log[index].serial == serial && model.cut_tx_log[index].port >= 0) {
+        int other = model.cut_tx_log[index].port;
+        model.cut_count[other][GG_CUT_TX]--;
+        model.cut_octets[other][GG_CUT_TX] -= (uint64_t)model.cut_tx_log[index].octets;
+        model.cut_admitted[other]--;
+        model.cut_tx_log[index].port = -1;
+      }
+    return entry->queue;
+  }
+  return -2;
 }
 
 // Matches the collected frame against the head of every queue of the port.
@@ -1413,7 +1489,7 @@ int gg_model_tx_match(int port) {
         while (model.expect[port][queue].head != entry) skip_head(port, queue);
         return queue;
       }
-  return -2;
+  return cut_fallback(port);
 }
 
 void gg_model_set_tolerant(int port, int on) { model.tolerant[port] = on; }
@@ -1566,23 +1642,32 @@ static long long input_wait_slack = INPUT_WAIT_SLACK;
 
 void gg_model_set_input_wait_slack(int cycles) { input_wait_slack = cycles; }
 
+// First copy of a serial on a port, in its queues or among the copies taken
+// as refused, or the next one after `from`
+static gg_expect_t *copy_of(int port, uint64_t serial, gg_expect_t *from) {
+  int started = from == NULL;
+  for (int queue = 0; queue <= GG_QUEUES_PER_PORT; queue++) {
+    gg_expect_t *entry = queue < GG_QUEUES_PER_PORT ? model.expect[port][queue].head : model.fallback[port];
+    for (; entry; entry = entry->next) {
+      if (started && entry->serial == serial) return entry;
+      if (entry == from) started = 1;
+    }
+  }
+  return NULL;
+}
+
 void gg_model_qm_item(long long serial, long long cycle) {
   for (int port = 0; port < model.num_ports; port++) {
-    int copy = 0;
-    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
-      for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
-        if (entry->serial == (uint64_t)serial) copy = 1;
-    if (!copy) continue;
+    int copy = 1;
+    if (!copy_of(port, (uint64_t)serial, NULL)) continue;
     for (int lower = 0; lower < port; lower++)
-      for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
-        for (gg_expect_t *entry = model.expect[lower][queue].head; entry; entry = entry->next)
-          if (entry->serial == (uint64_t)serial) copy++;
-    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
-      for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
-        if (entry->serial == (uint64_t)serial) {
-          entry->seen_early = cycle + ITEM_TO_HEAD + HEAD_TO_DEQ;
-          entry->seen_late = cycle + ITEM_TO_HEAD + HEAD_TO_DEQ + (copy - 1) + input_wait_slack;
-        }
+      for (gg_expect_t *entry = copy_of(lower, (uint64_t)serial, NULL); entry;
+           entry = copy_of(lower, (uint64_t)serial, entry))
+        copy++;
+    for (gg_expect_t *entry = copy_of(port, (uint64_t)serial, NULL); entry; entry = copy_of(port, (uint64_t)serial, entry)) {
+      entry->seen_early = cycle + ITEM_TO_HEAD + HEAD_TO_DEQ;
+      entry->seen_late = cycle + ITEM_TO_HEAD + HEAD_TO_DEQ + (copy - 1) + input_wait_slack;
+    }
   }
 }
 
@@ -1591,9 +1676,8 @@ void gg_model_qm_item(long long serial, long long cycle) {
 void gg_model_qm_item_unseen(long long serial, long long cycle) {
   int seen = 0;
   for (int port = 0; port < model.num_ports; port++)
-    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
-      for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
-        if (entry->serial == (uint64_t)serial && entry->seen_early != NOT_SEEN) seen = 1;
+    for (gg_expect_t *entry = copy_of(port, (uint64_t)serial, NULL); entry; entry = copy_of(port, (uint64_t)serial, entry))
+      if (entry->seen_early != NOT_SEEN) seen = 1;
   if (!seen) gg_model_qm_item(serial, cycle);
 }
 
@@ -2506,7 +2590,7 @@ long long gg_model_rx_header(int port, long long first_cycle, long long cycle) {
   gg_decision_t *decision = &cut_rx->decision;
   uint32_t all_ports = (1u << model.num_ports) - 1;
   header_t header;
-  int handle = 0, cut;
+  int handle = 0, no_learn = 0, cut;
   vlan_entry_t *vlan;
   fdb_entry_t *da_entry;
 
@@ -2530,7 +2614,7 @@ long long gg_model_rx_header(int port, long long first_cycle, long long cycle) {
   decision->vid = (header.tagged && header.vid != 0) ? header.vid : model.port_in[port].pvid;
   vlan = &model.vlan[decision->vid];
   decision->untag_mask = vlan->untag;
-  decision->stream_hit = stream_lookup(header.da, decision->vid, decision->rx_prio, &handle, &cut_rx->no_learn);
+  decision->stream_hit = stream_lookup(header.da, decision->vid, decision->rx_prio, &handle, &no_learn);
   decision->stream = decision->stream_hit ? handle : 0;
   if ((header.da >> 4) == 0x0180C200000ull) {
     decision->dst_mask = 1u << model.host_port;
@@ -2613,19 +2697,29 @@ static long long cut_eof(int port, const uint8_t *bytes, int len, const header_t
   decision.len = len & 0x3fff;
   decision.t_eof = received->t_eof;
   decision.drop = received->drop;
-  if (decision.drop == GG_DROP_NONE && model.port_in[port].learn_en && !((header->sa >> 40) & 1) &&
-      !(decision.stream_hit && cut_rx->no_learn))
-    fdb_learn(header->sa, decision.vid, port);
+  // the EOF record's own lookup learns, as for any frame
+  if (decision.drop == GG_DROP_NONE) {
+    int handle = 0, no_learn = 0, hit;
+    int filtered = model.port_in[port].ingress_filter && !((model.vlan[decision.vid].member >> port) & 1) &&
+                   (header->da >> 4) != 0x0180C200000ull;
+    hit = stream_lookup(header->da, decision.vid, decision.rx_prio, &handle, &no_learn);
+    if (model.port_in[port].learn_en && !filtered && !((header->sa >> 40) & 1) && !(hit && no_learn))
+      fdb_learn(header->sa, decision.vid, port);
+  }
 
-  for (int out_port = 0; out_port < model.num_ports; out_port++)
-    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
-      for (gg_expect_t *entry = model.expect[out_port][queue].head; entry; entry = entry->next) {
-        if (entry->serial != decision.serial) continue;
+  for (int out_port = 0; out_port < model.num_ports; out_port++) {
+    for (int queue = 0; queue <= GG_QUEUES_PER_PORT; queue++) {
+      gg_expect_t *entry = queue < GG_QUEUES_PER_PORT ? model.expect[out_port][queue].head : model.fallback[out_port];
+      for (; entry; entry = entry->next) {
+        if (entry->serial != decision.serial || !entry->pending) continue;
+        if (queue == GG_QUEUES_PER_PORT) model.refused_octets[out_port] += (uint64_t)(len & 0x3fff) - entry->in_len;
         entry->pending = 0;
         entry->in_len = len & 0x3fff;
         entry->errored = decision.drop != GG_DROP_NONE;
         entry->data = edit_frame(bytes, stored, header, &decision, &frer_fwd, out_port, &entry->len);
       }
+    }
+  }
   if (decision.drop != GG_DROP_NONE) {
     for (int index = 0; index < UNDERRUN_LOG; index++) {
       underrun_t *log = &model.underrun_log[index];
@@ -2713,6 +2807,11 @@ void gg_model_tx_done(int port, int queue, int octets) {
   if (head && head->cut) {
     model.cut_count[port][GG_CUT_TX]++;
     model.cut_octets[port][GG_CUT_TX] += (uint64_t)octets;
+    model.cut_tx_log[model.cut_tx_next].serial = head->serial;
+    model.cut_tx_log[model.cut_tx_next].port = port;
+    model.cut_tx_log[model.cut_tx_next].octets = octets;
+    model.cut_tx_next = (model.cut_tx_next + 1) % CUT_TX_LOG;
+    if (model.tolerant[port] & TOLERATE_REFUSED) model.cut_tx_unsure[port]++;
   }
   gg_model_tx_pop(port, queue);
 }
@@ -2722,12 +2821,11 @@ void gg_model_tx_done(int port, int queue, int octets) {
 int gg_model_cut_refused(long long serial, int in_port, int len) {
   int found = 0;
   for (int port = 0; port < model.num_ports; port++)
-    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
-      for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
-        if (entry->serial == (uint64_t)serial && entry->cut) {
-          entry->errored = 1;
-          found = 1;
-        }
+    for (gg_expect_t *entry = copy_of(port, (uint64_t)serial, NULL); entry; entry = copy_of(port, (uint64_t)serial, entry))
+      if (entry->cut) {
+        entry->errored = 1;
+        found = 1;
+      }
   for (int index = 0; index < UNDERRUN_LOG; index++) {
     underrun_t *log = &model.underrun_log[index];
     if (!log->valid || log->serial != (uint64_t)serial) continue;
@@ -2748,21 +2846,22 @@ long long gg_model_cut_count(int port, int kind) { return (long long)model.cut_c
 long long gg_model_cut_octets(int port, int kind) { return (long long)model.cut_octets[port][kind % GG_CUT_KINDS]; }
 long long gg_model_underruns_maybe(int port) { return (long long)model.underrun_maybe[port]; }
 long long gg_model_cut_admitted(int port) { return (long long)model.cut_admitted[port]; }
+long long gg_model_cut_tx_unsure(int port) { return (long long)model.cut_tx_unsure[port]; }
 long long gg_model_cut_missing(int port) { return (long long)model.cut_missing[port]; }
 long long gg_model_cut_frames(void) { return (long long)model.cut_frames; }
 
 // Cut flag of the frame decision popped last
 int gg_model_last_cut(void) { return model.ring[(model.ring_head - 1) % DECISION_RING].cut; }
 
-// Header items in merge order, for the shaper monitor. Items that are not cut
-// through may go on as bubbles, so those ahead of the port's item are passed
-// over. Returns 0 when no header item of the port is left, -1 when a
-// cut-through header item of another port comes first.
-int gg_model_next_header(int port, long long *serial, long long *arrival, int *cut, int *dst_mask, int *stream_hit,
-                         int *stream, int *vid, int *rx_prio, int *prio, int *untag_mask) {
+// Header items in merge order, for the shaper monitor. Returns 0 when none is
+// left, -1 when one of another port comes first. Where a refused cell may
+// keep a frame from making its header item, those of other ports that are not
+// cut through are passed over.
+int gg_model_next_header(int port, int lenient, long long *serial, long long *arrival, int *cut, int *dst_mask,
+                         int *stream_hit, int *stream, int *vid, int *rx_prio, int *prio, int *untag_mask) {
   while (model.header_head != model.header_tail) {
     gg_decision_t *decision = &model.header_ring[model.header_head % DECISION_RING];
-    if (decision->drop == GG_DROP_CODES || (decision->port != port && !decision->cut)) {
+    if (decision->drop == GG_DROP_CODES || (lenient && decision->port != port && !decision->cut)) {
       model.header_head++;
       continue;
     }
@@ -2783,12 +2882,13 @@ int gg_model_next_header(int port, long long *serial, long long *arrival, int *c
   return 0;
 }
 
-// Cut-through header items the model made that were not seen yet
-int gg_model_pending_headers(void) {
+// Header items the model made that were not seen yet, cut-through ones only
+// where a refused cell may have kept the others from being made
+int gg_model_pending_headers(int lenient) {
   int count = 0;
   for (uint64_t index = model.header_head; index != model.header_tail; index++) {
     const gg_decision_t *decision = &model.header_ring[index % DECISION_RING];
-    count += decision->cut && decision->drop != GG_DROP_CODES;
+    count += (decision->cut || !lenient) && decision->drop != GG_DROP_CODES;
   }
   return count;
 }
@@ -2800,9 +2900,25 @@ void gg_model_cut_header_missing(long long serial) {
     gg_decision_t *decision = &model.header_ring[index % DECISION_RING];
     if (decision->serial == (uint64_t)serial) decision->drop = GG_DROP_CODES;
   }
-  for (int port = 0; port < model.num_ports; port++)
-    for (int queue = 0; queue < GG_QUEUES_PER_PORT; queue++)
-      for (gg_expect_t *entry = model.expect[port][queue].head; entry; entry = entry->next)
-        if (entry->serial == (uint64_t)serial && entry->cut) model.cut_admitted[port]--;
+  for (int port = 0; port < model.num_ports; port++) {
+    gg_expect_t **link = &model.fallback[port];
+    for (gg_expect_t *entry = copy_of(port, (uint64_t)serial, NULL); entry; entry = copy_of(port, (uint64_t)serial, entry))
+      if (entry->cut) model.cut_admitted[port]--;
+
+    // copies taken as refused before the EOF record were never queued
+    while (*link) {
+      gg_expect_t *entry = *link;
+      if (entry->serial != (uint64_t)serial) {
+        link = &entry->next;
+        continue;
+      }
+      *link = entry->next;
+      model.refused[port]--;
+      model.refused_octets[port] -= (uint64_t)entry->in_len;
+      if (entry->cut) model.cut_missing[port]--;
+      free(entry->data);
+      free(entry);
+    }
+  }
   model.cut_frames--;
 }

@@ -14,14 +14,16 @@ module gg_ats_mon
   longint cut_frames;
 
   // Header items against the model's, in merge order among themselves. A
-  // cut-through copy is placed in its queue at its header item.
+  // cut-through copy is placed in its queue at its header item. Where the
+  // buffer may refuse cells, a frame may make no header item at all.
   always @(posedge clk) begin
     if (rst_n && ats_qm_item.kind == ITEM_FRAME && ats_qm_item.eof.header) begin
       longint serial, arrival;
       int found, cut, dst_mask, stream_hit, stream, vid, rx_prio, prio, untag_mask;
       headers++;
-      found = gg_tb_pkg::gg_model_next_header(int'(ats_qm_item.eof.port), serial, arrival, cut, dst_mask, stream_hit,
-                                              stream, vid, rx_prio, prio, untag_mask);
+      found = gg_tb_pkg::gg_model_next_header(int'(ats_qm_item.eof.port), int'(gg_tb_pkg::tolerate_nobuf), serial,
+                                              arrival, cut, dst_mask, stream_hit, stream, vid, rx_prio, prio,
+                                              untag_mask);
       if (found <= 0) begin
         gg_tb_pkg::fail($sformatf("shaper: header item from port %0d not expected by the model%0s",
                                   ats_qm_item.eof.port,

@@ -140,12 +140,13 @@ package gg_tb_pkg;
   import "DPI-C" function longint gg_model_cut_admitted(int port);
   import "DPI-C" function longint gg_model_cut_frames();
   import "DPI-C" function longint gg_model_cut_missing(int port);
+  import "DPI-C" function longint gg_model_cut_tx_unsure(int port);
   import "DPI-C" function int gg_model_last_cut();
-  import "DPI-C" function int gg_model_next_header(int port, output longint serial, output longint arrival,
+  import "DPI-C" function int gg_model_next_header(int port, int lenient, output longint serial, output longint arrival,
                                                    output int cut, output int dst_mask, output int stream_hit,
                                                    output int stream, output int vid, output int rx_prio,
                                                    output int prio, output int untag_mask);
-  import "DPI-C" function int gg_model_pending_headers();
+  import "DPI-C" function int gg_model_pending_headers(int lenient);
   import "DPI-C" function void gg_model_cut_header_missing(longint serial);
 
   // Register map
@@ -520,9 +521,9 @@ package gg_tb_pkg;
       end
       check(gg_model_pending_decisions() == 0,
             $sformatf("%0d model decisions never seen after the shaper", gg_model_pending_decisions()));
-      check(gg_model_pending_headers() == 0,
-            $sformatf("%0d cut-through header items of the model never seen after the shaper",
-                      gg_model_pending_headers()));
+      check(gg_model_pending_headers(int'(tolerate_nobuf)) == 0,
+            $sformatf("%0d header items of the model never seen after the shaper",
+                      gg_model_pending_headers(int'(tolerate_nobuf))));
       for (int port = 0; port < num_ports; port++)
         check(gg_model_underruns_unexplained(port) == 0,
               $sformatf("port %0d: %0d cut-through copies ended early on frames without error", port,

@@ -457,8 +457,10 @@ module tb_top
 
   // Counter set 4 against the model. A copy ended early on an errored frame
   // may also have counted as an underrun, so UNDERRUN is checked within that
-  // range. Every admitted copy counts once in CUT_TX, CUT_ERROR or CUT_FLUSH,
-  // unless the port may lose copies to the gate.
+  // range. On a port that may refuse copies, a frame whose header item found
+  // no room falls back to store-and-forward unseen, so CUT_TX may be lower.
+  // Every admitted copy counts once in CUT_TX, CUT_ERROR or CUT_FLUSH, which
+  // is checked where no copy may be refused or dropped at the gate.
   task automatic check_cut_counters();
     longint frames[CUT_KINDS], octets[CUT_KINDS];
     logic [7:0] mask;
@@ -466,7 +468,14 @@ module tb_top
       longint sum;
       for (int kind = 0; kind < CUT_KINDS; kind++) begin
         regs.cut_counter(p, kind, frames[kind], octets[kind]);
-        if (kind == CNT_UNDERRUN)
+        if (kind == CNT_CUT_TX && tolerant[p][TOLERATE_REFUSED])
+          check(frames[kind] <= gg_model_cut_count(p, kind) &&
+                frames[kind] >= gg_model_cut_count(p, kind) - gg_model_cut_tx_unsure(p) &&
+                octets[kind] <= gg_model_cut_octets(p, kind),
+                $sformatf("port %0d: CUT_TX reads %0d frames, %0d octets, model %0d to %0d frames, %0d octets at most",
+                          p, frames[kind], octets[kind], gg_model_cut_count(p, kind) - gg_model_cut_tx_unsure(p),
+                          gg_model_cut_count(p, kind), gg_model_cut_octets(p, kind)));
+        else if (kind == CNT_UNDERRUN)
           check(frames[kind] >= gg_model_cut_count(p, kind) &&
                 frames[kind] <= gg_model_cut_count(p, kind) + gg_model_underruns_maybe(p) && octets[kind] == 0,
                 $sformatf("port %0d: UNDERRUN reads %0d frames, %0d octets, model %0d to %0d frames", p,
@@ -478,7 +487,7 @@ module tb_top
                           frames[kind], octets[kind], gg_model_cut_count(p, kind), gg_model_cut_octets(p, kind)));
       end
       sum = frames[CNT_CUT_TX] + frames[CNT_CUT_ERROR] + frames[CNT_CUT_FLUSH];
-      if (!tolerant[p][TOLERATE_GATE])
+      if (tolerant[p] == 0)
         check(sum == gg_model_cut_admitted(p) - gg_model_cut_missing(p),
               $sformatf("port %0d: %0d cut-through copies counted in CUT_TX, CUT_ERROR and CUT_FLUSH, %0d admitted",
                         p, sum, gg_model_cut_admitted(p) - gg_model_cut_missing(p)));
