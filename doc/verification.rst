@@ -1029,7 +1029,9 @@ On a port with cut-through enabled at its first beat, a frame still running
 in the first cycle whose local time has passed its arrival plus
 MAX_FRAME_LEN × tpb + 2,048 ns (tpb rounded up to 16 fraction bits from the
 port's rate_mbps, as the selector takes it) ends in the model in that cycle as
-DROP_RX_ERROR, with the bytes taken before it, and counts in RX_BOUND. The
+DROP_RX_ERROR and counts in RX_BOUND. Its length is the bytes taken before
+that cycle, or, for a frame already past MAX_FRAME_LEN, those of its beats
+that stayed within it (1,512 bytes at 1,518), as the receive unit stores them. The
 monitor then leaves out its beats up to ``tlast``. The
 receive driver can pause inside a frame at a given byte for a given number of
 cycles, or stop for good at a given byte (``hang_at``) until the test lets it
@@ -1056,7 +1058,8 @@ top_cut_errored_copies  Errored broadcasts (``tuser`` and oversize) in a VLAN of
 top_cut_mac_stall       Port 0 pauses for 100 cycles (within the gap limit, no           CT-5
                         underrun allowed), for 1,000 cycles (underrun allowed) and
                         past the reception bound. Port 2 stops for good inside a frame
-                        and is let go after its bound. Six other ports send discards
+                        and is let go after its bound, and port 11 sends a 9,000-byte
+                        frame at 10 Gb/s. Six other ports send discards
                         of every kind at line rate alongside. Every port then forwards
                         again, the counters are exact and no cell is lost.
 top_random_mixed_store  The random suite with cut-through off.

@@ -2255,8 +2255,11 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   }
   for (int index = 0; index < GG_QUEUES_PER_PORT; index++) {
     gg_expect_t *head = model.expect[port][index].head;
-    if (head && head->oversize && head->seen_early <= first_cycle) relaxed = 1;
-    if (!head || index == queue || head->seen_early == NOT_SEEN || head->oversize) continue;
+    // a copy the gate drops, or a cut-through copy of an errored frame that
+    // may be flushed, takes a window the ports do not show
+    int dropped = head && (head->oversize || (head->cut && head->errored));
+    if (dropped && head->seen_early <= first_cycle) relaxed = 1;
+    if (!head || index == queue || head->seen_early == NOT_SEEN || dropped) continue;
     if (class_channel(port, index / GG_SHAPED_QUEUES) == CHANNEL_MOVING) continue;
     if (split && class_channel(port, index / GG_SHAPED_QUEUES) != channel) continue;
     heads[count].entry = head;
@@ -2735,9 +2738,12 @@ static long long cut_eof(int port, const uint8_t *bytes, int len, const header_t
   return (long long)decision.serial;
 }
 
-// A frame ended by the reception bound in cycle `cycle`, in merge order
+// A frame ended by the reception bound in cycle `cycle`, in merge order. Its
+// length is the bytes stored so far, which for a frame past the maximum
+// length ends with the last beat that stayed within it.
 long long gg_model_rx_bound(int port, long long first_cycle, long long cycle) {
   model.cut_count[port][GG_CUT_RX_BOUND]++;
+  if (model.rx_len[port] > model.max_frame_len) model.rx_len[port] = model.max_frame_len / 8 * 8;
   return gg_model_rx_frame(port, first_cycle, cycle, 1, 0);
 }
 

@@ -135,13 +135,14 @@ task automatic cut_discard_load(int from, int rounds);
 endtask
 
 // Receive MACs that pause inside a cut-through frame, within the gap limit
-// and beyond it, one that stops for good, and one that pauses past the
-// reception bound and then finishes. Discards of every kind run alongside.
+// and beyond it, one that stops for good, one that pauses past the reception
+// bound and then finishes, and one that sends beats far past it. Discards of every kind run alongside.
 // No cell may leak, every port must go on forwarding, and the counters must
 // be exact.
 task automatic test_cut_mac_stall();
   /*verilator no_inline_task*/
   int pause_from = 0, pause_to = 1, hang_from = 2, hang_to = 3, load_ports[$], refuse_port = NUM_PORTS - 3;
+  int endless_from = NUM_PORTS - 2, endless_to = NUM_PORTS - 4;
   int sdu_handle = 40, red_handle = 41, red_meter = 41, shaped_handle = 9, sent_before;
   gg_frame frame;
   bring_up();
@@ -191,6 +192,12 @@ task automatic test_cut_mac_stall();
   send(pause_from, frame);
   gg_model_set_underrun_allowed(hang_to, 1);
 
+  // a 10 Gb/s MAC that sends beats far past the maximum length and the bound
+  if (NUM_PORTS > 12) begin
+    send(endless_from, frame_to(endless_from, mac_of(endless_to), 9000, 1, 0));
+    gg_model_set_underrun_allowed(endless_to, 1);
+  end
+
   // the stopped MAC is let go after its bound, and a short frame closes the
   // one the receive unit has already ended
   repeat (7000) @(posedge clk);
@@ -199,10 +206,11 @@ task automatic test_cut_mac_stall();
   while (rx_drv[hang_from].abort) @(posedge clk);
   send(hang_from, frame_to(hang_from, mac_of(hang_to), 64, 1, 0));
   drain();
-  check(gg_model_cut_count(pause_from, CNT_RX_BOUND) == 1 && gg_model_cut_count(hang_from, CNT_RX_BOUND) == 1,
-        $sformatf("reception bound reached %0d times on port %0d and %0d times on port %0d, once each expected",
-                  gg_model_cut_count(pause_from, CNT_RX_BOUND), pause_from,
-                  gg_model_cut_count(hang_from, CNT_RX_BOUND), hang_from));
+  check(gg_model_cut_count(pause_from, CNT_RX_BOUND) == 1 && gg_model_cut_count(hang_from, CNT_RX_BOUND) == 1 &&
+        gg_model_cut_count(endless_from, CNT_RX_BOUND) == longint'(NUM_PORTS > 12),
+        $sformatf("reception bound reached %0d, %0d and %0d times on ports %0d, %0d and %0d",
+                  gg_model_cut_count(pause_from, CNT_RX_BOUND), gg_model_cut_count(hang_from, CNT_RX_BOUND),
+                  gg_model_cut_count(endless_from, CNT_RX_BOUND), pause_from, hang_from, endless_from));
 
   // every port still forwards, cut through and stored
   for (int p = 0; p < NUM_PORTS - 1; p++) begin
