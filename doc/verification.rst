@@ -1042,28 +1042,32 @@ every network port, unless ``+cut=0`` is given, which top_random_mixed_store
 does. Its frames of 60 to 1,518 bytes include many above 128 bytes. The tests
 below are listed in ``dv/tb/tests.list``.
 
-======================  ===============================================================  ======
-Test                    What it does                                                     Review
-======================  ===============================================================  ======
-top_cut_commit_filter   A 1,500-byte frame of a stream with a plain filter is cut        CT-4
-                        through from port 0 to port 1, and while it is received the
-                        filter gets an ATS instance, a red meter or a closed stream
-                        gate. The frame is sent whole, and the next one of the stream
-                        is shaped or dropped on the store-and-forward path.
-top_cut_errored_copies  Errored broadcasts (``tuser`` and oversize) in a VLAN of the     CT-4
-                        1 Gb/s ports, while two destinations send long frames, so
-                        copies end early on idle ports and are flushed on busy ones.
-                        Both outcomes must occur, and the buffer must hold all its
-                        cells again at the end.
-top_cut_mac_stall       Port 0 pauses for 100 cycles (within the gap limit, no           CT-5
-                        underrun allowed), for 1,000 cycles (underrun allowed) and
-                        past the reception bound. Port 2 stops for good inside a frame
-                        and is let go after its bound, and port 11 sends a 9,000-byte
-                        frame at 10 Gb/s. Six other ports send discards
-                        of every kind at line rate alongside. Every port then forwards
-                        again, the counters are exact and no cell is lost.
-top_random_mixed_store  The random suite with cut-through off.
-======================  ===============================================================  ======
+========================  ===============================================================  ======
+Test                      What it does                                                     Review
+========================  ===============================================================  ======
+top_cut_commit_filter     A 1,500-byte frame of a stream with a plain filter is cut        CT-4
+                          through from port 0 to port 1, and while it is received the
+                          filter gets an ATS instance, a red meter or a closed stream
+                          gate. The frame is sent whole, and the next one of the stream
+                          is shaped or dropped on the store-and-forward path.
+top_cut_errored_copies    Errored broadcasts (``tuser`` and oversize) in a VLAN of the     CT-4
+                          1 Gb/s ports, while two destinations send long frames, so
+                          copies end early on idle ports and are flushed on busy ones.
+                          Both outcomes must occur, and the buffer must hold all its
+                          cells again at the end.
+top_cut_mac_stall         Port 0 pauses for 100 cycles (within the gap limit, no           CT-5
+                          underrun allowed), for 1,000 cycles (underrun allowed) and
+                          past the reception bound. Port 2 stops for good inside a frame
+                          and is let go after its bound, and port 11 sends a 9,000-byte
+                          frame at 10 Gb/s. Six other ports send discards
+                          of every kind at line rate alongside. Every port then forwards
+                          again, the counters are exact and no cell is lost.
+top_cut_admission_return  Cut-through frames of 129 to 1,518 bytes from port 0 to port 1,
+                          which may hold only 12 cells in class 0, one at a time, half of
+                          them errored in the second round. Each must be admitted, so
+                          every frame must give back C_max minus its cells.
+top_random_mixed_store    The random suite with cut-through off.
+========================  ===============================================================  ======
 
 Meter and counter tests
 -----------------------

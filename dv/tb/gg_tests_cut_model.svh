@@ -223,16 +223,44 @@ task automatic test_cut_mac_stall();
   check_cell_capacity("after the stalled receive MACs");
 endtask
 
+// Admission at C_max and its return. Port 1 may hold no more than 12 cells
+// in class 0, so a cut-through frame fits only while the class is empty, and
+// every frame of the list below must find it empty again after the one
+// before. A share of C_max - cells not given back at an EOF record refuses
+// the next maximum-length frame, which this port does not tolerate.
+task automatic test_cut_admission_return();
+  /*verilator no_inline_task*/
+  int from = 0, to = 1;
+  int lengths[] = '{1518, 129, 1518, 200, 1518, 900, 1518, 1100, 1518, 1400, 1518};
+  bring_up();
+  set_cut_through(1'b1);
+  learn_stations(1);
+  regs.table_write(TBL_QM_ADMIT, to, qm_admit_entry(12, 15, 32, 1));
+  for (int round = 0; round < 2; round++)
+    foreach (lengths[i]) begin
+      gg_frame frame = frame_to(from, mac_of(to), lengths[i], 1, 0);
+
+      // an errored frame still gives back its share
+      frame.tuser = round == 1 && lengths[i] != 1518;
+      send(from, frame);
+      drain();
+    end
+  check(gg_model_cut_frames() == 2 * lengths.size(),
+        $sformatf("%0d of %0d frames cut through", gg_model_cut_frames(), 2 * lengths.size()));
+  regs.table_write(TBL_QM_ADMIT, to, qm_admit_entry(16, 1, 32, 1));
+endtask
+
 task automatic run_cut_model_test(string name);
   /*verilator no_inline_task*/
   case (name)
     "cut_commit_filter": test_cut_commit_filter();
     "cut_errored_copies": test_cut_errored_copies();
     "cut_mac_stall": test_cut_mac_stall();
+    "cut_admission_return": test_cut_admission_return();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
 
 function automatic bit is_cut_model_test(string name);
-  return name inside {"cut_commit_filter", "cut_errored_copies", "cut_mac_stall"};
+  return name inside {"cut_commit_filter", "cut_errored_copies", "cut_mac_stall", "cut_admission_return"};
 endfunction
