@@ -1001,7 +1001,13 @@ model that are not cut through and never appear, and withdraws a cut-through
 one when its frame's EOF record comes without ``announced``.
 The EOF record of a cut-through frame must carry ``announced`` and ``cut``,
 its receive drop reason and the kept forwarding fields, and gets no E check.
-CUT_CTRL takes effect in the model from the cycle after its write.
+CUT_CTRL takes effect in the model from the cycle after its write. The
+source's enable is taken at the first beat, as the receive unit samples it.
+The destinations' enables and masks are taken at the header item's own cycle,
+while the design samples them when the item reaches the lookup a few cycles
+later, and the masks follow a commit only from cycle H + 4. Tests therefore
+keep header items at least 50 cycles away from a CUT_CTRL write or a commit
+of TBL_PORT_OUT, TBL_CBS or TBL_TAS_MAXSDU.
 
 A copy that ends with ``tuser`` is matched by the bytes before its last beat,
 which must be the start of a cut-through copy at the head of its queue. On an
