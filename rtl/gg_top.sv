@@ -229,9 +229,6 @@ module gg_top
   assign qm_tx_cut_end_valid = 1'b0;
   assign qm_tx_cut_end = '0;
 
-  assign tx_csr_cut_evt_valid = '0;
-  assign tx_csr_cut_evt = '{default: CUT_EVT_SENT};
-
   logic unused_cut;
   assign unused_cut = ^{
           EN_CUT,
@@ -708,7 +705,10 @@ module gg_top
     gg_tx #(
         .PORT_ID     (p),
         .HOST        (p == NUM_PORTS - 1),
-        .URGENT_WORDS(gg_urgent_words(NUM_SRC))
+        .URGENT_WORDS(gg_urgent_words(gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT))),
+        .EN_CUT      (EN_CUT),
+        .NUM_SRC     (NUM_SRC),
+        .CUT_BOUND   (gg_urgent_read_bound(gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT)))
     ) u_tx (
         .clk                   (clk),
         .rst_n                 (rst_n_sync),
@@ -721,6 +721,10 @@ module gg_top
         .tx_csr_rsp            (unit_csr_rsp[5+NUM_PORTS+p]),
         .qm_tx_copy_valid      (qm_tx_copy_valid[p]),
         .qm_tx_copy            (qm_tx_copy[p]),
+        .csr_cut_cfg           (csr_cut_cfg),
+        .rx_tx_frontier        (rx_tx_frontier),
+        .qm_tx_cut_end_valid   (qm_tx_cut_end_valid),
+        .qm_tx_cut_end         (qm_tx_cut_end),
         .txsel_tx_start_valid  (txsel_tx_start_valid[p]),
         .txsel_tx_start_drop   (txsel_tx_start_drop[p]),
         .txsel_tx_start_time   (txsel_tx_start_time[p]),
@@ -753,6 +757,8 @@ module gg_top
         .tx_csr_evt_len        (tx_csr_evt_len[p]),
         .tx_csr_drop_valid     (tx_csr_drop_valid[p]),
         .tx_csr_drop_len       (tx_csr_drop_len[p]),
+        .tx_csr_cut_evt_valid  (tx_csr_cut_evt_valid[p]),
+        .tx_csr_cut_evt        (tx_csr_cut_evt[p]),
         .tx_tb_ts_valid        (tx_tb_ts_valid[p]),
         .tx_tb_ts              (tx_tb_ts[p])
     );
@@ -776,7 +782,10 @@ module gg_top
           .PORT_ID     (p),
           .HOST        (1'b0),
           .PMAC        (1'b1),
-          .URGENT_WORDS(gg_urgent_words(NUM_SRC))
+          .URGENT_WORDS(gg_urgent_words(gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT))),
+          .EN_CUT      (EN_CUT),
+          .NUM_SRC     (NUM_SRC),
+          .CUT_BOUND   (gg_urgent_read_bound(gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT)))
       ) u_tx (
           .clk                   (clk),
           .rst_n                 (rst_n_sync),
@@ -789,6 +798,10 @@ module gg_top
           .tx_csr_rsp            (rsp),
           .qm_tx_copy_valid      (qm_tx_copy_valid[SOURCE]),
           .qm_tx_copy            (qm_tx_copy[SOURCE]),
+          .csr_cut_cfg           (csr_cut_cfg),
+          .rx_tx_frontier        (rx_tx_frontier),
+          .qm_tx_cut_end_valid   (qm_tx_cut_end_valid),
+          .qm_tx_cut_end         (qm_tx_cut_end),
           .txsel_tx_start_valid  (txsel_tx_start_valid[SOURCE]),
           .txsel_tx_start_drop   (txsel_tx_start_drop[SOURCE]),
           .txsel_tx_start_time   (txsel_tx_start_time[SOURCE]),
@@ -821,6 +834,8 @@ module gg_top
           .tx_csr_evt_len        (tx_csr_evt_len[SOURCE]),
           .tx_csr_drop_valid     (tx_csr_drop_valid[SOURCE]),
           .tx_csr_drop_len       (tx_csr_drop_len[SOURCE]),
+          .tx_csr_cut_evt_valid  (tx_csr_cut_evt_valid[SOURCE]),
+          .tx_csr_cut_evt        (tx_csr_cut_evt[SOURCE]),
           .tx_tb_ts_valid        (tx_tb_ts_valid[SOURCE]),
           .tx_tb_ts              (tx_tb_ts[SOURCE])
       );

@@ -5,7 +5,10 @@
 // opens, and a copy that misses its latest start, or that the selector marks
 // for a drop, runs through the same path with the MAC side cut off. The pMAC
 // unit of a preemption port is built the same way, and the MAC may hold one
-// of its frames in mid-frame for as long as an express window lasts.
+// of its frames in mid-frame for as long as an express window lasts. A
+// cut-through copy is read behind its writer's frontier, and when its frame
+// turns out errored, or a beat is missing, it ends early with tuser and reads
+// the rest of its cells without sending them.
 module gg_tx
   import gg_pkg::*;
   import gg_tx_pkg::*;
@@ -19,7 +22,10 @@ module gg_tx
     /* verilator lint_on UNUSEDPARAM */
     parameter int FIFO_WORDS = 16,
     parameter int START_WORDS = 8,
-    parameter int URGENT_WORDS = gg_urgent_words(17)
+    parameter int URGENT_WORDS = gg_urgent_words(17),
+    parameter bit EN_CUT = 1'b1,
+    parameter int NUM_SRC = 17,
+    parameter int CUT_BOUND = gg_urgent_read_bound(NUM_SRC)
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -33,6 +39,11 @@ module gg_tx
 
     input logic     qm_tx_copy_valid,
     input gg_copy_t qm_tx_copy,
+
+    input gg_cut_cfg_t                csr_cut_cfg,
+    input gg_frontier_t [NUM_SRC-1:0] rx_tx_frontier,
+    input logic                       qm_tx_cut_end_valid,
+    input gg_cut_end_t                qm_tx_cut_end,
 
     input  logic                  txsel_tx_start_valid,
     input  logic                  txsel_tx_start_drop,
@@ -70,6 +81,8 @@ module gg_tx
     output gg_len_t    tx_csr_evt_len,
     output logic       tx_csr_drop_valid,
     output gg_len_t    tx_csr_drop_len,
+    output logic        tx_csr_cut_evt_valid,
+    output gg_cut_evt_e tx_csr_cut_evt,
     output logic       tx_tb_ts_valid,
     output gg_ts_evt_t tx_tb_ts
 );
@@ -106,7 +119,6 @@ module gg_tx
   end
 
   assign tx_csr_rsp = '0;
-  assign m_tuser = 1'b0;
 
   // Copy intake
   logic copy_pop;
@@ -115,24 +127,24 @@ module gg_tx
   logic [1:0] copy_count;
   gg_copy_t copy_head;
 
-  gg_fifo #(
-      .WIDTH($bits(gg_copy_t)),
-      .DEPTH(2)
-  ) u_copy_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (qm_tx_copy_valid),
-      .push_data(qm_tx_copy),
-      .full     (copy_full),
-      .pop      (copy_pop),
-      .pop_data (copy_head),
-      .empty    (copy_empty),
-      .count    (copy_count)
+  gg_tx_intake #(
+      .EN_CUT(EN_CUT)
+  ) u_intake (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (qm_tx_copy_valid),
+      .push_data    (qm_tx_copy),
+      .full         (copy_full),
+      .pop          (copy_pop),
+      .pop_data     (copy_head),
+      .empty        (copy_empty),
+      .count        (copy_count),
+      .cut_end_valid(qm_tx_cut_end_valid),
+      .cut_end      (qm_tx_cut_end)
   );
 
   // Frame setup
   logic rd_active_q;
-  logic len_full;
   logic edit_full;
   logic frame_full;
   logic setup_push;
@@ -147,15 +159,17 @@ module gg_tx
   logic [3:0] edit_two;
   logic [3:0] short_one;
   logic [3:0] short_two;
-  gg_len_t out_len;
   gg_edit_t setup_edit;
   gg_tx_frame_t setup_frame;
-  logic [LEN_W:0] wire_bytes;
   gg_copy_t setup_q;
+  logic setup_cut;
+  logic setup_open;
 
   assign setup_q = copy_head;
-  assign setup_push = !copy_empty && !rd_active_q && !len_full && !edit_full && !frame_full;
+  assign setup_push = !copy_empty && !rd_active_q && !edit_full && !frame_full;
   assign copy_pop = setup_push;
+  assign setup_cut = EN_CUT && setup_q.desc.cut;
+  assign setup_open = setup_cut && setup_q.desc.pending;
 
   assign rx_tagged = setup_q.desc.vlan_tagged;
   assign out_tagged = !setup_q.desc.untag_mask[PORT_ID];
@@ -190,7 +204,6 @@ module gg_tx
 
   assign skip_units = (rx_tagged ? 3'd2 : 3'd0) + (rtag_strip ? 3'd3 : 3'd0);
   assign tag_units = (out_tagged ? 3'd2 : 3'd0) + (rtag_send ? 3'd3 : 3'd0);
-  assign out_len = setup_q.desc.len + LEN_W'({tag_units, 1'b0}) - LEN_W'({skip_units, 1'b0});
 
   // Units pushed by source beats 1 and 2 of a frame that is not short, and the
   // units that must be queued when the first beat goes. With one source beat
@@ -210,19 +223,95 @@ module gg_tx
     short_two = 4'd4 - edit_two;
   end
 
+  always_comb begin
+    setup_frame.tclass = setup_q.tclass;
+    setup_frame.etype_pos = 5'd12 + (out_tagged ? 5'd4 : 5'd0) + (rtag_out ? 5'd6 : 5'd0);
+    setup_frame.in_port = setup_q.desc.in_port;
+  end
+
+  // Length fields, formed at setup or, for an open copy, when its end is
+  // known. The two never meet, because an open copy keeps the reader busy
+  // until its end is known.
+  localparam gg_len_t OPEN_LEN = gg_len_t'((1 << LEN_W) - 16);
+
+  logic [2:0] rd_skip_units_q;
+  logic [2:0] rd_tag_units_q;
+  logic rd_rtag_add_q;
+  logic rd_cut_q;
+  logic cut_end_valid;
+  gg_len_t cut_end_len;
+  logic [CELL_CNT_W-1:0] cut_end_cells;
+  logic cut_end_error;
+  gg_len_t size_len;
+  logic [2:0] size_skip;
+  logic [2:0] size_tags;
+  logic size_rtag_add;
+  gg_len_t out_len;
+  logic [LEN_W:0] wire_bytes;
+  gg_tx_size_t size_new;
+
+  assign size_len = setup_push ? (setup_open ? OPEN_LEN : setup_q.desc.len) : cut_end_len;
+  assign size_skip = setup_push ? skip_units : rd_skip_units_q;
+  assign size_tags = setup_push ? tag_units : rd_tag_units_q;
+  assign size_rtag_add = setup_push ? rtag_send && !setup_q.desc.rtag_stored : rd_rtag_add_q;
+  assign out_len = size_len + LEN_W'({size_tags, 1'b0}) - LEN_W'({size_skip, 1'b0});
   assign wire_bytes = ((out_len < LEN_W'(MIN_WIRE_BYTES)) ? (LEN_W + 1)'(MIN_WIRE_BYTES) :
       (LEN_W + 1)'(out_len)) + (LEN_W + 1)'(OVERHEAD_BYTES);
 
   always_comb begin
-    setup_frame.tclass = setup_q.tclass;
-    setup_frame.cell_cnt = setup_q.desc.cell_cnt;
-    setup_frame.len = setup_q.desc.len +
-        ((rtag_send && !setup_q.desc.rtag_stored) ? LEN_W'(RTAG_BYTES) : '0);
-    setup_frame.out_len = out_len;
-    setup_frame.last_keep = (out_len[2:0] == 3'd0) ? '1 : KEEP_W'((1 << out_len[2:0]) - 1);
-    setup_frame.etype_pos = 5'd12 + (out_tagged ? 5'd4 : 5'd0) + (rtag_out ? 5'd6 : 5'd0);
-    setup_frame.in_port = setup_q.desc.in_port;
-    setup_frame.duration = TIME_W'(wire_bytes * txsel_tx_tpb);
+    size_new.cut = setup_push ? setup_cut : rd_cut_q;
+    size_new.open = setup_push && setup_open;
+    size_new.error = setup_push ? setup_cut && !setup_open && setup_q.desc.error : cut_end_error;
+    size_new.cell_cnt = setup_push ? setup_q.desc.cell_cnt : cut_end_cells;
+    size_new.len = size_len;
+    size_new.drop_len = size_len + (size_rtag_add ? LEN_W'(RTAG_BYTES) : '0);
+    size_new.out_len = out_len;
+    size_new.last_keep = (out_len[2:0] == 3'd0) ? '1 : KEEP_W'((1 << out_len[2:0]) - 1);
+    size_new.duration = TIME_W'(wire_bytes * txsel_tx_tpb);
+  end
+
+  // Length fields by slot. Slots are taken in setup order and a slot is
+  // written again only after its frame left the frame FIFO.
+  localparam int SLOT_W = $clog2(INFO_DEPTH);
+
+  gg_tx_size_t size_q[INFO_DEPTH];
+  logic [SLOT_W-1:0] setup_slot_q;
+  logic [SLOT_W-1:0] read_slot_q;
+  logic [SLOT_W-1:0] unpack_slot_q;
+  logic [SLOT_W-1:0] start_slot_q;
+  logic [SLOT_W-1:0] head_slot_q;
+  logic size_write;
+  logic [SLOT_W-1:0] size_slot;
+
+  assign size_write = setup_push || cut_end_valid;
+  assign size_slot = setup_push ? setup_slot_q : read_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < INFO_DEPTH; i++) begin
+        size_q[i] <= '0;
+      end
+    end else if (size_write) begin
+      size_q[size_slot] <= size_new;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_slot_q    <= '0;
+      read_slot_q     <= '0;
+      rd_skip_units_q <= '0;
+      rd_tag_units_q  <= '0;
+      rd_rtag_add_q   <= 1'b0;
+      rd_cut_q        <= 1'b0;
+    end else if (setup_push) begin
+      setup_slot_q    <= setup_slot_q + 1'b1;
+      read_slot_q     <= setup_slot_q;
+      rd_skip_units_q <= skip_units;
+      rd_tag_units_q  <= tag_units;
+      rd_rtag_add_q   <= rtag_send && !setup_q.desc.rtag_stored;
+      rd_cut_q        <= setup_cut;
+    end
   end
 
   // Cell reads
@@ -236,6 +325,11 @@ module gg_tx
   logic [CELL_CNT_W-1:0] skip_links_q;
   logic [WCNT_W-1:0] inflight_q;
   logic [LEN_W-1:0] rd_granted_q;
+  logic rd_open_q;
+  logic [CELL_CNT_W-1:0] rd_index_q;
+  logic [CELL_CNT_W-1:0] rd_index_next;
+  logic [CELL_CNT_W-1:0] cut_written;
+  logic rd_written;
   logic [WORD_CNT_W-1:0] rd_words;
   logic [WCNT_W-1:0] word_count;
   logic [WCNT_W:0] room;
@@ -248,21 +342,29 @@ module gg_tx
   logic word_full;
   gg_word_t word_head;
 
-  assign rd_words = (rd_bytes_left_q >= LEN_W'(CELL_BYTES)) ? WORD_CNT_W'(WORDS_PER_CELL) :
-      WORD_CNT_W'((rd_bytes_left_q + LEN_W'(WORD_BYTES - 1)) >> 5);
+  // Every cell of an open copy that the frontier shows written is full and
+  // not the last, because the frontier shows the last cell with the end.
+  assign rd_words = (rd_open_q || rd_bytes_left_q >= LEN_W'(CELL_BYTES)) ?
+      WORD_CNT_W'(WORDS_PER_CELL) : WORD_CNT_W'((rd_bytes_left_q + LEN_W'(WORD_BYTES - 1)) >> 5);
   assign level = (WCNT_W + 1)'(word_count) + (WCNT_W + 1)'(inflight_q);
   assign room = (WCNT_W + 1)'(FIFO_WORDS) - level;
-  assign rd_last_cell = rd_cells_left_q == CELL_CNT_W'(1);
+  assign rd_last_cell = !rd_open_q && rd_cells_left_q == CELL_CNT_W'(1);
+  assign rd_written = !rd_open_q || rd_index_q < cut_written;
+  assign rd_index_next = rd_index_q + CELL_CNT_W'(rd_grant);
   assign rd_grant = tx_bm_rd_req && bm_tx_rd_gnt;
   assign link_take = bm_tx_link_valid && skip_links_q == '0;
 
-  assign tx_bm_rd_req = rd_active_q && !rd_link_wait_q && room >= (WCNT_W + 1)'(rd_words);
+  // The head cell of a cut-through frame holds one reference more than its
+  // copies until gg_qm drops it, and every continuing read of a cut-through
+  // copy is urgent so that the start rule's bound holds.
+  assign tx_bm_rd_req = rd_active_q && !rd_link_wait_q && rd_written &&
+      room >= (WCNT_W + 1)'(rd_words);
   assign tx_bm_rd = '{
           cell_index: rd_cell_q,
           first: rd_first_q,
-          urgent: !rd_first_q && level < (WCNT_W + 1)'(URGENT_WORDS),
+          urgent: !rd_first_q && (rd_cut_q || level < (WCNT_W + 1)'(URGENT_WORDS)),
           words: rd_words,
-          copies: rd_copies_q,
+          copies: rd_copies_q + COPY_W'(rd_first_q && rd_cut_q),
           in_port: rd_in_port_q
       };
 
@@ -277,6 +379,8 @@ module gg_tx
       rd_copies_q     <= '0;
       rd_in_port_q    <= '0;
       rd_granted_q    <= '0;
+      rd_open_q       <= 1'b0;
+      rd_index_q      <= '0;
     end else begin
       if (setup_push) begin
         rd_active_q     <= 1'b1;
@@ -288,6 +392,8 @@ module gg_tx
         rd_copies_q     <= setup_q.desc.copies;
         rd_in_port_q    <= setup_q.desc.in_port;
         rd_granted_q    <= '0;
+        rd_open_q       <= setup_open;
+        rd_index_q      <= '0;
       end else if (rd_grant) begin
         rd_active_q     <= !rd_last_cell;
         rd_link_wait_q  <= !rd_last_cell;
@@ -299,7 +405,66 @@ module gg_tx
         rd_link_wait_q <= 1'b0;
         rd_cell_q      <= bm_tx_link;
       end
+
+      if (!setup_push) begin
+        rd_index_q <= rd_index_next;
+      end
+
+      // The end of an open copy gives the cells and bytes left behind the
+      // cells read so far
+      if (cut_end_valid) begin
+        rd_open_q       <= 1'b0;
+        rd_cells_left_q <= cut_end_cells - rd_index_next;
+        rd_bytes_left_q <= cut_end_len - (LEN_W'(rd_index_next) << $clog2(CELL_BYTES));
+      end
     end
+  end
+
+  // Frontier and end of an open copy
+  logic cut_open;
+  logic cut_ready;
+  logic cut_quarter;
+
+  assign cut_quarter = csr_cut_cfg.rate_quarter[PORT_ID][setup_q.desc.in_port];
+
+  if (EN_CUT) begin : g_cut
+    gg_tx_cut #(
+        .NUM_SRC(NUM_SRC),
+        .BOUND  (CUT_BOUND)
+    ) u_cut (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .now_ext      (now_ext),
+        .load         (setup_push),
+        .load_open    (setup_open),
+        .load_head    (setup_q.head_cell),
+        .load_port    (setup_q.desc.in_port),
+        .load_quarter (cut_quarter),
+        .tpb          (txsel_tx_tpb),
+        .rx_tx_frontier(rx_tx_frontier),
+        .cut_end_valid(qm_tx_cut_end_valid),
+        .cut_end      (qm_tx_cut_end),
+        .granted      (rd_index_q),
+        .open         (cut_open),
+        .written      (cut_written),
+        .ready        (cut_ready),
+        .end_valid    (cut_end_valid),
+        .end_len      (cut_end_len),
+        .end_cells    (cut_end_cells),
+        .end_error    (cut_end_error)
+    );
+  end else begin : g_no_cut
+    logic unused_cut;
+
+    assign unused_cut = ^{csr_cut_cfg, rx_tx_frontier, qm_tx_cut_end_valid, qm_tx_cut_end,
+                          cut_quarter};
+    assign cut_open = 1'b0;
+    assign cut_ready = 1'b0;
+    assign cut_written = '0;
+    assign cut_end_valid = 1'b0;
+    assign cut_end_len = '0;
+    assign cut_end_cells = '0;
+    assign cut_end_error = 1'b0;
   end
 
   // Links of last cells are not needed and are skipped in order
@@ -338,12 +503,13 @@ module gg_tx
   // Frame records for the unpack, edit and MAC stages
   localparam int INFO_CNT_W = $clog2(INFO_DEPTH + 1);
 
-  logic [INFO_CNT_W-1:0] len_count;
   logic [INFO_CNT_W-1:0] edit_count;
   logic [INFO_CNT_W-1:0] frame_count;
+  logic [INFO_CNT_W-1:0] unpack_count_q;
   logic len_pop;
-  logic len_empty;
-  gg_len_t len_head;
+  gg_tx_size_t unpack_size;
+  gg_tx_size_t start_size;
+  gg_tx_size_t head_size;
   logic edit_pop;
   logic edit_empty;
   gg_edit_t edit_head;
@@ -351,20 +517,25 @@ module gg_tx
   logic frame_empty;
   gg_tx_frame_t frame_head;
 
-  gg_fifo #(
-      .WIDTH(LEN_W),
-      .DEPTH(INFO_DEPTH)
-  ) u_len_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (setup_push),
-      .push_data(setup_q.desc.len),
-      .full     (len_full),
-      .pop      (len_pop),
-      .pop_data (len_head),
-      .empty    (len_empty),
-      .count    (len_count)
-  );
+  // Frames set up and not yet unpacked. The unpack, the start and the MAC
+  // side each follow their own slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpack_count_q <= '0;
+      unpack_slot_q  <= '0;
+    end else begin
+      if (setup_push != len_pop) begin
+        unpack_count_q <= setup_push ? unpack_count_q + 1'b1 : unpack_count_q - 1'b1;
+      end
+      if (len_pop) begin
+        unpack_slot_q <= unpack_slot_q + 1'b1;
+      end
+    end
+  end
+
+  assign unpack_size = size_q[unpack_slot_q];
+  assign start_size = size_q[start_slot_q];
+  assign head_size = size_q[head_slot_q];
 
   gg_fifo #(
       .WIDTH($bits(gg_edit_t)),
@@ -408,12 +579,29 @@ module gg_tx
   logic out_first;
   logic out_valid;
   logic out_ready;
+  logic [BEAT_W-1:0] out_data;
+  logic [KEEP_W-1:0] out_keep;
+  logic out_last;
   logic drain_q;
+  logic in_frame_q;
+  logic cut_frame;
+  logic end_hold;
+  logic end_show;
 
   // A dropped copy drains through the output register at one beat per cycle
-  // and never shows on the MAC side
-  assign m_tvalid  = out_valid && !drain_q;
-  assign out_ready = m_tready || drain_q;
+  // and never shows on the MAC side. A cut-through copy that must end early
+  // stops the output register and sends one beat of its own with tlast and
+  // tuser, then drains the rest of its frame the same way.
+  assign cut_frame = EN_CUT && in_frame_q && !drain_q && head_size.cut;
+  assign end_hold  = cut_frame && (head_size.error || !out_valid);
+  assign end_show  = cut_frame && !out_valid;
+
+  assign m_tvalid  = (out_valid && !drain_q) || end_show;
+  assign m_tdata   = end_show ? '0 : out_data;
+  assign m_tkeep   = end_show ? '1 : out_keep;
+  assign m_tlast   = end_show || out_last;
+  assign m_tuser   = end_show;
+  assign out_ready = (m_tready && !end_show) || drain_q;
 
   gg_tx_unpack u_unpack (
       .clk        (clk),
@@ -421,8 +609,8 @@ module gg_tx
       .word_valid (!word_empty),
       .word_data  (word_head),
       .word_pop   (word_pop),
-      .frame_valid(!len_empty),
-      .frame_len  (len_head),
+      .frame_valid(unpack_count_q != '0),
+      .frame_len  (unpack_size.len),
       .frame_pop  (len_pop),
       .beat_valid (beat_valid),
       .beat_ready (beat_ready),
@@ -445,13 +633,14 @@ module gg_tx
       .edit         (edit_head),
       .edit_pop     (edit_pop),
       .start_ok     (start_ok),
-      .last_keep    (frame_head.last_keep),
+      .hold         (end_hold),
+      .last_keep    (head_size.last_keep),
       .start_release(start_release),
       .m_tvalid     (out_valid),
       .m_tready     (out_ready),
-      .m_tdata      (m_tdata),
-      .m_tkeep      (m_tkeep),
-      .m_tlast      (m_tlast),
+      .m_tdata      (out_data),
+      .m_tkeep      (out_keep),
+      .m_tlast      (out_last),
       .out_first    (out_first)
   );
 
@@ -465,6 +654,7 @@ module gg_tx
   logic time_ok_q;
   logic late_q;
   logic data_ok;
+  logic start_flush;
   logic miss;
 
   assign start_write = txsel_tx_start_valid;
@@ -476,9 +666,13 @@ module gg_tx
           drop: txsel_tx_start_drop
       }
       : start_q;
-  assign data_ok = !rd_active_q || rd_granted_q >= LEN_W'(START_WORDS);
+  // An open copy waits for the start rule instead of the words read, and a
+  // copy of an errored frame that has not started is flushed.
+  assign data_ok = start_size.open ? cut_ready :
+      (!rd_active_q || rd_granted_q >= LEN_W'(START_WORDS));
+  assign start_flush = start_size.cut && start_size.error;
   assign start_ok = init_done && start_valid_q && !start_write &&
-      (start_q.drop || (time_ok_q && !late_q && data_ok));
+      (start_q.drop || start_flush || (time_ok_q && !late_q && data_ok));
   assign miss = start_valid_q && !start_q.drop && late_q && !start_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -501,33 +695,57 @@ module gg_tx
     end
   end
 
-  assign tx_txsel_ready = init_done && !start_valid_q;
+  // The selector commits nothing behind an open copy, so it always judges
+  // from the real end of the frame ahead
+  assign tx_txsel_ready = init_done && !start_valid_q && !cut_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_slot_q <= '0;
+    end else if (start_release) begin
+      start_slot_q <= start_slot_q + 1'b1;
+    end
+  end
 
   // Frame on the wire, or a drain
   logic first_accept;
   logic last_accept;
   logic drain_first;
-  logic in_frame_q;
+  logic end_accept;
   logic busy_q;
   gg_class_t busy_class_q;
   gg_etime_t busy_end_q;
+  gg_etime_t busy_start_q;
+  logic busy_open_q;
+  logic end_apply_q;
+  logic [SLOT_W-1:0] end_slot_q;
+  gg_drain_e drain_cause_q;
   gg_time_t drain_time;
+  gg_time_t end_tail;
   logic [LEN_W:0] drain_bytes;
 
-  assign first_accept = m_tvalid && m_tready && out_first;
-  assign last_accept = out_valid && out_ready && m_tlast;
+  assign first_accept = out_valid && !drain_q && m_tready && out_first;
+  assign last_accept = out_valid && out_ready && out_last;
   assign drain_first = out_valid && drain_q && out_first;
+  assign end_accept = end_show && m_tready;
   assign frame_pop = last_accept;
   assign tx_txsel_started = first_accept;
   assign tx_txsel_dropped = drain_first;
-  assign drain_bytes = (LEN_W + 1)'(frame_head.out_len) + (LEN_W + 1)'(7);
+  assign drain_bytes = (LEN_W + 1)'(head_size.out_len) + (LEN_W + 1)'(7);
   assign drain_time = TIME_W'(drain_bytes[LEN_W:3] + (LEN_W - 2)'(DRAIN_EXTRA_BEATS)) * DRAIN_BEAT;
+  // The wire is free once the early end beat, the FCS and the gap have gone
+  assign end_tail = (TIME_W'(txsel_tx_tpb) << 4) + (TIME_W'(txsel_tx_tpb) << 3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_q <= 1'b0;
+      drain_q       <= 1'b0;
+      drain_cause_q <= DRAIN_DROP;
     end else if (start_release) begin
-      drain_q <= start_q.drop;
+      drain_q       <= start_q.drop || start_flush;
+      drain_cause_q <= start_q.drop ? DRAIN_DROP : DRAIN_FLUSH;
+    end else if (end_accept) begin
+      drain_q       <= 1'b1;
+      drain_cause_q <= head_size.error ? DRAIN_ERROR : DRAIN_UNDERRUN;
     end else if (last_accept) begin
       drain_q <= 1'b0;
     end
@@ -535,19 +753,46 @@ module gg_tx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      head_slot_q <= '0;
+      end_apply_q <= 1'b0;
+      end_slot_q  <= '0;
+    end else begin
+      if (frame_pop) begin
+        head_slot_q <= head_slot_q + 1'b1;
+      end
+      end_apply_q <= cut_end_valid;
+      end_slot_q  <= read_slot_q;
+    end
+  end
+
+  // A copy that starts open shows the longest frame until its end is known,
+  // and an early end shows the wire free after its last beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       in_frame_q   <= 1'b0;
       busy_q       <= 1'b0;
       busy_class_q <= '0;
       busy_end_q   <= '0;
+      busy_start_q <= '0;
+      busy_open_q  <= 1'b0;
     end else begin
       if (first_accept || drain_first) begin
         in_frame_q   <= !last_accept;
         busy_q       <= 1'b1;
         busy_class_q <= frame_head.tclass;
-        busy_end_q   <= now_ext + ETIME_W'(drain_first ? drain_time : frame_head.duration);
+        busy_end_q   <= now_ext + ETIME_W'(drain_first ? drain_time : head_size.duration);
+        busy_start_q <= now_ext;
+        busy_open_q  <= head_size.open;
       end else begin
         if (last_accept) begin
           in_frame_q <= 1'b0;
+        end
+        if (end_accept) begin
+          busy_end_q  <= now_ext + ETIME_W'(end_tail);
+          busy_open_q <= 1'b0;
+        end else if (end_apply_q && busy_open_q && end_slot_q == head_slot_q) begin
+          busy_end_q  <= busy_start_q + ETIME_W'(drain_q ? drain_time : head_size.duration);
+          busy_open_q <= 1'b0;
         end
         if (busy_q && !in_frame_q && !gg_etime_after(busy_end_q, now_ext)) begin
           busy_q <= 1'b0;
@@ -621,16 +866,29 @@ module gg_tx
       tx_csr_drop_len     <= '0;
       tx_tb_ts_valid      <= 1'b0;
       tx_tb_ts            <= '0;
+      tx_csr_cut_evt_valid <= 1'b0;
+      tx_csr_cut_evt      <= CUT_EVT_SENT;
     end else begin
       tx_qm_release_valid <= last_accept;
       tx_csr_evt_valid <= last_accept && !drain_q;
-      tx_csr_drop_valid <= last_accept && drain_q;
+      tx_csr_drop_valid <= last_accept && drain_q && drain_cause_q == DRAIN_DROP;
+      tx_csr_cut_evt_valid <= last_accept && head_size.cut &&
+          !(drain_q && drain_cause_q == DRAIN_DROP);
       tx_tb_ts_valid      <= last_accept && !drain_q && out_beat_q >= BEAT_IDX_W'(5) &&
           etype_q == ETYPE_PTP && !msg_type_q[3];
       if (last_accept) begin
-        tx_qm_release   <= '{tclass: frame_head.tclass, cell_cnt: frame_head.cell_cnt};
-        tx_csr_evt_len  <= frame_head.out_len;
-        tx_csr_drop_len <= frame_head.len;
+        tx_qm_release   <= '{tclass: frame_head.tclass, cell_cnt: head_size.cell_cnt};
+        tx_csr_evt_len  <= head_size.out_len;
+        tx_csr_drop_len <= head_size.drop_len;
+        if (!drain_q) begin
+          tx_csr_cut_evt <= CUT_EVT_SENT;
+        end else if (drain_cause_q == DRAIN_FLUSH) begin
+          tx_csr_cut_evt <= CUT_EVT_FLUSH;
+        end else if (drain_cause_q == DRAIN_UNDERRUN) begin
+          tx_csr_cut_evt <= CUT_EVT_UNDERRUN;
+        end else begin
+          tx_csr_cut_evt <= CUT_EVT_ERROR;
+        end
         tx_tb_ts        <= '{msg_type: msg_type_q, seq_id: seq_id_q, ts: ts_q};
       end
     end
@@ -638,7 +896,8 @@ module gg_tx
 
   // Status for the bound checker, and port fields that other units decode
   logic unused_status;
-  assign unused_status = ^{copy_full, copy_count, word_full, len_count, edit_count, frame_count,
+  assign unused_status = ^{copy_full, copy_count, word_full, edit_count, frame_count,
+                           csr_cut_cfg, unpack_size, start_size, head_size,
                            drain_bytes[2:0],
                            frame_empty, port_out_wr.reserved,
                            port_out_wr.tx_enable, port_out_wr.prio_to_class,

@@ -33,14 +33,31 @@ package gg_tx_pkg;
   // Frame at the MAC side
   typedef struct packed {
     gg_class_t tclass;
-    logic [CELL_CNT_W-1:0] cell_cnt;
-    gg_len_t len;
-    gg_len_t out_len;
-    logic [KEEP_W-1:0] last_keep;
     logic [4:0] etype_pos;
     gg_port_t in_port;
-    gg_time_t duration;
   } gg_tx_frame_t;
+
+  // Length fields of a frame in the transmit pipeline. A cut-through copy
+  // whose end is not yet known is open and shows the longest length.
+  typedef struct packed {
+    logic cut;
+    logic open;
+    logic error;
+    logic [CELL_CNT_W-1:0] cell_cnt;
+    gg_len_t len;
+    gg_len_t drop_len;
+    gg_len_t out_len;
+    logic [KEEP_W-1:0] last_keep;
+    gg_time_t duration;
+  } gg_tx_size_t;
+
+  // Why a frame runs through the pipeline with the MAC side cut off
+  typedef enum logic [1:0] {
+    DRAIN_DROP = 2'd0,
+    DRAIN_FLUSH = 2'd1,
+    DRAIN_ERROR = 2'd2,
+    DRAIN_UNDERRUN = 2'd3
+  } gg_drain_e;
 
   // Start window of a committed frame
   typedef struct packed {

@@ -24,6 +24,7 @@ module gg_tx_vlan
     output logic     edit_pop,
 
     input  logic              start_ok,
+    input  logic              hold,
     input  logic [KEEP_W-1:0] last_keep,
     output logic              start_release,
 
@@ -195,7 +196,7 @@ module gg_tx_vlan
   assign start_room = end_queued || (edit_valid && count_q >= CNT_W'(need));
   assign beat_formed = count_q >= CNT_W'(UNITS_PER_BEAT) || end_in_beat;
 
-  assign load = beat_formed && (!m_tvalid || m_tready) &&
+  assign load = beat_formed && (!m_tvalid || m_tready) && !hold &&
       (!queue_q[0].first || (start_ok && start_room));
   assign pop = load;
   assign start_release = load && queue_q[0].first;

@@ -11,6 +11,8 @@ module tb_tx #(
   localparam int RD_LAT = 3;
   localparam longint INCR = 204800;  // 3.125 ns
   localparam int PORT = 2;
+  localparam int NUM_SRC_TB = 17;
+  localparam int CUT_BOUND = gg_urgent_read_bound(NUM_SRC_TB);
 
   logic clk = 0;
   logic rst_n = 1;
@@ -89,6 +91,12 @@ module tb_tx #(
   gg_len_t evt_len, drop_len;
   gg_ts_evt_t ts;
   logic init_done = 0;
+  gg_cut_cfg_t cut_cfg = '0;
+  gg_frontier_t [NUM_SRC_TB-1:0] frontier = '0;
+  logic cut_end_valid = 0;
+  gg_cut_end_t cut_end = '0;
+  logic cut_evt_valid;
+  gg_cut_evt_e cut_evt;
 
   gg_txsel #(
       .PORT_ID(PORT),
@@ -123,7 +131,9 @@ module tb_tx #(
   gg_tx #(
       .PORT_ID     (PORT),
       .PMAC        (PMAC),
-      .URGENT_WORDS(URGENT_WORDS)
+      .URGENT_WORDS(URGENT_WORDS),
+      .NUM_SRC     (NUM_SRC_TB),
+      .CUT_BOUND   (CUT_BOUND)
   ) u_tx (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -136,6 +146,10 @@ module tb_tx #(
       .tx_csr_rsp            (tx_csr_rsp),
       .qm_tx_copy_valid      (copy_valid),
       .qm_tx_copy            (copy),
+      .csr_cut_cfg           (cut_cfg),
+      .rx_tx_frontier        (frontier),
+      .qm_tx_cut_end_valid   (cut_end_valid),
+      .qm_tx_cut_end         (cut_end),
       .txsel_tx_start_valid  (start_valid),
       .txsel_tx_start_drop   (start_drop),
       .txsel_tx_start_time   (start_time),
@@ -168,6 +182,8 @@ module tb_tx #(
       .tx_csr_evt_len        (evt_len),
       .tx_csr_drop_valid     (drop_valid),
       .tx_csr_drop_len       (drop_len),
+      .tx_csr_cut_evt_valid  (cut_evt_valid),
+      .tx_csr_cut_evt        (cut_evt),
       .tx_tb_ts_valid        (ts_valid),
       .tx_tb_ts              (ts)
   );
