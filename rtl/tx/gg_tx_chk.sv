@@ -3,7 +3,8 @@ module gg_tx_chk
   import gg_pkg::*;
 #(
     parameter bit PMAC = 1'b0,
-    parameter int FIFO_WORDS = 16
+    parameter int FIFO_WORDS = 16,
+    parameter int NUM_SRC = 17
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -35,7 +36,18 @@ module gg_tx_chk
     input logic                                  tx_qm_release_valid,
     input logic                                  tx_csr_evt_valid,
     input logic                                  tx_csr_drop_valid,
-    input logic                                  mid_frame
+    input logic                                  mid_frame,
+    input gg_frontier_t [NUM_SRC-1:0]            rx_tx_frontier,
+    input gg_cell_t                              setup_head,
+    input gg_port_t                              setup_port,
+    input logic                                  rd_open,
+    input logic [CELL_CNT_W-1:0]                 rd_index,
+    input logic                                  rd_grant,
+    input logic                                  last_accept,
+    input logic                                  head_cut,
+    input logic                                  head_error,
+    input logic                                  tx_csr_cut_evt_valid,
+    input gg_cut_evt_e                           tx_csr_cut_evt
 );
 
   // Nothing is defined before the first reset, so we start this flag low
@@ -72,8 +84,12 @@ module gg_tx_chk
   a_keep_last :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       m_tvalid && m_tlast |-> m_tkeep[0] && ((m_tkeep & (m_tkeep + 1'b1)) == '0));
-  a_tuser_low :
-  assert property (@(posedge clk) disable iff (!rst_n || !active_q) !m_tuser);
+  a_tuser_end :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      m_tuser |-> m_tvalid && m_tlast && head_cut);
+  a_errored_not_whole :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      m_tvalid && m_tlast && !m_tuser && head_cut |-> !head_error);
   a_valid_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       mid_frame && !drain_q |-> m_tvalid);
@@ -136,7 +152,58 @@ module gg_tx_chk
       tx_csr_drop_valid |-> tx_qm_release_valid && !tx_csr_evt_valid);
   a_count_release :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-      tx_qm_release_valid |-> tx_csr_evt_valid || tx_csr_drop_valid);
+      tx_qm_release_valid |-> $onehot({tx_csr_evt_valid, tx_csr_drop_valid,
+      tx_csr_cut_evt_valid && tx_csr_cut_evt != CUT_EVT_SENT}));
+
+  // Cut-through outcomes, exactly one per copy
+  a_cut_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      last_accept && head_cut |=> tx_csr_cut_evt_valid != tx_csr_drop_valid);
+  a_plain_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      last_accept && !head_cut |=> !tx_csr_cut_evt_valid);
+  a_cut_sent_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      tx_csr_cut_evt_valid && tx_csr_cut_evt == CUT_EVT_SENT |-> tx_csr_evt_valid);
+  a_cut_evt_release :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      tx_csr_cut_evt_valid |-> tx_qm_release_valid);
+
+  // Reads of a pending copy stay behind the cells its writer's frontier has
+  // shown written
+  gg_cell_t head_q;
+  gg_port_t port_q;
+  logic [CELL_CNT_W-1:0] shown_q;
+  gg_frontier_t front;
+  logic unused_front;
+
+  assign front = rx_tx_frontier[$clog2(NUM_SRC)'(port_q)];
+  assign unused_front = ^{front.len, front.error};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      port_q  <= '0;
+      shown_q <= '0;
+    end else if (setup_push) begin
+      head_q  <= setup_head;
+      port_q  <= setup_port;
+      shown_q <= '0;
+    end else if ((front.active || front.ended) && front.head_cell == head_q &&
+                 front.cells > shown_q) begin
+      shown_q <= front.cells;
+    end
+  end
+
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q)
+      rd_grant && rd_open |-> rd_index < shown_q);
+  c_cut_underrun :
+  cover property (@(posedge clk) tx_csr_cut_evt_valid && tx_csr_cut_evt == CUT_EVT_UNDERRUN);
+  c_cut_flush :
+  cover property (@(posedge clk) tx_csr_cut_evt_valid && tx_csr_cut_evt == CUT_EVT_FLUSH);
+  c_cut_error :
+  cover property (@(posedge clk) tx_csr_cut_evt_valid && tx_csr_cut_evt == CUT_EVT_ERROR);
   c_drain :
   cover property (@(posedge clk) drain_q);
   c_setup :
@@ -166,7 +233,8 @@ endmodule
 
 bind gg_tx gg_tx_chk #(
     .PMAC      (PMAC),
-    .FIFO_WORDS(FIFO_WORDS)
+    .FIFO_WORDS(FIFO_WORDS),
+    .NUM_SRC   (NUM_SRC)
 ) u_gg_tx_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -198,5 +266,16 @@ bind gg_tx gg_tx_chk #(
     .tx_qm_release_valid (tx_qm_release_valid),
     .tx_csr_evt_valid    (tx_csr_evt_valid),
     .tx_csr_drop_valid   (tx_csr_drop_valid),
-    .mid_frame           (in_frame_q)
+    .mid_frame           (in_frame_q),
+    .rx_tx_frontier      (rx_tx_frontier),
+    .setup_head          (setup_q.head_cell),
+    .setup_port          (setup_q.desc.in_port),
+    .rd_open             (rd_open_q),
+    .rd_index            (rd_index_q),
+    .rd_grant            (rd_grant),
+    .last_accept         (last_accept),
+    .head_cut            (head_size.cut),
+    .head_error          (head_size.error),
+    .tx_csr_cut_evt_valid(tx_csr_cut_evt_valid),
+    .tx_csr_cut_evt      (tx_csr_cut_evt)
 );
