@@ -619,16 +619,33 @@ module gg_txsel
   end else begin : g_wire_chain
     logic chain_on_q;
     gg_etime_t chain_end_q;
+    gg_etime_t chain_busy_q;
+    logic chain_follow_q;
 
+    // A cut-through copy moves its busy end once its frame's end is known,
+    // and the chained end follows it up to the next start or drain
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        chain_on_q  <= 1'b0;
-        chain_end_q <= '0;
+        chain_on_q     <= 1'b0;
+        chain_end_q    <= '0;
+        chain_busy_q   <= '0;
+        chain_follow_q <= 1'b0;
       end else if (start_seen_q) begin
-        chain_on_q  <= 1'b1;
-        chain_end_q <= wire_gap_late ? wire_sum : tx_txsel_busy_end;
-      end else if (!wire_late) begin
-        chain_on_q <= 1'b0;
+        chain_on_q     <= 1'b1;
+        chain_end_q    <= wire_gap_late ? wire_sum : tx_txsel_busy_end;
+        chain_busy_q   <= tx_txsel_busy_end;
+        chain_follow_q <= 1'b1;
+      end else begin
+        if (!wire_late) begin
+          chain_on_q <= 1'b0;
+        end
+        if (tx_txsel_dropped) begin
+          chain_follow_q <= 1'b0;
+        end
+        if (chain_follow_q && tx_txsel_busy_end != chain_busy_q) begin
+          chain_end_q  <= chain_end_q + (tx_txsel_busy_end - chain_busy_q);
+          chain_busy_q <= tx_txsel_busy_end;
+        end
       end
     end
 

@@ -141,7 +141,12 @@ module gg_txsel_judge
     gg_time_t duration_in;
     gg_etime_t elig_in;
 
+    gg_len_t sdu_len;
+
     assign len_in = qm_txsel_head[c].len;
+    // A pending head shows the longest frame plus a tag, but the stored frame
+    // is at most the longest frame, which the class maximum SDU admits
+    assign sdu_len = qm_txsel_head[c].pending ? len_in - LEN_W'(CUT_TAG_GROWTH) : len_in;
     assign elig_in = qm_txsel_head[c].elig;
     assign wire_bytes = ((len_in < LEN_W'(MIN_WIRE_BYTES - TAG_BYTES)) ?
         (LEN_W + 1)'(MIN_WIRE_BYTES) : (LEN_W + 1)'(len_in) + (LEN_W + 1)'(TAG_BYTES)) +
@@ -177,7 +182,7 @@ module gg_txsel_judge
                   elig_in, now_q)
           );
         end
-        oversize_q[c] <= tas_max_sdu[c] != '0 && len_in > tas_max_sdu[c];
+        oversize_q[c] <= tas_max_sdu[c] != '0 && sdu_len > tas_max_sdu[c];
       end
     end
 
