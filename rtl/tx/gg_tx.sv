@@ -349,7 +349,9 @@ module gg_tx
   assign level = (WCNT_W + 1)'(word_count) + (WCNT_W + 1)'(inflight_q);
   assign room = (WCNT_W + 1)'(FIFO_WORDS) - level;
   assign rd_last_cell = !rd_open_q && rd_cells_left_q == CELL_CNT_W'(1);
-  assign rd_written = !rd_open_q || rd_index_q < cut_written;
+  // The frontier shows the last cell in the cycle its end reaches the
+  // reader, so no read goes out in that cycle
+  assign rd_written = !rd_open_q || (rd_index_q < cut_written && !cut_end_valid);
   assign rd_index_next = rd_index_q + CELL_CNT_W'(rd_grant);
   assign rd_grant = tx_bm_rd_req && bm_tx_rd_gnt;
   assign link_take = bm_tx_link_valid && skip_links_q == '0;

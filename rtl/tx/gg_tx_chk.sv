@@ -175,9 +175,11 @@ module gg_tx_chk
   gg_port_t port_q;
   logic [CELL_CNT_W-1:0] shown_q;
   gg_frontier_t front;
+  gg_cell_t track_head;
   logic unused_front;
 
-  assign front = rx_tx_frontier[$clog2(NUM_SRC)'(port_q)];
+  assign track_head = setup_push ? setup_head : head_q;
+  assign front = rx_tx_frontier[$clog2(NUM_SRC)'(setup_push ? setup_port : port_q)];
   assign unused_front = ^{front.len, front.error};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -185,13 +187,16 @@ module gg_tx_chk
       head_q  <= '0;
       port_q  <= '0;
       shown_q <= '0;
-    end else if (setup_push) begin
-      head_q  <= setup_head;
-      port_q  <= setup_port;
-      shown_q <= '0;
-    end else if ((front.active || front.ended) && front.head_cell == head_q &&
-                 front.cells > shown_q) begin
-      shown_q <= front.cells;
+    end else begin
+      if (setup_push) begin
+        head_q  <= setup_head;
+        port_q  <= setup_port;
+        shown_q <= '0;
+      end
+      if ((front.active || front.ended) && front.head_cell == track_head &&
+          (setup_push || front.cells > shown_q)) begin
+        shown_q <= front.cells;
+      end
     end
   end
 
