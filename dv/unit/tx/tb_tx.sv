@@ -35,6 +35,7 @@ module tb_tx #(
   int urgent_count = 0;
   bit urgent_skip = 0;
   int line_pace = 0;
+  int pace_milli = 2048;
   int ready_pct = 100;
   longint cycle = 0;
   int errors = 0;
@@ -217,6 +218,13 @@ module tb_tx #(
     longint start_cycle;
     longint start_ptp_ns;
     longint end_cycle;
+    // cut-through: the cycle each cell's write is granted, the cycle gg_qm
+    // broadcasts the end, and whether the frame is errored
+    bit cut;
+    bit cut_error;
+    int pause_cells;
+    longint wr_cycle[$];
+    longint known_cycle;
   endclass
 
   frame_c queue_q[NUM_CLASSES][$];
@@ -224,6 +232,10 @@ module tb_tx #(
   frame_c sent_q[$];
   gg_word_t cell_mem[int];
   int cell_link[int];
+  frame_c cell_frame[int];
+  int cell_pos[int];
+  bit underrun_free = 1;
+  localparam int CUT_HEAD_LEN = 1518 + 4;
   int next_cell = 0;
   int frame_ids = 0;
   bit [2:0] pcp_remap[8];
@@ -254,6 +266,10 @@ module tb_tx #(
     f.seq_valid = 0;
     f.encode = 0;
     f.rtag_seq = 0;
+    f.cut = 0;
+    f.cut_error = 0;
+    f.pause_cells = 0;
+    f.known_cycle = 0;
     return f;
   endfunction
 
@@ -356,10 +372,12 @@ module tb_tx #(
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (queue_q[c].size() > 0 && queue_q[c][0].avail_cycle <= cycle) begin
+        automatic bit pending = queue_q[c][0].cut && cycle < queue_q[c][0].known_cycle;
         qm_head[c].valid <= 1'b1;
-        qm_head[c].len <= LEN_W'(head_len(queue_q[c][0]));
+        qm_head[c].len <= pending ? LEN_W'(CUT_HEAD_LEN) : LEN_W'(head_len(queue_q[c][0]));
         qm_head[c].elig <= ETIME_W'(queue_q[c][0].elig);
         qm_head[c].shaped_queue <= '0;
+        qm_head[c].pending <= pending;
       end else begin
         qm_head[c] <= '0;
       end
@@ -420,6 +438,16 @@ module tb_tx #(
       copy.desc.seq_valid <= f.seq_valid;
       copy.desc.seq <= SEQ_W'(f.rtag_seq);
       copy.desc.encode_mask <= f.encode ? MAX_PORTS'(16'h0a04) : MAX_PORTS'(16'h0a00);
+      if (f.cut) begin
+        copy.desc.cut <= 1'b1;
+        if (cycle < f.known_cycle) begin
+          copy.desc.pending <= 1'b1;
+          copy.desc.cell_cnt <= '0;
+          copy.desc.len <= '0;
+        end else begin
+          copy.desc.error <= f.cut_error;
+        end
+      end
     end
   end
 
@@ -481,7 +509,19 @@ module tb_tx #(
         next_slot += rd.words;
         link_due[cycle+(urgent_only ? 3 : 2)] = cell_link[idx];
       end
-      if (rd.copies != 2) begin
+      if (cell_frame.exists(idx) && cell_frame[idx].cut) begin
+        automatic frame_c f = cell_frame[idx];
+        automatic int k = cell_pos[idx];
+        if (cycle <= f.wr_cycle[k]) begin
+          $error("frame %0d cell %0d read at cycle %0d, written at %0d", f.id, k, cycle,
+                 f.wr_cycle[k]);
+          errors++;
+        end
+        if (int'(rd.copies) != ((k == 0) ? 3 : 2)) begin
+          $error("copy count %0d on cell %0d of cut-through frame %0d", rd.copies, k, f.id);
+          errors++;
+        end
+      end else if (rd.copies != 2) begin
         $error("copy count %0d", rd.copies);
         errors++;
       end
@@ -491,7 +531,8 @@ module tb_tx #(
   // MAC model. With line_pace set it takes one beat per 2.048 cycles, the 10 Gb/s line.
   logic ready_roll;
   always @(posedge clk) begin
-    if (line_pace != 0) ready_roll <= (cycle + 2) * 1000 / 2048 != (cycle + 1) * 1000 / 2048;
+    if (line_pace != 0)
+      ready_roll <= (cycle + 2) * 1000 / pace_milli != (cycle + 1) * 1000 / pace_milli;
     else ready_roll <= $urandom_range(1, 100) <= ready_pct;
   end
   logic mac_hold = 0;
@@ -533,7 +574,7 @@ module tb_tx #(
           end
           checks++;
         end
-        if (m_tid != PORT_W'(f.in_port) || m_tuser) begin
+        if (m_tid != PORT_W'(f.in_port) || (m_tuser && !f.cut)) begin
           $error("tid %0d tuser %0d on frame %0d", m_tid, m_tuser, f.id);
           errors++;
         end
@@ -541,10 +582,34 @@ module tb_tx #(
           $error("partial keep inside frame");
           errors++;
         end
-        for (int b = 0; b < 8; b++) if (m_tkeep[b]) rx_bytes.push_back(m_tdata[b*8+:8]);
+        if (!m_tuser) for (int b = 0; b < 8; b++) if (m_tkeep[b]) rx_bytes.push_back(m_tdata[b*8+:8]);
         beats_in_frame++;
         in_frame = !m_tlast;
-        if (m_tlast) begin
+        if (m_tlast && m_tuser) begin
+          // An early end: what was sent must be the start of the frame
+          byte exp_bytes[$];
+          edited(f, exp_bytes);
+          if (!m_tlast || rx_bytes.size() >= exp_bytes.size()) begin
+            $error("frame %0d ended early after %0d of %0d bytes", f.id, rx_bytes.size(),
+                   exp_bytes.size());
+            errors++;
+          end else begin
+            foreach (rx_bytes[i]) begin
+              if (exp_bytes[i] !== rx_bytes[i]) begin
+                $error("frame %0d byte %0d before its early end: %h expected %h", f.id, i,
+                       rx_bytes[i], exp_bytes[i]);
+                errors++;
+                break;
+              end
+            end
+          end
+          checks++;
+          f.end_cycle = cycle;
+          rx_bytes = {};
+          beats_in_frame = 0;
+          frames_done++;
+          aborted_q.push_back(expect_q.pop_front());
+        end else if (m_tlast) begin
           byte exp_bytes[$];
           edited(f, exp_bytes);
           if (exp_bytes.size() != rx_bytes.size()) begin
@@ -582,6 +647,8 @@ module tb_tx #(
   frame_c dropped_q[$];
   frame_c drained_q[$];
   frame_c finished_q[$];
+  frame_c aborted_q[$];
+  int cut_counts[4];
   always @(posedge clk) begin
     if (tx_dropped) begin
       if (expect_q.size() == 0 || beats_in_frame != 0) begin
@@ -607,6 +674,51 @@ module tb_tx #(
         finished_q.push_back(f);
         drops_done++;
       end
+    end
+    if (cut_evt_valid && init_done) begin
+      cut_counts[int'(cut_evt)]++;
+      case (cut_evt)
+        CUT_EVT_SENT: begin
+          if (!evt_valid || sent_q.size() == 0 || !sent_q[sent_q.size()-1].cut) begin
+            $error("cut-through sent event without a cut-through frame sent");
+            errors++;
+          end else if (sent_q[sent_q.size()-1].cut_error) begin
+            $error("errored frame %0d sent whole", sent_q[sent_q.size()-1].id);
+            errors++;
+          end
+        end
+        CUT_EVT_FLUSH: begin
+          if (drained_q.size() == 0 || !drained_q[0].cut_error) begin
+            $error("flush event without an errored frame drained");
+            errors++;
+          end else begin
+            finished_q.push_back(drained_q.pop_front());
+            drops_done++;
+          end
+        end
+        default: begin
+          if (aborted_q.size() == 0) begin
+            $error("early end event without a frame ended early");
+            errors++;
+          end else begin
+            automatic frame_c f = aborted_q.pop_front();
+            if (cut_evt == CUT_EVT_ERROR && !f.cut_error) begin
+              $error("error event for frame %0d, which is not errored", f.id);
+              errors++;
+            end
+            if (cut_evt == CUT_EVT_UNDERRUN && f.pause_cells == 0 && underrun_free) begin
+              $error("underrun of frame %0d, whose writer kept its pace", f.id);
+              errors++;
+            end
+            finished_q.push_back(f);
+          end
+        end
+      endcase
+      checks++;
+    end
+    if (evt_valid && init_done && sent_q.size() > 0 && sent_q[sent_q.size()-1].cut && !cut_evt_valid) begin
+      $error("cut-through frame %0d sent without its event", sent_q[sent_q.size()-1].id);
+      errors++;
     end
     if (release_valid && init_done) begin
       if (finished_q.size() == 0) begin
@@ -639,6 +751,151 @@ module tb_tx #(
       end
     end
   end
+
+  // Writers of cut-through frames. Each source shows the frame it writes on
+  // its frontier, with the cells whose write was granted by the cycle before,
+  // and the end with the last cell. A writer that moves on shows a frame of
+  // its own next. gg_qm's end broadcast follows at the frame's known cycle.
+  frame_c writer_q[int];
+  bit writer_moved[int];
+  frame_c end_q[$];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_SRC_TB; p++) begin
+      frontier[p] <= '0;
+      if (writer_q.exists(p)) begin
+        automatic frame_c f = writer_q[p];
+        automatic int shown = 0;
+        foreach (f.wr_cycle[k]) if (f.wr_cycle[k] <= cycle) shown++;
+        if (writer_moved[p] && cycle > f.wr_cycle[f.wr_cycle.size()-1] + 2) begin
+          frontier[p].active <= 1'b1;
+          frontier[p].head_cell <= CELL_W'(f.head_cell ^ 1);
+        end else begin
+          frontier[p].active <= 1'b1;
+          frontier[p].head_cell <= CELL_W'(f.head_cell);
+          frontier[p].cells <= CELL_CNT_W'(shown);
+          if (shown == f.cells) begin
+            frontier[p].ended <= 1'b1;
+            frontier[p].len <= LEN_W'(f.len);
+            frontier[p].error <= f.cut_error;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cut_end_valid <= 1'b0;
+    if (end_q.size() > 0 && end_q[0].known_cycle <= cycle) begin
+      automatic frame_c f = end_q.pop_front();
+      cut_end_valid <= 1'b1;
+      cut_end.head_cell <= CELL_W'(f.head_cell);
+      cut_end.tail_cell <= '0;
+      cut_end.cell_cnt <= CELL_CNT_W'(f.cells);
+      cut_end.len <= LEN_W'(f.len);
+      cut_end.error <= f.cut_error;
+    end
+  end
+
+  // A cut-through frame written at 10 Gb/s from start_cycle, with a pause
+  // before cell pause_cells when that is set
+  function automatic void enqueue_cut(frame_c f, longint start_cycle, int pause, int port);
+    longint last = start_cycle;
+    f.cut = 1;
+    f.in_port = port;
+    enqueue(f);
+    for (int k = 0; k < f.cells; k++) begin
+      int end_byte = ((k + 1) * 128 < f.len) ? (k + 1) * 128 : f.len;
+      longint wr = start_cycle + (longint'((end_byte + 7) / 8) * 2048 + 999) / 1000 +
+          longint'($urandom_range(0, 2));
+      if (f.pause_cells != 0 && k >= f.pause_cells) wr += pause;
+      if (wr <= last) wr = last + 1;
+      f.wr_cycle.push_back(wr);
+      last = wr;
+    end
+    for (int k = 0; k < f.cells; k++) begin
+      int idx = f.head_cell;
+      for (int j = 0; j < k; j++) idx = cell_link[idx];
+      cell_frame[idx] = f;
+      cell_pos[idx] = k;
+    end
+    f.avail_cycle = f.wr_cycle[0] + 12;
+    f.known_cycle = last + 25 + longint'($urandom_range(0, 10));
+    end_q.push_back(f);
+  endfunction
+
+  // Cut-through frames from every source at 10 Gb/s, to this port at
+  // 10 Gb/s, or at 1 Gb/s with quarter set. Errored frames, and with
+  // pause set writers that pause beyond the start rule's margin, end copies
+  // early or flush them. The start rule and the latency target are checked
+  // for copies that start before their frame's end is written.
+  task automatic test_cut(bit quarter, bit pause);
+    int n = 80;
+    int need = quarter ? 1 : 2;
+    real tpb_ns = quarter ? 8.0 : 0.8;
+    real wait_ns;
+    longint wait_cycles;
+    longint start = cycle + 50;
+    int ruled = 0;
+    int first_latency = -1;
+    set_port(quarter ? 1000 : 10000);
+    for (int e = 0; e < MAX_PORTS; e++) cut_cfg.rate_quarter[PORT][e] = quarter;
+    line_pace = 1;
+    pace_milli = quarter ? 20480 : 2048;
+    wait_ns = real'(2 * CUT_BOUND + 9) * 3.125 - real'(quarter ? 96 : 128) * tpb_ns;
+    if (wait_ns < 0.0) wait_ns = 0.0;
+    wait_cycles = longint'($floor(wait_ns / 3.125));
+    for (int i = 0; i < n; i++) begin
+      frame_c f;
+      int len = (i == 0) ? 1518 : ((i % 7 == 3) ? $urandom_range(129, 300) : $urandom_range(129, 1518));
+      f = make_frame(0, len, $urandom_range(0, 1), $urandom_range(0, 1), 0);
+      f.cut_error = i % 6 == 5;
+      if (pause && i % 5 == 2 && len > 4 * 128) f.pause_cells = 3;
+      writer_moved[i % 12] = i % 3 == 1;
+      enqueue_cut(f, start, 600, i % 12);
+      writer_q[i % 12] = f;
+      // The next writer starts once this frame is on the wire, or a little
+      // later, so the port mostly keeps up at equal rates
+      start = f.wr_cycle[f.wr_cycle.size()-1] + longint'($urandom_range(20, 160)) +
+          (quarter ? longint'(len) * 8 / 3 : 0);
+      while (cycle + 200 < start) @(negedge clk);
+    end
+    wait_done(n, 400000);
+    repeat (4) @(negedge clk);
+    foreach (sent_q[i]) begin
+      automatic frame_c f = sent_q[i];
+      if (f.cut && f.start_cycle < f.wr_cycle[f.cells-1]) begin
+        ruled++;
+        if (f.start_cycle < f.wr_cycle[need-1] + wait_cycles) begin
+          $error("frame %0d started at cycle %0d, cell %0d written at %0d, wait %0d cycles", f.id,
+                 f.start_cycle, need - 1, f.wr_cycle[need-1], wait_cycles);
+          errors++;
+        end
+      end
+    end
+    if (sent_q.size() > 0 && sent_q[0].cut && !sent_q[0].cut_error)
+      first_latency = int'(sent_q[0].start_cycle - sent_q[0].wr_cycle[need-1]);
+    $display("cut: %0d sent (%0d started before their end), %0d ended early, %0d underruns, %0d flushed, first beat %0d cycles after cell %0d, wait %0d cycles",
+             cut_counts[CUT_EVT_SENT], ruled, cut_counts[CUT_EVT_ERROR] + cut_counts[CUT_EVT_UNDERRUN],
+             cut_counts[CUT_EVT_UNDERRUN], cut_counts[CUT_EVT_FLUSH], first_latency, need - 1, wait_cycles);
+    if (first_latency < 0 || first_latency > 48) begin
+      $error("first beat of the first frame %0d cycles after its cell %0d (target 48)", first_latency,
+             need - 1);
+      errors++;
+    end
+    if (cut_counts[CUT_EVT_SENT] + cut_counts[CUT_EVT_ERROR] + cut_counts[CUT_EVT_UNDERRUN] +
+        cut_counts[CUT_EVT_FLUSH] != n) begin
+      $error("%0d outcome events for %0d cut-through copies", cut_counts[0] + cut_counts[1] +
+             cut_counts[2] + cut_counts[3], n);
+      errors++;
+    end
+    if (ruled == 0 || (pause && cut_counts[CUT_EVT_UNDERRUN] == 0) ||
+        cut_counts[CUT_EVT_ERROR] + cut_counts[CUT_EVT_FLUSH] == 0) begin
+      $error("a case of the test did not occur");
+      errors++;
+    end
+    checks++;
+  endtask
 
   // Commands
   task automatic write_cmd(gg_table_e table_id, int index, logic [CMD_DATA_W-1:0] data);
@@ -2212,6 +2469,9 @@ module tb_tx #(
       "rate": test_rate();
       "cbs_limits": test_cbs_limits();
       "tas_past_base": test_tas_past_base();
+      "cut": test_cut(0, 0);
+      "cut_quarter": test_cut(1, 0);
+      "cut_pause": test_cut(0, 1);
       default: begin
         $error("unknown test %s", test_name);
         errors++;
