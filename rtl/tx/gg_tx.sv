@@ -231,7 +231,7 @@ module gg_tx
 
   // Length fields, formed at setup or, for an open copy, when its end is
   // known. The two never meet, because an open copy keeps the reader busy
-  // until its end is known.
+  // until its end is known, so the reader's state picks the source.
   localparam gg_len_t OPEN_LEN = gg_len_t'((1 << LEN_W) - 16);
 
   logic [2:0] rd_skip_units_q;
@@ -250,19 +250,19 @@ module gg_tx
   logic [LEN_W:0] wire_bytes;
   gg_tx_size_t size_new;
 
-  assign size_len = setup_push ? (setup_open ? OPEN_LEN : setup_q.desc.len) : cut_end_len;
-  assign size_skip = setup_push ? skip_units : rd_skip_units_q;
-  assign size_tags = setup_push ? tag_units : rd_tag_units_q;
-  assign size_rtag_add = setup_push ? rtag_send && !setup_q.desc.rtag_stored : rd_rtag_add_q;
+  assign size_len = !rd_active_q ? (setup_open ? OPEN_LEN : setup_q.desc.len) : cut_end_len;
+  assign size_skip = !rd_active_q ? skip_units : rd_skip_units_q;
+  assign size_tags = !rd_active_q ? tag_units : rd_tag_units_q;
+  assign size_rtag_add = !rd_active_q ? rtag_send && !setup_q.desc.rtag_stored : rd_rtag_add_q;
   assign out_len = size_len + LEN_W'({size_tags, 1'b0}) - LEN_W'({size_skip, 1'b0});
   assign wire_bytes = ((out_len < LEN_W'(MIN_WIRE_BYTES)) ? (LEN_W + 1)'(MIN_WIRE_BYTES) :
       (LEN_W + 1)'(out_len)) + (LEN_W + 1)'(OVERHEAD_BYTES);
 
   always_comb begin
-    size_new.cut = setup_push ? setup_cut : rd_cut_q;
-    size_new.open = setup_push && setup_open;
-    size_new.error = setup_push ? setup_cut && !setup_open && setup_q.desc.error : cut_end_error;
-    size_new.cell_cnt = setup_push ? setup_q.desc.cell_cnt : cut_end_cells;
+    size_new.cut = !rd_active_q ? setup_cut : rd_cut_q;
+    size_new.open = !rd_active_q && setup_open;
+    size_new.error = !rd_active_q ? setup_cut && !setup_open && setup_q.desc.error : cut_end_error;
+    size_new.cell_cnt = !rd_active_q ? setup_q.desc.cell_cnt : cut_end_cells;
     size_new.len = size_len;
     size_new.drop_len = size_len + (size_rtag_add ? LEN_W'(RTAG_BYTES) : '0);
     size_new.out_len = out_len;
@@ -284,7 +284,7 @@ module gg_tx
   logic [SLOT_W-1:0] size_slot;
 
   assign size_write = setup_push || cut_end_valid;
-  assign size_slot = setup_push ? setup_slot_q : read_slot_q;
+  assign size_slot = !rd_active_q ? setup_slot_q : read_slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
