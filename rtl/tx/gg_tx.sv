@@ -89,8 +89,6 @@ module gg_tx
 
   localparam int WCNT_W = $clog2(FIFO_WORDS + 1);
   localparam int INFO_DEPTH = 4;
-  localparam int MIN_WIRE_BYTES = 60;
-  localparam int OVERHEAD_BYTES = 24;
   // Four ns covers one clock period with any rate trim
   localparam gg_etime_t LATE_MARGIN = ETIME_W'(4) << TIME_FRAC_W;
   // A drain discards one beat per cycle, taken as 3.125 ns, plus a few
@@ -229,90 +227,55 @@ module gg_tx
     setup_frame.in_port = setup_q.desc.in_port;
   end
 
-  // Length fields, formed at setup or, for an open copy, when its end is
-  // known. The two never meet, because an open copy keeps the reader busy
-  // until its end is known, so the reader's state picks the source.
-  localparam gg_len_t OPEN_LEN = gg_len_t'((1 << LEN_W) - 16);
+  // Length fields by slot
+  localparam int SLOT_W = $clog2(INFO_DEPTH);
 
-  logic [2:0] rd_skip_units_q;
-  logic [2:0] rd_tag_units_q;
-  logic rd_rtag_add_q;
   logic rd_cut_q;
   logic cut_end_valid;
   gg_len_t cut_end_len;
   logic [CELL_CNT_W-1:0] cut_end_cells;
   logic cut_end_error;
-  gg_len_t size_len;
-  logic [2:0] size_skip;
-  logic [2:0] size_tags;
-  logic size_rtag_add;
-  gg_len_t out_len;
-  logic [LEN_W:0] wire_bytes;
-  gg_tx_size_t size_new;
+  logic len_pop;
+  logic start_release;
+  logic frame_pop;
+  logic unpack_valid;
+  gg_tx_size_t unpack_size;
+  gg_tx_size_t start_size;
+  gg_tx_size_t head_size;
+  logic [SLOT_W-1:0] read_slot;
+  logic [SLOT_W-1:0] head_slot;
 
-  assign size_len = !rd_active_q ? (setup_open ? OPEN_LEN : setup_q.desc.len) : cut_end_len;
-  assign size_skip = !rd_active_q ? skip_units : rd_skip_units_q;
-  assign size_tags = !rd_active_q ? tag_units : rd_tag_units_q;
-  assign size_rtag_add = !rd_active_q ? rtag_send && !setup_q.desc.rtag_stored : rd_rtag_add_q;
-  assign out_len = size_len + LEN_W'({size_tags, 1'b0}) - LEN_W'({size_skip, 1'b0});
-  assign wire_bytes = ((out_len < LEN_W'(MIN_WIRE_BYTES)) ? (LEN_W + 1)'(MIN_WIRE_BYTES) :
-      (LEN_W + 1)'(out_len)) + (LEN_W + 1)'(OVERHEAD_BYTES);
-
-  always_comb begin
-    size_new.cut = !rd_active_q ? setup_cut : rd_cut_q;
-    size_new.open = !rd_active_q && setup_open;
-    size_new.error = !rd_active_q ? setup_cut && !setup_open && setup_q.desc.error : cut_end_error;
-    size_new.cell_cnt = !rd_active_q ? setup_q.desc.cell_cnt : cut_end_cells;
-    size_new.len = size_len;
-    size_new.drop_len = size_len + (size_rtag_add ? LEN_W'(RTAG_BYTES) : '0);
-    size_new.out_len = out_len;
-    size_new.last_keep = (out_len[2:0] == 3'd0) ? '1 : KEEP_W'((1 << out_len[2:0]) - 1);
-    size_new.duration = TIME_W'(wire_bytes * txsel_tx_tpb);
-  end
-
-  // Length fields by slot. Slots are taken in setup order and a slot is
-  // written again only after its frame left the frame FIFO.
-  localparam int SLOT_W = $clog2(INFO_DEPTH);
-
-  gg_tx_size_t size_q[INFO_DEPTH];
-  logic [SLOT_W-1:0] setup_slot_q;
-  logic [SLOT_W-1:0] read_slot_q;
-  logic [SLOT_W-1:0] unpack_slot_q;
-  logic [SLOT_W-1:0] start_slot_q;
-  logic [SLOT_W-1:0] head_slot_q;
-  logic size_write;
-  logic [SLOT_W-1:0] size_slot;
-
-  assign size_write = setup_push || cut_end_valid;
-  assign size_slot = !rd_active_q ? setup_slot_q : read_slot_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < INFO_DEPTH; i++) begin
-        size_q[i] <= '0;
-      end
-    end else if (size_write) begin
-      size_q[size_slot] <= size_new;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      setup_slot_q    <= '0;
-      read_slot_q     <= '0;
-      rd_skip_units_q <= '0;
-      rd_tag_units_q  <= '0;
-      rd_rtag_add_q   <= 1'b0;
-      rd_cut_q        <= 1'b0;
-    end else if (setup_push) begin
-      setup_slot_q    <= setup_slot_q + 1'b1;
-      read_slot_q     <= setup_slot_q;
-      rd_skip_units_q <= skip_units;
-      rd_tag_units_q  <= tag_units;
-      rd_rtag_add_q   <= rtag_send && !setup_q.desc.rtag_stored;
-      rd_cut_q        <= setup_cut;
-    end
-  end
+  gg_tx_size #(
+      .INFO_DEPTH(INFO_DEPTH)
+  ) u_size (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rd_active     (rd_active_q),
+      .setup_push    (setup_push),
+      .setup_cut     (setup_cut),
+      .setup_open    (setup_open),
+      .setup_len     (setup_q.desc.len),
+      .setup_cells   (setup_q.desc.cell_cnt),
+      .setup_error   (setup_q.desc.error),
+      .setup_skip    (skip_units),
+      .setup_tags    (tag_units),
+      .setup_rtag_add(rtag_send && !setup_q.desc.rtag_stored),
+      .tpb           (txsel_tx_tpb),
+      .end_valid     (cut_end_valid),
+      .end_len       (cut_end_len),
+      .end_cells     (cut_end_cells),
+      .end_error     (cut_end_error),
+      .unpack_pop    (len_pop),
+      .start_release (start_release),
+      .frame_pop     (frame_pop),
+      .rd_cut        (rd_cut_q),
+      .unpack_valid  (unpack_valid),
+      .unpack_size   (unpack_size),
+      .start_size    (start_size),
+      .head_size     (head_size),
+      .read_slot     (read_slot),
+      .head_slot     (head_slot)
+  );
 
   // Cell reads
   gg_cell_t rd_cell_q;
@@ -507,37 +470,11 @@ module gg_tx
 
   logic [INFO_CNT_W-1:0] edit_count;
   logic [INFO_CNT_W-1:0] frame_count;
-  logic [INFO_CNT_W-1:0] unpack_count_q;
-  logic len_pop;
-  gg_tx_size_t unpack_size;
-  gg_tx_size_t start_size;
-  gg_tx_size_t head_size;
   logic edit_pop;
   logic edit_empty;
   gg_edit_t edit_head;
-  logic frame_pop;
   logic frame_empty;
   gg_tx_frame_t frame_head;
-
-  // Frames set up and not yet unpacked. The unpack, the start and the MAC
-  // side each follow their own slot.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unpack_count_q <= '0;
-      unpack_slot_q  <= '0;
-    end else begin
-      if (setup_push != len_pop) begin
-        unpack_count_q <= setup_push ? unpack_count_q + 1'b1 : unpack_count_q - 1'b1;
-      end
-      if (len_pop) begin
-        unpack_slot_q <= unpack_slot_q + 1'b1;
-      end
-    end
-  end
-
-  assign unpack_size = size_q[unpack_slot_q];
-  assign start_size = size_q[start_slot_q];
-  assign head_size = size_q[head_slot_q];
 
   gg_fifo #(
       .WIDTH($bits(gg_edit_t)),
@@ -577,7 +514,6 @@ module gg_tx
   logic beat_last;
   logic [2:0] beat_units;
   logic start_ok;
-  logic start_release;
   logic out_first;
   logic out_valid;
   logic out_ready;
@@ -611,7 +547,7 @@ module gg_tx
       .word_valid (!word_empty),
       .word_data  (word_head),
       .word_pop   (word_pop),
-      .frame_valid(unpack_count_q != '0),
+      .frame_valid(unpack_valid),
       .frame_len  (unpack_size.len),
       .frame_pop  (len_pop),
       .beat_valid (beat_valid),
@@ -701,13 +637,6 @@ module gg_tx
   // from the real end of the frame ahead
   assign tx_txsel_ready = init_done && !start_valid_q && !cut_open;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_slot_q <= '0;
-    end else if (start_release) begin
-      start_slot_q <= start_slot_q + 1'b1;
-    end
-  end
 
   // Frame on the wire, or a drain
   logic first_accept;
@@ -755,15 +684,11 @@ module gg_tx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_slot_q <= '0;
       end_apply_q <= 1'b0;
       end_slot_q  <= '0;
     end else begin
-      if (frame_pop) begin
-        head_slot_q <= head_slot_q + 1'b1;
-      end
       end_apply_q <= cut_end_valid;
-      end_slot_q  <= read_slot_q;
+      end_slot_q  <= read_slot;
     end
   end
 
@@ -792,7 +717,7 @@ module gg_tx
         if (end_accept) begin
           busy_end_q  <= now_ext + ETIME_W'(end_tail);
           busy_open_q <= 1'b0;
-        end else if (end_apply_q && busy_open_q && end_slot_q == head_slot_q) begin
+        end else if (end_apply_q && busy_open_q && end_slot_q == head_slot) begin
           busy_end_q  <= busy_start_q + ETIME_W'(drain_q ? drain_time : head_size.duration);
           busy_open_q <= 1'b0;
         end
