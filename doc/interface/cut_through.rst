@@ -118,7 +118,9 @@ Each receive unit publishes its frontier (gg_frontier_t) from a flop. From the
 cycle after its frame's first cell is taken, ``active`` is set, ``head_cell``
 is the frame's head cell and ``cells`` counts the frame's cells whose write op
 has been granted. Once the frame has ended and its last write op has been
-granted, ``ended`` is set with the frame's length and error. The frontier shows
+granted, ``ended`` is set with the frame's length and error. The last cell is
+counted in the same cycle as ``ended`` is set, so a cell counted while
+``ended`` is clear is a full cell and not the frame's last. The frontier shows
 the ended frame until the next frame's first cell is taken, and at least for
 one cycle. A transmit unit issues the read op of cell k of a cut-through copy
 only once the frontier, or the completed descriptor, shows cell k written. So a
@@ -157,7 +159,9 @@ and the 4-byte shift of a stripped tag. Two cases:
   leave once the second cell is written and local time has reached the cycle
   the frontier showed it plus max(0, K x 3.125 ns - 128 x tpb).
 
-If the frame's end is known first, the copy starts as a store-and-forward copy.
+The cycle the frontier showed it is taken as the first cycle in which gg_tx
+sees the cells, which is later for a copy set up after they were written. If
+the frame's end is known first, the copy starts as a store-and-forward copy.
 The hold is the start-not-before time of the transmit section, combined with
 the selector's. The figures for the default build (K = 75 cycles, 234.4 ns):
 
@@ -184,10 +188,13 @@ Transmission
 
 gg_txsel judges a pending copy with the length MAX_FRAME_LEN + 4 that its head
 shows, in every rule of the transmit section (gate guard band, wire end,
-preemption). When the frame's end is known before the copy is selected, the
+preemption). Only the maximum SDU is compared with MAX_FRAME_LEN, the longest
+stored frame. When the frame's end is known before the copy is selected, the
 head shows the real length and the copy is judged with it. When a selected copy
-learns its end, gg_tx reports the real end on tx_txsel_busy_end and the
-selector takes it for its next projected start.
+learns its end, gg_tx reports the real end on tx_txsel_busy_end. gg_tx holds
+tx_txsel_ready low while it reads a copy whose end is not known, so the
+selector commits the next copy only once it can project its start from that
+real end.
 
 gg_tx reads a cut-through copy at the pace of the frontier and takes the length
 and error from the frontier, from ``qm_tx_cut_end`` or from the completed

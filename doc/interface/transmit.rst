@@ -712,7 +712,8 @@ A sent tag carries VID = desc.vid, PCP = pcp_remap[desc.prio] of the port's
 TBL_PORT_OUT entry (identity after reset) and DEI = 1 for a yellow frame, else
 the received DEI (0 when a tag is inserted). The host port follows the same
 rule as every other port, and m_tid carries desc.in_port on every beat of every
-port. m_tuser is always 0.
+port. m_tuser is raised only on the early end of a cut-through copy (see
+Cut-through copies).
 
 The R-TAG edit of a copy on port p follows the descriptor (replication and
 elimination section, Transmit):
@@ -800,6 +801,11 @@ Build                                  N    B   U
 16 ports, preemption on ports 8 to 11  20   22  8
 =====================================  ===  ==  ==
 
+These are the builds with EN_CUT = 0. With cut-through the write ops of the
+network ports join the bounded class, so B and U follow N_u bounded sources
+(Cut-through forwarding, Buffer), for example B = 33 and U = 11 in the default
+build.
+
 The level only falls while a read waits, so a read that has turned urgent stays
 urgent until its grant. On an idle port the second cell of a frame is urgent
 at once, because the FIFO holds only the first cell's four words. A
@@ -871,6 +877,133 @@ at that moment, the frame starts on the wire later than its timestamp.
 The urgent reads keep the pMAC unit's FIFO fed with the same watermark, and a
 pMAC frame held by the merge resumes with a full FIFO.
 
+Cut-through copies
+~~~~~~~~~~~~~~~~~~
+
+A copy with desc.cut set belongs to a cut-through frame. While desc.pending is
+set its length fields are zero and it is open: gg_tx reads it behind the
+writer's frontier and learns its end on the way. A pending copy that waits in
+the copy intake takes the end from qm_tx_cut_end when the head cells match,
+also in the cycle it is handed over, and is then set up as a complete copy.
+
+Reads
+^^^^^
+
+From its setup gg_tx follows rx_tx_frontier[desc.in_port]. While
+the frontier shows the copy's head cell (``active`` or ``ended`` set), its
+``cells`` is the number of cells written. The read op of cell k goes out only
+when k is below that number, so a read never overtakes the write of its cell.
+Every cell read while the copy is open is read whole, because a cell counted
+with ``ended`` clear is full and not the frame's last. The receive unit must
+therefore count the last cell of a frame in the same cycle as it sets
+``ended``. The end is taken from the frontier (``ended``, ``len``, ``error``,
+``cells``) or from qm_tx_cut_end, whichever comes first. No read goes out in
+the cycle the end arrives, and from then on the remaining cells are read as
+for a complete copy. When the frontier shows another head cell, the writer has
+moved on and the copy waits for qm_tx_cut_end. The read of the head cell
+carries copies + 1 and every continuing read of a cut-through copy is urgent,
+open or not.
+
+Start rule
+^^^^^^^^^^
+
+The first beat of an open copy needs the selector's window
+(not-before time and latest start, as for every copy) and the start rule of
+the cut-through section, which replaces the 8 granted words. With the egress
+port p and the copy's ingress port i, csr_cut_cfg.rate_quarter[p][i] picks the
+case. C = 1 cell is needed in the quarter case and C = 2 cells otherwise. In
+the first cycle in which gg_tx sees at least C cells on the frontier, it sets
+the start time to now + max(0, K x 3.125 ns - 96 x tpb) in the quarter case and
+now + max(0, K x 3.125 ns - 128 x tpb) otherwise, with K = 2B + 9 and tpb from
+txsel_tx_tpb. The beat may go once local time has reached the start time and
+the reads of the first C cells have been granted. A copy that is set up after
+its cells were written measures from its setup, which only makes it later.
+When the end is known before the first beat goes, the copy starts under the
+store-and-forward rule. In the default build K = 75 cycles, so the wait is
+42 cycles at 10 Gb/s to 10 Gb/s and none at 1 Gb/s or at quarter rate.
+
+Selector view
+^^^^^^^^^^^^^
+
+While an open copy is being read, tx_txsel_ready stays
+low, so the selector commits the next copy only once the end of the frame
+ahead is known. A copy that starts open shows tx_txsel_busy_end as its start
+plus the frame time of the longest length gg_tx can hold, and once the end is
+known, its start plus its real frame time (or drain time). On a port without
+preemption the selector's wire chain follows that change up to the next start
+or drain. The wire model of a preemption port keeps the end it took at the
+start, which can only make its judgements later.
+
+Outcomes
+^^^^^^^^
+
+Every copy of a cut-through frame ends in exactly one of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - When
+     - On the MAC interface
+     - Events, one cycle after the last word
+   * - sent
+     - the frame is not errored, and no beat was missing
+     - the whole frame
+     - tx_csr_evt_valid and tx_csr_cut_evt = CUT_EVT_SENT in the same cycle
+   * - error
+     - the frame's error became known after the first beat was released
+     - the beats so far, then one beat with tlast and tuser
+     - tx_csr_cut_evt = CUT_EVT_ERROR
+   * - underrun
+     - the next beat of a started copy was not ready
+     - the beats so far, then one beat with tlast and tuser
+     - tx_csr_cut_evt = CUT_EVT_UNDERRUN
+   * - flush
+     - the frame's error was known when the copy's window came up
+     - nothing
+     - tx_csr_cut_evt = CUT_EVT_FLUSH
+   * - drop
+     - the selector dropped the copy or it missed its latest start
+     - nothing
+     - tx_csr_drop_valid (TX_GATE_DROP)
+
+The end beat carries tkeep all ones and tdata zero, and it follows the last
+accepted beat directly, so tvalid never falls inside a frame. To end early
+gg_tx stops loading the output register once the error is known, and sends
+the end beat as soon as the register is empty. An underrun is seen exactly
+when the output register is empty in mid-frame. A flushed copy still takes its
+window from the selector, which sees it as a drop (tx_txsel_dropped), but it
+does not wait for the not-before time.
+
+Self-release
+^^^^^^^^^^^^
+
+A copy that ended early or was flushed goes on reading its
+frame's cells as the frontier shows them written, and discards the words at
+one beat per cycle. Its port sets up no other copy until the last cell has
+been read. One cycle after the last word is discarded, tx_qm_release_valid
+gives the class and the real cell count, once, with the outcome event. On an
+early end tx_txsel_busy_end moves to the end beat's acceptance plus 24 bytes at
+the port rate, and tx_txsel_busy stays set until the last word is discarded.
+The reception bound of the cut-through section limits that wait.
+
+For example, take a 1,518-byte frame cut through from 10 Gb/s port 8 to
+10 Gb/s port 9, whose receive MAC pauses for 2 us after 600 bytes. Port 9 sends
+the bytes it has read, then the end beat, and counts CUT_ERROR and UNDERRUN. It
+reads and discards the remaining cells as port 8 writes them, releases all 12
+cells, and commits its next copy once the frame's end is known.
+
+Judging a pending head
+^^^^^^^^^^^^^^^^^^^^^^
+
+A head with ``pending`` set shows
+L = MAX_FRAME_LEN + 4, and the selector uses that L for the frame time in the
+gate guard band, the wire end and the preemption rules. The maximum SDU is
+compared with L - 4, the longest stored frame, because a class whose maximum
+SDU is below MAX_FRAME_LEN is never in the cut-through mask. When the head
+shows the real length, the copy is judged with it. Every sum stays within
+14 bits of length and 40 bits of time up to 1,522 bytes plus overheads.
+
 Selector to transmit path signals
 ---------------------------------
 
@@ -900,7 +1033,8 @@ Selector to transmit path signals
      - time per byte, ns with 16 fraction bits
    * - tx_txsel_ready
      - to gg_txsel
-     - no dequeued frame waits for its first beat or drop
+     - no dequeued frame waits for its first beat or drop, and no open
+       cut-through copy is being read
    * - tx_txsel_started
      - to gg_txsel
      - first beat of a frame accepted
@@ -916,7 +1050,8 @@ Selector to transmit path signals
      - class of that frame
    * - tx_txsel_busy_end
      - to gg_txsel
-     - its estimated end, epoch-extended local time
+     - its estimated end, epoch-extended local time, which a cut-through copy
+       moves when its frame's end becomes known or it ends early
 
 The transmit side of each port drives the counters with these signals.
 
@@ -932,6 +1067,10 @@ The transmit side of each port drives the counters with these signals.
    * - tx_csr_drop_valid, tx_csr_drop_len
      - to gg_csr
      - one cycle per dropped copy, with its L (TX_GATE_DROP)
+   * - tx_csr_cut_evt_valid, tx_csr_cut_evt
+     - to gg_csr
+     - one cycle per copy of a cut-through frame that is not dropped, with its
+       outcome (CUT_TX, CUT_ERROR, CUT_ERROR and UNDERRUN, CUT_FLUSH)
 
 Measured results
 ----------------
@@ -985,6 +1124,19 @@ The figures below come from ``make test`` on the tx group.
      - no gap, no drop, no lost word
      - reads stop on a full FIFO or with every copy read, every frame sent
        intact with its timestamp (tx_pmac_stall)
+   * - cut-through, 10 Gb/s writer to a 10 Gb/s port, B = 19, first beat after
+       the second cell is written, idle port
+     - 48 cycles, not before the wait of 14 cycles
+     - 18 to 19 cycles (tx_cut, tx_cut_backpressure), and no copy of 80 that
+       started before its end underran
+   * - cut-through, 10 Gb/s writer to a 1 Gb/s port at quarter rate, first
+       beat after the first cell is written
+     - 48 cycles
+     - 30 cycles (tx_cut_quarter)
+   * - cut-through writers that pause 600 cycles in mid-frame, errored frames
+     - early end with tuser, one outcome per copy, every cell released
+     - 10 underruns, 6 errored copies ended early and 6 flushed of 80
+       (tx_cut_pause)
 
 At the top level the switch tests measure an idle store-and-forward latency of
 38 cycles (limit 48), at most 2 cycles from E to the first beat for a shaped
