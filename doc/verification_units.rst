@@ -356,6 +356,18 @@ tx_tas_past_base                  lists from a base 5 s back start at the first 
                                   twelve changes swap two lists while the admin
                                   entries are read back to back at every phase of
                                   the engine's fetches
+tx_cut and backpressure           80 cut-through frames of 129 to 1,518 bytes from    pass
+                                  10 Gb/s writers on 12 sources, every tag edit,
+                                  pending copies completed by the frontier, by the
+                                  end broadcast or before handover, writers that
+                                  move on, errored frames ended early or flushed. No
+                                  read before its cell is written, copies + 1 on
+                                  head cells, the start rule's wait, one outcome
+                                  per copy, first beat within 48 cycles
+tx_cut_quarter                    the same to a 1 Gb/s port at quarter rate           pass
+tx_cut_pause                      writers that pause 600 cycles in mid-frame, each    pass
+                                  started copy ends with tuser and counts an
+                                  underrun, and releases all its cells
 ================================  ==================================================  ==========
 
 ``make test TESTS=tx`` runs the suite in a few seconds, and ``make check`` runs it
