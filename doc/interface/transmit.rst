@@ -1127,7 +1127,7 @@ The figures below come from ``make test`` on the tx group.
    * - cut-through, 10 Gb/s writer to a 10 Gb/s port, B = 19, first beat after
        the second cell is written, idle port
      - 48 cycles, not before the wait of 14 cycles
-     - 18 to 19 cycles (tx_cut, tx_cut_backpressure), and no copy of 80 that
+     - 17 to 18 cycles (tx_cut, tx_cut_backpressure), and no copy of 80 that
        started before its end underran
    * - cut-through, 10 Gb/s writer to a 1 Gb/s port at quarter rate, first
        beat after the first cell is written

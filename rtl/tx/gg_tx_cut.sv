@@ -74,12 +74,16 @@ module gg_tx_cut
   assign written_next = (track && front_match) ? front.cells : (load ? '0 : written_q);
 
   // Wait after the needed cells are written, K x 3.125 ns less the time the
-  // egress takes for the bytes already ahead of the next cell
+  // egress takes for the bytes already ahead of the next cell. The ready
+  // flag is registered, so we compare with a deadline 3 ns early, which is
+  // less than one cycle at any rate trim.
+  localparam gg_time_t EARLY_TIME = gg_time_t'(3) << TIME_FRAC_W;
+
   gg_time_t ahead_time;
   gg_time_t load_wait;
 
-  assign ahead_time = load_quarter ? (gg_time_t'(tpb) << 6) + (gg_time_t'(tpb) << 5) :
-      gg_time_t'(tpb) << 7;
+  assign ahead_time = (load_quarter ? (gg_time_t'(tpb) << 6) + (gg_time_t'(tpb) << 5) :
+      gg_time_t'(tpb) << 7) + EARLY_TIME;
   assign load_wait = (LEAD_TIME > ahead_time) ? LEAD_TIME - ahead_time : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
