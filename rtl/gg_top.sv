@@ -226,9 +226,6 @@ module gg_top
 
   assign rx_csr_bound_evt = '0;
 
-  assign qm_tx_cut_end_valid = 1'b0;
-  assign qm_tx_cut_end = '0;
-
   assign tx_csr_cut_evt_valid = '0;
   assign tx_csr_cut_evt = '{default: CUT_EVT_SENT};
 
@@ -570,13 +567,15 @@ module gg_top
       .NUM_PORTS (NUM_PORTS),
       .NUM_CELLS (NUM_CELLS),
       .NUM_SRC   (NUM_SRC),
-      .PMAC_PORTS(PMAC_MASK)
+      .PMAC_PORTS(PMAC_MASK),
+      .EN_CUT    (EN_CUT)
   ) u_qm (
       .clk                (clk),
       .rst_n              (rst_n_sync),
       .qm_init_done       (qm_init_done),
       .tb_now             (tb_now),
       .tb_epoch           (tb_epoch),
+      .csr_qm_cfg         (csr_cfg),
       .csr_dcmd_valid     (csr_dcmd_valid),
       .csr_dcmd           (csr_dcmd),
       .qm_csr_rsp         (unit_csr_rsp[4]),
@@ -596,7 +595,9 @@ module gg_top
       .qm_csr_in_evt_valid(qm_csr_in_evt_valid),
       .qm_csr_in_evt      (qm_csr_in_evt),
       .qm_csr_drop_valid  (qm_csr_drop_valid),
-      .qm_csr_drop_len    (qm_csr_drop_len)
+      .qm_csr_drop_len    (qm_csr_drop_len),
+      .qm_tx_cut_end_valid(qm_tx_cut_end_valid),
+      .qm_tx_cut_end      (qm_tx_cut_end)
   );
 
   // Transmit ports

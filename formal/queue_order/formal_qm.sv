@@ -81,6 +81,9 @@ module formal_qm
     item.kind = frame_in ? ITEM_FRAME : ITEM_NOP;
     item.eof.head_cell = CELL_W'(seq_q[CIDX_W-1:0]);
     item.fwd.elig = now_q + TIME_W'(elig_ahead);
+    item.eof.header = 1'b0;
+    item.eof.announced = 1'b0;
+    item.fwd.cut = 1'b0;
 
     // Fields that only pass through are held at zero, and E, L and the
     // destinations are kept narrow, to keep the solver within its depth
@@ -109,16 +112,20 @@ module formal_qm
   logic [NUM_PORTS-1:0] drop_valid;
   gg_len_t drop_len;
   gg_rsp_t rsp;
+  logic cut_end_valid;
+  gg_cut_end_t cut_end;
 
   gg_qm #(
       .NUM_PORTS(NUM_PORTS),
-      .NUM_CELLS(NUM_CELLS)
+      .NUM_CELLS(NUM_CELLS),
+      .EN_CUT   (1'b0)
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .qm_init_done       (qm_init_done),
       .tb_now             (now_q),
       .tb_epoch           ('0),
+      .csr_qm_cfg         ('0),
       .csr_dcmd_valid     (cmd_in),
       .csr_dcmd           (cmd),
       .qm_csr_rsp         (rsp),
@@ -138,7 +145,9 @@ module formal_qm
       .qm_csr_in_evt_valid(evt_valid),
       .qm_csr_in_evt      (evt),
       .qm_csr_drop_valid  (drop_valid),
-      .qm_csr_drop_len    (drop_len)
+      .qm_csr_drop_len    (drop_len),
+      .qm_tx_cut_end_valid(cut_end_valid),
+      .qm_tx_cut_end      (cut_end)
   );
 
   // Shaped queue of each frame, from a shadow of TBL_SQ_MAP

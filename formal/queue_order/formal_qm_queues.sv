@@ -147,7 +147,8 @@ module formal_qm_queues
 
   gg_qm_queues #(
       .NUM_PORTS(NUM_PORTS),
-      .NUM_CELLS(NUM_CELLS)
+      .NUM_CELLS(NUM_CELLS),
+      .EN_CUT   (1'b0)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -164,7 +165,11 @@ module formal_qm_queues
       .grant_port        (grant_port),
       .grant_class       (grant_class),
       .grant_cell        (grant_cell),
-      .grant_entry       (grant_entry)
+      .grant_entry       (grant_entry),
+      .cut_open_valid    ('0),
+      .cut_open_cell     ('0),
+      .cut_end_valid     (1'b0),
+      .cut_end           ('0)
   );
 
   // Granted head record, for its E

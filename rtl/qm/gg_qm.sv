@@ -4,7 +4,10 @@
 // are queued one per cycle. Dropped frames, and frames with no admitted copy,
 // go to the buffer's discard walker. Dequeues hand the copy with its
 // descriptor to the transmit unit of the dequeuing source, which is a port's
-// express channel or the preemptable channel of a preemption port.
+// express channel or the preemptable channel of a preemption port. A
+// cut-through frame is queued from its header item at the bound cell count,
+// and its EOF record completes the descriptor, returns the difference,
+// broadcasts the end and then drops the head cell's extra reference.
 module gg_qm
   import gg_pkg::*;
   import gg_qm_pkg::*;
@@ -12,7 +15,8 @@ module gg_qm
     parameter int NUM_PORTS = 13,
     parameter int NUM_CELLS = 4096,
     parameter int NUM_SRC = NUM_PORTS,
-    parameter logic [MAX_PORTS-1:0] PMAC_PORTS = '0
+    parameter logic [MAX_PORTS-1:0] PMAC_PORTS = '0,
+    parameter bit EN_CUT = 1'b1
 ) (
     input  logic                   clk,
     // The bound checker samples the reset for disable iff
@@ -22,6 +26,10 @@ module gg_qm
     output logic                   qm_init_done,
     input  gg_time_t               tb_now,
     input  logic     [EPOCH_W-1:0] tb_epoch,
+    // Only the maximum frame length is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gg_cfg_t                csr_qm_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   csr_dcmd_valid,
     input  gg_cmd_t                csr_dcmd,
     output gg_rsp_t                qm_csr_rsp,
@@ -49,7 +57,10 @@ module gg_qm
     output logic                       qm_csr_in_evt_valid,
     output gg_in_evt_t                 qm_csr_in_evt,
     output logic       [NUM_PORTS-1:0] qm_csr_drop_valid,
-    output gg_len_t                    qm_csr_drop_len
+    output gg_len_t                    qm_csr_drop_len,
+
+    output logic        qm_tx_cut_end_valid,
+    output gg_cut_end_t qm_tx_cut_end
 );
 
   localparam int POOL = 2 * NUM_CELLS;
@@ -97,17 +108,40 @@ module gg_qm
   logic [SQ_W-1:0] s1_src_sq;
   logic s1_load;
   qm_frame_t s1_src;
+  logic [CELL_CNT_W-1:0] s1_src_cells;
+  logic [CELL_CNT_W-1:0] s1_cells_q;
+  gg_len_t s1_len_q;
+
+  // Cut-through
+  logic [CELL_CNT_W-1:0] cut_cells_q;
+  gg_len_t cut_len_q;
+  logic s1_skip;
+  logic s1_cut_start;
+  logic s1_cut_end;
+  logic cut_active;
+  // The kept head cell and the discard kind are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  qm_cut_t cut_state;
+  logic disc_extra_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_PORTS-1:0] cut_open_valid;
+  gg_cell_t [NUM_PORTS-1:0] cut_open_cell;
+  logic cut_return_valid;
+  logic [CELL_CNT_FULL_W-1:0] cut_return_cells;
+  logic s2_end_q;
 
   // Admission stage
   logic s1_forward;
   logic [NUM_PORTS-1:0] s1_dst;
   logic [NUM_PORTS-1:0] s1_admitted;
+  logic [NUM_PORTS-1:0] s1_refused;
   logic [COPY_W-1:0] s1_copies;
   logic s1_fire;
   logic s1_to_disc;
   logic s1_to_queues;
   logic disc_free;
   gg_desc_t s1_desc;
+  logic s1_desc_write;
   logic s2_desc_valid_q;
   logic [CELL_IDX_W-1:0] s2_desc_cell_q;
   gg_desc_t s2_desc_q;
@@ -141,6 +175,7 @@ module gg_qm
   gg_class_t g1_class_q;
   gg_cell_t g1_cell_q;
   gg_desc_t desc_rd_data;
+  gg_desc_t g1_desc;
   logic [NUM_SRC-1:0] copy_valid_q;
   gg_copy_t copy_q;
 
@@ -198,9 +233,24 @@ module gg_qm
     in_frame.sq_en = ats_qm_item.fwd.sq_en;
     in_frame.sq = ats_qm_item.fwd.sq;
     in_frame.pmac = ats_qm_item.eof.pmac;
+    in_frame.header = ats_qm_item.eof.header;
+    in_frame.cut = EN_CUT && ats_qm_item.fwd.cut;
+    in_frame.announced = ats_qm_item.eof.announced;
   end
 
-  // Input queue, bypassed when empty
+  // Admission bound and queued length of a cut-through copy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_cells_q <= '0;
+      cut_len_q   <= '0;
+    end else begin
+      cut_cells_q <= gg_cut_bound_cells(csr_qm_cfg.max_frame_len);
+      cut_len_q   <= csr_qm_cfg.max_frame_len + LEN_W'(CUT_TAG_GROWTH);
+    end
+  end
+
+  // Input queue, bypassed when empty. Header items take it too, so that each
+  // returns its credit in order.
   assign in_is_frame = ats_qm_item.kind == ITEM_FRAME;
   assign s1_load = (!s1_valid_q || s1_fire) && (!inq_empty || in_is_frame);
   assign inq_pop = s1_load && !inq_empty;
@@ -258,6 +308,8 @@ module gg_qm
     end
   end
 
+  assign s1_src_cells = (s1_src.header && s1_src.cut) ? cut_cells_q : s1_src.cell_cnt;
+
   // Class, shaped queue and extended E
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,11 +324,67 @@ module gg_qm
       s1_frame_q <= s1_src;
       s1_elig_q <= qm_extend(s1_src.elig, tb_now, tb_epoch);
       s1_sq_q <= s1_src_sq;
+      s1_cells_q <= s1_src_cells;
+      s1_len_q <= (s1_src.header && s1_src.cut) ? cut_len_q : s1_src.len;
       for (int p = 0; p < NUM_PORTS; p++) begin
         s1_class_q[p] <= cfg_prio_to_class[p][s1_src.prio*CLASS_W+:CLASS_W];
       end
     end
   end
+
+  // Item kinds. A header item that is not cut through only returns its
+  // credit. An EOF record finishes a cut-through frame only when its
+  // interface holds one, else it is admitted as any frame.
+  assign s1_skip = s1_frame_q.header && !s1_frame_q.cut;
+  assign s1_cut_start = s1_frame_q.header && s1_frame_q.cut;
+  assign s1_cut_end = !s1_frame_q.header && s1_frame_q.cut && !s1_frame_q.pmac && cut_active;
+
+  if (EN_CUT) begin : g_cut
+    qm_cut_t cut_start_state;
+
+    always_comb begin
+      cut_start_state = '0;
+      cut_start_state.head_cell = s1_frame_q.head_cell;
+      cut_start_state.copies = s1_copies;
+      cut_start_state.admitted = gg_pmask_t'(s1_admitted);
+      cut_start_state.refused = gg_pmask_t'(s1_refused);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        cut_start_state.tclass[p] = s1_class_q[p];
+      end
+      cut_start_state.cells = s1_cells_q;
+    end
+
+    gg_qm_cut #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_cut (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .start_valid (s1_fire && s1_cut_start && s1_to_queues),
+        .start_port  (s1_frame_q.in_port),
+        .start_state (cut_start_state),
+        .end_valid   (s1_fire && s1_cut_end),
+        .end_port    (s1_frame_q.in_port),
+        .close_valid (s2_desc_valid_q && s2_end_q),
+        .close_port  (s2_desc_q.in_port),
+        .query_port  (s1_frame_q.in_port),
+        .query_active(cut_active),
+        .query_state (cut_state),
+        .open_valid  (cut_open_valid),
+        .open_cell   (cut_open_cell)
+    );
+  end else begin : g_no_cut
+    assign cut_active = 1'b0;
+    assign cut_state = '0;
+    assign cut_open_valid = '0;
+    assign cut_open_cell = '0;
+  end
+
+  // The end of a cut-through frame gives back what each admitted copy took
+  // above its real cell count. The difference wraps when the real count is
+  // higher, so the count still comes out exact.
+  assign cut_return_valid = s1_fire && s1_cut_end;
+  assign cut_return_cells = CELL_CNT_FULL_W'(cut_state.cells) -
+      CELL_CNT_FULL_W'(s1_frame_q.cell_cnt);
 
   // Egress admission
   assign s1_forward = s1_frame_q.drop == DROP_NONE;
@@ -292,14 +400,18 @@ module gg_qm
       .rst_n              (rst_n),
       .cfg_admit          (cfg_admit),
       .bm_qm_free_cells   (bm_qm_free_cells),
-      .frame_valid        (s1_valid_q && s1_forward),
+      .frame_valid        (s1_valid_q && s1_forward && !s1_skip && !s1_cut_end),
       .frame_dst          (s1_dst),
       .frame_class        (s1_class_q),
-      .frame_cells        (s1_frame_q.cell_cnt),
-      .frame_cells_next   (s1_load ? s1_src.cell_cnt : s1_frame_q.cell_cnt),
+      .frame_cells        (s1_cells_q),
+      .frame_cells_next   (s1_load ? s1_src_cells : s1_cells_q),
       .frame_commit       (s1_fire),
       .frame_admitted     (s1_admitted),
       .frame_copies       (s1_copies),
+      .return_valid       (cut_return_valid),
+      .return_ports       (cut_state.admitted[NUM_PORTS-1:0]),
+      .return_class       (cut_state.tclass[NUM_PORTS-1:0]),
+      .return_cells       (cut_return_cells),
       .tx_qm_release_valid(tx_qm_release_valid),
       .tx_qm_release      (tx_qm_release),
       .entry_release_valid(grant_valid),
@@ -315,8 +427,11 @@ module gg_qm
   // keep counter events two cycles apart.
   assign disc_free = !qm_bm_disc_valid || bm_qm_disc_ready;
   assign s1_fire = s1_valid_q && r_ready && disc_free && !qm_csr_in_evt_valid;
+  assign s1_refused = s1_dst & ~s1_admitted;
   assign s1_to_queues = s1_admitted != '0;
-  assign s1_to_disc = !s1_to_queues && s1_frame_q.cell_cnt != '0;
+  assign s1_to_disc = !s1_to_queues && !s1_frame_q.header && !s1_cut_end &&
+      s1_frame_q.cell_cnt != '0;
+  assign s1_desc_write = s1_to_queues || s1_cut_end;
 
   // Descriptor
   always_comb begin
@@ -324,7 +439,7 @@ module gg_qm
     s1_desc.cell_cnt = s1_frame_q.cell_cnt;
     s1_desc.len = s1_frame_q.len;
     s1_desc.elig = s1_elig_q;
-    s1_desc.copies = s1_copies;
+    s1_desc.copies = s1_cut_end ? cut_state.copies : s1_copies;
     s1_desc.in_port = s1_frame_q.in_port;
     s1_desc.vid = s1_frame_q.vid;
     s1_desc.rx_prio = s1_frame_q.rx_prio;
@@ -337,24 +452,27 @@ module gg_qm
     s1_desc.seq_valid = s1_frame_q.seq_valid;
     s1_desc.seq = s1_frame_q.seq;
     s1_desc.encode_mask = s1_frame_q.encode_mask;
-    s1_desc.cut = 1'b0;
-    s1_desc.pending = 1'b0;
-    s1_desc.error = 1'b0;
+    s1_desc.cut = s1_cut_start || s1_cut_end;
+    s1_desc.pending = s1_cut_start;
+    s1_desc.error = s1_cut_end && !s1_forward;
   end
 
   // Write the descriptor one cycle after admission. The copy count is the
   // admission sum, and each bit of the tiled RAM's write data has over 30
-  // macro pins. The earliest grant of the frame comes three cycles later.
+  // macro pins. The earliest grant of the frame comes three cycles later. The
+  // end of a cut-through frame rewrites its descriptor in the same way.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_desc_valid_q <= 1'b0;
+      s2_end_q <= 1'b0;
     end else begin
-      s2_desc_valid_q <= s1_fire && s1_to_queues;
+      s2_desc_valid_q <= s1_fire && s1_desc_write;
+      s2_end_q <= s1_fire && s1_cut_end;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_fire && s1_to_queues) begin
+    if (s1_fire && s1_desc_write) begin
       s2_desc_cell_q <= s1_frame_q.head_cell[CELL_IDX_W-1:0];
       s2_desc_q <= s1_desc;
     end
@@ -382,11 +500,12 @@ module gg_qm
       qm_csr_drop_len     <= '0;
       qm_bm_disc_valid    <= 1'b0;
       qm_bm_disc          <= '0;
+      disc_extra_q        <= 1'b0;
       qm_psfp_credit      <= 1'b0;
     end else begin
       qm_psfp_credit <= s1_load;
-      qm_csr_in_evt_valid <= s1_fire;
-      if (s1_fire) begin
+      qm_csr_in_evt_valid <= s1_fire && !s1_frame_q.header;
+      if (s1_fire && !s1_frame_q.header) begin
         qm_csr_in_evt.in_port <= s1_frame_q.in_port;
         qm_csr_in_evt.len <= s1_frame_q.len;
         qm_csr_in_evt.drop <= s1_frame_q.drop;
@@ -396,13 +515,31 @@ module gg_qm
         qm_csr_in_evt.pmac <= s1_frame_q.pmac;
         qm_csr_drop_len <= s1_frame_q.len;
       end
-      qm_csr_drop_valid <= (s1_fire && s1_forward) ? (s1_dst & ~s1_admitted) : '0;
+      if (s1_fire && s1_cut_end) begin
+        qm_csr_drop_valid <= cut_state.refused[NUM_PORTS-1:0];
+      end else if (s1_fire && s1_forward && !s1_frame_q.header) begin
+        qm_csr_drop_valid <= s1_refused;
+      end else begin
+        qm_csr_drop_valid <= '0;
+      end
+
+      // The extra reference of a cut-through head cell goes in the cycle
+      // after the descriptor write, which no frame can use for a discard
+      // because the frame's counter event blocks the admission stage then.
       if (s1_fire && s1_to_disc) begin
         qm_bm_disc_valid <= 1'b1;
         qm_bm_disc.head_cell <= s1_frame_q.head_cell;
         qm_bm_disc.cell_cnt <= s1_frame_q.cell_cnt;
         qm_bm_disc.copies <= COPY_W'(1);
         qm_bm_disc.in_port <= s1_frame_q.in_port;
+        disc_extra_q <= 1'b0;
+      end else if (s2_desc_valid_q && s2_end_q) begin
+        qm_bm_disc_valid <= 1'b1;
+        qm_bm_disc.head_cell <= gg_cell_t'(s2_desc_cell_q);
+        qm_bm_disc.cell_cnt <= CELL_CNT_W'(1);
+        qm_bm_disc.copies <= s2_desc_q.copies + 1'b1;
+        qm_bm_disc.in_port <= s2_desc_q.in_port;
+        disc_extra_q <= 1'b1;
       end else if (bm_qm_disc_ready) begin
         qm_bm_disc_valid <= 1'b0;
       end
@@ -450,7 +587,8 @@ module gg_qm
       r_sq_q <= s1_sq_q;
       r_rec_q.cell_index <= s1_frame_q.head_cell;
       r_rec_q.elig <= s1_elig_q;
-      r_rec_q.len <= s1_frame_q.len;
+      r_rec_q.len <= s1_len_q;
+      r_rec_q.pending <= s1_cut_start;
       r_grow_q <= (s1_frame_q.frer_en && s1_frame_q.seq_valid && !s1_frame_q.rtag_stored) ?
           s1_frame_q.encode_mask[NUM_PORTS-1:0] : '0;
     end
@@ -482,7 +620,8 @@ module gg_qm
       .NUM_PORTS (NUM_PORTS),
       .NUM_CELLS (NUM_CELLS),
       .NUM_SRC   (NUM_SRC),
-      .PMAC_PORTS(PMAC_PORTS)
+      .PMAC_PORTS(PMAC_PORTS),
+      .EN_CUT    (EN_CUT)
   ) u_queues (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -500,8 +639,50 @@ module gg_qm
       .grant_port        (grant_port),
       .grant_class       (grant_class),
       .grant_cell        (grant_cell),
-      .grant_entry       (grant_entry)
+      .grant_entry       (grant_entry),
+      .cut_open_valid    (cut_open_valid),
+      .cut_open_cell     (cut_open_cell),
+      .cut_end_valid     (qm_tx_cut_end_valid),
+      .cut_end           (qm_tx_cut_end)
   );
+
+  // End broadcast, in the cycle after the descriptor write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qm_tx_cut_end_valid <= 1'b0;
+      qm_tx_cut_end <= '0;
+    end else begin
+      qm_tx_cut_end_valid <= s2_desc_valid_q && s2_end_q;
+      if (s2_desc_valid_q && s2_end_q) begin
+        qm_tx_cut_end.head_cell <= gg_cell_t'(s2_desc_cell_q);
+        qm_tx_cut_end.tail_cell <= s2_desc_q.tail_cell;
+        qm_tx_cut_end.cell_cnt <= s2_desc_q.cell_cnt;
+        qm_tx_cut_end.len <= s2_desc_q.len;
+        qm_tx_cut_end.error <= s2_desc_q.error;
+      end
+    end
+  end
+
+  // A descriptor read in the cycle before a cut-through frame's end is
+  // written, or in the cycle of that write, returns the pending descriptor.
+  // We patch the end in from the write and from the broadcast, so every copy
+  // handed on from the cycle of the broadcast on is complete.
+  always_comb begin
+    g1_desc = desc_rd_data;
+    if (s2_desc_valid_q && s2_end_q && s2_desc_cell_q == g1_cell_q[CELL_IDX_W-1:0]) begin
+      g1_desc.tail_cell = s2_desc_q.tail_cell;
+      g1_desc.cell_cnt = s2_desc_q.cell_cnt;
+      g1_desc.len = s2_desc_q.len;
+      g1_desc.error = s2_desc_q.error;
+      g1_desc.pending = 1'b0;
+    end else if (qm_tx_cut_end_valid && qm_tx_cut_end.head_cell == g1_cell_q) begin
+      g1_desc.tail_cell = qm_tx_cut_end.tail_cell;
+      g1_desc.cell_cnt = qm_tx_cut_end.cell_cnt;
+      g1_desc.len = qm_tx_cut_end.len;
+      g1_desc.error = qm_tx_cut_end.error;
+      g1_desc.pending = 1'b0;
+    end
+  end
 
   // Copy to the dequeuing source, two cycles after the grant
   always_ff @(posedge clk or negedge rst_n) begin
@@ -525,7 +706,7 @@ module gg_qm
       if (g1_valid_q) begin
         copy_q.head_cell <= g1_cell_q;
         copy_q.tclass <= g1_class_q;
-        copy_q.desc <= desc_rd_data;
+        copy_q.desc <= g1_desc;
       end
     end
   end

@@ -2,7 +2,8 @@
 // checked at once against its cell count in the frame's class and its queue
 // entry count, each allowed a reserve plus a power-of-two share of what is
 // free. Counts rise when a frame is admitted and fall on transmit release
-// (cells, from either channel of the port) and on dequeue (entries).
+// (cells, from either channel of the port), on the return of a cut-through
+// frame's unused bound (cells) and on dequeue (entries).
 module gg_qm_admit
   import gg_pkg::*;
   import gg_qm_pkg::*;
@@ -26,6 +27,11 @@ module gg_qm_admit
     input  logic                       frame_commit,
     output logic      [ NUM_PORTS-1:0] frame_admitted,
     output logic      [    COPY_W-1:0] frame_copies,
+
+    input logic                       return_valid,
+    input logic      [ NUM_PORTS-1:0] return_ports,
+    input gg_class_t [ NUM_PORTS-1:0] return_class,
+    input logic      [CELL_CNT_FULL_W-1:0] return_cells,
 
     input logic        [NUM_SRC-1:0] tx_qm_release_valid,
     input gg_release_t [NUM_SRC-1:0] tx_qm_release,
@@ -131,9 +137,12 @@ module gg_qm_admit
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           logic add;
+          logic give_back;
           add = frame_commit && frame_admitted[p] && frame_class[p] == gg_class_t'(c);
-          if (add || release_hit[p][c]) begin
-            cells_q[p][c] <= cells_q[p][c] + (add ? CNT_W'(frame_cells) : '0) - release_cells[p][c];
+          give_back = return_valid && return_ports[p] && return_class[p] == gg_class_t'(c);
+          if (add || release_hit[p][c] || give_back) begin
+            cells_q[p][c] <= cells_q[p][c] + (add ? CNT_W'(frame_cells) : '0) -
+                release_cells[p][c] - (give_back ? return_cells : '0);
           end
         end
         if ((frame_commit && frame_admitted[p]) ||

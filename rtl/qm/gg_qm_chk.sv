@@ -17,8 +17,11 @@ module gg_qm_chk
     input logic     qm_bm_disc_valid,
     input logic     bm_qm_disc_ready,
     input gg_disc_t qm_bm_disc,
+    input logic     disc_extra,
 
     input logic                 s1_fire,
+    input logic                 s1_to_disc,
+    input logic                 qm_csr_in_evt_valid,
     input logic                 s1_to_queues,
     input logic [NUM_PORTS-1:0] s1_admitted,
     input logic [   COPY_W-1:0] s1_copies,
@@ -46,7 +49,30 @@ module gg_qm_chk
     input logic      [NUM_SRC-1:0] grant_sources,
     input logic                    grant_any,
     input logic                    grant_valid,
-    input logic      [NUM_SRC-1:0] qm_tx_copy_valid
+    input logic      [NUM_SRC-1:0] qm_tx_copy_valid,
+    // Only the head cell and pending flag of a copy are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gg_copy_t                qm_tx_copy,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Cut-through, of whose records only the checked fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input qm_frame_t                  s1_frame,
+    input qm_cut_t                    cut_state,
+    input gg_cut_end_t                qm_tx_cut_end,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       s1_cut_start,
+    input logic                       s1_cut_end,
+    input logic                       cut_active,
+    input logic                       return_valid,
+    input logic       [NUM_PORTS-1:0] return_ports,
+    input gg_class_t  [NUM_PORTS-1:0] return_class,
+    input logic [CELL_CNT_FULL_W-1:0] return_cells,
+    input logic                       s2_end,
+    input logic                       qm_tx_cut_end_valid,
+    input logic       [NUM_PORTS-1:0] admit_commit,
+    input gg_class_t  [NUM_PORTS-1:0] admit_class,
+    input logic      [CELL_CNT_W-1:0] admit_cells
 );
 
   localparam int POOL = 2 * NUM_CELLS;
@@ -92,7 +118,8 @@ module gg_qm_chk
 
   // Counter events
   a_in_evt_spacing :
-  assert property (@(posedge clk) disable iff (!checking) s1_fire |=> !s1_fire);
+  assert property (@(posedge clk) disable iff (!checking)
+      qm_csr_in_evt_valid |=> !qm_csr_in_evt_valid);
 
   // Input queue
   a_inq_no_overflow :
@@ -107,7 +134,13 @@ module gg_qm_chk
 
   a_disc_has_cells :
   assert property (@(posedge clk) disable iff (!checking)
-      qm_bm_disc_valid |-> qm_bm_disc.cell_cnt != '0 && qm_bm_disc.copies == COPY_W'(1));
+      qm_bm_disc_valid |-> qm_bm_disc.cell_cnt != '0 &&
+      (disc_extra ? qm_bm_disc.cell_cnt == CELL_CNT_W'(1) && qm_bm_disc.copies > COPY_W'(1) :
+      qm_bm_disc.copies == COPY_W'(1)));
+
+  // The extra reference is loaded in a cycle that no frame discard can use
+  a_disc_one_source :
+  assert property (@(posedge clk) disable iff (!checking) !(s2_end && s1_fire && s1_to_disc));
 
   // Entry pool conservation
   a_entry_conservation :
@@ -161,12 +194,28 @@ module gg_qm_chk
     end
   end
 
-  // Cell counts never fall below zero
+  // Cell counts never fall below zero, with the returns of cut-through
+  // frames, which are negative when a frame took more than its bound
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      int next_cells;
+
+      always_comb begin
+        next_cells = int'(port_cells[p][c]) - int'(released[p][c]);
+        if (admit_commit[p] && admit_class[p] == gg_class_t'(c)) begin
+          next_cells += int'(admit_cells);
+        end
+        if (return_valid && return_ports[p] && return_class[p] == gg_class_t'(c)) begin
+          next_cells -= int'($signed(return_cells));
+        end
+      end
+
       a_release_covered :
       assert property (@(posedge clk) disable iff (!checking)
           (CELL_CNT_FULL_W + 1)'(port_cells[p][c]) >= released[p][c]);
+
+      a_cells_no_underflow :
+      assert property (@(posedge clk) disable iff (!checking) next_cells >= 0);
     end
   end
 
@@ -259,6 +308,103 @@ module gg_qm_chk
     end
   end
 
+  // Cut-through state of each receive interface. A header item with an
+  // admitted copy starts a frame only on an idle interface, and the EOF record
+  // that ends it is the announced one with the same head cell.
+  logic [NUM_PORTS-1:0] owed_q;
+  gg_cell_t [NUM_PORTS-1:0] owed_cell_q;
+  logic extra_taken;
+
+  assign extra_taken = qm_bm_disc_valid && bm_qm_disc_ready && disc_extra;
+
+  a_cut_start_idle :
+  assert property (@(posedge clk) disable iff (!checking)
+      s1_fire && s1_cut_start && s1_to_queues |-> !cut_active && !s1_frame.pmac &&
+      int'(s1_frame.in_port) < NUM_PORTS - 1);
+
+  a_cut_end_matches :
+  assert property (@(posedge clk) disable iff (!checking)
+      s1_fire && s1_cut_end |-> s1_frame.announced &&
+      s1_frame.head_cell == cut_state.head_cell);
+
+  a_cut_eof_announced :
+  assert property (@(posedge clk) disable iff (!checking)
+      s1_fire && !s1_frame.header && !s1_frame.pmac && cut_active |-> s1_cut_end);
+
+  a_cut_state_consistent :
+  assert property (@(posedge clk) disable iff (!checking)
+      s1_fire && s1_cut_end |-> cut_state.admitted != '0 &&
+      (cut_state.admitted & cut_state.refused) == '0 &&
+      cut_state.copies == COPY_W'($countones(
+      cut_state.admitted
+  )) && cut_state.admitted[MAX_PORTS-1:NUM_PORTS] == '0);
+
+  // One extra reference per cut-through frame, dropped exactly once and
+  // before the interface starts its next frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+      owed_cell_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (s1_fire && s1_cut_start && s1_to_queues && s1_frame.in_port == gg_port_t'(i)) begin
+          owed_q[i] <= 1'b1;
+          owed_cell_q[i] <= s1_frame.head_cell;
+        end else if (extra_taken && qm_bm_disc.in_port == gg_port_t'(i)) begin
+          owed_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_interface
+    a_extra_ref_once :
+    assert property (@(posedge clk) disable iff (!checking)
+        extra_taken && qm_bm_disc.in_port == gg_port_t'(i) |->
+        owed_q[i] && owed_cell_q[i] == qm_bm_disc.head_cell);
+
+    a_extra_ref_before_next :
+    assert property (@(posedge clk) disable iff (!checking)
+        s1_fire && s1_cut_start && s1_to_queues && s1_frame.in_port == gg_port_t'(i) |->
+        !owed_q[i]);
+  end
+
+  // A pending copy is never handed on from the cycle of its end broadcast
+  // on. Reads in flight are patched, and the window covers them.
+  logic [2:0] end_seen_q;
+  gg_cell_t [2:0] end_cell_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_seen_q <= '0;
+      end_cell_q <= '0;
+    end else begin
+      end_seen_q <= {end_seen_q[1:0], qm_tx_cut_end_valid};
+      end_cell_q <= {end_cell_q[1:0], qm_tx_cut_end.head_cell};
+    end
+  end
+
+  logic copy_after_end;
+
+  always_comb begin
+    copy_after_end = qm_tx_cut_end_valid && qm_tx_cut_end.head_cell == qm_tx_copy.head_cell;
+    for (int k = 0; k < 3; k++) begin
+      copy_after_end = copy_after_end ||
+          (end_seen_q[k] && end_cell_q[k] == qm_tx_copy.head_cell);
+    end
+  end
+
+  a_copy_complete_after_end :
+  assert property (@(posedge clk) disable iff (!checking)
+      qm_tx_copy_valid != '0 && qm_tx_copy.desc.pending |-> !copy_after_end);
+
+  c_cut_end :
+  cover property (@(posedge clk) s1_fire && s1_cut_end);
+
+  c_cut_copy_patched :
+  cover property (@(posedge clk)
+      qm_tx_copy_valid != '0 && qm_tx_copy.desc.cut && copy_after_end);
+
 endmodule
 
 bind gg_qm gg_qm_chk #(
@@ -274,7 +420,10 @@ bind gg_qm gg_qm_chk #(
     .qm_bm_disc_valid   (qm_bm_disc_valid),
     .bm_qm_disc_ready   (bm_qm_disc_ready),
     .qm_bm_disc         (qm_bm_disc),
+    .disc_extra         (disc_extra_q),
     .s1_fire            (s1_fire),
+    .s1_to_disc         (s1_to_disc),
+    .qm_csr_in_evt_valid(qm_csr_in_evt_valid),
     .s1_to_queues       (s1_to_queues),
     .s1_admitted        (s1_admitted),
     .s1_copies          (s1_copies),
@@ -296,5 +445,21 @@ bind gg_qm gg_qm_chk #(
     .grant_sources      (u_queues.gnt),
     .grant_any          (grant_any),
     .grant_valid        (grant_valid),
-    .qm_tx_copy_valid   (qm_tx_copy_valid)
+    .qm_tx_copy_valid   (qm_tx_copy_valid),
+    .qm_tx_copy         (copy_q),
+    .s1_frame           (s1_frame_q),
+    .s1_cut_start       (s1_cut_start),
+    .s1_cut_end         (s1_cut_end),
+    .cut_active         (cut_active),
+    .cut_state          (cut_state),
+    .return_valid       (cut_return_valid),
+    .return_ports       (cut_state.admitted[NUM_PORTS-1:0]),
+    .return_class       (cut_state.tclass[NUM_PORTS-1:0]),
+    .return_cells       (cut_return_cells),
+    .s2_end             (s2_desc_valid_q && s2_end_q),
+    .qm_tx_cut_end_valid(qm_tx_cut_end_valid),
+    .qm_tx_cut_end      (qm_tx_cut_end),
+    .admit_commit       (s1_fire ? s1_admitted : '0),
+    .admit_class        (s1_class_q),
+    .admit_cells        (s1_cells_q)
 );

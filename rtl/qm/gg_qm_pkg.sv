@@ -15,10 +15,12 @@ package gg_qm_pkg;
   typedef logic [QID_W-1:0] qm_qid_t;
 
   // What a queue needs to know about one queued copy
+  // A pending copy is queued with the bound length until its frame's end is known
   typedef struct packed {
     gg_cell_t  cell_index;
     gg_etime_t elig;
     gg_len_t   len;
+    logic      pending;
   } qm_rec_t;
 
   // Link word, stored at the predecessor's entry
@@ -63,7 +65,21 @@ package gg_qm_pkg;
     logic sq_en;
     logic [SQ_W-1:0] sq;
     logic pmac;
+    logic header;
+    logic cut;
+    logic announced;
   } qm_frame_t;
+
+  // What the end of a cut-through frame needs from its header item, kept per
+  // receive interface
+  typedef struct packed {
+    gg_cell_t head_cell;
+    logic [COPY_W-1:0] copies;
+    gg_pmask_t admitted;
+    gg_pmask_t refused;
+    logic [MAX_PORTS-1:0][CLASS_W-1:0] tclass;
+    logic [CELL_CNT_W-1:0] cells;
+  } qm_cut_t;
 
   // Queue of a class and shaped queue within one port
   function automatic qm_qid_t qm_qid(gg_class_t tclass, logic [SQ_W-1:0] shaped_queue);

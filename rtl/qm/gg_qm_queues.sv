@@ -4,7 +4,9 @@
 // the next head. Dequeues of all sources share that read, one grant per cycle
 // in round-robin order, and heads are hidden from selection until the head
 // load has passed through the output stages: all heads of the port after an
-// express dequeue, only the dequeued class after a preemptable one.
+// express dequeue, only the dequeued class after a preemptable one. A
+// pending cut-through copy gets its real length from the end broadcast while
+// it is a head, or from a small length table when it becomes a head later.
 module gg_qm_queues
   import gg_pkg::*;
   import gg_qm_pkg::*;
@@ -13,6 +15,7 @@ module gg_qm_queues
     parameter int NUM_CELLS = 4096,
     parameter int NUM_SRC = NUM_PORTS,
     parameter logic [MAX_PORTS-1:0] PMAC_PORTS = '0,
+    parameter bit EN_CUT = 1'b1,
     localparam int SRC_IDX_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1
 ) (
     input logic clk,
@@ -37,7 +40,16 @@ module gg_qm_queues
     output gg_port_t                  grant_port,
     output gg_class_t                 grant_class,
     output gg_cell_t                  grant_cell,
-    output qm_entry_t                 grant_entry
+    output qm_entry_t                 grant_entry,
+
+    // Cut-through frames whose end is not yet known, and end broadcasts
+    input logic        [NUM_PORTS-1:0] cut_open_valid,
+    input gg_cell_t    [NUM_PORTS-1:0] cut_open_cell,
+    input logic                        cut_end_valid,
+    // Only the head cell and the length matter to the heads
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gg_cut_end_t                 cut_end
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int POOL = 2 * NUM_CELLS;
@@ -95,6 +107,11 @@ module gg_qm_queues
   logic [PORT_IDX_W-1:0] l_port_q;
   qm_qid_t l_qid_q;
   qm_link_t link_rd_data;
+
+  // Lengths of pending heads
+  logic [NUM_PORTS-1:0][PORT_QUEUES-1:0] end_hit;
+  logic [NUM_PORTS-1:0][PORT_QUEUES-1:0] fix_hit;
+  gg_len_t fix_len;
 
   // Enqueue
   logic [PORT_IDX_W-1:0] enq_index;
@@ -291,8 +308,98 @@ module gg_qm_queues
     end
   end
 
-  // Head records and tails
+  // Pending heads. The end broadcast completes every head of its frame. A
+  // pending copy that becomes a head after its frame closed is shown pending
+  // for three cycles more, while its length is read from the table that the
+  // broadcast writes.
+  if (EN_CUT) begin : g_cut
+    localparam int CELL_IDX_W = $clog2(NUM_CELLS);
+
+    logic load_open;
+    logic fix_valid_q;
+    logic [PORT_IDX_W-1:0] fix_port_q;
+    qm_qid_t fix_qid_q;
+    gg_cell_t fix_cell_q;
+    logic fix2_valid_q;
+    logic [PORT_IDX_W-1:0] fix2_port_q;
+    qm_qid_t fix2_qid_q;
+    gg_cell_t fix2_cell_q;
+
+    always_comb begin
+      load_open = 1'b0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        load_open = load_open ||
+            (cut_open_valid[i] && cut_open_cell[i] == link_rd_data.rec.cell_index);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fix_valid_q  <= 1'b0;
+        fix2_valid_q <= 1'b0;
+      end else begin
+        fix_valid_q  <= l_link_q && link_rd_data.rec.pending && !load_open;
+        fix2_valid_q <= fix_valid_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (l_link_q) begin
+        fix_port_q <= l_port_q;
+        fix_qid_q  <= l_qid_q;
+        fix_cell_q <= link_rd_data.rec.cell_index;
+      end
+      if (fix_valid_q) begin
+        fix2_port_q <= fix_port_q;
+        fix2_qid_q  <= fix_qid_q;
+        fix2_cell_q <= fix_cell_q;
+      end
+    end
+
+    gg_ram_1r1w #(
+        .DEPTH(NUM_CELLS),
+        .WIDTH(LEN_W)
+    ) u_cut_len (
+        .clk    (clk),
+        .rd_en  (fix_valid_q),
+        .rd_addr(fix_cell_q[CELL_IDX_W-1:0]),
+        .rd_data(fix_len),
+        .wr_en  (cut_end_valid),
+        .wr_addr(cut_end.head_cell[CELL_IDX_W-1:0]),
+        .wr_data(cut_end.len)
+    );
+
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int q = 0; q < PORT_QUEUES; q++) begin
+          logic pending;
+          pending = head_valid_q[p][q] && head_q[p][q].rec.pending;
+          end_hit[p][q] = cut_end_valid && pending &&
+              head_q[p][q].rec.cell_index == cut_end.head_cell;
+          fix_hit[p][q] = fix2_valid_q && pending && fix2_port_q == PORT_IDX_W'(p) &&
+              fix2_qid_q == qm_qid_t'(q) && head_q[p][q].rec.cell_index == fix2_cell_q;
+        end
+      end
+    end
+  end else begin : g_no_cut
+    logic unused_cut;
+
+    assign unused_cut = ^{cut_open_valid, cut_open_cell, cut_end_valid, cut_end};
+    assign end_hit = '0;
+    assign fix_hit = '0;
+    assign fix_len = '0;
+  end
+
+  // Head records and tails. A new head replaces a completed one.
   always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = 0; q < PORT_QUEUES; q++) begin
+        if (end_hit[p][q] || fix_hit[p][q]) begin
+          head_q[p][q].rec.len <= end_hit[p][q] ? cut_end.len : fix_len;
+          head_q[p][q].rec.pending <= 1'b0;
+        end
+      end
+    end
     if (l_link_q) begin
       head_q[l_port_q][l_qid_q] <= link_rd_data;
     end
@@ -329,6 +436,8 @@ module gg_qm_queues
     gg_etime_t [SHAPED_QUEUES-1:0] hi_elig;
     gg_len_t [SHAPED_QUEUES-1:0] lo_len;
     gg_len_t [SHAPED_QUEUES-1:0] hi_len;
+    logic [SHAPED_QUEUES-1:0] lo_pending;
+    logic [SHAPED_QUEUES-1:0] hi_pending;
 
     // FIFO classes take the same two stages as the trees
     always_ff @(posedge clk or negedge rst_n) begin
@@ -360,6 +469,7 @@ module gg_qm_queues
             qm_txsel_head[p][c].len <= fifo_rec_q[Q].len;
             qm_txsel_head[p][c].elig <= fifo_rec_q[Q].elig;
             qm_txsel_head[p][c].shaped_queue <= '0;
+            qm_txsel_head[p][c].pending <= fifo_rec_q[Q].pending;
           end
         end
       end
@@ -369,9 +479,11 @@ module gg_qm_queues
       assign lo_valid[s] = head_valid_q[p][FIFO_QUEUES+s];
       assign lo_elig[s]  = head_q[p][FIFO_QUEUES+s].rec.elig;
       assign lo_len[s]   = head_q[p][FIFO_QUEUES+s].rec.len;
+      assign lo_pending[s] = head_q[p][FIFO_QUEUES+s].rec.pending;
       assign hi_valid[s] = head_valid_q[p][FIFO_QUEUES+SHAPED_QUEUES+s];
       assign hi_elig[s]  = head_q[p][FIFO_QUEUES+SHAPED_QUEUES+s].rec.elig;
       assign hi_len[s]   = head_q[p][FIFO_QUEUES+SHAPED_QUEUES+s].rec.len;
+      assign hi_pending[s] = head_q[p][FIFO_QUEUES+SHAPED_QUEUES+s].rec.pending;
     end
 
     gg_qm_mintree u_tree_lo (
@@ -380,6 +492,7 @@ module gg_qm_queues
         .leaf_valid(lo_valid),
         .leaf_elig (lo_elig),
         .leaf_len  (lo_len),
+        .leaf_pending(lo_pending),
         .hide      (hide[p][ATS_CLASS_LO]),
         .head      (qm_txsel_head[p][ATS_CLASS_LO])
     );
@@ -390,6 +503,7 @@ module gg_qm_queues
         .leaf_valid(hi_valid),
         .leaf_elig (hi_elig),
         .leaf_len  (hi_len),
+        .leaf_pending(hi_pending),
         .hide      (hide[p][ATS_CLASS_HI]),
         .head      (qm_txsel_head[p][ATS_CLASS_HI])
     );
