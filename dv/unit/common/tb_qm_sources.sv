@@ -54,7 +54,11 @@ module tb_qm_sources;
       .grant_port        (grant_port),
       .grant_class       (grant_class),
       .grant_cell        (grant_cell),
-      .grant_entry       (grant_entry)
+      .grant_entry       (grant_entry),
+      .cut_open_valid    ('0),
+      .cut_open_cell     ('0),
+      .cut_end_valid     (1'b0),
+      .cut_end           ('0)
   );
 
   int errors = 0;
