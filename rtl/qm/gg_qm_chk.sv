@@ -327,6 +327,11 @@ module gg_qm_chk
       s1_fire && s1_cut_end |-> s1_frame.announced &&
       s1_frame.head_cell == cut_state.head_cell);
 
+  // The real cell count never passes the bound taken at the header item
+  a_cut_end_within_bound :
+  assert property (@(posedge clk) disable iff (!checking)
+      s1_fire && s1_cut_end |-> s1_frame.cell_cnt <= cut_state.cells);
+
   a_cut_eof_announced :
   assert property (@(posedge clk) disable iff (!checking)
       s1_fire && !s1_frame.header && !s1_frame.pmac && cut_active |-> s1_cut_end);

@@ -10,7 +10,6 @@ module gg_qm_mintree
     input logic      [SHAPED_QUEUES-1:0] leaf_valid,
     input gg_etime_t [SHAPED_QUEUES-1:0] leaf_elig,
     input gg_len_t   [SHAPED_QUEUES-1:0] leaf_len,
-    input logic      [SHAPED_QUEUES-1:0] leaf_pending,
     input logic                          hide,
 
     output gg_head_t head
@@ -67,7 +66,6 @@ module gg_qm_mintree
       leaf[i].elig = leaf_elig[i];
       leaf[i].len = leaf_len[i];
       leaf[i].shaped_queue = SQ_W'(i);
-      leaf[i].pending = leaf_pending[i];
     end
     for (int g = 0; g < GROUPS; g++) begin
       group_best[g] = pick4(leaf[g*GROUP_SIZE+:GROUP_SIZE]);

@@ -436,8 +436,6 @@ module gg_qm_queues
     gg_etime_t [SHAPED_QUEUES-1:0] hi_elig;
     gg_len_t [SHAPED_QUEUES-1:0] lo_len;
     gg_len_t [SHAPED_QUEUES-1:0] hi_len;
-    logic [SHAPED_QUEUES-1:0] lo_pending;
-    logic [SHAPED_QUEUES-1:0] hi_pending;
 
     // FIFO classes take the same two stages as the trees
     always_ff @(posedge clk or negedge rst_n) begin
@@ -479,11 +477,9 @@ module gg_qm_queues
       assign lo_valid[s] = head_valid_q[p][FIFO_QUEUES+s];
       assign lo_elig[s]  = head_q[p][FIFO_QUEUES+s].rec.elig;
       assign lo_len[s]   = head_q[p][FIFO_QUEUES+s].rec.len;
-      assign lo_pending[s] = head_q[p][FIFO_QUEUES+s].rec.pending;
       assign hi_valid[s] = head_valid_q[p][FIFO_QUEUES+SHAPED_QUEUES+s];
       assign hi_elig[s]  = head_q[p][FIFO_QUEUES+SHAPED_QUEUES+s].rec.elig;
       assign hi_len[s]   = head_q[p][FIFO_QUEUES+SHAPED_QUEUES+s].rec.len;
-      assign hi_pending[s] = head_q[p][FIFO_QUEUES+SHAPED_QUEUES+s].rec.pending;
     end
 
     gg_qm_mintree u_tree_lo (
@@ -492,7 +488,6 @@ module gg_qm_queues
         .leaf_valid(lo_valid),
         .leaf_elig (lo_elig),
         .leaf_len  (lo_len),
-        .leaf_pending(lo_pending),
         .hide      (hide[p][ATS_CLASS_LO]),
         .head      (qm_txsel_head[p][ATS_CLASS_LO])
     );
@@ -503,7 +498,6 @@ module gg_qm_queues
         .leaf_valid(hi_valid),
         .leaf_elig (hi_elig),
         .leaf_len  (hi_len),
-        .leaf_pending(hi_pending),
         .hide      (hide[p][ATS_CLASS_HI]),
         .head      (qm_txsel_head[p][ATS_CLASS_HI])
     );

@@ -13,7 +13,6 @@ module tb_qm_mintree;
   logic [SHAPED_QUEUES-1:0] leaf_valid;
   gg_etime_t [SHAPED_QUEUES-1:0] leaf_elig;
   gg_len_t [SHAPED_QUEUES-1:0] leaf_len;
-  logic [SHAPED_QUEUES-1:0] leaf_pending;
   logic hide;
   gg_head_t head;
 
@@ -23,7 +22,6 @@ module tb_qm_mintree;
       .leaf_valid(leaf_valid),
       .leaf_elig (leaf_elig),
       .leaf_len  (leaf_len),
-      .leaf_pending(leaf_pending),
       .hide      (hide),
       .head      (head)
   );
@@ -46,7 +44,6 @@ module tb_qm_mintree;
         best.valid = 1'b1;
         best.elig = leaf_elig[q];
         best.len = leaf_len[q];
-        best.pending = leaf_pending[q];
         best.shaped_queue = SQ_W'(q);
         best_distance = distance;
       end
@@ -83,7 +80,6 @@ module tb_qm_mintree;
       leaf_elig[q] = base + offset;
       if (leaf_valid[q] && leaf_elig[q] < base) crosses = 1'b1;
       leaf_len[q] = gg_len_t'($urandom);
-      leaf_pending[q] = 1'($urandom);
     end
     hide = $urandom_range(15) == 0;
   endtask
@@ -96,7 +92,6 @@ module tb_qm_mintree;
     leaf_valid = '0;
     leaf_elig = '0;
     leaf_len = '0;
-    leaf_pending = '0;
     hide = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
