@@ -157,6 +157,7 @@ module gg_top
   gg_item_t psfp_ats_item;
   gg_psfp_pkg::psfp_stage_t psfp_frer_stage;
   gg_psfp_pkg::psfp_stage_t frer_psfp_stage;
+  logic frer_psfp_stream_en;
   gg_item_t ats_qm_item;
   logic qm_psfp_credit;
   logic lkp_csr_learn_fail;
@@ -221,10 +222,6 @@ module gg_top
 
   // Cut-through links not yet connected
   assign csr_cut_cfg = '0;
-
-  assign rx_tx_frontier = '0;
-
-  assign rx_csr_bound_evt = '0;
 
   assign tx_csr_cut_evt_valid = '0;
   assign tx_csr_cut_evt = '{default: CUT_EVT_SENT};
@@ -364,7 +361,8 @@ module gg_top
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx
     gg_rx #(
         .PORT_ID(p),
-        .HOST   (p == NUM_PORTS - 1)
+        .HOST   (p == NUM_PORTS - 1),
+        .EN_CUT (EN_CUT)
     ) u_rx (
         .clk              (clk),
         .rst_n            (rst_n_sync),
@@ -374,6 +372,8 @@ module gg_top
         .csr_dcmd         (csr_dcmd),
         .tb_now           (tb_now),
         .tb_ptp_now       (tb_ptp_now),
+        .csr_cut_cfg      (csr_cut_cfg),
+        .txsel_rx_tpb     (txsel_tx_tpb[p]),
         .s_tvalid         (rx_tvalid[p]),
         .s_tready         (rx_tready[p]),
         .s_tdata          (rx_tdata[p]),
@@ -394,7 +394,9 @@ module gg_top
         .psfp_rx_eof_ready(psfp_rx_eof_ready[p]),
         .rx_psfp_eof      (rx_psfp_eof[p]),
         .rx_tb_ts_valid   (rx_tb_ts_valid[p]),
-        .rx_tb_ts         (rx_tb_ts[p])
+        .rx_tb_ts         (rx_tb_ts[p]),
+        .rx_tx_frontier   (rx_tx_frontier[p]),
+        .rx_csr_bound_evt (rx_csr_bound_evt[p])
     );
   end
 
@@ -403,10 +405,17 @@ module gg_top
     if (PMAC_MASK[p]) begin : g_on
       localparam int SOURCE = NUM_PORTS + gg_pmac_index(PMAC_MASK, p);
 
+      // The pMAC unit never cuts through
+      logic bound_evt;
+      logic unused_bound;
+
+      assign unused_bound = bound_evt;
+
       gg_rx #(
           .PORT_ID(p),
           .HOST   (1'b0),
-          .PMAC   (1'b1)
+          .PMAC   (1'b1),
+          .EN_CUT (EN_CUT)
       ) u_rx (
           .clk              (clk),
           .rst_n            (rst_n_sync),
@@ -416,6 +425,8 @@ module gg_top
           .csr_dcmd         (csr_dcmd),
           .tb_now           (tb_now),
           .tb_ptp_now       (tb_ptp_now),
+          .csr_cut_cfg      (csr_cut_cfg),
+          .txsel_rx_tpb     (txsel_tx_tpb[SOURCE]),
           .s_tvalid         (pmac_rx_tvalid[p]),
           .s_tready         (pmac_rx_tready[p]),
           .s_tdata          (pmac_rx_tdata[p]),
@@ -436,7 +447,9 @@ module gg_top
           .psfp_rx_eof_ready(psfp_rx_eof_ready[SOURCE]),
           .rx_psfp_eof      (rx_psfp_eof[SOURCE]),
           .rx_tb_ts_valid   (rx_tb_ts_valid[SOURCE]),
-          .rx_tb_ts         (rx_tb_ts[SOURCE])
+          .rx_tb_ts         (rx_tb_ts[SOURCE]),
+          .rx_tx_frontier   (rx_tx_frontier[SOURCE]),
+          .rx_csr_bound_evt (bound_evt)
       );
     end else begin : g_off
       logic unused_rx;
@@ -457,28 +470,31 @@ module gg_top
       .NUM_PORTS (NUM_PORTS),
       .NUM_SRC   (NUM_SRC),
       .PMAC_PORTS(PMAC_MASK),
-      .NUM_INST (NUM_INST),
-      .EN_SGATE (EN_SGATE)
+      .NUM_INST  (NUM_INST),
+      .EN_SGATE  (EN_SGATE),
+      .EN_CUT    (EN_CUT)
   ) u_psfp (
-      .clk               (clk),
-      .rst_n             (rst_n_sync),
-      .psfp_init_done    (psfp_init_done),
-      .tb_now            (tb_now),
-      .tb_ptp_now        (tb_ptp_now),
-      .rx_psfp_last      (rx_psfp_last),
-      .rx_psfp_eof_valid (rx_psfp_eof_valid),
-      .psfp_rx_eof_ready (psfp_rx_eof_ready),
-      .rx_psfp_eof       (rx_psfp_eof),
-      .csr_psfp_cmd_valid(csr_psfp_cmd_valid),
-      .psfp_csr_cmd_ready(psfp_csr_cmd_ready),
-      .csr_psfp_cmd      (csr_psfp_cmd),
-      .psfp_lkp_item     (psfp_lkp_item),
-      .lkp_psfp_item     (lkp_psfp_item),
-      .psfp_ats_item     (psfp_ats_item),
-      .qm_psfp_credit    (qm_psfp_credit),
-      .psfp_frer_stage   (psfp_frer_stage),
-      .frer_psfp_stage   (frer_psfp_stage),
-      .psfp_csr_rsp      (unit_csr_rsp[0])
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .psfp_init_done     (psfp_init_done),
+      .tb_now             (tb_now),
+      .tb_ptp_now         (tb_ptp_now),
+      .rx_psfp_last       (rx_psfp_last),
+      .rx_psfp_eof_valid  (rx_psfp_eof_valid),
+      .psfp_rx_eof_ready  (psfp_rx_eof_ready),
+      .rx_psfp_eof        (rx_psfp_eof),
+      .csr_psfp_cmd_valid (csr_psfp_cmd_valid),
+      .psfp_csr_cmd_ready (psfp_csr_cmd_ready),
+      .csr_psfp_cmd       (csr_psfp_cmd),
+      .psfp_lkp_item      (psfp_lkp_item),
+      .lkp_psfp_item      (lkp_psfp_item),
+      .psfp_ats_item      (psfp_ats_item),
+      .qm_psfp_credit     (qm_psfp_credit),
+      .psfp_frer_stage    (psfp_frer_stage),
+      .frer_psfp_stage    (frer_psfp_stage),
+      .frer_psfp_stream_en(frer_psfp_stream_en),
+      .csr_cut_cfg        (csr_cut_cfg),
+      .psfp_csr_rsp       (unit_csr_rsp[0])
   );
 
   // Frame replication and elimination, between the stream gate and the meter
@@ -486,18 +502,19 @@ module gg_top
       .NUM_INST(NUM_INST),
       .EN_FRER (EN_FRER)
   ) u_frer (
-      .clk               (clk),
-      .rst_n             (rst_n_sync),
-      .frer_init_done    (frer_init_done),
-      .tb_ms_count       (tb_ms_count),
-      .tb_ms_time        (tb_ms_time),
-      .lkp_psfp_item     (lkp_psfp_item),
-      .psfp_frer_stage   (psfp_frer_stage),
-      .frer_psfp_stage   (frer_psfp_stage),
-      .frer_csr_evt_valid(frer_csr_evt_valid),
-      .frer_csr_evt      (frer_csr_evt),
-      .frer_csr_latent   (frer_csr_latent),
-      .frer_csr_rsp      (unit_csr_rsp[5+2*NUM_PORTS])
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .frer_init_done     (frer_init_done),
+      .tb_ms_count        (tb_ms_count),
+      .tb_ms_time         (tb_ms_time),
+      .lkp_psfp_item      (lkp_psfp_item),
+      .psfp_frer_stage    (psfp_frer_stage),
+      .frer_psfp_stage    (frer_psfp_stage),
+      .frer_psfp_stream_en(frer_psfp_stream_en),
+      .frer_csr_evt_valid (frer_csr_evt_valid),
+      .frer_csr_evt       (frer_csr_evt),
+      .frer_csr_latent    (frer_csr_latent),
+      .frer_csr_rsp       (unit_csr_rsp[5+2*NUM_PORTS])
   );
 
   // Stream identification, forwarding and learning
@@ -533,7 +550,8 @@ module gg_top
       .NUM_PORTS (NUM_PORTS),
       .NUM_SRC   (NUM_SRC),
       .PMAC_PORTS(PMAC_MASK),
-      .NUM_CELLS(NUM_CELLS)
+      .NUM_CELLS (NUM_CELLS),
+      .EN_CUT    (EN_CUT)
   ) u_bm (
       .clk             (clk),
       .rst_n           (rst_n_sync),
@@ -709,7 +727,7 @@ module gg_top
     gg_tx #(
         .PORT_ID     (p),
         .HOST        (p == NUM_PORTS - 1),
-        .URGENT_WORDS(gg_urgent_words(NUM_SRC))
+        .URGENT_WORDS(gg_urgent_words(gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT)))
     ) u_tx (
         .clk                   (clk),
         .rst_n                 (rst_n_sync),
@@ -777,7 +795,7 @@ module gg_top
           .PORT_ID     (p),
           .HOST        (1'b0),
           .PMAC        (1'b1),
-          .URGENT_WORDS(gg_urgent_words(NUM_SRC))
+          .URGENT_WORDS(gg_urgent_words(gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT)))
       ) u_tx (
           .clk                   (clk),
           .rst_n                 (rst_n_sync),
