@@ -91,8 +91,11 @@ At the EOF record gg_qm writes the length, tail cell, cell count and error into
 the descriptor and clears ``pending``, returns C_max minus the real cell count
 of every admitted copy to the egress counters it was taken from, and then
 broadcasts the end on ``qm_tx_cut_end``. A copy handed to a transmit unit
-before that broadcast sees it, and a copy handed after it carries the complete
-descriptor. Heads of the frame still queued show their real length from then on.
+before that broadcast sees it, and a copy handed in its cycle or after it
+carries the complete descriptor. Heads of the frame still queued show their
+real length from then on, except that a copy which becomes a head later is
+shown pending for two cycles while its length is fetched (queues section,
+Cut-through frames).
 
 If the header item admitted no copy, the frame falls back to store-and-forward:
 its EOF record is admitted at its real length with the kept forwarding fields

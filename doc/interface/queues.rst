@@ -46,10 +46,12 @@ Ports
 Signal                  Direction  Meaning
 ======================  =========  ========================================================
 ats_qm_item             in         Pipeline item, every cycle. Only ``ITEM_FRAME`` items
-                                   are used.
-qm_psfp_credit          out        One pulse for each frame that leaves the input queue.
+                                   (EOF records and header items) are used.
+qm_psfp_credit          out        One pulse for each item that leaves the input queue.
 qm_bm_disc_valid        out        Discard request, held until ``bm_qm_disc_ready``.
-qm_bm_disc              out        Head cell, cell count, ``copies`` = 1 and ingress port.
+qm_bm_disc              out        Head cell, cell count, ``copies`` and ingress port.
+                                   ``copies`` is 1, except for the extra reference of a
+                                   cut-through frame (Cut-through frames).
 bm_qm_free_cells        in         Free cells of the buffer.
 qm_txsel_head[p][c]     out        Head of class c on port p, registered.
 txsel_qm_deq_valid[s]   in         Dequeue of the head of (``tclass``, ``shaped_queue``)
@@ -66,6 +68,11 @@ qm_csr_in_evt_valid     out        One counter event per frame, in pipeline orde
 qm_csr_drop_valid[p]    out        A copy refused by egress admission on port p. Many bits
                                    can be set in one cycle.
 qm_csr_drop_len         out        Frame length for the refused copies.
+qm_tx_cut_end_valid     out        End of a cut-through frame, broadcast to every transmit
+                                   unit, valid for one cycle.
+qm_tx_cut_end           out        Head cell, tail cell, cell count, length and error of
+                                   that frame (``gg_cut_end_t``).
+csr_qm_cfg              in         Global registers. Only ``max_frame_len`` is used.
 tb_now, tb_epoch        in         Local time and its epoch, used to extend E.
 csr_dcmd_valid,         in         Direct table commands.
 csr_dcmd
@@ -166,11 +173,97 @@ admitted copy, goes to the discard walker with ``copies`` = 1, unless its cell
 count is zero. Only one discard request is held at a time. While it waits for
 ``bm_qm_disc_ready`` the admission stage holds the next frame.
 
-Every frame gives one ``qm_csr_in_evt`` in the cycle after it passes admission,
-whether it is queued or dropped. Frames pass admission at most every other
-cycle, the rate at which the merge issues them, so two counter events are never
-in adjacent cycles. Its ``drop`` field is the reason carried in
+Every frame gives one ``qm_csr_in_evt`` in the cycle after its EOF record
+passes admission, whether it is queued or dropped. Header items give none. An
+item does not pass admission in the cycle of a counter event, so two counter
+events are never in adjacent cycles. Its ``drop`` field is the reason carried in
 ``eof.drop``. Refusals by egress admission show only in ``qm_csr_drop_valid``.
+
+Cut-through frames
+~~~~~~~~~~~~~~~~~~
+
+A cut-through frame reaches gg_qm twice, first as its header item and later as
+its EOF record (Cut-through forwarding). We queue its copies at the header item
+and complete them at the EOF record. A header item is an item with
+``eof.header`` set, and items are told apart as follows:
+
+==============================  ==================================================
+Item                            Treatment
+==============================  ==================================================
+header item, ``fwd.cut`` = 0    Returns its credit, nothing else.
+header item, ``fwd.cut`` = 1    Starts a cut-through frame.
+EOF record, ``fwd.cut`` = 1     Ends the frame held in its port's record (below),
+                                or is admitted as any frame when none is held.
+other EOF record                Admitted as any frame.
+==============================  ==================================================
+
+A cut-through frame can only come from the eMAC interface of a network port, so
+gg_qm keeps one record for each of the ports 0 to NUM_PORTS - 2. A pMAC record
+never matches it.
+
+At the header item, every destination port is checked as in Admission, with
+the frame counted as C_max = ``gg_cut_bound_cells(max_frame_len)`` cells
+(12 cells at 1,518 bytes). The descriptor is written with ``cut`` and
+``pending`` set, the copy count final and ``len``, ``tail_cell`` and
+``cell_cnt`` zero, and the admitted copies are queued at once with the length
+``max_frame_len`` + 4. If at least one copy is admitted, the port's record
+takes the head cell, the copy count, the admitted and refused ports, the class
+of each copy and C_max. A header item counts nothing and discards nothing. If
+no copy is admitted, the record stays empty and the EOF record is admitted at
+its real length like any frame, which is the fallback to store-and-forward.
+
+The EOF record of a frame held in its port's record passes admission without
+being checked, and in that cycle gg_qm:
+
+* gives back C_max minus the real cell count to ``cells[p][c]`` of every
+  admitted port p, with c the class that copy took at the header item,
+* pulses ``qm_csr_drop_valid`` for the refused ports, with the real length in
+  ``qm_csr_drop_len``, also when the frame is errored,
+* gives the frame's counter event as for any frame,
+* empties the record.
+
+The full descriptor is written again in the next cycle, with the real
+``len``, ``tail_cell`` and ``cell_cnt``, ``pending`` clear and ``error`` set
+when ``eof.drop`` is not DROP_NONE. ``qm_tx_cut_end`` follows one cycle after
+that write, and the discard request for the extra reference (head cell,
+``cell_cnt`` = 1, ``copies`` = copy count + 1, ingress port) is raised in the
+same cycle as the broadcast. The walker grants its op at the earliest one cycle
+later, so the head cell cannot be freed before every transmit unit has seen the
+end. No other discard is made for a cut-through frame, also when it is errored.
+
+For example, a header item with destinations 1, 2 and 3 whose copy on port 3
+is refused queues two copies of length 1,522 and adds 12 cells to each class
+count. Its EOF record with 700 bytes in 6 cells gives back 6 cells to each,
+counts one refusal of 700 bytes on port 3, and the walker gets a one-cell
+discard with ``copies`` = 3.
+
+The copy count and the admission result are taken from the record, never from
+the configuration at the EOF record. The real cell count must not exceed
+C_max. The receive unit stores no more than ``max_frame_len`` bytes of a
+frame, so that holds as long as ``max_frame_len`` is not raised while a port
+has cut-through enabled, and the bound checker asserts it. A release of a copy
+(``tx_qm_release``) carries the real cell count and can come before the EOF
+record, because a copy that ended early releases its cells as they are
+written. The count stays non-negative either way, since the copy was counted
+with C_max.
+
+A copy dequeued before the end is handed on with the pending descriptor. From
+the cycle of the broadcast on, every copy carries the complete descriptor. The
+two descriptor reads that are still in flight when the descriptor is written
+(the read in the cycle before the write and the read in the cycle of the write)
+are completed from the write data and from the broadcast.
+
+A queued copy shows the length ``max_frame_len`` + 4 and ``pending`` = 1 in
+``qm_txsel_head`` while its frame's end is unknown. The broadcast completes
+every class head that holds a copy of the frame, and ``qm_txsel_head`` shows
+the real length three cycles after the broadcast. A copy that was still behind
+another entry when the frame ended keeps the bound length in its link word.
+When it becomes a head it is shown pending for two more cycles (G + 4 and
+G + 5 of its dequeue's timeline below) while its real length is read from the
+length table, which the broadcast writes at the head cell index. Shaped-queue heads never show
+``pending``. A copy lands in an ATS class only when ``prio_to_class`` is
+committed between the decision and the header item, and its head then shows
+the bound length without ``pending`` until the end is known.
 
 Descriptor and eligibility time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -233,9 +326,12 @@ Field            Meaning
 ===============  ====================================================================
 valid            The class has a head that can be dequeued.
 len              Head length L of the copy: the stored frame length, plus 6 when
-                 the copy gains an R-TAG (see below).
+                 the copy gains an R-TAG (see below). ``max_frame_len`` + 4 for a
+                 pending cut-through copy.
 elig             Extended E of the head.
 shaped_queue     Winning shaped queue (ATS classes). Zero for FIFO classes.
+pending          The head is a cut-through copy whose length is not yet known.
+                 Always zero in the ATS classes.
 ===============  ====================================================================
 
 A copy gains an R-TAG when its frame has ``fwd.frer_en`` and ``fwd.seq_valid``
@@ -346,12 +442,15 @@ Storage
 =================  ==========================  =====================================
 Storage            Size                        Kind
 =================  ==========================  =====================================
-descriptors        NUM_CELLS x 165 bits        1R1W RAM
-link words         2 * NUM_CELLS x 91 bits     1R1W RAM
+descriptors        NUM_CELLS x 168 bits        1R1W RAM
+link words         2 * NUM_CELLS x 92 bits     1R1W RAM
 entry free list    2 * NUM_CELLS x             1R1W RAM, with a two-entry prefetch
                    log2(2 * NUM_CELLS) bits
-input queue        32 x 203 bits               flops
-queue heads        38 per port, 107 bits each  flops (head record, valid, tail)
+input queue        32 x 206 bits               flops
+queue heads        38 per port, 108 bits each  flops (head record, valid, tail)
+cut-through        NUM_PORTS - 1 x 107 bits    flops (EN_CUT only)
+records
+length table       NUM_CELLS x 14 bits         1R1W RAM (EN_CUT only)
 =================  ==========================  =====================================
 
 Assertions
@@ -364,7 +463,10 @@ Property                  Meaning
 ========================  ==============================================================
 a_inq_no_overflow         No frame is pushed into a full input queue.
 a_disc_hold               A discard request stays valid and stable until taken.
-a_disc_has_cells          A discard has a nonzero cell count and one copy.
+a_disc_has_cells          A discard has a nonzero cell count and one copy, or is the
+                          one-cell discard of an extra reference.
+a_disc_one_source         A frame's discard and an extra reference are never loaded
+                          in one cycle.
 a_entry_conservation      ``used`` equals the entries out of the free list plus the
                           copies still to be queued.
 a_entry_port_sum          The per-port entry counts add up to ``used``.
@@ -375,6 +477,22 @@ a_copies_match_mask       The copy count equals the number of admitted ports.
 a_copies_queued           The copies queued for a frame equal its copy count.
 a_release_covered         The releases of both channels of a port never exceed the cells
                           counted for their class.
+a_cells_no_underflow      No class count falls below zero after admissions, releases
+                          and the returns of cut-through frames together.
+a_cut_start_idle          A cut-through frame starts only on an idle network
+                          interface.
+a_cut_end_matches         The EOF record that ends it is announced and has its head
+                          cell.
+a_cut_eof_announced       No other EOF record of that interface arrives before it.
+a_cut_end_within_bound    Its real cell count does not exceed C_max.
+a_cut_state_consistent    The record's admitted and refused ports are disjoint, and
+                          the copy count is the number of admitted ports.
+a_extra_ref_once          Each extra reference is discarded exactly once, with the
+                          frame's head cell.
+a_extra_ref_before_next   It is discarded before the interface starts its next
+                          cut-through frame.
+a_copy_done_after_end     No pending copy is handed on in the three cycles from the
+                          broadcast of its frame.
 a_deq_after_update        No dequeue arrives while the source's last one is being served.
 a_deq_of_head             A served dequeue names a valid head.
 a_grant_one_source        At most one source is served per cycle.

@@ -399,7 +399,7 @@ module gg_qm_chk
     end
   end
 
-  a_copy_complete_after_end :
+  a_copy_done_after_end :
   assert property (@(posedge clk) disable iff (!checking)
       qm_tx_copy_valid != '0 && qm_tx_copy.desc.pending |-> !copy_after_end);
 
