@@ -344,8 +344,8 @@ module gg_qm_chk
       cut_state.admitted
   )) && cut_state.admitted[MAX_PORTS-1:NUM_PORTS] == '0);
 
-  // One extra reference per cut-through frame, dropped exactly once and
-  // before the interface starts its next frame
+  // One extra reference per cut-through frame, dropped exactly once and no
+  // later than the cycle in which the interface starts its next frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q <= '0;
@@ -371,7 +371,7 @@ module gg_qm_chk
     a_extra_ref_before_next :
     assert property (@(posedge clk) disable iff (!checking)
         s1_fire && s1_cut_start && s1_to_queues && s1_frame.in_port == gg_port_t'(i) |->
-        !owed_q[i]);
+        !owed_q[i] || (extra_taken && qm_bm_disc.in_port == gg_port_t'(i)));
   end
 
   // A pending copy is never handed on from the cycle of its end broadcast

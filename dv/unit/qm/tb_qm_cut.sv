@@ -105,6 +105,9 @@ module tb_qm_cut;
   logic [NUM_PORTS-1:0] drops_seen[$];
   gg_len_t drop_lens_seen[$];
 
+  // Refusals of every counter event, kept for the random phase
+  logic [NUM_PORTS-1:0] event_drops[$];
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
@@ -114,7 +117,10 @@ module tb_qm_cut;
       end
       if (cut_end_valid) ends_seen.push_back('{cycle, cut_end});
       if (qm_bm_disc_valid && bm_qm_disc_ready) discs_seen.push_back('{cycle, qm_bm_disc});
-      if (in_evt_valid) events_seen.push_back(in_evt);
+      if (in_evt_valid) begin
+        events_seen.push_back(in_evt);
+        event_drops.push_back(drop_valid);
+      end
       if (drop_valid != '0) begin
         drops_seen.push_back(drop_valid);
         drop_lens_seen.push_back(drop_len);
@@ -445,6 +451,43 @@ module tb_qm_cut;
     release_copy(2, 3, 8);
   endtask
 
+  // The copy behind becomes a head in the cycles around its frame's end, when
+  // neither the broadcast nor the length table alone would complete it
+  task automatic test_late_head_race();
+    for (int offset = -3; offset <= 5; offset++) begin
+      copy_seen_t seen;
+      int ahead;
+      int behind;
+      int len;
+      ahead = 30 + 2 * (offset + 3);
+      behind = ahead + 1;
+      len = 600 + 10 * offset;
+      clear_seen();
+      send(eof_item(0, ahead, 1, 100, 4'b0100, 4, 1'b0, DROP_NONE));
+      send(header_item(1, behind, 4'b0100, 4, 1'b1));
+      wait_cycles(8);
+      fork
+        begin
+          wait_cycles(6);
+          send(eof_item(1, behind, 5, len, 4'b0100, 4, 1'b1, DROP_NONE));
+        end
+        begin
+          wait_cycles(6 + offset);
+          dequeue(2, 4, seen);
+        end
+      join
+      wait_cycles(10);
+      check(head[2][4].valid && !head[2][4].pending && int'(head[2][4].len) == len,
+            $sformatf("late head race %0d: head valid %0d pending %0d len %0d, not %0d", offset,
+                      head[2][4].valid, head[2][4].pending, head[2][4].len, len));
+      dequeue(2, 4, seen);
+      check(int'(seen.copy.head_cell) == behind && !seen.copy.desc.pending &&
+            int'(seen.copy.desc.len) == len, $sformatf("late head race %0d: copy", offset));
+      release_copy(2, 4, 1);
+      release_copy(2, 4, 5);
+    end
+  endtask
+
   // Dequeues around the end of the frame: a copy handed on before the
   // broadcast is pending, and from the broadcast's cycle on it is complete
   task automatic test_race();
@@ -488,6 +531,309 @@ module tb_qm_cut;
     check(pending_copies > 0 && complete_copies > 0, "race: both sides of the end were hit");
   endtask
 
+  // Random phase. Three receive ports send plain frames, cut-through frames
+  // and frames whose header item is not cut through, interleaved, while every
+  // egress port dequeues whatever FIFO head it finds and releases each copy
+  // after a random delay. The frames are then accounted for one by one.
+  typedef enum int {
+    KIND_PLAIN,
+    KIND_CUT,
+    KIND_IGNORED
+  } kind_e;
+
+  typedef struct {
+    kind_e kind;
+    int port;
+    int head_cell;
+    logic [NUM_PORTS-1:0] dst;
+    int prio;
+    int len;
+    int cells;
+    gg_drop_e drop;
+    int event_index;
+    logic [NUM_PORTS-1:0] copy_ports;
+    int copies;
+    longint end_cycle;
+  } frame_t;
+
+  frame_t frames[$];
+  int cell_owner[NUM_CELLS];
+  int eof_count = 0;
+  bit random_done = 1'b0;
+  int random_copies = 0;
+  int random_pending = 0;
+
+  typedef struct {
+    int cells;
+    int tclass;
+    longint due;
+  } release_t;
+
+  release_t releases[NUM_PORTS][$];
+
+  function automatic int frame_of(gg_cell_t head_cell);
+    return cell_owner[int'(head_cell) % NUM_CELLS];
+  endfunction
+
+  // The end broadcasts of the random phase, by frame
+  always @(posedge clk) begin
+    if (rst_n && cut_end_valid && frames.size() > 0) begin
+      int f;
+      f = frame_of(cut_end.head_cell);
+      if (f >= 0 && f < frames.size()) frames[f].end_cycle = cycle;
+    end
+  end
+
+  // Copies are checked against the frame as soon as they are handed on
+  task automatic check_random_copy(copy_seen_t seen, gg_head_t shown);
+    int f;
+    f = frame_of(seen.copy.head_cell);
+    check(f >= 0 && f < frames.size(), "random: copy of an unknown frame");
+    if (f < 0 || f >= frames.size()) return;
+    frames[f].copies++;
+    frames[f].copy_ports[seen.source] = 1'b1;
+    random_copies++;
+    if (seen.copy.desc.pending) begin
+      random_pending++;
+      check(frames[f].kind == KIND_CUT && seen.copy.desc.cut &&
+            (frames[f].end_cycle < 0 || seen.cycle < frames[f].end_cycle),
+            $sformatf("random: frame %0d pending copy at %0d, end at %0d", f, seen.cycle,
+                      frames[f].end_cycle));
+    end else begin
+      check(int'(seen.copy.desc.len) == frames[f].len &&
+            int'(seen.copy.desc.cell_cnt) == frames[f].cells &&
+            seen.copy.desc.error == (frames[f].drop != DROP_NONE),
+            $sformatf("random: frame %0d complete copy fields", f));
+      if (seen.copy.desc.cut) begin
+        check(frames[f].end_cycle >= 0 && seen.cycle >= frames[f].end_cycle,
+              $sformatf("random: frame %0d complete copy at %0d before its end", f, seen.cycle));
+      end
+    end
+    if (shown.pending) begin
+      check(seen.copy.desc.cut && int'(shown.len) == BOUND_LEN,
+            $sformatf("random: frame %0d pending head of length %0d", f, shown.len));
+    end else begin
+      check(int'(shown.len) == frames[f].len,
+            $sformatf("random: frame %0d head shows %0d bytes, not %0d", f, shown.len,
+                      frames[f].len));
+    end
+  endtask
+
+  task automatic random_dequeuer(int port);
+    int classes[$];
+    int pick;
+    copy_seen_t seen;
+    gg_head_t shown;
+    int copies_before;
+    int waited;
+    while (!random_done) begin
+      next_cycle();
+      classes.delete();
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (c != ATS_CLASS_LO && c != ATS_CLASS_HI && head[port][c].valid) classes.push_back(c);
+      end
+      if (classes.size() == 0 || $urandom_range(3) == 0) continue;
+      pick = classes[$urandom_range(classes.size() - 1)];
+      shown = head[port][pick];
+      copies_before = copies_seen.size();
+      deq_valid[port] = 1'b1;
+      deq[port] = '{tclass: gg_class_t'(pick), shaped_queue: '0};
+      @(negedge clk);
+      deq_valid[port] = 1'b0;
+      waited = 0;
+      while (waited < 50) begin
+        int found;
+        found = -1;
+        for (int k = copies_before; k < copies_seen.size(); k++) begin
+          if (copies_seen[k].source == port) found = k;
+        end
+        if (found >= 0) begin
+          seen = copies_seen[found];
+          break;
+        end
+        next_cycle();
+        waited++;
+      end
+      check(waited < 50, $sformatf("random: no copy for the dequeue of port %0d", port));
+      check_random_copy(seen, shown);
+      begin
+        int f;
+        f = frame_of(seen.copy.head_cell);
+        if (f >= 0 && f < frames.size()) begin
+          releases[port].push_back('{frames[f].cells, pick, cycle + $urandom_range(30)});
+        end
+      end
+      wait_cycles(4);
+    end
+  endtask
+
+  task automatic random_releaser(int port);
+    while (!random_done || releases[port].size() > 0) begin
+      next_cycle();
+      if (releases[port].size() > 0 && cycle >= releases[port][0].due) begin
+        release_t next;
+        next = releases[port].pop_front();
+        release_valid[port] = 1'b1;
+        release_rec[port] = '{tclass: gg_class_t'(next.tclass), cell_cnt: CELL_CNT_W'(next.cells)};
+        @(negedge clk);
+        release_valid[port] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic random_sender(int count);
+    int open_frame[3];
+    int sent;
+    int next_cell;
+    int first_event;
+    first_event = events_seen.size();
+    next_cell = 0;
+    sent = 0;
+    for (int i = 0; i < 3; i++) open_frame[i] = -1;
+    while (sent < count || open_frame[0] >= 0 || open_frame[1] >= 0 || open_frame[2] >= 0) begin
+      int port;
+      int f;
+      port = $urandom_range(2);
+      wait_cycles($urandom_range(6));
+      if (open_frame[port] >= 0) begin
+        f = open_frame[port];
+        open_frame[port] = -1;
+      end else if (sent < count) begin
+        frame_t frame;
+        int pick;
+        // A cell index is used again only long after its frame is done
+        frame.kind = kind_e'($urandom_range(2));
+        frame.port = port;
+        frame.head_cell = next_cell;
+        next_cell = (next_cell + 1) % NUM_CELLS;
+        frame.dst = 4'($urandom_range(15)) & ~(4'b1 << port);
+        if (frame.dst == '0) frame.dst = 4'b1000;
+        pick = $urandom_range(5);
+        frame.prio = (pick == 5) ? 7 : pick;
+        frame.len = $urandom_range(129, MAX_LEN);
+        frame.cells = (frame.len + 127) / 128;
+        frame.drop = ($urandom_range(7) == 0) ? DROP_RX_ERROR : DROP_NONE;
+        frame.event_index = -1;
+        frame.copy_ports = '0;
+        frame.copies = 0;
+        frame.end_cycle = -1;
+        frames.push_back(frame);
+        f = frames.size() - 1;
+        cell_owner[frame.head_cell] = f;
+        sent++;
+        if (frame.kind != KIND_PLAIN) begin
+          send(header_item(port, frame.head_cell, frame.dst, frame.prio, frame.kind == KIND_CUT));
+          open_frame[port] = f;
+          continue;
+        end
+      end else begin
+        continue;
+      end
+      send(eof_item(frames[f].port, frames[f].head_cell, frames[f].cells, frames[f].len,
+                    frames[f].dst, frames[f].prio, frames[f].kind == KIND_CUT, frames[f].drop));
+      frames[f].event_index = first_event + eof_count;
+      eof_count++;
+    end
+  endtask
+
+  // Every frame against its counter event, copies, broadcast and discards
+  task automatic check_random_frames();
+    int extra_discards;
+    int frame_discards;
+    int want_extra;
+    int want_frame;
+    extra_discards = 0;
+    frame_discards = 0;
+    want_extra = 0;
+    want_frame = 0;
+    foreach (discs_seen[k]) begin
+      if (discs_seen[k].disc.cell_cnt == 1 && discs_seen[k].disc.copies > 1) extra_discards++;
+      else frame_discards++;
+    end
+    foreach (frames[f]) begin
+      int e;
+      logic [NUM_PORTS-1:0] refused;
+      logic [NUM_PORTS-1:0] want_ports;
+      bit started;
+      e = frames[f].event_index;
+      check(e >= 0 && e < events_seen.size(), $sformatf("random: frame %0d has no event", f));
+      if (e < 0 || e >= events_seen.size()) continue;
+      check(int'(events_seen[e].in_port) == frames[f].port &&
+            int'(events_seen[e].len) == frames[f].len && events_seen[e].drop == frames[f].drop,
+            $sformatf("random: frame %0d counter event", f));
+      refused = event_drops[e];
+      started = frames[f].end_cycle >= 0;
+      check(!started || frames[f].kind == KIND_CUT,
+            $sformatf("random: frame %0d of kind %0d broadcast", f, frames[f].kind));
+      if (started) begin
+        want_ports = frames[f].dst & ~refused;
+        want_extra++;
+      end else if (frames[f].drop == DROP_NONE) begin
+        want_ports = frames[f].dst & ~refused;
+        if (want_ports == '0) want_frame++;
+      end else begin
+        want_ports = '0;
+        check(refused == '0, $sformatf("random: errored frame %0d refused copies", f));
+        want_frame++;
+      end
+      check(frames[f].copy_ports == want_ports && frames[f].copies == $countones(want_ports),
+            $sformatf("random: frame %0d copies %b, not %b", f, frames[f].copy_ports,
+                      want_ports));
+    end
+    check(extra_discards == want_extra && frame_discards == want_frame,
+          $sformatf("random: %0d extra and %0d frame discards, not %0d and %0d", extra_discards,
+                    frame_discards, want_extra, want_frame));
+  endtask
+
+  task automatic test_random(int count);
+    clear_seen();
+    event_drops.delete();
+    for (int c = 0; c < NUM_CELLS; c++) cell_owner[c] = -1;
+
+    // Tight limits on two ports, so that header items are refused at the bound
+    // and some of their frames fall back to store-and-forward
+    write_admit(1, 20, 15);
+    write_admit(3, 14, 15);
+    fork
+      random_sender(count);
+      random_dequeuer(0);
+      random_dequeuer(1);
+      random_dequeuer(2);
+      random_dequeuer(3);
+      random_releaser(0);
+      random_releaser(1);
+      random_releaser(2);
+      random_releaser(3);
+      begin
+        wait (eof_count == count);
+        wait_cycles(400);
+        random_done = 1'b1;
+      end
+    join
+    wait_cycles(20);
+    write_admit(1, 16, 1);
+    write_admit(3, 16, 1);
+    check_random_frames();
+    check(random_pending > 0 && random_copies > random_pending,
+          $sformatf("random: %0d copies, %0d of them pending", random_copies, random_pending));
+    begin
+      int refusals;
+      int ended;
+      int fallback;
+      refusals = 0;
+      ended = 0;
+      fallback = 0;
+      foreach (event_drops[k]) refusals += $countones(event_drops[k]);
+      foreach (frames[f]) begin
+        if (frames[f].end_cycle >= 0) ended++;
+        else if (frames[f].kind == KIND_CUT) fallback++;
+      end
+      check(ended > 0 && fallback > 0, "random: cut-through frames and fallbacks were both hit");
+      $display("random phase: %0d frames, %0d cut through, %0d fallbacks, %0d copies, %0d pending, %0d refusals",
+               count, ended, fallback, random_copies, random_pending, refusals);
+    end
+  endtask
+
   initial begin
     ats_qm_item = '0;
     csr_dcmd_valid = 1'b0;
@@ -513,6 +859,8 @@ module tb_qm_cut;
     test_release_first();
     test_late_head();
     test_race();
+    test_late_head_race();
+    test_random(200);
 
     wait_cycles(20);
     check(credits == items, $sformatf("%0d credits for %0d items", credits, items));
