@@ -2,8 +2,8 @@ Unit testbenches
 ================
 
 The shaper, the cell buffer, the register block, the stream gates, the
-transmit path and the replication and elimination unit each have a testbench
-of their own, because their corner cases
+transmit path, the replication and elimination unit and the cut-through path
+of the queue manager each have a testbench of their own, because their corner cases
 are hard to reach through the whole switch. Each testbench
 drives the unit's ports directly and checks every output, cycle by cycle,
 against a model written from the interface specification alone. Expected
@@ -463,3 +463,57 @@ seconds. We cut each forwarding path in turn (from the update result just
 ahead, from the one before it, and of the generation counter) and made a
 latent test wait one millisecond past its deadline, and frer_random failed
 each time.
+
+Queue manager cut-through
+-------------------------
+
+tb_qm_cut drives gg_qm at four ports and 64 cells with header items and EOF
+records as the pipeline delivers them, dequeues like a selector and releases
+copies like a transmit unit. It checks the rules of the queues section
+(Cut-through frames) directly: the pending heads and their bound length, the
+descriptor of each copy against the cycle of its frame's end broadcast, the
+returned cells, the refusals at the EOF record, the one-cell discard of the
+extra reference and the fallback to store-and-forward. Every class count and
+every queue entry must be back at zero at the end.
+
+=====================  ==========================================================
+Case                   Contents
+=====================  ==========================================================
+basic                  Two copies, one dequeued before the end and one after.
+refused                A copy refused at the bound counts at the EOF record with
+                       the real length.
+fallback               No copy fits the bound, so the EOF record is queued as a
+                       plain frame.
+ignored                A header item that is not cut through.
+error                  An errored frame keeps its copies and drops only the extra
+                       reference.
+release first          A copy's release comes before its EOF record.
+late head              A copy behind another frame becomes a head after its end.
+end race               Dequeues from four cycles before to six cycles after the
+                       EOF record, so copies leave in every cycle around the
+                       broadcast.
+late head race         The copy behind becomes a head from three cycles before to
+                       five cycles after the EOF record.
+random                 200 frames from three ports (plain, cut through and not cut
+                       through), tight limits on two egress ports, random
+                       dequeues and release delays.
+=====================  ==========================================================
+
+The random phase fails unless it hit pending copies, complete copies,
+refusals and at least one fallback.
+
+=============  =======================================  ======
+Test           Contents                                 Result
+=============  =======================================  ======
+qm_cut         every case, seed 1                       pass
+qm_cut_seed2   every case, seed 2                       pass
+qm_cut_seed3   every case, seed 3                       pass
+=============  =======================================  ======
+
+``make test TESTS=unit_qm`` runs the suite in a few seconds. Each of these
+faults, applied to a copy of the design, failed the suite: no patch of the
+descriptor reads in flight, no length fetch for late heads, no return of the
+bound, no refusals at the EOF record, the extra reference discarded with the
+plain copy count, and late heads never seen as open. Closing the frame for
+the head loads one cycle earlier passed, and is equivalent, because a head
+loaded in that cycle is still completed by the broadcast.

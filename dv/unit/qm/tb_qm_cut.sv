@@ -876,4 +876,12 @@ module tb_qm_cut;
     $finish;
   end
 
+  // Watchdog, in cycles
+  initial begin
+    longint limit;
+    if (!$value$plusargs("watchdog=%d", limit)) limit = 100000;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
 endmodule
