@@ -340,43 +340,43 @@ module gg_qm
   assign s1_cut_end = !s1_frame_q.header && s1_frame_q.cut && !s1_frame_q.pmac && cut_active;
 
   if (EN_CUT) begin : g_cut
-    qm_cut_t cut_start_state;
-
-    always_comb begin
-      cut_start_state = '0;
-      cut_start_state.head_cell = s1_frame_q.head_cell;
-      cut_start_state.copies = s1_copies;
-      cut_start_state.admitted = gg_pmask_t'(s1_admitted);
-      cut_start_state.refused = gg_pmask_t'(s1_refused);
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        cut_start_state.tclass[p] = s1_class_q[p];
-      end
-      cut_start_state.cells = s1_cells_q;
-    end
-
     gg_qm_cut #(
-        .NUM_PORTS(NUM_PORTS)
+        .NUM_PORTS(NUM_PORTS),
+        .NUM_CELLS(NUM_CELLS)
     ) u_cut (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .start_valid (s1_fire && s1_cut_start && s1_to_queues),
-        .start_port  (s1_frame_q.in_port),
-        .start_state (cut_start_state),
-        .end_valid   (s1_fire && s1_cut_end),
-        .end_port    (s1_frame_q.in_port),
-        .close_valid (s2_desc_valid_q && s2_end_q),
-        .close_port  (s2_desc_q.in_port),
-        .query_port  (s1_frame_q.in_port),
-        .query_active(cut_active),
-        .query_state (cut_state),
-        .open_valid  (cut_open_valid),
-        .open_cell   (cut_open_cell)
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .start_valid        (s1_fire && s1_cut_start && s1_to_queues),
+        .start_port         (s1_frame_q.in_port),
+        .start_head_cell    (s1_frame_q.head_cell),
+        .start_copies       (s1_copies),
+        .start_admitted     (s1_admitted),
+        .start_refused      (s1_refused),
+        .start_class        (s1_class_q),
+        .start_cells        (s1_cells_q),
+        .end_valid          (s1_fire && s1_cut_end),
+        .query_port         (s1_frame_q.in_port),
+        .query_active       (cut_active),
+        .query_state        (cut_state),
+        .write_valid        (s2_desc_valid_q && s2_end_q),
+        .write_cell         (s2_desc_cell_q),
+        .write_desc         (s2_desc_q),
+        .open_valid         (cut_open_valid),
+        .open_cell          (cut_open_cell),
+        .read_cell          (g1_cell_q),
+        .read_desc          (desc_rd_data),
+        .read_done_desc     (g1_desc),
+        .qm_tx_cut_end_valid(qm_tx_cut_end_valid),
+        .qm_tx_cut_end      (qm_tx_cut_end)
     );
   end else begin : g_no_cut
     assign cut_active = 1'b0;
     assign cut_state = '0;
     assign cut_open_valid = '0;
     assign cut_open_cell = '0;
+    assign g1_desc = desc_rd_data;
+    assign qm_tx_cut_end_valid = 1'b0;
+    assign qm_tx_cut_end = '0;
   end
 
   // The end of a cut-through frame gives back what each admitted copy took
@@ -645,44 +645,6 @@ module gg_qm
       .cut_end_valid     (qm_tx_cut_end_valid),
       .cut_end           (qm_tx_cut_end)
   );
-
-  // End broadcast, in the cycle after the descriptor write
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      qm_tx_cut_end_valid <= 1'b0;
-      qm_tx_cut_end <= '0;
-    end else begin
-      qm_tx_cut_end_valid <= s2_desc_valid_q && s2_end_q;
-      if (s2_desc_valid_q && s2_end_q) begin
-        qm_tx_cut_end.head_cell <= gg_cell_t'(s2_desc_cell_q);
-        qm_tx_cut_end.tail_cell <= s2_desc_q.tail_cell;
-        qm_tx_cut_end.cell_cnt <= s2_desc_q.cell_cnt;
-        qm_tx_cut_end.len <= s2_desc_q.len;
-        qm_tx_cut_end.error <= s2_desc_q.error;
-      end
-    end
-  end
-
-  // A descriptor read in the cycle before a cut-through frame's end is
-  // written, or in the cycle of that write, returns the pending descriptor.
-  // We patch the end in from the write and from the broadcast, so every copy
-  // handed on from the cycle of the broadcast on is complete.
-  always_comb begin
-    g1_desc = desc_rd_data;
-    if (s2_desc_valid_q && s2_end_q && s2_desc_cell_q == g1_cell_q[CELL_IDX_W-1:0]) begin
-      g1_desc.tail_cell = s2_desc_q.tail_cell;
-      g1_desc.cell_cnt = s2_desc_q.cell_cnt;
-      g1_desc.len = s2_desc_q.len;
-      g1_desc.error = s2_desc_q.error;
-      g1_desc.pending = 1'b0;
-    end else if (qm_tx_cut_end_valid && qm_tx_cut_end.head_cell == g1_cell_q) begin
-      g1_desc.tail_cell = qm_tx_cut_end.tail_cell;
-      g1_desc.cell_cnt = qm_tx_cut_end.cell_cnt;
-      g1_desc.len = qm_tx_cut_end.len;
-      g1_desc.error = qm_tx_cut_end.error;
-      g1_desc.pending = 1'b0;
-    end
-  end
 
   // Copy to the dequeuing source, two cycles after the grant
   always_ff @(posedge clk or negedge rst_n) begin

@@ -28,9 +28,9 @@ module gg_qm_admit
     output logic      [ NUM_PORTS-1:0] frame_admitted,
     output logic      [    COPY_W-1:0] frame_copies,
 
-    input logic                       return_valid,
-    input logic      [ NUM_PORTS-1:0] return_ports,
-    input gg_class_t [ NUM_PORTS-1:0] return_class,
+    input logic                            return_valid,
+    input logic      [      NUM_PORTS-1:0] return_ports,
+    input gg_class_t [      NUM_PORTS-1:0] return_class,
     input logic      [CELL_CNT_FULL_W-1:0] return_cells,
 
     input logic        [NUM_SRC-1:0] tx_qm_release_valid,

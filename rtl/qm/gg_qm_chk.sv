@@ -57,22 +57,22 @@ module gg_qm_chk
 
     // Cut-through, of whose records only the checked fields are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input qm_frame_t                  s1_frame,
-    input qm_cut_t                    cut_state,
-    input gg_cut_end_t                qm_tx_cut_end,
+    input qm_frame_t                         s1_frame,
+    input qm_cut_t                           cut_state,
+    input gg_cut_end_t                       qm_tx_cut_end,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                       s1_cut_start,
-    input logic                       s1_cut_end,
-    input logic                       cut_active,
-    input logic                       return_valid,
-    input logic       [NUM_PORTS-1:0] return_ports,
-    input gg_class_t  [NUM_PORTS-1:0] return_class,
-    input logic [CELL_CNT_FULL_W-1:0] return_cells,
-    input logic                       s2_end,
-    input logic                       qm_tx_cut_end_valid,
-    input logic       [NUM_PORTS-1:0] admit_commit,
-    input gg_class_t  [NUM_PORTS-1:0] admit_class,
-    input logic      [CELL_CNT_W-1:0] admit_cells
+    input logic                              s1_cut_start,
+    input logic                              s1_cut_end,
+    input logic                              cut_active,
+    input logic                              return_valid,
+    input logic        [      NUM_PORTS-1:0] return_ports,
+    input gg_class_t   [      NUM_PORTS-1:0] return_class,
+    input logic        [CELL_CNT_FULL_W-1:0] return_cells,
+    input logic                              s2_end,
+    input logic                              qm_tx_cut_end_valid,
+    input logic        [      NUM_PORTS-1:0] admit_commit,
+    input gg_class_t   [      NUM_PORTS-1:0] admit_class,
+    input logic        [     CELL_CNT_W-1:0] admit_cells
 );
 
   localparam int POOL = 2 * NUM_CELLS;
@@ -394,8 +394,7 @@ module gg_qm_chk
   always_comb begin
     copy_after_end = qm_tx_cut_end_valid && qm_tx_cut_end.head_cell == qm_tx_copy.head_cell;
     for (int k = 0; k < 3; k++) begin
-      copy_after_end = copy_after_end ||
-          (end_seen_q[k] && end_cell_q[k] == qm_tx_copy.head_cell);
+      copy_after_end = copy_after_end || (end_seen_q[k] && end_cell_q[k] == qm_tx_copy.head_cell);
     end
   end
 
@@ -407,8 +406,7 @@ module gg_qm_chk
   cover property (@(posedge clk) s1_fire && s1_cut_end);
 
   c_cut_copy_patched :
-  cover property (@(posedge clk)
-      qm_tx_copy_valid != '0 && qm_tx_copy.desc.cut && copy_after_end);
+  cover property (@(posedge clk) qm_tx_copy_valid != '0 && qm_tx_copy.desc.cut && copy_after_end);
 
 endmodule
 

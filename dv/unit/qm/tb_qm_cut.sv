@@ -94,7 +94,7 @@ module tb_qm_cut;
   } end_seen_t;
 
   typedef struct {
-    longint cycle;
+    longint   cycle;
     gg_disc_t disc;
   } disc_seen_t;
 
@@ -155,8 +155,8 @@ module tb_qm_cut;
     ats_qm_item = '0;
   endtask
 
-  function automatic gg_item_t header_item(int port, int first_cell, logic [NUM_PORTS-1:0] dst, int prio,
-                                           bit cut);
+  function automatic gg_item_t header_item(int port, int first_cell, logic [NUM_PORTS-1:0] dst,
+                                           int prio, bit cut);
     gg_item_t item;
     item = '0;
     item.kind = ITEM_FRAME;
@@ -188,8 +188,12 @@ module tb_qm_cut;
 
   task automatic write_admit(int port, int cell_reserve, int cell_shift);
     qm_admit_t entry;
-    entry = '{entry_shift: 4'd1, entry_reserve: 16'd32, cell_shift: 4'(cell_shift),
-              cell_reserve: 16'(cell_reserve)};
+    entry = '{
+        entry_shift: 4'd1,
+        entry_reserve: 16'd32,
+        cell_shift: 4'(cell_shift),
+        cell_reserve: 16'(cell_reserve)
+    };
     @(negedge clk);
     csr_dcmd_valid = 1'b1;
     csr_dcmd = '0;
@@ -233,23 +237,35 @@ module tb_qm_cut;
   task automatic release_copy(int port, int tclass, int cells);
     @(negedge clk);
     release_valid[port] = 1'b1;
-    release_rec[port] = '{tclass: gg_class_t'(tclass), cell_cnt: CELL_CNT_W'(cells)};
+    release_rec[port]   = '{tclass: gg_class_t'(tclass), cell_cnt: CELL_CNT_W'(cells)};
     @(negedge clk);
     release_valid[port] = 1'b0;
   endtask
 
   task automatic expect_cells(int port, int tclass, int cells, string what);
-    check(int'(u_dut.u_admit.cells_q[port][tclass]) == cells,
-          $sformatf("%s: port %0d class %0d counts %0d cells, not %0d", what, port, tclass,
-                    u_dut.u_admit.cells_q[port][tclass], cells));
+    check(int'(u_dut.u_admit.cells_q[port][tclass]) == cells, $sformatf(
+          "%s: port %0d class %0d counts %0d cells, not %0d",
+          what,
+          port,
+          tclass,
+          u_dut.u_admit.cells_q[port][tclass],
+          cells
+          ));
   endtask
 
   task automatic expect_pending_head(int port, int tclass, string what);
-    check(head[port][tclass].valid && head[port][tclass].pending &&
+    check(
+        head[port][tclass].valid && head[port][tclass].pending &&
           int'(head[port][tclass].len) == BOUND_LEN,
-          $sformatf("%s: head of port %0d class %0d valid %0d pending %0d len %0d", what, port,
-                    tclass, head[port][tclass].valid, head[port][tclass].pending,
-                    head[port][tclass].len));
+        $sformatf(
+        "%s: head of port %0d class %0d valid %0d pending %0d len %0d",
+        what,
+        port,
+        tclass,
+        head[port][tclass].valid,
+        head[port][tclass].pending,
+        head[port][tclass].len
+        ));
   endtask
 
   task automatic expect_end(int first_cell, int cells, int len, bit error, string what);
@@ -257,21 +273,25 @@ module tb_qm_cut;
     check(ends_seen.size() == 1, $sformatf("%s: %0d end broadcasts", what, ends_seen.size()));
     if (ends_seen.size() == 0) return;
     seen = ends_seen[0];
-    check(int'(seen.info.head_cell) == first_cell && int'(seen.info.cell_cnt) == cells &&
+    check(
+        int'(seen.info.head_cell) == first_cell && int'(seen.info.cell_cnt) == cells &&
           int'(seen.info.len) == len && int'(seen.info.tail_cell) == first_cell + cells - 1 &&
-          seen.info.error == error, $sformatf("%s: end broadcast fields", what));
+          seen.info.error == error,
+        $sformatf("%s: end broadcast fields", what));
   endtask
 
   // The one-first_cell discard of the extra reference, taken no earlier than the broadcast
   task automatic expect_extra_discard(int port, int first_cell, int frame_copies, string what);
     check(discs_seen.size() == 1, $sformatf("%s: %0d discards", what, discs_seen.size()));
     if (discs_seen.size() == 0) return;
-    check(int'(discs_seen[0].disc.head_cell) == first_cell && discs_seen[0].disc.cell_cnt == 1 &&
+    check(
+        int'(discs_seen[0].disc.head_cell) == first_cell && discs_seen[0].disc.cell_cnt == 1 &&
           int'(discs_seen[0].disc.copies) == frame_copies + 1 &&
-          int'(discs_seen[0].disc.in_port) == port, $sformatf("%s: discard fields", what));
+          int'(discs_seen[0].disc.in_port) == port,
+        $sformatf("%s: discard fields", what));
     if (ends_seen.size() > 0) begin
-      check(discs_seen[0].cycle >= ends_seen[0].cycle,
-            $sformatf("%s: discard before the end broadcast", what));
+      check(discs_seen[0].cycle >= ends_seen[0].cycle, $sformatf(
+            "%s: discard before the end broadcast", what));
     end
   endtask
 
@@ -298,16 +318,20 @@ module tb_qm_cut;
           "a header item counts and discards nothing");
 
     dequeue(1, 2, first);
-    check(first.copy.head_cell == 10 && first.copy.desc.cut && first.copy.desc.pending &&
+    check(
+        first.copy.head_cell == 10 && first.copy.desc.cut && first.copy.desc.pending &&
           first.copy.desc.copies == 2 && first.copy.desc.len == 0 &&
-          first.copy.desc.cell_cnt == 0, "basic: copy before the end is pending");
+          first.copy.desc.cell_cnt == 0,
+        "basic: copy before the end is pending");
 
     send(eof_item(0, 10, 6, 700, 4'b0110, 2, 1'b1, DROP_NONE));
     wait_cycles(12);
     expect_end(10, 6, 700, 1'b0, "basic");
     expect_extra_discard(0, 10, 2, "basic");
-    check(events_seen.size() == 1 && events_seen[0].len == 700 && events_seen[0].drop == DROP_NONE
-          && events_seen[0].in_port == 0, "basic: one receive event at the EOF record");
+    check(
+        events_seen.size() == 1 && events_seen[0].len == 700 && events_seen[0].drop == DROP_NONE
+          && events_seen[0].in_port == 0,
+        "basic: one receive event at the EOF record");
     check(drops_seen.size() == 0, "basic: nothing refused");
     check(head[2][2].valid && !head[2][2].pending && head[2][2].len == 700,
           "basic: queued head shows the real length");
@@ -315,10 +339,11 @@ module tb_qm_cut;
     expect_cells(2, 2, 6, "basic end");
 
     dequeue(2, 2, second);
-    check(second.copy.desc.cut && !second.copy.desc.pending && !second.copy.desc.error &&
+    check(
+        second.copy.desc.cut && !second.copy.desc.pending && !second.copy.desc.error &&
           second.copy.desc.len == 700 && second.copy.desc.cell_cnt == 6 &&
           second.copy.desc.tail_cell == 15 && second.copy.desc.copies == 2,
-          "basic: copy after the end carries the complete descriptor");
+        "basic: copy after the end carries the complete descriptor");
     release_copy(1, 2, 6);
     release_copy(2, 2, 6);
     wait_cycles(2);
@@ -365,8 +390,10 @@ module tb_qm_cut;
           "fallback: queued at the real length");
     expect_cells(1, 3, 3, "fallback");
     dequeue(1, 3, seen);
-    check(!seen.copy.desc.cut && !seen.copy.desc.pending && seen.copy.desc.len == 350 &&
-          seen.copy.desc.copies == 1, "fallback: store-and-forward descriptor");
+    check(
+        !seen.copy.desc.cut && !seen.copy.desc.pending && seen.copy.desc.len == 350 &&
+          seen.copy.desc.copies == 1,
+        "fallback: store-and-forward descriptor");
     release_copy(1, 3, 3);
     write_admit(1, 16, 1);
   endtask
@@ -477,12 +504,19 @@ module tb_qm_cut;
         end
       join
       wait_cycles(10);
-      check(head[2][4].valid && !head[2][4].pending && int'(head[2][4].len) == len,
-            $sformatf("late head race %0d: head valid %0d pending %0d len %0d, not %0d", offset,
-                      head[2][4].valid, head[2][4].pending, head[2][4].len, len));
+      check(head[2][4].valid && !head[2][4].pending && int'(head[2][4].len) == len, $sformatf(
+            "late head race %0d: head valid %0d pending %0d len %0d, not %0d",
+            offset,
+            head[2][4].valid,
+            head[2][4].pending,
+            head[2][4].len,
+            len
+            ));
       dequeue(2, 4, seen);
-      check(int'(seen.copy.head_cell) == behind && !seen.copy.desc.pending &&
-            int'(seen.copy.desc.len) == len, $sformatf("late head race %0d: copy", offset));
+      check(
+          int'(seen.copy.head_cell) == behind && !seen.copy.desc.pending &&
+            int'(seen.copy.desc.len) == len,
+          $sformatf("late head race %0d: copy", offset));
       release_copy(2, 4, 1);
       release_copy(2, 4, 5);
     end
@@ -493,7 +527,7 @@ module tb_qm_cut;
   task automatic test_race();
     int pending_copies;
     int complete_copies;
-    pending_copies = 0;
+    pending_copies  = 0;
     complete_copies = 0;
     for (int offset = -4; offset <= 6; offset++) begin
       copy_seen_t seen;
@@ -520,10 +554,15 @@ module tb_qm_cut;
           check(seen.copy.desc.pending, $sformatf("race %0d: early copy is pending", offset));
         end else begin
           complete_copies++;
-          check(!seen.copy.desc.pending && seen.copy.desc.len == 260 &&
+          check(
+              !seen.copy.desc.pending && seen.copy.desc.len == 260 &&
                 seen.copy.desc.cell_cnt == 3 && seen.copy.desc.tail_cell == gg_cell_t'(first_cell + 2),
-                $sformatf("race %0d: copy at cycle %0d, end at %0d, is not complete", offset,
-                          seen.cycle, ends_seen[0].cycle));
+              $sformatf(
+              "race %0d: copy at cycle %0d, end at %0d, is not complete",
+              offset,
+              seen.cycle,
+              ends_seen[0].cycle
+              ));
         end
       end
       release_copy(1, 1, 3);
@@ -572,7 +611,7 @@ module tb_qm_cut;
   release_t releases[NUM_PORTS][$];
 
   function automatic int frame_of(gg_cell_t head_cell);
-    return cell_owner[int'(head_cell) % NUM_CELLS];
+    return cell_owner[int'(head_cell)%NUM_CELLS];
   endfunction
 
   // The end broadcasts of the random phase, by frame
@@ -595,27 +634,28 @@ module tb_qm_cut;
     random_copies++;
     if (seen.copy.desc.pending) begin
       random_pending++;
-      check(frames[f].kind == KIND_CUT && seen.copy.desc.cut &&
+      check(
+          frames[f].kind == KIND_CUT && seen.copy.desc.cut &&
             (frames[f].end_cycle < 0 || seen.cycle < frames[f].end_cycle),
-            $sformatf("random: frame %0d pending copy at %0d, end at %0d", f, seen.cycle,
-                      frames[f].end_cycle));
+          $sformatf(
+          "random: frame %0d pending copy at %0d, end at %0d", f, seen.cycle, frames[f].end_cycle));
     end else begin
-      check(int'(seen.copy.desc.len) == frames[f].len &&
+      check(
+          int'(seen.copy.desc.len) == frames[f].len &&
             int'(seen.copy.desc.cell_cnt) == frames[f].cells &&
             seen.copy.desc.error == (frames[f].drop != DROP_NONE),
-            $sformatf("random: frame %0d complete copy fields", f));
+          $sformatf("random: frame %0d complete copy fields", f));
       if (seen.copy.desc.cut) begin
-        check(frames[f].end_cycle >= 0 && seen.cycle >= frames[f].end_cycle,
-              $sformatf("random: frame %0d complete copy at %0d before its end", f, seen.cycle));
+        check(frames[f].end_cycle >= 0 && seen.cycle >= frames[f].end_cycle, $sformatf(
+              "random: frame %0d complete copy at %0d before its end", f, seen.cycle));
       end
     end
     if (shown.pending) begin
-      check(seen.copy.desc.cut && int'(shown.len) == BOUND_LEN,
-            $sformatf("random: frame %0d pending head of length %0d", f, shown.len));
+      check(seen.copy.desc.cut && int'(shown.len) == BOUND_LEN, $sformatf(
+            "random: frame %0d pending head of length %0d", f, shown.len));
     end else begin
-      check(int'(shown.len) == frames[f].len,
-            $sformatf("random: frame %0d head shows %0d bytes, not %0d", f, shown.len,
-                      frames[f].len));
+      check(int'(shown.len) == frames[f].len, $sformatf(
+            "random: frame %0d head shows %0d bytes, not %0d", f, shown.len, frames[f].len));
     end
   endtask
 
@@ -633,7 +673,7 @@ module tb_qm_cut;
         if (c != ATS_CLASS_LO && c != ATS_CLASS_HI && head[port][c].valid) classes.push_back(c);
       end
       if (classes.size() == 0 || $urandom_range(3) == 0) continue;
-      pick = classes[$urandom_range(classes.size() - 1)];
+      pick = classes[$urandom_range(classes.size()-1)];
       shown = head[port][pick];
       copies_before = copies_seen.size();
       deq_valid[port] = 1'b1;
@@ -674,7 +714,10 @@ module tb_qm_cut;
         release_t next;
         next = releases[port].pop_front();
         release_valid[port] = 1'b1;
-        release_rec[port] = '{tclass: gg_class_t'(next.tclass), cell_cnt: CELL_CNT_W'(next.cells)};
+        release_rec[port] = '{
+            tclass: gg_class_t'(next.tclass),
+            cell_cnt: CELL_CNT_W'(next.cells)
+        };
         @(negedge clk);
         release_valid[port] = 1'b0;
       end
@@ -682,7 +725,7 @@ module tb_qm_cut;
   endtask
 
   task automatic random_sender(int count);
-    int open_frame[3];
+    int open_frame  [3];
     int sent;
     int next_cell;
     int first_event;
@@ -729,8 +772,16 @@ module tb_qm_cut;
       end else begin
         continue;
       end
-      send(eof_item(frames[f].port, frames[f].head_cell, frames[f].cells, frames[f].len,
-                    frames[f].dst, frames[f].prio, frames[f].kind == KIND_CUT, frames[f].drop));
+      send(eof_item(
+           frames[f].port,
+           frames[f].head_cell,
+           frames[f].cells,
+           frames[f].len,
+           frames[f].dst,
+           frames[f].prio,
+           frames[f].kind == KIND_CUT,
+           frames[f].drop
+           ));
       frames[f].event_index = first_event + eof_count;
       eof_count++;
     end
@@ -758,13 +809,14 @@ module tb_qm_cut;
       e = frames[f].event_index;
       check(e >= 0 && e < events_seen.size(), $sformatf("random: frame %0d has no event", f));
       if (e < 0 || e >= events_seen.size()) continue;
-      check(int'(events_seen[e].in_port) == frames[f].port &&
+      check(
+          int'(events_seen[e].in_port) == frames[f].port &&
             int'(events_seen[e].len) == frames[f].len && events_seen[e].drop == frames[f].drop,
-            $sformatf("random: frame %0d counter event", f));
+          $sformatf("random: frame %0d counter event", f));
       refused = event_drops[e];
       started = frames[f].end_cycle >= 0;
-      check(!started || frames[f].kind == KIND_CUT,
-            $sformatf("random: frame %0d of kind %0d broadcast", f, frames[f].kind));
+      check(!started || frames[f].kind == KIND_CUT, $sformatf(
+            "random: frame %0d of kind %0d broadcast", f, frames[f].kind));
       if (started) begin
         want_ports = frames[f].dst & ~refused;
         want_extra++;
@@ -777,12 +829,15 @@ module tb_qm_cut;
         want_frame++;
       end
       check(frames[f].copy_ports == want_ports && frames[f].copies == $countones(want_ports),
-            $sformatf("random: frame %0d copies %b, not %b", f, frames[f].copy_ports,
-                      want_ports));
+            $sformatf("random: frame %0d copies %b, not %b", f, frames[f].copy_ports, want_ports));
     end
-    check(extra_discards == want_extra && frame_discards == want_frame,
-          $sformatf("random: %0d extra and %0d frame discards, not %0d and %0d", extra_discards,
-                    frame_discards, want_extra, want_frame));
+    check(extra_discards == want_extra && frame_discards == want_frame, $sformatf(
+          "random: %0d extra and %0d frame discards, not %0d and %0d",
+          extra_discards,
+          frame_discards,
+          want_extra,
+          want_frame
+          ));
   endtask
 
   task automatic test_random(int count);
@@ -814,8 +869,8 @@ module tb_qm_cut;
     write_admit(1, 16, 1);
     write_admit(3, 16, 1);
     check_random_frames();
-    check(random_pending > 0 && random_copies > random_pending,
-          $sformatf("random: %0d copies, %0d of them pending", random_copies, random_pending));
+    check(random_pending > 0 && random_copies > random_pending, $sformatf(
+          "random: %0d copies, %0d of them pending", random_copies, random_pending));
     begin
       int refusals;
       int ended;
@@ -829,8 +884,9 @@ module tb_qm_cut;
         else if (frames[f].kind == KIND_CUT) fallback++;
       end
       check(ended > 0 && fallback > 0, "random: cut-through frames and fallbacks were both hit");
-      $display("random phase: %0d frames, %0d cut through, %0d fallbacks, %0d copies, %0d pending, %0d refusals",
-               count, ended, fallback, random_copies, random_pending, refusals);
+      $display(
+          "random phase: %0d frames, %0d cut through, %0d fallbacks, %0d copies, %0d pending, %0d refusals",
+          count, ended, fallback, random_copies, random_pending, refusals);
     end
   endtask
 
