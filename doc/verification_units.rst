@@ -489,6 +489,7 @@ error                  An errored frame keeps its copies and drops only the extr
                        reference.
 release first          A copy's release comes before its EOF record.
 late head              A copy behind another frame becomes a head after its end.
+walker busy            A header item passes while a discard waits for the walker.
 end race               Dequeues from four cycles before to six cycles after the
                        EOF record, so copies leave in every cycle around the
                        broadcast.
@@ -514,6 +515,7 @@ qm_cut_seed3   every case, seed 3                       pass
 faults, applied to a copy of the design, failed the suite: no patch of the
 descriptor reads in flight, no length fetch for late heads, no return of the
 bound, no refusals at the EOF record, the extra reference discarded with the
-plain copy count, and late heads never seen as open. Closing the frame for
+plain copy count, late heads never seen as open, and header items held back
+by a waiting discard. Closing the frame for
 the head loads one cycle earlier passed, and is equivalent, because a head
 loaded in that cycle is still completed by the broadcast.

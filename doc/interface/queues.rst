@@ -171,7 +171,9 @@ Drops and discards
 A frame with ``eof.drop`` other than ``DROP_NONE``, and a frame with no
 admitted copy, goes to the discard walker with ``copies`` = 1, unless its cell
 count is zero. Only one discard request is held at a time. While it waits for
-``bm_qm_disc_ready`` the admission stage holds the next frame.
+``bm_qm_disc_ready`` the admission stage holds the next EOF record. A header
+item never discards, so it passes, and a cut-through frame is queued even while
+the walker is busy.
 
 Every frame gives one ``qm_csr_in_evt`` in the cycle after its EOF record
 passes admission, whether it is queued or dropped. Header items give none. An

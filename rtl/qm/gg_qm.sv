@@ -423,10 +423,12 @@ module gg_qm
 
   // A frame leaves the decode stage only when both the replicator and the
   // discard output can take it, so the stall does not wait on the admission
-  // result. Frames pass at most every other cycle, the merge's own rate, to
-  // keep counter events two cycles apart.
+  // result. No item passes in the cycle of a counter event, to keep counter
+  // events two cycles apart. A header item never discards, so it does not
+  // wait for the walker and a cut-through start is not held up by discards.
   assign disc_free = !qm_bm_disc_valid || bm_qm_disc_ready;
-  assign s1_fire = s1_valid_q && r_ready && disc_free && !qm_csr_in_evt_valid;
+  assign s1_fire = s1_valid_q && r_ready && (disc_free || s1_frame_q.header) &&
+      !qm_csr_in_evt_valid;
   assign s1_refused = s1_dst & ~s1_admitted;
   assign s1_to_queues = s1_admitted != '0;
   assign s1_to_disc = !s1_to_queues && !s1_frame_q.header && !s1_cut_end &&

@@ -433,6 +433,30 @@ module tb_qm_cut;
     release_copy(0, 4, 4);
   endtask
 
+  // A header item passes while the walker holds a discard back
+  task automatic test_walker_busy();
+    copy_seen_t seen;
+    clear_seen();
+    bm_qm_disc_ready = 1'b0;
+    send(eof_item(0, 60, 2, 200, 4'b0010, 2, 1'b0, DROP_RX_ERROR));
+    send(header_item(2, 61, 4'b0010, 2, 1'b1));
+    wait_cycles(8);
+    expect_pending_head(1, 2, "walker busy");
+    bm_qm_disc_ready = 1'b1;
+    wait_cycles(2);
+    check(
+        discs_seen.size() == 1 && discs_seen[0].disc.head_cell == 60 &&
+          discs_seen[0].disc.cell_cnt == 2,
+        "walker busy: the held discard goes on");
+    clear_seen();
+    send(eof_item(2, 61, 4, 450, 4'b0010, 2, 1'b1, DROP_NONE));
+    wait_cycles(12);
+    expect_extra_discard(2, 61, 1, "walker busy");
+    dequeue(1, 2, seen);
+    check(!seen.copy.desc.pending && seen.copy.desc.len == 450, "walker busy: complete copy");
+    release_copy(1, 2, 4);
+  endtask
+
   // The egress release of a copy that finished early comes before the EOF record
   task automatic test_release_first();
     copy_seen_t seen;
@@ -913,6 +937,7 @@ module tb_qm_cut;
     test_ignored();
     test_error();
     test_release_first();
+    test_walker_busy();
     test_late_head();
     test_race();
     test_late_head_race();
