@@ -497,7 +497,8 @@ late head race         The copy behind becomes a head from three cycles before t
                        five cycles after the EOF record.
 random                 200 frames from three ports (plain, cut through and not cut
                        through), tight limits on two egress ports, random
-                       dequeues and release delays.
+                       dequeues and release delays, and a walker that is ready
+                       one cycle in three.
 =====================  ==========================================================
 
 The random phase fails unless it hit pending copies, complete copies,

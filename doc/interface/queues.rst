@@ -491,8 +491,8 @@ a_cut_state_consistent    The record's admitted and refused ports are disjoint, 
                           the copy count is the number of admitted ports.
 a_extra_ref_once          Each extra reference is discarded exactly once, with the
                           frame's head cell.
-a_extra_ref_before_next   It is discarded before the interface starts its next
-                          cut-through frame.
+a_extra_ref_new           A cut-through frame never starts on a head cell whose
+                          extra reference is still held.
 a_copy_done_after_end     No pending copy is handed on in the three cycles from the
                           broadcast of its frame.
 a_deq_after_update        No dequeue arrives while the source's last one is being served.

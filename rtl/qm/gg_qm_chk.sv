@@ -311,8 +311,6 @@ module gg_qm_chk
   // Cut-through state of each receive interface. A header item with an
   // admitted copy starts a frame only on an idle interface, and the EOF record
   // that ends it is the announced one with the same head cell.
-  logic [NUM_PORTS-1:0] owed_q;
-  gg_cell_t [NUM_PORTS-1:0] owed_cell_q;
   logic extra_taken;
 
   assign extra_taken = qm_bm_disc_valid && bm_qm_disc_ready && disc_extra;
@@ -344,35 +342,39 @@ module gg_qm_chk
       cut_state.admitted
   )) && cut_state.admitted[MAX_PORTS-1:NUM_PORTS] == '0);
 
-  // One extra reference per cut-through frame, dropped exactly once and no
-  // later than the cycle in which the interface starts its next frame
+  // One extra reference per cut-through frame, kept by head cell and dropped
+  // exactly once. The interface can start its next frame while the discard
+  // still waits for the walker.
+  localparam int CELL_IDX_W = $clog2(NUM_CELLS);
+
+  logic [NUM_CELLS-1:0] owed_q;
+  logic [CELL_IDX_W-1:0] start_index;
+  logic [CELL_IDX_W-1:0] taken_index;
+  logic cut_started;
+
+  assign cut_started = s1_fire && s1_cut_start && s1_to_queues;
+  assign start_index = s1_frame.head_cell[CELL_IDX_W-1:0];
+  assign taken_index = qm_bm_disc.head_cell[CELL_IDX_W-1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q <= '0;
-      owed_cell_q <= '0;
     end else begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        if (s1_fire && s1_cut_start && s1_to_queues && s1_frame.in_port == gg_port_t'(i)) begin
-          owed_q[i] <= 1'b1;
-          owed_cell_q[i] <= s1_frame.head_cell;
-        end else if (extra_taken && qm_bm_disc.in_port == gg_port_t'(i)) begin
-          owed_q[i] <= 1'b0;
-        end
+      if (extra_taken) begin
+        owed_q[taken_index] <= 1'b0;
+      end
+      if (cut_started) begin
+        owed_q[start_index] <= 1'b1;
       end
     end
   end
 
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_interface
-    a_extra_ref_once :
-    assert property (@(posedge clk) disable iff (!checking)
-        extra_taken && qm_bm_disc.in_port == gg_port_t'(i) |->
-        owed_q[i] && owed_cell_q[i] == qm_bm_disc.head_cell);
+  a_extra_ref_once :
+  assert property (@(posedge clk) disable iff (!checking) extra_taken |-> owed_q[taken_index]);
 
-    a_extra_ref_before_next :
-    assert property (@(posedge clk) disable iff (!checking)
-        s1_fire && s1_cut_start && s1_to_queues && s1_frame.in_port == gg_port_t'(i) |->
-        !owed_q[i] || (extra_taken && qm_bm_disc.in_port == gg_port_t'(i)));
-  end
+  a_extra_ref_new :
+  assert property (@(posedge clk) disable iff (!checking)
+      cut_started |-> !owed_q[start_index] || (extra_taken && taken_index == start_index));
 
   // A pending copy is never handed on from the cycle of its end broadcast
   // on. Reads in flight are patched, and the window covers them.

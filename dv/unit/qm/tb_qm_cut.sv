@@ -597,7 +597,8 @@ module tb_qm_cut;
   // Random phase. Three receive ports send plain frames, cut-through frames
   // and frames whose header item is not cut through, interleaved, while every
   // egress port dequeues whatever FIFO head it finds and releases each copy
-  // after a random delay. The frames are then accounted for one by one.
+  // after a random delay, and the walker is ready one cycle in three. The
+  // frames are then accounted for one by one.
   typedef enum int {
     KIND_PLAIN,
     KIND_CUT,
@@ -774,7 +775,7 @@ module tb_qm_cut;
         frame.head_cell = next_cell;
         next_cell = (next_cell + 1) % NUM_CELLS;
         frame.dst = 4'($urandom_range(15)) & ~(4'b1 << port);
-        if (frame.dst == '0) frame.dst = 4'b1000;
+        if (frame.dst == '0 || $urandom_range(1) == 0) frame.dst = (port == 1) ? 4'b1000 : 4'b0010;
         pick = $urandom_range(5);
         frame.prio = (pick == 5) ? 7 : pick;
         frame.len = $urandom_range(129, MAX_LEN);
@@ -871,9 +872,14 @@ module tb_qm_cut;
 
     // Tight limits on two ports, so that header items are refused at the bound
     // and some of their frames fall back to store-and-forward
-    write_admit(1, 20, 15);
-    write_admit(3, 14, 15);
+    write_admit(1, 12, 15);
+    write_admit(3, 12, 15);
     fork
+      // A busy walker takes a discard now and then
+      while (!random_done) begin
+        next_cycle();
+        bm_qm_disc_ready = $urandom_range(2) == 0;
+      end
       random_sender(count);
       random_dequeuer(0);
       random_dequeuer(1);
@@ -889,6 +895,7 @@ module tb_qm_cut;
         random_done = 1'b1;
       end
     join
+    bm_qm_disc_ready = 1'b1;
     wait_cycles(20);
     write_admit(1, 16, 1);
     write_admit(3, 16, 1);
