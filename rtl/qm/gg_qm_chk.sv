@@ -340,7 +340,7 @@ module gg_qm_chk
       (cut_state.admitted & cut_state.refused) == '0 &&
       cut_state.copies == COPY_W'($countones(
       cut_state.admitted
-  )) && cut_state.admitted[MAX_PORTS-1:NUM_PORTS] == '0);
+  )) && (32'(cut_state.admitted) >> NUM_PORTS) == '0);
 
   // One extra reference per cut-through frame, kept by head cell and dropped
   // exactly once. The interface can start its next frame while the discard
