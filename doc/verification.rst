@@ -1022,6 +1022,16 @@ kind by kind, UNDERRUN within the copies of errored frames that may have
 counted as one, and CUT_TX + CUT_ERROR + CUT_FLUSH of every port must equal
 its admitted cut-through copies. ``tvalid`` dropping inside a copy still fails.
 
+A copy that ended early (``tuser``, for an error or an underrun) reports as
+its estimated end the acceptance of its end beat plus 24 bytes at the port
+rate (transmit section, Self-release). The selection check takes that end,
+and the wire end that follows it, for the next frame of the port, so the next
+frame may start long before the frame time of the bytes sent. The port stays
+busy until the frame's last cell has been read, which the ports do not show,
+so after an early end the check does not require a winner to be committed by
+a given cycle. The order within a class and against a surely qualifying
+higher class is still checked.
+
 A frame whose header item admitted no copy falls back to store-and-forward
 and is queued at its EOF record, which the ports do not show. On a port that
 may refuse copies, a cut-through copy taken as refused is therefore kept

@@ -199,6 +199,9 @@ typedef struct {
   int64_t wire_end;
   // a frame cut at a hold runs on after the release, past our wire end
   int64_t unsure_until;
+  // the last frame was a cut-through copy that ended early, and its port
+  // stayed busy until the frame's last cell was read
+  int early_end;
 } select_port_t;
 
 // Preemption settings and counters of one port
@@ -323,6 +326,7 @@ typedef struct {
   // transmit collection
   uint8_t tx_buf[GG_MAX_PORTS][GG_MAX_FRAME + 8];
   int tx_len[GG_MAX_PORTS];
+  int tx_early[GG_MAX_PORTS];
 
   expect_queue_t expect[GG_MAX_PORTS][GG_QUEUES_PER_PORT];
   gg_decision_t ring[DECISION_RING];
@@ -463,6 +467,7 @@ static void select_init(select_port_t *select) {
   select->hide_to = -(1ll << 40);
   select->hide_class = -1;
   select->unsure_until = -(1ll << 40);
+  select->early_end = 0;
   for (int tclass = 0; tclass < GG_NUM_CLASSES; tclass++) {
     select->cbs[tclass].sending_from = -(1ll << 40);
     select->cbs[tclass].sending_to = -(1ll << 40);
@@ -2223,7 +2228,17 @@ static int64_t wire_end_before(int port, int64_t time) {
   return end;
 }
 
+// Time from the first beat to the estimated end that gg_tx reports. A
+// cut-through copy that ended early moves it to the end beat plus 24 bytes.
+static int64_t sent_time(int port, int64_t first_cycle, int64_t last_cycle, int early) {
+  int rate = model.port_out[port].rate_mbps;
+  int64_t tpb = rate < 2 ? TPB_MAX : ((8000ll << 16) + rate - 1) / rate;
+  if (!early) return frame_time(port, model.tx_len[port]);
+  return (int64_t)time_at(last_cycle) + 24 * tpb - (int64_t)time_at(first_cycle);
+}
+
 int gg_model_tx_check(int port, int queue, long long first_cycle, long long last_cycle) {
+  int early = model.tx_early[port];
   int mode = model.tx_mode[port], channel = model.tx_channel[port];
   int split = mode == GG_MODE_ACTIVE, out_of_order;
   select_port_t *own = channel && is_pmac_port(port) ? &model.pmac_select[port] : &model.select[port];
@@ -2299,6 +2314,10 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   must_low = select->last_start + model.num_ports + QM_HEAD_LAT + 2;
   if (must_low <= low) must_low = low + 1;
   deferred = model.tolerant[port] || gate_running(port);
+
+  // after an early end the port stays busy until the frame's last cell has
+  // been read, which the ports do not show, so no head must have gone first
+  if (own->early_end || (!split && is_pmac_port(port) && other_channel->early_end)) relaxed = 1;
 
   // nothing can be picked before the first head is seen
   start = frame.entry->seen_early;
@@ -2455,7 +2474,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   cbs_advance(port, split, channel, first_cycle, seen_early, seen_late);
   model.select[port].cbs[frame.tclass].sending_from = first_cycle;
   model.select[port].cbs[frame.tclass].sending_to =
-      gg_model_cycle_of_time((int64_t)time_at(first_cycle) + frame_time(port, model.tx_len[port]));
+      gg_model_cycle_of_time((int64_t)time_at(first_cycle) + sent_time(port, first_cycle, last_cycle, early));
   model.starts[GG_START_ALL]++;
   if (allowed && contested) model.starts[GG_START_CONTESTED]++;
   if (allowed && same_class && is_ats(frame.tclass)) model.starts[GG_START_ATS_CONTESTED]++;
@@ -2464,12 +2483,14 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
   if (first_cycle > select->last_start) {
     select->last_start = first_cycle;
     select->last_end = last_cycle;
-    select->last_est_end = (int64_t)time_at(first_cycle) + frame_time(port, model.tx_len[port]);
+    select->last_est_end = (int64_t)time_at(first_cycle) + sent_time(port, first_cycle, last_cycle, early);
   }
+  select->early_end = early;
+  if (!split) other_channel->early_end = 0;
 
   // wire end, chained from the later of the first beat and the frame ahead
   if (chain.wire_end < (int64_t)time_at(first_cycle)) chain.wire_end = (int64_t)time_at(first_cycle);
-  chain.wire_end += frame_time(port, model.tx_len[port]);
+  chain.wire_end += sent_time(port, first_cycle, last_cycle, early);
   if (!split) select = &model.select[port];
   if (chain.wire_end > select->wire_end) select->wire_end = chain.wire_end;
   if (is_pmac_port(port))
@@ -2480,6 +2501,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
     model.preempt[port].bound[frame.tclass] = channel;
   model.tx_mode[port] = GG_MODE_INACTIVE;
   model.tx_channel[port] = 0;
+  model.tx_early[port] = 0;
   return model.message[0] != 0;
 }
 
@@ -2791,6 +2813,7 @@ int gg_model_tx_cut_error(int port, int compared) {
         break;
       }
       while (model.expect[port][queue].head != entry) skip_head(port, queue);
+      model.tx_early[port] = 1;
       model.cut_count[port][GG_CUT_ERROR]++;
       if (entry->errored) model.underrun_maybe[port]++;
       if (!entry->errored) {
