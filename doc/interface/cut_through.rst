@@ -186,6 +186,16 @@ late MAC when the buffer is at its worst, and every cycle by which the grant
 waits fall short of 2B adds one cycle of margin. On an idle buffer the margin
 is about 60 cycles.
 
+The lead and the gap limit assume that the transmit MAC takes the beats of a
+cut-through copy at its line rate, as a MAC without a frame buffer does. The
+transmit section lets a MAC take beats faster than the line, up to one per
+cycle, and gg_tx never drops ``tvalid`` inside a frame, so it cannot slow such
+a MAC down. Every cycle by which the MAC gets ahead of its line pace counts
+against the gap limit like a cycle by which the receive MAC falls behind. A
+MAC that runs well ahead of the line, such as a host DMA, therefore underruns
+cut-through copies, and cut-through must only be enabled on ports whose MAC
+keeps to its line rate. The host port never takes cut-through copies.
+
 Transmission
 ~~~~~~~~~~~~
 
