@@ -1,0 +1,906 @@
+// Directed top-level tests of cut-through forwarding
+
+// Frames seen at the ports. cell1_end and cell2_end are the cycles of the
+// last beats of the first and second cells, or of the frame if it ends sooner.
+typedef struct {
+  int tag;
+  int len;
+  longint first;
+  longint last;
+  longint cell1_end;
+  longint cell2_end;
+  bit tuser;
+} cut_seen_t;
+
+localparam int SEEN_RX = 0;
+localparam int SEEN_TX = 1;
+localparam int SEEN_PMAC_TX = 2;
+localparam int SEEN_SIDES = 3;
+localparam int SEEN_HEAD_BYTES = 24;
+localparam int CELL_BEAT_COUNT = 16;
+
+// Idle latency target of the cut-through section, and the shortest frame
+// that can be cut through
+localparam int CUT_LATENCY_MAX = 48;
+
+bit cut_capture_on;
+cut_seen_t cut_seen[SEEN_SIDES][16][$];
+cut_seen_t cut_open[SEEN_SIDES][16];
+int cut_open_beats[SEEN_SIDES][16];
+byte unsigned cut_head[SEEN_SIDES][16][SEEN_HEAD_BYTES];
+
+function automatic void cut_beat(int side, int port, logic [63:0] data, logic [7:0] keep, logic last,
+                                 logic user);
+  int count = 8, beat = cut_open_beats[side][port], at;
+  if (beat == 0) begin
+    cut_open[side][port].first = cycle;
+    cut_open[side][port].len = 0;
+    cut_open[side][port].cell1_end = -1;
+    cut_open[side][port].cell2_end = -1;
+  end
+  if (last) begin
+    count = 0;
+    for (int i = 0; i < 8; i++) if (keep[i]) count = i + 1;
+  end
+  for (int i = 0; i < count; i++)
+    if (cut_open[side][port].len + i < SEEN_HEAD_BYTES) cut_head[side][port][cut_open[side][port].len+i] = data[8*i+:8];
+  cut_open[side][port].len += count;
+  beat++;
+  if (cut_open[side][port].cell1_end < 0 && (beat == CELL_BEAT_COUNT || last)) cut_open[side][port].cell1_end = cycle;
+  if (cut_open[side][port].cell2_end < 0 && (beat == 2 * CELL_BEAT_COUNT || last))
+    cut_open[side][port].cell2_end = cycle;
+  cut_open_beats[side][port] = beat;
+  if (!last) return;
+
+  at = (cut_head[side][port][12] == 8'h81 && cut_head[side][port][13] == 8'h00) ? 18 : 14;
+  cut_open[side][port].tag = 0;
+  for (int i = 0; i < 4; i++) cut_open[side][port].tag = (cut_open[side][port].tag << 8) | cut_head[side][port][at+i];
+  cut_open[side][port].last = cycle;
+  cut_open[side][port].tuser = user === 1'b1;
+  cut_seen[side][port].push_back(cut_open[side][port]);
+  cut_open_beats[side][port] = 0;
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n || in_reset || !cut_capture_on) begin
+    for (int side = 0; side < SEEN_SIDES; side++)
+      for (int p = 0; p < 16; p++) cut_open_beats[side][p] = 0;
+  end else begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rx_tvalid[p] && rx_tready[p] === 1'b1)
+        cut_beat(SEEN_RX, p, rx_tdata[p], rx_tkeep[p], rx_tlast[p], rx_tuser[p]);
+      if (tx_tvalid[p] === 1'b1 && tx_tready[p])
+        cut_beat(SEEN_TX, p, tx_tdata[p], tx_tkeep[p], tx_tlast[p], tx_tuser[p]);
+      if (pmac_tx_tvalid[p] === 1'b1 && pmac_tx_tready[p])
+        cut_beat(SEEN_PMAC_TX, p, pmac_tx_tdata[p], pmac_tx_tkeep[p], pmac_tx_tlast[p], pmac_tx_tuser[p]);
+    end
+  end
+end
+
+function automatic int cut_find(int side, int port, int tag);
+  for (int i = 0; i < cut_seen[side][port].size(); i++) if (cut_seen[side][port][i].tag == tag) return i;
+  return -1;
+endfunction
+
+// Receive record of a tag on any port
+function automatic bit cut_rx_of(int tag, output cut_seen_t frame);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int i = cut_find(SEEN_RX, p, tag);
+    if (i >= 0) begin
+      frame = cut_seen[SEEN_RX][p][i];
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Transmit record of a tag on one port, from either interface
+function automatic bit cut_tx_of(int port, int tag, output cut_seen_t frame);
+  for (int side = SEEN_TX; side <= SEEN_PMAC_TX; side++) begin
+    int i = cut_find(side, port, tag);
+    if (i >= 0) begin
+      frame = cut_seen[side][port][i];
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+task automatic cut_wait_tx(int port, int tag, int limit = 30000);
+  /*verilator no_inline_task*/
+  cut_seen_t frame;
+  for (int waited = 0; !cut_tx_of(port, tag, frame); waited++) begin
+    if (waited == limit) begin
+      fail($sformatf("port %0d: frame %08h not sent within %0d cycles", port, tag, limit));
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Tags of the frames a test expects to be cut through. Their copies sent
+// whole are what CUT_TX must count.
+bit cut_tags[int];
+longint cut_expect_underrun[16];
+bit cut_expect_known = 1'b1;
+
+function automatic void cut_mark(int tag);
+  cut_tags[tag] = 1'b1;
+endfunction
+
+function automatic int network_mask();
+  return (1 << (NUM_PORTS - 1)) - 1;
+endfunction
+
+// A path on which every frame of 129 bytes or more is cut through, with
+// cut-through on at every network port and a priority in the port's mask
+function automatic bit cut_path(int from, int to);
+  return from != HOST && to != HOST && port_gbps(to) <= port_gbps(from);
+endfunction
+
+// Priorities whose classes are neither ATS classes nor shaped
+int cut_prios[6] = '{0, 1, 2, 3, 4, 7};
+
+function automatic int cut_prio();
+  return cut_prios[$urandom_range(5)];
+endfunction
+
+// Cut-through on the given network ports. Every MAC takes beats no faster
+// than its line, because a copy that is sent as it arrives runs out of beats
+// when the MAC drains it faster than the ingress fills it.
+task automatic cut_setup(int mask);
+  /*verilator no_inline_task*/
+  regs.set_cut_ctrl(mask);
+  cut_used = 1'b1;
+  for (int p = 0; p < NUM_PORTS; p++) tx_mon[p].beat_mcycles = port_gbps(p) == 10 ? 2048 : 20480;
+  cut_capture_on = 1'b1;
+endtask
+
+function automatic void cut_clear();
+  for (int side = 0; side < SEEN_SIDES; side++)
+    for (int p = 0; p < 16; p++) cut_seen[side][p].delete();
+  cut_tags.delete();
+  cut_expect_underrun = '{default: 0};
+endfunction
+
+// Tag edits. VLAN 1 is untagged on every port, so a frame tagged in it is
+// stripped. VLANs 30 and 40 are tagged on every port, so a frame tagged in
+// VLAN 30 keeps its tag with the PCP remapped, and an untagged frame, which
+// every port places in VLAN 40, gains one.
+localparam int EDIT_STRIP = 0;
+localparam int EDIT_REWRITE = 1;
+localparam int EDIT_INSERT = 2;
+localparam int VID_KEEP = 30;
+localparam int VID_INSERT = 40;
+int cut_pcp_remap[8] = '{1, 2, 3, 4, 7, 5, 6, 0};
+
+task automatic cut_vlans();
+  /*verilator no_inline_task*/
+  regs.table_write(TBL_VLAN, VID_KEEP, vlan_entry(all_ports_mask, 0));
+  regs.table_write(TBL_VLAN, VID_INSERT, vlan_entry(all_ports_mask, 0));
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    regs.table_write(TBL_PORT_IN, p, port_in_entry(VID_INSERT, 0, 1'b1, 1'b1));
+    config_port_out(p, class_identity, cut_pcp_remap);
+  end
+  learn_stations(1);
+  learn_stations(VID_KEEP);
+  learn_stations(-1);
+endtask
+
+function automatic gg_frame edit_frame(int from, longint da, int len, int edit, int prio, output int tag);
+  if (edit == EDIT_STRIP) return tagged_frame(from, da, len, 1, prio, tag);
+  if (edit == EDIT_REWRITE) return tagged_frame(from, da, len, VID_KEEP, prio, tag);
+  tag = next_tag;
+  next_tag++;
+  return make_frame(da, mac_of(from), -1, 0, len, tag);
+endfunction
+
+// Untagged frame in VLAN 1, sent as it came
+function automatic gg_frame plain_frame(int from, longint da, int len, output int tag);
+  tag = next_tag;
+  next_tag++;
+  return make_frame(da, mac_of(from), -1, 0, len, tag);
+endfunction
+
+// Counter set 4 against the copies seen at the ports. A copy of a marked
+// frame sent whole counts in CUT_TX with its length as sent, and every copy
+// that ended with tuser counts in CUT_ERROR. The end of the test checks the
+// set against the model as well.
+task automatic check_cut_seen();
+  /*verilator no_inline_task*/
+  longint frames, octets;
+  longint sent[16], sent_octets[16], ended[16];
+  for (int p = 0; p < 16; p++) begin
+    sent[p] = 0;
+    sent_octets[p] = 0;
+    ended[p] = 0;
+  end
+  for (int side = SEEN_TX; side <= SEEN_PMAC_TX; side++)
+    for (int p = 0; p < NUM_PORTS; p++)
+      foreach (cut_seen[side][p][i]) begin
+        if (cut_seen[side][p][i].tuser) ended[p]++;
+        else if (cut_tags.exists(cut_seen[side][p][i].tag)) begin
+          sent[p]++;
+          sent_octets[p] += cut_seen[side][p][i].len;
+        end
+      end
+
+  regs.snapshot();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    regs.cut_counter(p, CNT_CUT_TX, frames, octets);
+    if (cut_expect_known)
+      check(frames == sent[p] && octets == sent_octets[p],
+            $sformatf("port %0d: CUT_TX reads %0d frames, %0d octets, %0d and %0d sent", p, frames, octets, sent[p],
+                      sent_octets[p]));
+    if (frames > 0) $display("port %0d: %0d copies cut through, %0d octets", p, frames, octets);
+
+    regs.cut_counter(p, CNT_CUT_ERROR, frames, octets);
+    check(frames == ended[p] && octets == 0,
+          $sformatf("port %0d: CUT_ERROR reads %0d frames, %0d octets, %0d copies ended with tuser", p, frames,
+                    octets, ended[p]));
+    regs.cut_counter(p, CNT_UNDERRUN, frames, octets);
+    check(frames == cut_expect_underrun[p] && octets == 0,
+          $sformatf("port %0d: UNDERRUN reads %0d frames, %0d octets, expected %0d", p, frames, octets,
+                    cut_expect_underrun[p]));
+    for (int kind = CNT_CUT_FLUSH; kind <= CNT_RX_BOUND; kind++) begin
+      regs.cut_counter(p, kind, frames, octets);
+      check(frames == 0 && octets == 0,
+            $sformatf("port %0d: cut-through kind %0d reads %0d frames, %0d octets", p, kind, frames, octets));
+    end
+  end
+endtask
+
+// Copies of one frame that must have waited for its end
+function automatic void check_after_end(int port, int tag, string what);
+  cut_seen_t rx, tx;
+  if (!cut_rx_of(tag, rx) || !cut_tx_of(port, tag, tx)) begin
+    fail($sformatf("%s: frame %08h not seen at both ends (port %0d)", what, tag, port));
+    return;
+  end
+  check(tx.first > rx.last, $sformatf("%s: port %0d starts frame %08h in cycle %0d, before its last beat in %0d",
+                                      what, port, tag, tx.first, rx.last));
+endfunction
+
+function automatic bit started_before_end(int port, int tag);
+  cut_seen_t rx, tx;
+  return cut_rx_of(tag, rx) && cut_tx_of(port, tag, tx) && tx.first < rx.last;
+endfunction
+
+// First beat out after the last beat of the second cell in (equal rates) or
+// of the first cell (quarter rate)
+function automatic longint cut_latency(int from, int to, int tag);
+  cut_seen_t rx, tx;
+  if (!cut_rx_of(tag, rx) || !cut_tx_of(to, tag, tx)) return 64'h7fff_ffff;
+  return tx.first - (4 * port_gbps(to) <= port_gbps(from) ? rx.cell1_end : rx.cell2_end);
+endfunction
+
+// Idle latency for equal and quarter rates, three frames of each length
+task automatic test_cut_latency();
+  /*verilator no_inline_task*/
+  int from[3] = '{NUM_PORTS - 5, 0, NUM_PORTS - 5};
+  int to[3] = '{NUM_PORTS - 4, 1, 2};
+  int lengths[3] = '{129, 256, 1518};
+  bring_up();
+  learn_stations();
+  cut_setup(network_mask());
+
+  for (int pair = 0; pair < 3; pair++)
+    foreach (lengths[k]) begin
+      longint most = 0, least = 64'h7fff_ffff;
+      for (int n = 0; n < 3; n++) begin
+        int tag;
+        longint latency;
+        gg_frame frame = plain_frame(from[pair], mac_of(to[pair]), lengths[k], tag);
+        frame.gap = 7 * n;
+        cut_mark(tag);
+        send(from[pair], frame);
+        cut_wait_tx(to[pair], tag);
+        drain(20000);
+        latency = cut_latency(from[pair], to[pair], tag);
+        if (latency > most) most = latency;
+        if (latency < least) least = latency;
+
+        // a copy that leaves before the frame's end is really cut through
+        if (lengths[k] == 1518 || (pair == 2 && lengths[k] >= 256))
+          check(started_before_end(to[pair], tag),
+                $sformatf("%0d Gb/s to %0d Gb/s: %0d-byte frame %08h did not leave before its end",
+                          port_gbps(from[pair]), port_gbps(to[pair]), lengths[k], tag));
+      end
+      $display("cut-through latency %0d Gb/s to %0d Gb/s, %0d bytes: %0d to %0d cycles after the %0s cell (limit %0d)",
+               port_gbps(from[pair]), port_gbps(to[pair]), lengths[k], least, most, pair == 2 ? "first" : "second",
+               CUT_LATENCY_MAX);
+      check(most <= CUT_LATENCY_MAX,
+            $sformatf("%0d Gb/s to %0d Gb/s, %0d bytes: first beat %0d cycles after the reference beat",
+                      port_gbps(from[pair]), port_gbps(to[pair]), lengths[k], most));
+    end
+  drain();
+  check_cut_seen();
+endtask
+
+// Egress rate of the copies sent since a mark, on a wire that takes each
+// frame's length plus 20 bytes, against the rate at which the ingress offered
+// the same frames. The first tenth is left out, as in the line rate test.
+function automatic void check_cut_rate(int port, int first_index);
+  cut_seen_t frames[$];
+  real starts_ns[$], free_ns = 0.0, bytes = 0.0, achieved, offered, target;
+  longint rx_first, rx_last;
+  int count, skip;
+  cut_seen_t rx;
+  for (int i = first_index; i < cut_seen[SEEN_TX][port].size(); i++) frames.push_back(cut_seen[SEEN_TX][port][i]);
+  count = frames.size();
+  if (count < 8) begin
+    fail($sformatf("port %0d: only %0d frames out, too few for the rate check", port, count));
+    return;
+  end
+  skip = count / 10 > 0 ? count / 10 : 1;
+  foreach (frames[i]) begin
+    real at = frames[i].first * 3.125;
+    if (at < free_ns) at = free_ns;
+    starts_ns.push_back(at);
+    free_ns = at + (frames[i].len + 20) * 8.0 / port_gbps(port);
+  end
+  for (int i = skip; i < count - 1; i++) bytes += frames[i].len + 20;
+  achieved = bytes * 8.0 / (starts_ns[count-1] - starts_ns[skip]);
+  if (!cut_rx_of(frames[skip].tag, rx)) begin
+    fail($sformatf("port %0d: frame %08h not seen at its ingress", port, frames[skip].tag));
+    return;
+  end
+  rx_first = rx.first;
+  if (!cut_rx_of(frames[count-1].tag, rx)) begin
+    fail($sformatf("port %0d: frame %08h not seen at its ingress", port, frames[count-1].tag));
+    return;
+  end
+  rx_last = rx.first;
+  offered = bytes * 8.0 / ((rx_last - rx_first) * 3.125);
+  target = offered < port_gbps(port) ? offered : port_gbps(port);
+  $display("port %0d: %0d frames out at %.4f Gb/s, offered %.4f Gb/s (line rate %0d Gb/s)", port, count, achieved,
+           offered, port_gbps(port));
+  check(achieved >= LINE_SHARE_MIN * target,
+        $sformatf("port %0d: %.4f Gb/s out, below %.3f of %.4f Gb/s", port, achieved, LINE_SHARE_MIN, target));
+endfunction
+
+// Every port at line rate to its own egress port, with the edits in turn:
+// a stripped, a rewritten and an inserted tag, so the egress wire carries as
+// many bytes as the ingress wire. A length of zero draws a random mix.
+task automatic cut_rate_phase(int len, int slow_frames);
+  /*verilator no_inline_task*/
+  int marks[NUM_PORTS];
+  longint stalls[NUM_PORTS];
+  rate_start();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    marks[p] = cut_seen[SEEN_TX][p].size();
+    stalls[p] = rx_drv[p].stalls;
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int count = port_gbps(p) == 10 ? 10 * slow_frames : slow_frames;
+    int to = line_rate_to(p);
+    for (int n = 0; n < count; n++) begin
+      int tag, frame_len = len > 0 ? len : $urandom_range(1518, 64);
+      send(p, edit_frame(p, mac_of(to), frame_len, n % 3, cut_prio(), tag));
+      if (cut_path(p, to) && frame_len >= CUT_MIN_BYTES) cut_mark(tag);
+    end
+  end
+  drain();
+  $display("line rate with cut-through, %0s:", len > 0 ? $sformatf("%0d-byte frames", len) : "random lengths");
+  check_rate_backlogs();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    check_cut_rate(p, marks[p]);
+    check(rx_drv[p].stalls == stalls[p],
+          $sformatf("port %0d: receive held by tready for %0d cycles", p, rx_drv[p].stalls - stalls[p]));
+  end
+endtask
+
+// Frames on a 1 Gb/s port for about 4,000 cycles at the given length
+function automatic int slow_frames_for(int len);
+  int count = int'(4000.0 / wire_cycles(0, len > 0 ? len : 791));
+  return count < 8 ? 8 : count;
+endfunction
+
+task automatic test_cut_line_rate();
+  /*verilator no_inline_task*/
+  bit long_run = $test$plusargs("cut_long");
+  bring_up();
+  cut_vlans();
+  cut_setup(network_mask());
+  if (long_run) begin
+    cut_rate_phase(1518, 8);
+    cut_rate_phase(0, 16);
+  end else begin
+    cut_rate_phase(64, slow_frames_for(64));
+    cut_rate_phase(129, slow_frames_for(129));
+    cut_rate_phase(256, slow_frames_for(256));
+    cut_rate_phase(0, 8);
+  end
+  check_cut_seen();
+endtask
+
+// 129-byte frames on every port: a header item and an EOF record each
+task automatic test_cut_lookup();
+  /*verilator no_inline_task*/
+  int marks[NUM_PORTS];
+  bring_up();
+  learn_stations();
+  cut_setup(network_mask());
+  rate_start();
+  for (int p = 0; p < NUM_PORTS; p++) marks[p] = cut_seen[SEEN_TX][p].size();
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int n = 0; n < (port_gbps(p) == 10 ? 120 : 12); n++) begin
+      int tag, to = line_rate_to(p);
+      send(p, plain_frame(p, mac_of(to), CUT_MIN_BYTES, tag));
+      if (cut_path(p, to)) cut_mark(tag);
+    end
+  drain();
+  check_rate_backlogs();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    check_cut_rate(p, marks[p]);
+    check(rx_drv[p].stalls == 0, $sformatf("port %0d: receive held by tready for %0d cycles", p, rx_drv[p].stalls));
+  end
+  check_cut_seen();
+endtask
+
+// Cell reuse with the free FIFO nearly empty (CT-1). The host port, held by
+// its MAC, holds all but about 80 of the free cells, so cells
+// freed by one frame are taken by the next at once. Each round sends a long
+// cut-through frame F into a port still busy with a blocking frame, with the
+// offset swept so that F's copy is dequeued before F ends, around its end and
+// after its writer has started the next frame G. Long frames to an idle port
+// and short frames on the 1 Gb/s ports keep cells turning over.
+task automatic test_cut_reuse();
+  /*verilator no_inline_task*/
+  int congested = HOST, writer = NUM_PORTS - 5, target = NUM_PORTS - 4, blocker = NUM_PORTS - 3;
+  int spare = NUM_PORTS - 2, rounds = 12, fill_frames, early = 0, late = 0;
+  int fill_from[2] = '{NUM_PORTS - 3, NUM_PORTS - 2};
+  int f_tags[$], g_tags[$];
+  void'($value$plusargs("rounds=%d", rounds));
+  bring_up();
+  learn_stations();
+  cut_setup(network_mask());
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    regs.table_write(TBL_BM_ADMIT, p, bm_admit_entry(16383, 1));
+    regs.table_write(TBL_QM_ADMIT, p, qm_admit_entry(16'hffff, 0, 16'hffff, 0));
+  end
+
+  // 12-cell frames into the held port until about 80 cells are left
+  tx_mon[congested].backpressure = 100;
+  fill_frames = (NUM_CELLS - 2 * (NUM_PORTS + pmac_count()) - 80) / 12;
+  for (int n = 0; n < fill_frames; n++) send(fill_from[n % 2], frame_to(fill_from[n % 2], mac_of(congested), 1518));
+  while (!drivers_idle()) @(posedge clk);
+  repeat (200) @(posedge clk);
+  $display("congested port %0d holds %0d frames of 12 cells", congested, fill_frames);
+
+  for (int round = 0; round < rounds; round++) begin
+    int tag;
+    gg_frame frame;
+    send(blocker, plain_frame(blocker, mac_of(target), 1518, tag));
+    cut_mark(tag);
+    frame = plain_frame(writer, mac_of(target), 1518, tag);
+    frame.gap = 30 + 10 * round;
+    send(writer, frame);
+    cut_mark(tag);
+    f_tags.push_back(tag);
+    send(writer, plain_frame(writer, mac_of(spare), 1518, tag));
+    cut_mark(tag);
+    g_tags.push_back(tag);
+    send(spare, plain_frame(spare, mac_of(blocker), 1518, tag));
+    cut_mark(tag);
+    for (int k = 0; k < 3; k++) begin
+      int from = 2 + 2 * k, len = $urandom_range(400, 64);
+      send(from, plain_frame(from, mac_of(from + 1), len, tag));
+      if (len >= CUT_MIN_BYTES) cut_mark(tag);
+    end
+    while (!drivers_idle()) @(posedge clk);
+    repeat (300) @(posedge clk);
+  end
+
+  // let the congested port go and account for every cell
+  tx_mon[congested].backpressure = 0;
+  drain();
+  foreach (f_tags[i]) begin
+    cut_seen_t next_in, copy;
+    if (started_before_end(target, f_tags[i])) early++;
+    if (cut_rx_of(g_tags[i], next_in) && cut_tx_of(target, f_tags[i], copy) && copy.first > next_in.first) late++;
+  end
+  $display("cut-through frames into a busy port: %0d left before their end, %0d after their writer's next frame began",
+           early, late);
+  check(early > 0, "no copy into the busy port left before its frame ended");
+  check(late > 0, "no copy was dequeued after its writer started the next frame");
+  early = 0;
+  foreach (cut_seen[SEEN_TX][blocker][i]) if (started_before_end(blocker, cut_seen[SEEN_TX][blocker][i].tag)) early++;
+  check(early == rounds, $sformatf("%0d of %0d frames to idle port %0d left before their end", early, rounds, blocker));
+  check_cut_seen();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    regs.table_write(TBL_BM_ADMIT, p, bm_admit_entry(16, 1));
+    regs.table_write(TBL_QM_ADMIT, p, qm_admit_entry(16, 1, 32, 1));
+  end
+  check_cell_capacity("after cut-through reuse");
+endtask
+
+// Full-rate pairs 1G to 1G and 10G to 10G, every other port loaded, and
+// receive gaps inside frames (CT-2)
+int underrun_pairs_from[2];
+int underrun_pairs_to[2];
+
+task automatic underrun_load(int slow_frames, bit pairs_too);
+  /*verilator no_inline_task*/
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int count = port_gbps(p) == 10 ? 10 * slow_frames : slow_frames, to = p + 1;
+    bit pair = p == underrun_pairs_from[0] || p == underrun_pairs_from[1];
+    if (pair && !pairs_too) continue;
+
+    // the egress ports of the pairs take nothing else
+    if (p == underrun_pairs_to[0] || p == underrun_pairs_to[1]) to = p - 1;
+    else if (p == NUM_PORTS - 6) to = underrun_pairs_to[0] + 1;
+    else if (p == HOST) to = underrun_pairs_to[1] + 1;
+    for (int n = 0; n < count; n++) begin
+      int tag, len = $urandom_range(1518, pair ? CUT_MIN_BYTES : 64);
+      send(p, edit_frame(p, mac_of(to), len, n % 3, cut_prio(), tag));
+      if (cut_path(p, to) && len >= CUT_MIN_BYTES) cut_mark(tag);
+    end
+  end
+endtask
+
+// A frame that pauses for the given cycles at a byte offset
+task automatic paused_frame(int from, int len, int at, int cycles, bit underrun, string what);
+  /*verilator no_inline_task*/
+  int tag, to = from + 1;
+  gg_frame frame = edit_frame(from, mac_of(to), len, EDIT_REWRITE, 0, tag);
+  cut_seen_t copy;
+  frame.pause_at = at;
+  frame.pause_cycles = cycles;
+  cut_mark(tag);
+  if (underrun) cut_expect_underrun[to]++;
+  send(from, frame);
+  cut_wait_tx(to, tag, 20000);
+  while (!drivers_idle()) @(posedge clk);
+  repeat (200) @(posedge clk);
+  if (!cut_tx_of(to, tag, copy)) return;
+  check(copy.tuser == underrun,
+        $sformatf("%s: port %0d sends the copy %0s tuser", what, to, copy.tuser ? "with" : "without"));
+  if (underrun)
+    check(copy.len < frame.len(),
+          $sformatf("%s: the copy that underran holds %0d of %0d bytes", what, copy.len, frame.len()));
+  $display("%s: copy of %0d bytes, %0s", what, copy.len, copy.tuser ? "ended early with tuser" : "sent whole");
+endtask
+
+task automatic test_cut_underrun();
+  /*verilator no_inline_task*/
+  int slow_from = 0, fast_from = NUM_PORTS - 5;
+  underrun_pairs_from = '{slow_from, fast_from};
+  underrun_pairs_to = '{slow_from + 1, fast_from + 1};
+  bring_up();
+  cut_vlans();
+  cut_setup(network_mask());
+
+  // no gap: every copy whole
+  underrun_load(6, 1'b1);
+  drain();
+
+  // a gap within the limit of 252 cycles at 1 Gb/s, and gaps far beyond the
+  // limits, with the other ports still loaded
+  underrun_load(3, 1'b0);
+  paused_frame(slow_from, 600, 304, 200, 1'b0, "1 Gb/s gap of 200 cycles");
+  gg_model_set_underrun_allowed(slow_from + 1, 1);
+  gg_model_set_underrun_allowed(fast_from + 1, 1);
+  paused_frame(slow_from, 600, 304, 1500, 1'b1, "1 Gb/s gap of 1,500 cycles");
+  paused_frame(fast_from, 1000, 704, 400, 1'b1, "10 Gb/s gap of 400 cycles");
+  drain();
+  check(scoreboard.cut_errors[slow_from + 1] == 1 && scoreboard.cut_errors[fast_from + 1] == 1,
+        $sformatf("copies ended early: %0d on port %0d and %0d on port %0d, one each expected",
+                  scoreboard.cut_errors[slow_from + 1], slow_from + 1, scoreboard.cut_errors[fast_from + 1],
+                  fast_from + 1));
+  check_cut_seen();
+endtask
+
+// Gate windows with cut-through (CT-3) on a 10 Gb/s port fed from another one
+localparam longint GATE_CYCLE_NS = 3000;
+localparam longint GATE_OPEN7_NS = 1500;
+localparam longint GATE_OPEN3_NS = 600;
+
+// All beats of a copy inside one window of its class
+function automatic void check_in_window(int port, int tag, longint base_ns, longint offset_ns, longint open_ns,
+                                        string what);
+  cut_seen_t tx;
+  real first_ns, last_ns, open_at;
+  if (!cut_tx_of(port, tag, tx)) begin
+    fail($sformatf("%s: frame %08h never sent", what, tag));
+    return;
+  end
+  first_ns = ptp_ns(tx.first);
+  last_ns = ptp_ns(tx.last);
+  open_at = base_ns + offset_ns + $floor((first_ns - base_ns - offset_ns) / GATE_CYCLE_NS) * GATE_CYCLE_NS;
+  check(last_ns <= open_at + open_ns,
+        $sformatf("%s: frame %08h of %0d bytes sent from %.1f to %.1f ns, its window %.1f to %.1f ns", what, tag,
+                  tx.len, first_ns, last_ns, open_at, open_at + open_ns));
+endfunction
+
+task automatic test_cut_gate();
+  /*verilator no_inline_task*/
+  int from = NUM_PORTS - 5, to = NUM_PORTS - 4;
+  int gates[3] = '{8'h80, 8'h08, 8'h77};
+  longint intervals[3] = '{GATE_OPEN7_NS, GATE_OPEN3_NS, GATE_CYCLE_NS - GATE_OPEN7_NS - GATE_OPEN3_NS};
+  int sdu_tags[$], open_tags[$], long_tags[$], short_tags[$];
+  logic [7:0] mask;
+  longint base;
+  bring_up();
+  regs.table_write(TBL_VLAN, VID_INSERT, vlan_entry(all_ports_mask, 0));
+  regs.table_write(TBL_PORT_IN, from, port_in_entry(VID_INSERT, 7, 1'b1, 1'b1));
+  learn_stations(1);
+  learn_stations(VID_INSERT);
+  cut_setup(network_mask());
+
+  // a class maximum SDU below MAX_FRAME_LEN takes class 2 out of the mask
+  regs.table_write(TBL_TAS_MAXSDU, to * 8 + 2, tas_maxsdu_entry(1000));
+  repeat (20) @(posedge clk);
+  regs.cut_mask(to, mask);
+  check(mask == 8'h9b, $sformatf("port %0d: CUT_MASK %02h with a maximum SDU on class 2, expected 9b", to, mask));
+  check(mask == 8'(gg_model_cut_prio_mask(to)), $sformatf("port %0d: CUT_MASK %02h, model %02h", to, mask,
+                                                          gg_model_cut_prio_mask(to)));
+  regs.cut_mask(to + 1, mask);
+  check(mask == 8'h9f, $sformatf("port %0d: CUT_MASK %02h, expected 9f", to + 1, mask));
+  for (int n = 0; n < 6; n++)
+    for (int tclass = 2; tclass <= 3; tclass++) begin
+      int tag;
+      gg_frame frame = tagged_frame(from, mac_of(to), 400 + 120 * n, 1, tclass, tag);
+      frame.gap = 300;
+      send(from, frame);
+      if (tclass == 2) sdu_tags.push_back(tag);
+      else begin
+        cut_mark(tag);
+        open_tags.push_back(tag);
+      end
+    end
+  drain();
+  foreach (sdu_tags[i]) check_after_end(to, sdu_tags[i], "class with a maximum SDU");
+  foreach (open_tags[i])
+    if (i >= 2) check(started_before_end(to, open_tags[i]), $sformatf("class 3 frame %08h was not cut through",
+                                                                       open_tags[i]));
+
+  // Class 7 is open for 1.5 us, which holds a pending copy judged at
+  // MAX_FRAME_LEN + 4 bytes. Class 3 is open for 0.6 us, too short for that.
+  base = tas_base_after(20_000);
+  tas_program(to, base, GATE_CYCLE_NS, gates, intervals);
+  while (ptp_ns(cycle) < base) @(posedge clk);
+  for (int n = 0; n < 6; n++) begin
+    int tag;
+    gg_frame frame = plain_frame(from, mac_of(to), 1518, tag);
+    frame.gap = 700 + $urandom_range(300);
+    send(from, frame);
+    u_tas_mon.name_class(tag, 7);
+    cut_mark(tag);
+    long_tags.push_back(tag);
+  end
+  drain(60000);
+  for (int n = 0; n < 6; n++) begin
+    int tag;
+    gg_frame frame = tagged_frame(from, mac_of(to), 400, 1, 3, tag);
+    frame.gap = 500 + $urandom_range(500);
+    send(from, frame);
+    u_tas_mon.name_class(tag, 3);
+    cut_mark(tag);
+    short_tags.push_back(tag);
+  end
+  drain(60000);
+  foreach (long_tags[i]) check_in_window(to, long_tags[i], base, 0, GATE_OPEN7_NS, "1,518 bytes with a tag inserted");
+  foreach (short_tags[i]) begin
+    check_in_window(to, short_tags[i], base, GATE_OPEN7_NS, GATE_OPEN3_NS, "short frame in a short window");
+    check_after_end(to, short_tags[i], "short frame in a short window");
+  end
+  begin
+    int early = 0;
+    foreach (long_tags[i]) if (started_before_end(to, long_tags[i])) early++;
+    $display("class 7 frames of 1,518 bytes that left before their end: %0d of %0d", early, long_tags.size());
+  end
+  check_cut_seen();
+endtask
+
+// Multicast to equal and lower speeds, and groups that fail the rule on one port
+task automatic test_cut_multicast();
+  /*verilator no_inline_task*/
+  int fast = NUM_PORTS - 5, slow = 2;
+  int groups[3] = '{(1 << (fast + 1)) | (1 << (fast + 2)) | 3, (1 << (fast + 1)) | 1 | (1 << HOST),
+                    (1 << (slow + 1)) | (1 << (slow + 2)) | (1 << (fast + 1))};
+  int sources[3] = '{fast, fast, slow};
+  int lengths[2] = '{1518, 400};
+  bring_up();
+  learn_stations();
+  cut_setup(network_mask());
+  for (int g = 0; g < 3; g++) begin
+    longint group_mac = 48'h01_00_5e_00_00_10 + g;
+    regs.table_write(TBL_FDB, gg_model_fdb_set(group_mac, 1) * 4 + 1 + g, fdb_entry(group_mac, 1, groups[g], 1'b1));
+  end
+
+  for (int g = 0; g < 3; g++)
+    foreach (lengths[k]) begin
+      int tag, from = sources[g];
+      longint most = 0;
+      send(from, plain_frame(from, 48'h01_00_5e_00_00_10 + g, lengths[k], tag));
+      if (g == 0) cut_mark(tag);
+      drain(30000);
+      for (int to = 0; to < NUM_PORTS; to++) begin
+        if (!groups[g][to]) continue;
+        if (g == 0 && lengths[k] == 1518) begin
+          longint latency = cut_latency(from, to, tag);
+          if (latency > most) most = latency;
+          check(started_before_end(to, tag), $sformatf("multicast copy on port %0d did not leave before its end", to));
+        end else if (g > 0) begin
+          check_after_end(to, tag, $sformatf("group %0d, whose rule fails on one port", g));
+        end
+      end
+      if (g == 0 && lengths[k] == 1518) begin
+        $display("multicast of %0d bytes to ports %04h: first beat at most %0d cycles after the reference beat",
+                 lengths[k], groups[g], most);
+        check(most <= CUT_LATENCY_MAX, $sformatf("multicast copy %0d cycles after the reference beat", most));
+      end
+    end
+  check_cut_seen();
+endtask
+
+// One stream of alternating 100- and 1,000-byte frames on each path
+task automatic test_cut_order();
+  /*verilator no_inline_task*/
+  int from[3] = '{NUM_PORTS - 5, 0, NUM_PORTS - 3};
+  int to[3] = '{NUM_PORTS - 4, 1, 3};
+  int counts[3] = '{40, 12, 12};
+  int sent[3][$];
+  bring_up();
+  learn_stations();
+  cut_setup(network_mask());
+
+  // a copy is counted at 12 cells until its frame ends, and the queue to the
+  // 1 Gb/s port grows
+  for (int s = 0; s < 3; s++) regs.table_write(TBL_QM_ADMIT, to[s], qm_admit_entry(16'hffff, 0, 16'hffff, 0));
+  for (int s = 0; s < 3; s++)
+    for (int n = 0; n < counts[s]; n++) begin
+      int tag, len = n % 2 ? 1000 : 100;
+      send(from[s], tagged_frame(from[s], mac_of(to[s]), len, 1, 4, tag));
+      if (len >= CUT_MIN_BYTES) cut_mark(tag);
+      sent[s].push_back(tag);
+    end
+  drain();
+  for (int s = 0; s < 3; s++) begin
+    int in_order = cut_seen[SEEN_TX][to[s]].size() == sent[s].size();
+    foreach (cut_seen[SEEN_TX][to[s]][i]) if (i < sent[s].size() && cut_seen[SEEN_TX][to[s]][i].tag != sent[s][i]) in_order = 0;
+    check(in_order, $sformatf("port %0d: %0d frames out of %0d, not in arrival order", to[s],
+                              cut_seen[SEEN_TX][to[s]].size(), sent[s].size()));
+  end
+  check_cut_seen();
+endtask
+
+// CUT_CTRL toggled under traffic, then reset with copies under way
+task automatic cut_toggle_traffic(int frames);
+  /*verilator no_inline_task*/
+  int from[5] = '{NUM_PORTS - 5, 0, NUM_PORTS - 3, 3, NUM_PORTS - 2};
+  int to[5] = '{NUM_PORTS - 4, 1, 2, 4, NUM_PORTS - 3};
+  for (int s = 0; s < 5; s++)
+    for (int n = 0; n < (port_gbps(to[s]) == 10 ? frames : frames / 4); n++) begin
+      int tag;
+      gg_frame frame = plain_frame(from[s], mac_of(to[s]), $urandom_range(1518, 64), tag);
+      frame.gap = $urandom_range(200);
+      send(from[s], frame);
+    end
+endtask
+
+task automatic test_cut_toggle();
+  /*verilator no_inline_task*/
+  logic [31:0] value;
+  bring_up();
+  learn_stations();
+  cut_setup(network_mask());
+
+  // every bit written, only the network ports kept
+  regs.set_cut_ctrl(32'hffff_ffff);
+  regs.read(REG_CUT_CTRL, value);
+  check(value == 32'(network_mask()), $sformatf("CUT_CTRL reads %08h after all ones, expected %08h", value,
+                                                network_mask()));
+
+  // which frames are cut depends on the cycles of the writes, so the counters
+  // are held against the model only
+  cut_expect_known = 1'b0;
+  cut_toggle_traffic(40);
+  for (int n = 0; n < 12; n++) begin
+    repeat ($urandom_range(900, 300)) @(posedge clk);
+    regs.set_cut_ctrl(n % 3 == 2 ? network_mask() : $urandom_range(network_mask()));
+  end
+  regs.set_cut_ctrl(network_mask());
+  drain();
+  check_cut_seen();
+
+  // reset while copies of long frames are on the wire at both speeds
+  send(0, frame_to(0, mac_of(1), 1518));
+  for (int n = 0; n < 8; n++) send(NUM_PORTS - 5, frame_to(NUM_PORTS - 5, mac_of(NUM_PORTS - 4), 1518));
+  begin
+    int waited = 0;
+    while (!(tx_tvalid[1] === 1'b1 && tx_tvalid[NUM_PORTS-4] === 1'b1 && cut_open_beats[SEEN_RX][NUM_PORTS-5] > 0 &&
+             cut_open_beats[SEEN_RX][0] > 0) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 20000, "no cycle with copies on the wire at both speeds while their frames arrive");
+  end
+  apply_reset();
+  wait_init();
+  cut_clear();
+  cut_expect_known = 1'b1;
+  regs.read(REG_CUT_CTRL, value);
+  check(value == 0, $sformatf("CUT_CTRL reads %08h after reset", value));
+
+  default_config();
+  learn_stations();
+  cut_setup(network_mask());
+  for (int n = 0; n < 6; n++) begin
+    int tag;
+    send(NUM_PORTS - 5, plain_frame(NUM_PORTS - 5, mac_of(NUM_PORTS - 4), 1518, tag));
+    cut_mark(tag);
+    send(0, plain_frame(0, mac_of(1), 700, tag));
+    cut_mark(tag);
+  end
+  drain();
+  check_cut_seen();
+  check_cell_capacity("after a reset with cut-through copies under way");
+endtask
+
+// A cut-through copy of a preemptable class, preempted by express frames
+task automatic test_cut_preempt();
+  /*verilator no_inline_task*/
+  int port = pmac_port(1), from = pmac_port(0), express_from = pmac_port(2);
+  int long_tags[$];
+  bring_up();
+  learn_stations(1);
+  set_preempt(port, 8'h0f);
+  merge_on(port);
+  cut_setup(network_mask());
+  for (int n = 0; n < 8; n++) begin
+    int tag, waited = 0;
+    send(from, tagged_frame(from, mac_of(port), 1518, 1, n % 4, tag));
+    cut_mark(tag);
+    long_tags.push_back(tag);
+    while (pmac_tx_tvalid[port] !== 1'b1 && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 5000, "no preemptable copy on the pMAC interface");
+    repeat (20 + 15 * n) @(posedge clk);
+    for (int k = 0; k < 3; k++) begin
+      gg_frame express = class_frame(express_from, port, 7, 64);
+      express.gap = 30 * k;
+      send(express_from, express);
+    end
+    drain(20000);
+  end
+  drain();
+  begin
+    int early = 0;
+    foreach (long_tags[i]) if (started_before_end(port, long_tags[i])) early++;
+    $display("preemptable copies that left before their end: %0d of %0d, %0d cuts", early, long_tags.size(),
+             merge[port].cuts);
+    check(early == long_tags.size(), $sformatf("only %0d of %0d preemptable copies were cut through", early,
+                                               long_tags.size()));
+    check(merge[port].cuts >= long_tags.size(), $sformatf("%0d cuts for %0d long frames", merge[port].cuts,
+                                                          long_tags.size()));
+  end
+  preempt_report();
+  check_preempt_counters();
+  check_cut_seen();
+endtask
+
+task automatic run_cut_test(string name);
+  /*verilator no_inline_task*/
+  case (name)
+    "cut_latency": test_cut_latency();
+    "cut_line_rate": test_cut_line_rate();
+    "cut_lookup": test_cut_lookup();
+    "cut_reuse": test_cut_reuse();
+    "cut_underrun": test_cut_underrun();
+    "cut_gate": test_cut_gate();
+    "cut_multicast": test_cut_multicast();
+    "cut_order": test_cut_order();
+    "cut_toggle": test_cut_toggle();
+    "cut_preempt": test_cut_preempt();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
+
+function automatic bit is_cut_test(string name);
+  return name inside {"cut_latency", "cut_line_rate", "cut_lookup", "cut_reuse", "cut_underrun", "cut_gate",
+                      "cut_multicast", "cut_order", "cut_toggle", "cut_preempt"};
+endfunction
