@@ -19,8 +19,7 @@ localparam int SEEN_SIDES = 3;
 localparam int SEEN_HEAD_BYTES = 24;
 localparam int CELL_BEAT_COUNT = 16;
 
-// Idle latency target of the cut-through section, and the shortest frame
-// that can be cut through
+// Idle latency target of the cut-through section
 localparam int CUT_LATENCY_MAX = 48;
 
 bit cut_capture_on;
