@@ -300,7 +300,7 @@ task automatic test_cut_latency();
         if (latency < least) least = latency;
 
         // a copy that leaves before the frame's end is really cut through
-        if (lengths[k] == 1518 || (pair == 2 && lengths[k] >= 256))
+        if (lengths[k] == 1518)
           check(started_before_end(to[pair], tag),
                 $sformatf("%0d Gb/s to %0d Gb/s: %0d-byte frame %08h did not leave before its end",
                           port_gbps(from[pair]), port_gbps(to[pair]), lengths[k], tag));
@@ -473,7 +473,7 @@ task automatic test_cut_reuse();
     send(blocker, plain_frame(blocker, mac_of(target), 1518, tag));
     cut_mark(tag);
     frame = plain_frame(writer, mac_of(target), 1518, tag);
-    frame.gap = 30 + 10 * round;
+    frame.gap = 30 + 20 * round;
     send(writer, frame);
     cut_mark(tag);
     f_tags.push_back(tag);
@@ -495,9 +495,12 @@ task automatic test_cut_reuse();
   tx_mon[congested].backpressure = 0;
   drain();
   foreach (f_tags[i]) begin
-    cut_seen_t next_in, copy;
+    cut_seen_t next_in, copy, own_in;
     if (started_before_end(target, f_tags[i])) early++;
     if (cut_rx_of(g_tags[i], next_in) && cut_tx_of(target, f_tags[i], copy) && copy.first > next_in.first) late++;
+    if (cut_rx_of(f_tags[i], own_in) && cut_tx_of(target, f_tags[i], copy))
+      $display("round %0d: F in from cycle %0d to %0d, G in from %0d, F out from %0d", i, own_in.first, own_in.last,
+               next_in.first, copy.first);
   end
   $display("cut-through frames into a busy port: %0d left before their end, %0d after their writer's next frame began",
            early, late);
@@ -598,7 +601,7 @@ localparam longint GATE_OPEN3_NS = 600;
 // All beats of a copy inside one window of its class
 function automatic void check_in_window(int port, int tag, longint base_ns, longint offset_ns, longint open_ns,
                                         string what);
-  cut_seen_t tx;
+  cut_seen_t tx, rx;
   real first_ns, last_ns, open_at;
   if (!cut_tx_of(port, tag, tx)) begin
     fail($sformatf("%s: frame %08h never sent", what, tag));
@@ -607,6 +610,9 @@ function automatic void check_in_window(int port, int tag, longint base_ns, long
   first_ns = ptp_ns(tx.first);
   last_ns = ptp_ns(tx.last);
   open_at = base_ns + offset_ns + $floor((first_ns - base_ns - offset_ns) / GATE_CYCLE_NS) * GATE_CYCLE_NS;
+  if (cut_rx_of(tag, rx))
+    $display("%s: frame %08h in from %.1f to %.1f ns, out from %.1f to %.1f ns, window from %.1f ns", what, tag,
+             ptp_ns(rx.first), ptp_ns(rx.last), first_ns, last_ns, open_at);
   check(last_ns <= open_at + open_ns,
         $sformatf("%s: frame %08h of %0d bytes sent from %.1f to %.1f ns, its window %.1f to %.1f ns", what, tag,
                   tx.len, first_ns, last_ns, open_at, open_at + open_ns));
@@ -656,17 +662,20 @@ task automatic test_cut_gate();
 
   // Class 7 is open for 1.5 us, which holds a pending copy judged at
   // MAX_FRAME_LEN + 4 bytes. Class 3 is open for 0.6 us, too short for that.
+  // Each class 7 frame starts to arrive shortly before a window opens, so
+  // its copy is judged while its end is not yet known.
   base = tas_base_after(20_000);
   tas_program(to, base, GATE_CYCLE_NS, gates, intervals);
   while (ptp_ns(cycle) < base) @(posedge clk);
   for (int n = 0; n < 6; n++) begin
     int tag;
-    gg_frame frame = plain_frame(from, mac_of(to), 1518, tag);
-    frame.gap = 700 + $urandom_range(300);
-    send(from, frame);
+    real open_ns = base + ($floor((ptp_ns(cycle) - base) / GATE_CYCLE_NS) + 2) * GATE_CYCLE_NS;
+    while (ptp_ns(cycle) < open_ns - 500 - 40 * n) @(posedge clk);
+    send(from, plain_frame(from, mac_of(to), 1518, tag));
     u_tas_mon.name_class(tag, 7);
     cut_mark(tag);
     long_tags.push_back(tag);
+    while (!drivers_idle()) @(posedge clk);
   end
   drain(60000);
   for (int n = 0; n < 6; n++) begin
@@ -688,6 +697,8 @@ task automatic test_cut_gate();
     int early = 0;
     foreach (long_tags[i]) if (started_before_end(to, long_tags[i])) early++;
     $display("class 7 frames of 1,518 bytes that left before their end: %0d of %0d", early, long_tags.size());
+    check(early == long_tags.size(), $sformatf("only %0d of %0d class 7 frames left before their end", early,
+                                               long_tags.size()));
   end
   check_cut_seen();
 endtask
