@@ -316,9 +316,22 @@ task automatic test_cut_latency();
   check_cut_seen();
 endtask
 
-// Egress rate of the copies sent since a mark, on a wire that takes each
-// frame's length plus 20 bytes, against the rate at which the ingress offered
-// the same frames. The first tenth is left out, as in the line rate test.
+// A wire carries each frame with 24 bytes of FCS, preamble and gap, as the
+// frame time of the transmit section counts it. The receive driver adds 20,
+// so in the rate runs its time per byte is raised, rounded up, to give each
+// frame of the given length the time it takes on the wire.
+function automatic int wire_mcycles(int port, int len);
+  int base = port_gbps(port) == 10 ? 256 : 2560;
+  return (base * (len + 24) + len + 19) / (len + 20);
+endfunction
+
+function automatic real wire_bytes(int len);
+  return (len < 60 ? 60 : len) + 24;
+endfunction
+
+// Egress rate of the copies sent since a mark, on the wire, against the rate
+// at which the ingress offered the same frames. The first tenth is left out,
+// as in the line rate test.
 function automatic void check_cut_rate(int port, int first_index);
   cut_seen_t frames[$];
   real starts_ns[$], free_ns = 0.0, bytes = 0.0, achieved, offered, target;
@@ -336,9 +349,9 @@ function automatic void check_cut_rate(int port, int first_index);
     real at = frames[i].first * 3.125;
     if (at < free_ns) at = free_ns;
     starts_ns.push_back(at);
-    free_ns = at + (frames[i].len + 20) * 8.0 / port_gbps(port);
+    free_ns = at + wire_bytes(frames[i].len) * 8.0 / port_gbps(port);
   end
-  for (int i = skip; i < count - 1; i++) bytes += frames[i].len + 20;
+  for (int i = skip; i < count - 1; i++) bytes += wire_bytes(frames[i].len);
   achieved = bytes * 8.0 / (starts_ns[count-1] - starts_ns[skip]);
   if (!cut_rx_of(frames[skip].tag, rx)) begin
     fail($sformatf("port %0d: frame %08h not seen at its ingress", port, frames[skip].tag));
@@ -360,15 +373,18 @@ endfunction
 
 // Every port at line rate to its own egress port, with the edits in turn:
 // a stripped, a rewritten and an inserted tag, so the egress wire carries as
-// many bytes as the ingress wire. A length of zero draws a random mix.
+// many bytes as the ingress wire. A length of zero draws a random mix, whose
+// MACs are paced for 64-byte frames and so offer a little less than the line.
 task automatic cut_rate_phase(int len, int slow_frames);
   /*verilator no_inline_task*/
-  int marks[NUM_PORTS];
+  int marks[NUM_PORTS], paces[NUM_PORTS];
   longint stalls[NUM_PORTS];
   rate_start();
   for (int p = 0; p < NUM_PORTS; p++) begin
     marks[p] = cut_seen[SEEN_TX][p].size();
     stalls[p] = rx_drv[p].stalls;
+    paces[p] = rx_drv[p].byte_mcycles;
+    rx_drv[p].byte_mcycles = wire_mcycles(p, len > 0 ? len : 64);
   end
   for (int p = 0; p < NUM_PORTS; p++) begin
     int count = port_gbps(p) == 10 ? 10 * slow_frames : slow_frames;
@@ -380,6 +396,7 @@ task automatic cut_rate_phase(int len, int slow_frames);
     end
   end
   drain();
+  for (int p = 0; p < NUM_PORTS; p++) rx_drv[p].byte_mcycles = paces[p];
   $display("line rate with cut-through, %0s:", len > 0 ? $sformatf("%0d-byte frames", len) : "random lengths");
   check_rate_backlogs();
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -421,7 +438,10 @@ task automatic test_cut_lookup();
   learn_stations();
   cut_setup(network_mask());
   rate_start();
-  for (int p = 0; p < NUM_PORTS; p++) marks[p] = cut_seen[SEEN_TX][p].size();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    marks[p] = cut_seen[SEEN_TX][p].size();
+    rx_drv[p].byte_mcycles = wire_mcycles(p, CUT_MIN_BYTES);
+  end
   for (int p = 0; p < NUM_PORTS; p++)
     for (int n = 0; n < (port_gbps(p) == 10 ? 120 : 12); n++) begin
       int tag, to = line_rate_to(p);
