@@ -43,7 +43,7 @@
 #define GG_TS_OUT_TIME2     0x015Cu
 
 /* Reset values */
-#define GG_ID_VALUE             0x47470102u
+#define GG_ID_VALUE             0x47470103u
 #define GG_MAX_FRAME_LEN_RESET  1518u
 #define GG_TIME_INCR_RESET      0x03200000u
 #define GG_PTP_INCR_RESET       0x03200000u
@@ -53,6 +53,7 @@
 #define GG_BUILD_PORTS_MASK     0x000000FFu
 #define GG_BUILD_PMAC_SHIFT     8
 #define GG_BUILD_PMAC_MASK      0x00000700u
+#define GG_BUILD_EN_CUT         (1u << 14)
 #define GG_BUILD_EN_PREEMPT     (1u << 15)
 #define GG_BUILD_INST_SHIFT     16
 #define GG_BUILD_INST_MASK      0xFFFF0000u

@@ -78,7 +78,7 @@ Register map
 ==========  ==============  ======  ============  ==========================================
 Offset      Name            Access  Reset         Contents
 ==========  ==============  ======  ============  ==========================================
-0x0000      ID              RO      0x4747_0102   Core identifier and version 1.2
+0x0000      ID              RO      0x4747_0103   Core identifier and version 1.3
 0x0004      BUILD           RO      build         NUM_PORTS, NUM_INST and preemption
 0x0008      BUILD_CELLS     RO      build         NUM_CELLS
 0x000C      STATUS          RO      0x0000_0001   Initialization and busy flags
@@ -122,9 +122,10 @@ Identification and status
 Register        Bits    Field
 ==============  ======  ===============================================================
 ID              31:16   0x4747
-ID              15:0    Version, 0x0102 (1.2, the release with frame preemption)
+ID              15:0    Version, 0x0103 (1.3, the release with cut-through forwarding)
 BUILD           7:0     NUM_PORTS
 BUILD           10:8    NUM_PMAC, the number of preemption ports (0 to 4)
+BUILD           14      EN_CUT
 BUILD           15      EN_PREEMPT
 BUILD           31:16   NUM_INST
 BUILD_CELLS     31:0    NUM_CELLS

@@ -168,7 +168,7 @@ package gg_tb_pkg;
   localparam logic [15:0] REG_CNT_CTRL = 16'h0090;
   localparam logic [15:0] REG_CNT_SEL = 16'h0094;
   localparam logic [15:0] REG_CNT_DATA0 = 16'h0100;
-  localparam logic [31:0] ID_VALUE = 32'h4747_0102;
+  localparam logic [31:0] ID_VALUE = 32'h4747_0103;
   localparam int TIME_INCR_RESET = 32'h0320_0000;
   localparam int TIME_INCR_FRAC = 24;
   localparam int CMD_BUSY_BIT = 31;

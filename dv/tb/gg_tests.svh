@@ -166,7 +166,7 @@ endfunction
 function automatic logic [31:0] build_value();
   int num_pmac = 0;
   for (int p = 0; p < NUM_PORTS; p++) if (is_pmac_port(p)) num_pmac++;
-  return 32'(NUM_PORTS) | (32'(num_pmac) << 8) | (32'(EN_PREEMPT) << 15) | (32'(NUM_INST) << 16);
+  return 32'(NUM_PORTS) | (32'(num_pmac) << 8) | (32'(EN_PREEMPT) << 15) | (32'(EN_CUT) << 14) | (32'(NUM_INST) << 16);
 endfunction
 
 function automatic bit drivers_idle();

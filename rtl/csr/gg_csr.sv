@@ -118,7 +118,7 @@ module gg_csr
   localparam logic [CSR_ADDR_W-1:0] ADDR_TS_IN = 16'h0140;
   localparam logic [CSR_ADDR_W-1:0] ADDR_TS_OUT = 16'h0150;
 
-  localparam logic [CSR_DATA_W-1:0] ID_VALUE = 32'h4747_0102;
+  localparam logic [CSR_DATA_W-1:0] ID_VALUE = 32'h4747_0103;
   localparam logic [LEN_W-1:0] MAX_FRAME_LEN_RESET = LEN_W'(1518);
   localparam logic [INCR_W-1:0] INCR_RESET = 32'h0320_0000;
   localparam int STAGE_WORDS = CMD_DATA_W / CSR_DATA_W;
@@ -135,7 +135,7 @@ module gg_csr
   localparam int INIT_W = $clog2(INIT_CYCLES + 1);
   localparam int NUM_PMAC = gg_pmac_count(PMAC_PORTS);
   localparam logic [CSR_DATA_W-1:0] BUILD_VALUE = {
-    16'(NUM_INST), EN_PREEMPT, 4'h0, 3'(NUM_PMAC), 8'(NUM_PORTS)
+    16'(NUM_INST), EN_PREEMPT, EN_CUT, 3'h0, 3'(NUM_PMAC), 8'(NUM_PORTS)
   };
   localparam int CUT_MASK_WORDS = MAX_PORTS / 4;
 

@@ -1449,9 +1449,9 @@ module tb_csr;
     $display("cycle %0d: %s", cyc, "Identification");
     // Identification, reset values, unmapped addresses
     rd(A_ID, value);
-    check(value == 32'h4747_0102, "ID");
+    check(value == 32'h4747_0103, "ID");
     rd(A_BUILD, value);
-    check(value == {16'(NUM_INST), 1'b1, 4'd0, 3'(NUM_PMAC), 8'(NUM_PORTS)}, "BUILD");
+    check(value == {16'(NUM_INST), 1'b1, EN_CUT, 3'd0, 3'(NUM_PMAC), 8'(NUM_PORTS)}, "BUILD");
     rd(A_MFL, value);
     check(value == 1518, "MAX_FRAME_LEN reset");
     rd(A_TINC, value);
@@ -1463,7 +1463,7 @@ module tb_csr;
     axi_write(A_ID, 32'h1234, resp, hs);
     check(resp == 2'b00, "read-only write");
     rd(A_ID, value);
-    check(value == 32'h4747_0102, "ID after write");
+    check(value == 32'h4747_0103, "ID after write");
     check(csr_cfg.max_frame_len == 1518, "cfg max_frame_len");
     check_cut_masks("reset");
     // Priorities 5 and 6 map to the ATS classes after reset
