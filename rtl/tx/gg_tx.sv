@@ -77,14 +77,14 @@ module gg_tx
     output logic              m_tuser,
     output logic [PORT_W-1:0] m_tid,
 
-    output logic       tx_csr_evt_valid,
-    output gg_len_t    tx_csr_evt_len,
-    output logic       tx_csr_drop_valid,
-    output gg_len_t    tx_csr_drop_len,
+    output logic        tx_csr_evt_valid,
+    output gg_len_t     tx_csr_evt_len,
+    output logic        tx_csr_drop_valid,
+    output gg_len_t     tx_csr_drop_len,
     output logic        tx_csr_cut_evt_valid,
     output gg_cut_evt_e tx_csr_cut_evt,
-    output logic       tx_tb_ts_valid,
-    output gg_ts_evt_t tx_tb_ts
+    output logic        tx_tb_ts_valid,
+    output gg_ts_evt_t  tx_tb_ts
 );
 
   localparam int WCNT_W = $clog2(FIFO_WORDS + 1);
@@ -201,7 +201,7 @@ module gg_tx
   end
 
   assign skip_units = (rx_tagged ? 3'd2 : 3'd0) + (rtag_strip ? 3'd3 : 3'd0);
-  assign tag_units = (out_tagged ? 3'd2 : 3'd0) + (rtag_send ? 3'd3 : 3'd0);
+  assign tag_units  = (out_tagged ? 3'd2 : 3'd0) + (rtag_send ? 3'd3 : 3'd0);
 
   // Units pushed by source beats 1 and 2 of a frame that is not short, and the
   // units that must be queued when the first beat goes. With one source beat
@@ -278,112 +278,50 @@ module gg_tx
   );
 
   // Cell reads
-  gg_cell_t rd_cell_q;
-  logic [CELL_CNT_W-1:0] rd_cells_left_q;
-  gg_len_t rd_bytes_left_q;
-  logic rd_first_q;
-  logic rd_link_wait_q;
-  logic [COPY_W-1:0] rd_copies_q;
-  gg_port_t rd_in_port_q;
-  logic [CELL_CNT_W-1:0] skip_links_q;
-  logic [WCNT_W-1:0] inflight_q;
-  logic [LEN_W-1:0] rd_granted_q;
-  logic rd_open_q;
   logic [CELL_CNT_W-1:0] rd_index_q;
-  logic [CELL_CNT_W-1:0] rd_index_next;
   logic [CELL_CNT_W-1:0] cut_written;
-  logic rd_written;
-  logic [WORD_CNT_W-1:0] rd_words;
+  logic [LEN_W-1:0] rd_granted_q;
+  logic [WCNT_W-1:0] inflight_q;
   logic [WCNT_W-1:0] word_count;
-  logic [WCNT_W:0] room;
-  logic [WCNT_W:0] level;
+  logic rd_open_q;
   logic rd_grant;
-  logic rd_last_cell;
-  logic link_take;
   logic word_pop;
   logic word_empty;
   logic word_full;
   gg_word_t word_head;
 
-  // Every cell of an open copy that the frontier shows written is full and
-  // not the last, because the frontier shows the last cell with the end.
-  assign rd_words = (rd_open_q || rd_bytes_left_q >= LEN_W'(CELL_BYTES)) ?
-      WORD_CNT_W'(WORDS_PER_CELL) : WORD_CNT_W'((rd_bytes_left_q + LEN_W'(WORD_BYTES - 1)) >> 5);
-  assign level = (WCNT_W + 1)'(word_count) + (WCNT_W + 1)'(inflight_q);
-  assign room = (WCNT_W + 1)'(FIFO_WORDS) - level;
-  assign rd_last_cell = !rd_open_q && rd_cells_left_q == CELL_CNT_W'(1);
-  // The frontier shows the last cell in the cycle its end reaches the
-  // reader, so no read goes out in that cycle
-  assign rd_written = !rd_open_q || (rd_index_q < cut_written && !cut_end_valid);
-  assign rd_index_next = rd_index_q + CELL_CNT_W'(rd_grant);
-  assign rd_grant = tx_bm_rd_req && bm_tx_rd_gnt;
-  assign link_take = bm_tx_link_valid && skip_links_q == '0;
-
-  // The head cell of a cut-through frame holds one reference more than its
-  // copies until gg_qm drops it, and every continuing read of a cut-through
-  // copy is urgent so that the start rule's bound holds.
-  assign tx_bm_rd_req = rd_active_q && !rd_link_wait_q && rd_written &&
-      room >= (WCNT_W + 1)'(rd_words);
-  assign tx_bm_rd = '{
-          cell_index: rd_cell_q,
-          first: rd_first_q,
-          urgent: !rd_first_q && (rd_cut_q || level < (WCNT_W + 1)'(URGENT_WORDS)),
-          words: rd_words,
-          copies: rd_copies_q + COPY_W'(rd_first_q && rd_cut_q),
-          in_port: rd_in_port_q
-      };
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_active_q     <= 1'b0;
-      rd_cell_q       <= '0;
-      rd_cells_left_q <= '0;
-      rd_bytes_left_q <= '0;
-      rd_first_q      <= 1'b0;
-      rd_link_wait_q  <= 1'b0;
-      rd_copies_q     <= '0;
-      rd_in_port_q    <= '0;
-      rd_granted_q    <= '0;
-      rd_open_q       <= 1'b0;
-      rd_index_q      <= '0;
-    end else begin
-      if (setup_push) begin
-        rd_active_q     <= 1'b1;
-        rd_cell_q       <= setup_q.head_cell;
-        rd_cells_left_q <= setup_q.desc.cell_cnt;
-        rd_bytes_left_q <= setup_q.desc.len;
-        rd_first_q      <= 1'b1;
-        rd_link_wait_q  <= 1'b0;
-        rd_copies_q     <= setup_q.desc.copies;
-        rd_in_port_q    <= setup_q.desc.in_port;
-        rd_granted_q    <= '0;
-        rd_open_q       <= setup_open;
-        rd_index_q      <= '0;
-      end else if (rd_grant) begin
-        rd_active_q     <= !rd_last_cell;
-        rd_link_wait_q  <= !rd_last_cell;
-        rd_first_q      <= 1'b0;
-        rd_cells_left_q <= rd_cells_left_q - 1'b1;
-        rd_bytes_left_q <= rd_last_cell ? '0 : rd_bytes_left_q - LEN_W'(CELL_BYTES);
-        rd_granted_q    <= rd_granted_q + LEN_W'(rd_words);
-      end else if (link_take && rd_link_wait_q) begin
-        rd_link_wait_q <= 1'b0;
-        rd_cell_q      <= bm_tx_link;
-      end
-
-      if (!setup_push) begin
-        rd_index_q <= rd_index_next;
-      end
-
-      // The end of an open copy gives the cells and bytes left behind the
-      // cells read so far
-      if (cut_end_valid) begin
-        rd_open_q       <= 1'b0;
-        rd_cells_left_q <= cut_end_cells - rd_index_next;
-        rd_bytes_left_q <= cut_end_len - (LEN_W'(rd_index_next) << $clog2(CELL_BYTES));
-      end
-    end
-  end
+  gg_tx_read #(
+      .FIFO_WORDS  (FIFO_WORDS),
+      .URGENT_WORDS(URGENT_WORDS)
+  ) u_read (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .setup_push      (setup_push),
+      .setup_head      (setup_q.head_cell),
+      .setup_cells     (setup_q.desc.cell_cnt),
+      .setup_len       (setup_q.desc.len),
+      .setup_copies    (setup_q.desc.copies),
+      .setup_port      (setup_q.desc.in_port),
+      .setup_open      (setup_open),
+      .rd_cut          (rd_cut_q),
+      .cut_end_valid   (cut_end_valid),
+      .cut_end_len     (cut_end_len),
+      .cut_end_cells   (cut_end_cells),
+      .cut_written     (cut_written),
+      .word_count      (word_count),
+      .tx_bm_rd_req    (tx_bm_rd_req),
+      .tx_bm_rd        (tx_bm_rd),
+      .bm_tx_rd_gnt    (bm_tx_rd_gnt),
+      .bm_tx_rd_valid  (bm_tx_rd_valid),
+      .bm_tx_link_valid(bm_tx_link_valid),
+      .bm_tx_link      (bm_tx_link),
+      .rd_active_q     (rd_active_q),
+      .rd_open_q       (rd_open_q),
+      .rd_index_q      (rd_index_q),
+      .rd_granted_q    (rd_granted_q),
+      .rd_grant        (rd_grant),
+      .inflight_q      (inflight_q)
+  );
 
   // Frontier and end of an open copy
   logic cut_open;
@@ -397,26 +335,26 @@ module gg_tx
         .NUM_SRC(NUM_SRC),
         .BOUND  (CUT_BOUND)
     ) u_cut (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .now_ext      (now_ext),
-        .load         (setup_push),
-        .load_open    (setup_open),
-        .load_head    (setup_q.head_cell),
-        .load_port    (setup_q.desc.in_port),
-        .load_quarter (cut_quarter),
-        .tpb          (txsel_tx_tpb),
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .now_ext       (now_ext),
+        .load          (setup_push),
+        .load_open     (setup_open),
+        .load_head     (setup_q.head_cell),
+        .load_port     (setup_q.desc.in_port),
+        .load_quarter  (cut_quarter),
+        .tpb           (txsel_tx_tpb),
         .rx_tx_frontier(rx_tx_frontier),
-        .cut_end_valid(qm_tx_cut_end_valid),
-        .cut_end      (qm_tx_cut_end),
-        .granted      (rd_index_q),
-        .open         (cut_open),
-        .written      (cut_written),
-        .ready        (cut_ready),
-        .end_valid    (cut_end_valid),
-        .end_len      (cut_end_len),
-        .end_cells    (cut_end_cells),
-        .end_error    (cut_end_error)
+        .cut_end_valid (qm_tx_cut_end_valid),
+        .cut_end       (qm_tx_cut_end),
+        .granted       (rd_index_q),
+        .open          (cut_open),
+        .written       (cut_written),
+        .ready         (cut_ready),
+        .end_valid     (cut_end_valid),
+        .end_len       (cut_end_len),
+        .end_cells     (cut_end_cells),
+        .end_error     (cut_end_error)
     );
   end else begin : g_no_cut
     logic unused_cut;
@@ -430,23 +368,6 @@ module gg_tx
     assign cut_end_len = '0;
     assign cut_end_cells = '0;
     assign cut_end_error = 1'b0;
-  end
-
-  // Links of last cells are not needed and are skipped in order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skip_links_q <= '0;
-    end else if ((rd_grant && rd_last_cell) != (bm_tx_link_valid && skip_links_q != '0)) begin
-      skip_links_q <= (rd_grant && rd_last_cell) ? skip_links_q + 1'b1 : skip_links_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= '0;
-    end else if (rd_grant || bm_tx_rd_valid) begin
-      inflight_q <= inflight_q + (rd_grant ? WCNT_W'(rd_words) : '0) - WCNT_W'(bm_tx_rd_valid);
-    end
   end
 
   // Word FIFO
@@ -733,76 +654,45 @@ module gg_tx
   assign tx_txsel_busy_end = busy_end_q;
 
   // Egress timestamp and PTP parse
-  localparam int BEAT_IDX_W = LEN_W - 3;
-
-  logic [BEAT_IDX_W-1:0] out_beat_q;
-  gg_ptp_time_t ts_q;
-  logic [ETYPE_W-1:0] etype_q;
-  logic [3:0] msg_type_q;
-  logic [15:0] seq_id_q;
   logic accept;
+  logic ts_event;
+  gg_ts_evt_t ts_stamp;
 
   assign accept = m_tvalid && m_tready;
 
+  gg_tx_stamp u_stamp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .etype_pos   (frame_head.etype_pos),
+      .first_accept(first_accept),
+      .accept      (accept),
+      .last        (m_tlast),
+      .data        (m_tdata),
+      .tb_ptp_now  (tb_ptp_now),
+      .event_frame (ts_event),
+      .stamp       (ts_stamp)
+  );
+
+  // Frame end records
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_beat_q <= '0;
-    end else if (accept) begin
-      out_beat_q <= m_tlast ? '0 : out_beat_q + 1'b1;
-    end
-  end
-
-  // The EtherType sits behind the sent tags, at byte 12, 16, 18 or 22. The
-  // messageType byte follows it and the sequenceId is 32 bytes further on.
-  logic [5:0] msg_pos;
-  logic [5:0] seq_pos;
-  logic [2:0] etype_next;
-  logic [2:0] seq_next;
-
-  assign msg_pos = 6'(frame_head.etype_pos) + 6'd2;
-  assign seq_pos = 6'(frame_head.etype_pos) + 6'd32;
-  assign etype_next = frame_head.etype_pos[2:0] + 3'd1;
-  assign seq_next = seq_pos[2:0] + 3'd1;
-
-  always_ff @(posedge clk) begin
-    if (first_accept) begin
-      ts_q <= tb_ptp_now;
-    end
-    if (accept) begin
-      if (out_beat_q == BEAT_IDX_W'(frame_head.etype_pos[4:3])) begin
-        etype_q <= {m_tdata[{frame_head.etype_pos[2:0], 3'd0}+:8], m_tdata[{etype_next, 3'd0}+:8]};
-      end
-      if (out_beat_q == BEAT_IDX_W'(msg_pos[5:3])) begin
-        msg_type_q <= m_tdata[{msg_pos[2:0], 3'd0}+:4];
-      end
-      if (out_beat_q == BEAT_IDX_W'(seq_pos[5:3])) begin
-        seq_id_q <= {m_tdata[{seq_pos[2:0], 3'd0}+:8], m_tdata[{seq_next, 3'd0}+:8]};
-      end
-    end
-  end
-
-  // Only frames of six beats or more are checked, so the parsed fields
-  // always belong to the frame that ends.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_qm_release_valid <= 1'b0;
-      tx_qm_release       <= '0;
-      tx_csr_evt_valid    <= 1'b0;
-      tx_csr_evt_len      <= '0;
-      tx_csr_drop_valid   <= 1'b0;
-      tx_csr_drop_len     <= '0;
-      tx_tb_ts_valid      <= 1'b0;
-      tx_tb_ts            <= '0;
+      tx_qm_release_valid  <= 1'b0;
+      tx_qm_release        <= '0;
+      tx_csr_evt_valid     <= 1'b0;
+      tx_csr_evt_len       <= '0;
+      tx_csr_drop_valid    <= 1'b0;
+      tx_csr_drop_len      <= '0;
+      tx_tb_ts_valid       <= 1'b0;
+      tx_tb_ts             <= '0;
       tx_csr_cut_evt_valid <= 1'b0;
-      tx_csr_cut_evt      <= CUT_EVT_SENT;
+      tx_csr_cut_evt       <= CUT_EVT_SENT;
     end else begin
       tx_qm_release_valid <= last_accept;
       tx_csr_evt_valid <= last_accept && !drain_q;
       tx_csr_drop_valid <= last_accept && drain_q && drain_cause_q == DRAIN_DROP;
       tx_csr_cut_evt_valid <= last_accept && head_size.cut &&
           !(drain_q && drain_cause_q == DRAIN_DROP);
-      tx_tb_ts_valid      <= last_accept && !drain_q && out_beat_q >= BEAT_IDX_W'(5) &&
-          etype_q == ETYPE_PTP && !msg_type_q[3];
+      tx_tb_ts_valid <= last_accept && !drain_q && ts_event;
       if (last_accept) begin
         tx_qm_release   <= '{tclass: frame_head.tclass, cell_cnt: head_size.cell_cnt};
         tx_csr_evt_len  <= head_size.out_len;
@@ -816,7 +706,7 @@ module gg_tx
         end else begin
           tx_csr_cut_evt <= CUT_EVT_ERROR;
         end
-        tx_tb_ts        <= '{msg_type: msg_type_q, seq_id: seq_id_q, ts: ts_q};
+        tx_tb_ts <= ts_stamp;
       end
     end
   end

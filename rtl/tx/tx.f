@@ -5,6 +5,8 @@ rtl/tx/gg_tx_vlan.sv
 rtl/tx/gg_tx_intake.sv
 rtl/tx/gg_tx_cut.sv
 rtl/tx/gg_tx_size.sv
+rtl/tx/gg_tx_read.sv
+rtl/tx/gg_tx_stamp.sv
 rtl/tx/gg_tx.sv
 rtl/tx/gg_txsel_cbs.sv
 rtl/tx/gg_txsel_walk.sv
