@@ -689,6 +689,7 @@ module gg_rx
       .ops_pushed_q    (ops_pushed_q),
       .ops_granted_q   (ops_granted_q),
       .wr_take         (wr_take),
+      .op_last         (push_op && !op_new.link_en),
       .bound_end       (bound_end),
       .header_push     (header_push),
       .header_new      (header_new),

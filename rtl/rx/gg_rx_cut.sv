@@ -31,6 +31,7 @@ module gg_rx_cut
     input logic [TAG_W-1:0] ops_pushed_q,
     input logic [TAG_W-1:0] ops_granted_q,
     input logic wr_take,
+    input logic op_last,
 
     output logic         bound_end,
     output logic         header_push,
@@ -139,12 +140,16 @@ module gg_rx_cut
   // count less the op count at its first cell, up to the op count at its end. The frontier
   // holds an ended frame for at least a cycle. A frame that starts while the one shown has not
   // yet been shown ended waits, and a third frame that starts meanwhile replaces it.
+  // An op without a link is the frame's last. A frame that stops storing before its end
+  // (oversize, a missing cell) queues it long before its EOF record, so we hold that cell back
+  // from the count until the end is shown with it.
   if (CUT_UNIT) begin : g_frontier
     typedef struct packed {
       logic active;
       gg_cell_t head_cell;
       logic [TAG_W-1:0] start;
       logic known;
+      logic closed;
       logic [TAG_W-1:0] stop;
       gg_len_t len;
       logic error;
@@ -156,10 +161,12 @@ module gg_rx_cut
     logic newer_q;
     logic newer_next;
     logic end_cells;
+    logic current_shown;
     logic can_switch;
     logic [TAG_W-1:0] granted_next;
     logic [TAG_W-1:0] lag_start;
     logic [TAG_W-1:0] lag_stop;
+    logic [CELL_CNT_W-1:0] held_cells;
     logic done;
     gg_frontier_t frontier_q;
     gg_frontier_t frontier_next;
@@ -167,6 +174,7 @@ module gg_rx_cut
     assign end_cells = eof_push && eof_new.cell_cnt != '0;
     assign can_switch = !frontier_q.active || frontier_q.ended;
     assign frontier_load = can_switch && (first_take || newer_q);
+    assign current_shown = !(newer_q && !can_switch) && !(first_take && !can_switch);
 
     always_comb begin
       shown_next = shown_q;
@@ -176,6 +184,7 @@ module gg_rx_cut
         shown_next.head_cell = spare_cell;
         shown_next.start = ops_pushed_q;
         shown_next.known = end_cells;
+        shown_next.closed = 1'b0;
         newer_next = 1'b0;
       end else if (first_take) begin
         newer_next = 1'b1;
@@ -188,7 +197,11 @@ module gg_rx_cut
       end else if (end_cells && !newer_q) begin
         shown_next.known = 1'b1;
       end
-      if (end_cells && !(newer_q && !can_switch) && !(first_take && !can_switch)) begin
+      if (op_last && current_shown) begin
+        shown_next.closed = 1'b1;
+        shown_next.stop   = record_tag;
+      end
+      if (end_cells && current_shown) begin
         shown_next.stop  = record_tag;
         shown_next.len   = eof_new.len;
         shown_next.error = eof_new.drop != DROP_NONE;
@@ -208,6 +221,11 @@ module gg_rx_cut
           newest_q.head_cell <= spare_cell;
           newest_q.start <= ops_pushed_q;
           newest_q.known <= 1'b0;
+          newest_q.closed <= 1'b0;
+        end
+        if (op_last) begin
+          newest_q.closed <= 1'b1;
+          newest_q.stop   <= record_tag;
         end
         if (end_cells) begin
           newest_q.known <= 1'b1;
@@ -221,6 +239,7 @@ module gg_rx_cut
     assign granted_next = ops_granted_q + TAG_W'(wr_take);
     assign lag_start = granted_next - shown_next.start;
     assign lag_stop = granted_next - shown_next.stop;
+    assign held_cells = CELL_CNT_W'(shown_next.stop - shown_next.start) - 1'b1;
     assign done = shown_next.known && !lag_stop[TAG_W-1];
 
     always_comb begin
@@ -232,6 +251,8 @@ module gg_rx_cut
         frontier_next.ended = 1'b1;
         frontier_next.len   = shown_next.len;
         frontier_next.error = shown_next.error;
+      end else if (shown_next.closed && !lag_stop[TAG_W-1]) begin
+        frontier_next.cells = held_cells;
       end else if (!lag_start[TAG_W-1]) begin
         frontier_next.cells = CELL_CNT_W'(lag_start);
       end
@@ -268,7 +289,8 @@ module gg_rx_cut
             record_tag,
             ops_pushed_q,
             ops_granted_q,
-            wr_take
+            wr_take,
+            op_last
         };
   end
 
