@@ -162,12 +162,14 @@ module gg_tx
   gg_copy_t setup_q;
   logic setup_cut;
   logic setup_open;
+  gg_len_t setup_len;
 
   assign setup_q = copy_head;
   assign setup_push = !copy_empty && !rd_active_q && !edit_full && !frame_full;
   assign copy_pop = setup_push;
   assign setup_cut = EN_CUT && setup_q.desc.cut;
   assign setup_open = setup_cut && setup_q.desc.pending;
+  assign setup_len = gg_stored_len(setup_q.desc.len, setup_q.desc.cell_cnt);
 
   assign rx_tagged = setup_q.desc.vlan_tagged;
   assign out_tagged = !setup_q.desc.untag_mask[PORT_ID];
@@ -254,7 +256,7 @@ module gg_tx
       .setup_push    (setup_push),
       .setup_cut     (setup_cut),
       .setup_open    (setup_open),
-      .setup_len     (setup_q.desc.len),
+      .setup_len     (setup_len),
       .setup_cells   (setup_q.desc.cell_cnt),
       .setup_error   (setup_q.desc.error),
       .setup_skip    (skip_units),
@@ -299,7 +301,7 @@ module gg_tx
       .setup_push      (setup_push),
       .setup_head      (setup_q.head_cell),
       .setup_cells     (setup_q.desc.cell_cnt),
-      .setup_len       (setup_q.desc.len),
+      .setup_len       (setup_len),
       .setup_copies    (setup_q.desc.copies),
       .setup_port      (setup_q.desc.in_port),
       .setup_open      (setup_open),

@@ -122,11 +122,11 @@ module gg_tx_cut
 
       end_valid <= front_end || bcast_end;
       if (bcast_end) begin
-        end_len   <= cut_end.len;
+        end_len   <= gg_stored_len(cut_end.len, cut_end.cell_cnt);
         end_cells <= cut_end.cell_cnt;
         end_error <= cut_end.error;
       end else if (front_end) begin
-        end_len   <= front.len;
+        end_len   <= gg_stored_len(front.len, front.cells);
         end_cells <= front.cells;
         end_error <= front.error;
       end

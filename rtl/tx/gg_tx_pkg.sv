@@ -67,6 +67,15 @@ package gg_tx_pkg;
     logic drop;
   } gg_start_t;
 
+  // Bytes of a frame held in its cells. An errored cut-through frame can
+  // report a length past its last stored cell (oversize, a refused cell, the
+  // reception bound), and its copies read and drain only what is stored.
+  function automatic gg_len_t gg_stored_len(gg_len_t len, logic [CELL_CNT_W-1:0] cells);
+    logic [LEN_W+CELL_CNT_W-1:0] stored;
+    stored = (LEN_W + CELL_CNT_W)'(cells) << $clog2(CELL_BYTES);
+    return (stored < (LEN_W + CELL_CNT_W)'(len)) ? LEN_W'(stored) : len;
+  endfunction
+
   function automatic logic gg_etime_after(gg_etime_t a, gg_etime_t b);
     gg_etime_t diff;
     diff = a - b;
