@@ -928,8 +928,10 @@ Selector view
 While an open copy is being read, tx_txsel_ready stays
 low, so the selector commits the next copy only once the end of the frame
 ahead is known. A copy that starts open shows tx_txsel_busy_end as its start
-plus the frame time of the longest length gg_tx can hold, and once the end is
-known, its start plus its real frame time (or drain time). On a port without
+plus the frame time of MAX_FRAME_LEN + 4 bytes, the length its pending head
+showed (gg_tx takes ``max_frame_len`` from the global registers on
+``csr_tx_cfg``), and once the end is known, its start plus its real frame
+time (or drain time). On a port without
 preemption the selector's wire chain follows that change up to the next start
 or drain. The wire model of a preemption port keeps the end it took at the
 start, which can only make its judgements later.

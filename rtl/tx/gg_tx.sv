@@ -36,6 +36,7 @@ module gg_tx
     input  logic                       csr_dcmd_valid,
     input  gg_cmd_t                    csr_dcmd,
     output gg_rsp_t                    tx_csr_rsp,
+    input  gg_cfg_t                    csr_tx_cfg,
 
     input logic     qm_tx_copy_valid,
     input gg_copy_t qm_tx_copy,
@@ -262,6 +263,7 @@ module gg_tx
       .setup_skip    (skip_units),
       .setup_tags    (tag_units),
       .setup_rtag_add(rtag_send && !setup_q.desc.rtag_stored),
+      .max_frame_len (csr_tx_cfg.max_frame_len),
       .tpb           (txsel_tx_tpb),
       .end_valid     (cut_end_valid),
       .end_len       (cut_end_len),
@@ -719,6 +721,7 @@ module gg_tx
                            csr_cut_cfg, unpack_size, start_size, head_size,
                            drain_bytes[2:0],
                            frame_empty, port_out_wr.reserved,
+                           csr_tx_cfg.age_period, csr_tx_cfg.time_incr, csr_tx_cfg.ptp_incr,
                            port_out_wr.tx_enable, port_out_wr.prio_to_class,
                            port_out_wr.rate_mbps};
 

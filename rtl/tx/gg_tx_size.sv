@@ -23,6 +23,7 @@ module gg_tx_size
     input logic      [      2:0] setup_skip,
     input logic      [      2:0] setup_tags,
     input logic                  setup_rtag_add,
+    input gg_len_t               max_frame_len,
     input logic      [TPB_W-1:0] tpb,
 
     input logic                  end_valid,
@@ -46,8 +47,9 @@ module gg_tx_size
   localparam int MIN_WIRE_BYTES = 60;
   localparam int OVERHEAD_BYTES = 24;
   localparam int CNT_W = $clog2(INFO_DEPTH + 1);
-  // An open copy shows a length past every real frame, with room for the
-  // largest tag growth
+  // The unpack of an open copy runs on a length past every real frame until
+  // the end is known, while its wire time and drain are judged with the
+  // longest frame and a tag, as the selector judges its pending head
   localparam gg_len_t OPEN_LEN = gg_len_t'((1 << LEN_W) - 16);
 
   // Tag edit of the copy being read
@@ -63,6 +65,8 @@ module gg_tx_size
   logic [2:0] tags;
   logic rtag_add;
   gg_len_t out_len;
+  gg_len_t open_out_len;
+  logic open;
   logic [LEN_W:0] wire_bytes;
   gg_tx_size_t size_new;
 
@@ -70,13 +74,15 @@ module gg_tx_size
   assign skip = !rd_active ? setup_skip : skip_q;
   assign tags = !rd_active ? setup_tags : tags_q;
   assign rtag_add = !rd_active ? setup_rtag_add : rtag_add_q;
-  assign out_len = len + LEN_W'({tags, 1'b0}) - LEN_W'({skip, 1'b0});
+  assign open = !rd_active && setup_open;
+  assign open_out_len = max_frame_len + LEN_W'(CUT_TAG_GROWTH);
+  assign out_len = open ? open_out_len : len + LEN_W'({tags, 1'b0}) - LEN_W'({skip, 1'b0});
   assign wire_bytes = ((out_len < LEN_W'(MIN_WIRE_BYTES)) ? (LEN_W + 1)'(MIN_WIRE_BYTES) :
       (LEN_W + 1)'(out_len)) + (LEN_W + 1)'(OVERHEAD_BYTES);
 
   always_comb begin
     size_new.cut = !rd_active ? setup_cut : cut_q;
-    size_new.open = !rd_active && setup_open;
+    size_new.open = open;
     size_new.error = !rd_active ? setup_cut && !setup_open && setup_error : end_error;
     size_new.cell_cnt = !rd_active ? setup_cells : end_cells;
     size_new.len = len;

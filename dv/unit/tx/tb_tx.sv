@@ -93,6 +93,7 @@ module tb_tx #(
   gg_ts_evt_t ts;
   logic init_done = 0;
   gg_cut_cfg_t cut_cfg = '0;
+  gg_cfg_t tx_cfg = '{max_frame_len: LEN_W'(1518), default: '0};
   gg_frontier_t [NUM_SRC_TB-1:0] frontier = '0;
   logic cut_end_valid = 0;
   gg_cut_end_t cut_end = '0;
@@ -145,6 +146,7 @@ module tb_tx #(
       .csr_dcmd_valid        (csr_dcmd_valid),
       .csr_dcmd              (csr_dcmd),
       .tx_csr_rsp            (tx_csr_rsp),
+      .csr_tx_cfg            (tx_cfg),
       .qm_tx_copy_valid      (copy_valid),
       .qm_tx_copy            (copy),
       .csr_cut_cfg           (cut_cfg),
