@@ -140,87 +140,10 @@ module gg_txsel
 
   // Shaper
   logic [NUM_CLASSES-1:0] credit_ok;
-  logic [NUM_CLASSES-1:0] class_waiting;
-  logic [NUM_CLASSES-1:0] class_sending;
   logic start_seen_q;
-  logic [NUM_CLASSES-1:0] charge_on_q;
-  logic [NUM_CLASSES-1:0] charge_left;
-  gg_etime_t charge_end_q[NUM_CLASSES];
+  logic start_seen_p_q;
   gg_rsp_t cbs_csr_rsp;
 
-  // After a dequeue gg_qm hides the port's heads until they are up to date,
-  // which takes up to QM_HEAD_LAT + NUM_SRC - 1 cycles. We hold the credit
-  // of the dequeued class over that gap, so a hidden head is not taken for an
-  // empty queue.
-  localparam int HIDE_CYCLES = QM_HEAD_LAT + NUM_SRC - 1;
-  localparam int HIDE_W = $clog2(HIDE_CYCLES + 1);
-
-  logic [HIDE_W-1:0] hide_left_q;
-  gg_class_t hide_class_q;
-  logic [HIDE_W-1:0] hide_left_p_q;
-  gg_class_t hide_class_p_q;
-  logic [NUM_CLASSES-1:0] class_hidden;
-  logic start_seen_p_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hide_left_p_q  <= '0;
-      hide_class_p_q <= '0;
-    end else if (txsel_qm_deq_valid_p) begin
-      hide_left_p_q  <= HIDE_W'(HIDE_CYCLES);
-      hide_class_p_q <= txsel_qm_deq_p.tclass;
-    end else if (hide_left_p_q != '0) begin
-      hide_left_p_q <= hide_left_p_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hide_left_q  <= '0;
-      hide_class_q <= '0;
-    end else if (txsel_qm_deq_valid) begin
-      hide_left_q  <= HIDE_W'(HIDE_CYCLES);
-      hide_class_q <= txsel_qm_deq.tclass;
-    end else if (hide_left_q != '0) begin
-      hide_left_q <= hide_left_q - 1'b1;
-    end
-  end
-
-  // A head leaves its queue only by our dequeue, so a class whose head was
-  // valid still waits while gg_qm hides it after another class's dequeue, and
-  // earns the idle slope as IEEE 802.1Q gives it. The dequeued class may be
-  // empty now, so its stale head is not counted and its credit holds as above.
-  logic [NUM_CLASSES-1:0] head_kept_q;
-  logic [NUM_CLASSES-1:0] class_just_dequeued;
-
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cbs_state
-    assign class_hidden[c] = (hide_left_q != '0 && hide_class_q == gg_class_t'(c)) ||
-        (hide_left_p_q != '0 && hide_class_p_q == gg_class_t'(c));
-    assign class_just_dequeued[c] = (commit && winner == gg_class_t'(c)) ||
-        (commit_p && class_p == gg_class_t'(c)) ||
-        (txsel_qm_deq_valid && txsel_qm_deq.tclass == gg_class_t'(c)) ||
-        (txsel_qm_deq_valid_p && txsel_qm_deq_p.tclass == gg_class_t'(c)) || class_hidden[c];
-    assign class_waiting[c] = head_q[c].valid || head_kept_q[c] ||
-        (pending_q && pending_class_q == gg_class_t'(c)) ||
-        (pending_p_q && pending_class_p_q == gg_class_t'(c));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_kept_q[c] <= 1'b0;
-      end else begin
-        head_kept_q[c] <= !class_just_dequeued[c] && (head_q[c].valid || head_kept_q[c]);
-      end
-    end
-
-    assign charge_left[c] = charge_on_q[c] && gg_etime_after(charge_end_q[c], now_q);
-    assign class_sending[c] = charge_left[c] ||
-        (start_seen_q && tx_txsel_busy_class == gg_class_t'(c)) ||
-        (start_seen_p_q && busy_class_p == gg_class_t'(c));
-  end
-
-  // A class is charged from the cycle after its first beat to its estimated
-  // end, also when the next frame starts before that end. Drains never start
-  // a charge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_seen_q   <= 1'b0;
@@ -231,53 +154,39 @@ module gg_txsel
     end
   end
 
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_charge
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        charge_on_q[c]  <= 1'b0;
-        charge_end_q[c] <= '0;
-      end else if (start_seen_q && tx_txsel_busy_class == gg_class_t'(c)) begin
-        charge_on_q[c]  <= 1'b1;
-        charge_end_q[c] <= tx_txsel_busy_end;
-      end else if (start_seen_p_q && busy_class_p == gg_class_t'(c)) begin
-        charge_on_q[c]  <= 1'b1;
-        charge_end_q[c] <= busy_end_p;
-      end else if (charge_on_q[c] && !charge_left[c]) begin
-        charge_on_q[c] <= 1'b0;
-      end
-    end
-  end
-
-  if (EN_CBS) begin : g_cbs
-    gg_txsel_cbs #(
-        .PORT_ID    (PORT_ID),
-        .LEAD_CYCLES(LEAD_CYCLES)
-    ) u_cbs (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .csr_dcmd_valid(csr_dcmd_valid),
-        .csr_dcmd      (csr_dcmd),
-        .cbs_csr_rsp   (cbs_csr_rsp),
-        .class_waiting (class_waiting),
-        .class_sending (class_sending),
-        .class_hidden  (class_hidden),
-        .credit_ok     (credit_ok)
-    );
-  end else begin : g_no_cbs
-    assign credit_ok = '1;
-
-    logic unused_cbs;
-    assign unused_cbs = ^{class_waiting, class_sending, class_hidden};
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cbs_csr_rsp <= '0;
-      end else begin
-        cbs_csr_rsp.valid <= csr_dcmd_valid && csr_dcmd.op == CMD_READ &&
-            csr_dcmd.table_id == TBL_CBS &&
-            csr_dcmd.index[CMD_INDEX_W-1:CLASS_W] == (CMD_INDEX_W - CLASS_W)'(PORT_ID);
-      end
-    end
-  end
+  gg_txsel_credit #(
+      .PORT_ID    (PORT_ID),
+      .EN_CBS     (EN_CBS),
+      .LEAD_CYCLES(LEAD_CYCLES),
+      .NUM_SRC    (NUM_SRC)
+  ) u_credit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .csr_dcmd_valid      (csr_dcmd_valid),
+      .csr_dcmd            (csr_dcmd),
+      .cbs_csr_rsp         (cbs_csr_rsp),
+      .now_q               (now_q),
+      .head_q              (head_q),
+      .commit              (commit),
+      .winner              (winner),
+      .commit_p            (commit_p),
+      .class_p             (class_p),
+      .txsel_qm_deq_valid  (txsel_qm_deq_valid),
+      .deq_class           (txsel_qm_deq.tclass),
+      .txsel_qm_deq_valid_p(txsel_qm_deq_valid_p),
+      .deq_class_p         (txsel_qm_deq_p.tclass),
+      .pending_q           (pending_q),
+      .pending_class_q     (pending_class_q),
+      .pending_p_q         (pending_p_q),
+      .pending_class_p_q   (pending_class_p_q),
+      .start_seen_q        (start_seen_q),
+      .tx_txsel_busy_class (tx_txsel_busy_class),
+      .tx_txsel_busy_end   (tx_txsel_busy_end),
+      .start_seen_p_q      (start_seen_p_q),
+      .busy_class_p        (busy_class_p),
+      .busy_end_p          (busy_end_p),
+      .credit_ok           (credit_ok)
+  );
 
   // Time-aware gate
   logic tas_entry_bounded;
@@ -464,27 +373,16 @@ module gg_txsel
     end
   end
 
-  // Wire end. A MAC with a FIFO takes a frame's beats before the frame ahead
-  // of it has left, so the frame goes on the wire at the end of that one, up
-  // to the lead after its first beat. We chain the estimated ends as the wire
-  // sends the frames, and the gate is judged from the later of J and that
-  // end. A drain leaves the wire alone. In the cycle after a start, now_q is
-  // the time of the first beat. A preemption port keeps its wire model in
-  // gg_txsel_wire instead.
+  // Wire end
   gg_etime_t wire_end_q;
   gg_etime_t wire_gap_q;
-  gg_etime_t wire_sum;
   logic wire_on_q;
   logic wire_late;
-  logic wire_gap_late;
-  logic wire_chain_on;
   gg_etime_t wire_chain_end;
-  logic wire_port_on;
   gg_etime_t wire_port_end;
   logic wire_late_p;
   logic frame_on;
   gg_class_t frame_class;
-  logic quiet_express;
   logic quiet_all;
   logic commit_quiet_express;
   logic commit_quiet_all;
@@ -494,186 +392,48 @@ module gg_txsel
   logic fast_on_q;
   logic fast_x_q;
   gg_etime_t fast_end_q;
-  logic model_port_on;
   gg_etime_t model_port_end;
   gg_etime_t model_express_end;
   logic wire_gap_used;
 
-  assign wire_late   = wire_on_q && gg_etime_after(wire_end_q, now_q);
-  assign wire_late_p = wire_port_on && gg_etime_after(wire_port_end, now_q);
-
-  // The time from now_q to the wire end is registered a cycle ahead from
-  // now_ext, so the chained end is one add and the local time stays out of
-  // it. Starts are a frame apart, so the wire end never changes in the cycle
-  // before a start is seen and wire_gap_q is exact where it is used.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wire_gap_q <= '0;
-    end else begin
-      wire_gap_q <= etime_sub(wire_chain_end, now_ext);
-    end
-  end
-
-  assign wire_gap_late = wire_chain_on && wire_gap_q != '0 && !wire_gap_q[ETIME_W-1];
-  assign wire_sum = etime_add(tx_txsel_busy_end, wire_gap_q);
-
-  if (PMAC) begin : g_wire_model
-    logic express_on;
-    gg_etime_t express_end;
-    logic frame_cuttable;
-    logic quiet_before_q;
-    logic cut_before_q;
-    logic fast_take;
-    logic fast_mode_q;
-    logic fast_preempt_q;
-    gg_etime_t wire_sum_p;
-
-    gg_txsel_wire u_wire (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .now_q         (now_q),
-        .active_q      (active_q),
-        .start_seen_e  (start_seen_q),
-        .busy_end_e    (tx_txsel_busy_end),
-        .start_seen_p  (start_seen_p_q),
-        .busy_end_p    (busy_end_p),
-        .busy_class_p  (busy_class_p),
-        .tpb_q         (tpb_q),
-        .add_frag_size (add_frag_q),
-        .floor_on      (floor_on_q),
-        .floor_time    (floor_time_q),
-        .express_on    (express_on),
-        .express_end   (express_end),
-        .port_on       (model_port_on),
-        .port_end      (model_port_end),
-        .frame_on      (frame_on),
-        .frame_class   (frame_class),
-        .frame_cuttable(frame_cuttable),
-        .quiet_express (quiet_express),
-        .quiet_all     (quiet_all)
-    );
-
-    // Fast wire end. The model takes up to eight cycles for an event, and a
-    // commit that waited for it would leave a 64-byte frame at 10 Gb/s
-    // barely half a cycle of slack. Most events end at max(t, port wire end)
-    // plus T, which we form at once from the gap registered a cycle ahead, as
-    // a port without preemption does. We judge from that sum until the model
-    // has taken the event. An express event that may cut the pMAC frame, a
-    // frame committed by the release rule, a start while the model is busy
-    // and a mode change before the model takes the event all wait for the
-    // model instead.
-    assign wire_chain_on = model_port_on;
-    assign wire_chain_end = model_port_end;
-    assign wire_sum_p = etime_add(busy_end_p, wire_gap_q);
-
-    // We take the model's state in the cycle of the first beat, which the
-    // quiet flag makes final, so the compare of P stays off the enable of the
-    // sum. A P that ends in that cycle still counts, which costs only speed.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        quiet_before_q <= 1'b0;
-        cut_before_q   <= 1'b0;
-      end else begin
-        quiet_before_q <= quiet_all;
-        cut_before_q   <= frame_on && frame_cuttable;
-      end
-    end
-
-    assign fast_take = quiet_before_q && (start_seen_q ?
-        (!start_seen_p_q && (!active_q || !cut_before_q)) : (start_seen_p_q && !floor_on_q));
-    assign wire_gap_used = fast_take;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        fast_on_q      <= 1'b0;
-        fast_x_q       <= 1'b0;
-        fast_mode_q    <= 1'b0;
-        fast_preempt_q <= 1'b0;
-        fast_end_q     <= '0;
-      end else if (fast_take) begin
-        fast_on_q      <= 1'b1;
-        fast_x_q       <= !active_q || start_seen_q;
-        fast_mode_q    <= active_q;
-        fast_preempt_q <= !start_seen_q;
-        if (start_seen_q) begin
-          fast_end_q <= wire_gap_late ? wire_sum : tx_txsel_busy_end;
-        end else begin
-          fast_end_q <= wire_gap_late ? wire_sum_p : busy_end_p;
-        end
-      end else if (start_seen_q || start_seen_p_q || quiet_all || active_q != fast_mode_q) begin
-        fast_on_q <= 1'b0;
-      end
-    end
-
-    // A pMAC event leaves the express end alone. The express view sees the
-    // port's wire end while inactive.
-    assign wire_on_q = (fast_on_q && fast_x_q) || (active_q ? express_on : model_port_on);
-    assign wire_end_q = (fast_on_q && fast_x_q) ? fast_end_q :
-        (active_q ? express_end : model_port_end);
-    assign wire_port_on = fast_on_q || model_port_on;
-    assign wire_port_end = fast_on_q ? fast_end_q : model_port_end;
-    assign model_express_end = express_end;
-    assign commit_quiet_express = quiet_express || fast_on_q;
-    assign commit_quiet_all = quiet_all || fast_on_q;
-    assign commit_quiet_cross = quiet_all || (fast_on_q && !fast_preempt_q);
-  end else begin : g_wire_chain
-    logic chain_on_q;
-    gg_etime_t chain_end_q;
-    gg_etime_t chain_busy_q;
-    logic chain_follow_q;
-
-    // A cut-through copy moves its busy end once its frame's end is known,
-    // and the chained end follows it up to the next start or drain
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        chain_on_q     <= 1'b0;
-        chain_end_q    <= '0;
-        chain_busy_q   <= '0;
-        chain_follow_q <= 1'b0;
-      end else if (start_seen_q) begin
-        chain_on_q     <= 1'b1;
-        chain_end_q    <= wire_gap_late ? wire_sum : tx_txsel_busy_end;
-        chain_busy_q   <= tx_txsel_busy_end;
-        chain_follow_q <= 1'b1;
-      end else begin
-        if (!wire_late) begin
-          chain_on_q <= 1'b0;
-        end
-        if (tx_txsel_dropped) begin
-          chain_follow_q <= 1'b0;
-        end
-        if (chain_follow_q && tx_txsel_busy_end != chain_busy_q) begin
-          chain_end_q  <= chain_end_q + (tx_txsel_busy_end - chain_busy_q);
-          chain_busy_q <= tx_txsel_busy_end;
-        end
-      end
-    end
-
-    assign wire_chain_on        = chain_on_q;
-    assign wire_chain_end       = chain_end_q;
-    assign wire_on_q            = chain_on_q;
-    assign wire_end_q           = chain_end_q;
-    assign wire_port_on         = chain_on_q;
-    assign wire_port_end        = chain_end_q;
-    assign frame_on             = 1'b0;
-    assign frame_class          = '0;
-    assign quiet_express        = 1'b1;
-    assign quiet_all            = 1'b1;
-    assign commit_quiet_express = 1'b1;
-    assign commit_quiet_all     = 1'b1;
-    assign commit_quiet_cross   = 1'b1;
-    assign fast_on_q            = 1'b0;
-    assign fast_x_q             = 1'b0;
-    assign fast_end_q           = '0;
-    assign model_port_on        = chain_on_q;
-    assign model_port_end       = chain_end_q;
-    assign model_express_end    = chain_end_q;
-    assign wire_gap_used        = 1'b1;
-
-    logic unused_floor;
-    assign unused_floor = ^{floor_on_q, floor_time_q, overhead_time_q, quiet_express, quiet_all,
-                            model_port_on};
-  end
+  gg_txsel_wire_end #(
+      .PMAC(PMAC)
+  ) u_wire_end (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .now_ext             (now_ext),
+      .now_q               (now_q),
+      .active_q            (active_q),
+      .tpb_q               (tpb_q),
+      .add_frag_q          (add_frag_q),
+      .floor_on_q          (floor_on_q),
+      .floor_time_q        (floor_time_q),
+      .start_seen_q        (start_seen_q),
+      .tx_txsel_dropped    (tx_txsel_dropped),
+      .tx_txsel_busy_end   (tx_txsel_busy_end),
+      .start_seen_p_q      (start_seen_p_q),
+      .busy_class_p        (busy_class_p),
+      .busy_end_p          (busy_end_p),
+      .wire_on_q           (wire_on_q),
+      .wire_end_q          (wire_end_q),
+      .wire_late           (wire_late),
+      .wire_late_p         (wire_late_p),
+      .wire_port_end       (wire_port_end),
+      .wire_gap_q          (wire_gap_q),
+      .wire_chain_end      (wire_chain_end),
+      .wire_gap_used       (wire_gap_used),
+      .fast_on_q           (fast_on_q),
+      .fast_x_q            (fast_x_q),
+      .fast_end_q          (fast_end_q),
+      .model_port_end      (model_port_end),
+      .model_express_end   (model_express_end),
+      .frame_on            (frame_on),
+      .frame_class         (frame_class),
+      .quiet_all           (quiet_all),
+      .commit_quiet_express(commit_quiet_express),
+      .commit_quiet_all    (commit_quiet_all),
+      .commit_quiet_cross  (commit_quiet_cross)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

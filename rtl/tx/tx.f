@@ -16,6 +16,8 @@ rtl/tx/gg_txsel_rate.sv
 rtl/tx/gg_txsel_preempt.sv
 rtl/tx/gg_txsel_judge.sv
 rtl/tx/gg_txsel_commit.sv
+rtl/tx/gg_txsel_credit.sv
+rtl/tx/gg_txsel_wire_end.sv
 rtl/tx/gg_txsel.sv
 rtl/tx/gg_tx_chk.sv
 rtl/tx/gg_tx_vlan_chk.sv
