@@ -989,6 +989,12 @@ early end tx_txsel_busy_end moves to the end beat's acceptance plus 24 bytes at
 the port rate, and tx_txsel_busy stays set until the last word is discarded.
 The reception bound of the cut-through section limits that wait.
 
+The length of an errored frame can reach past its stored cells, because an
+oversize frame or one ended by the reception bound reports every byte it
+received. Its copies therefore read and discard no more than
+min(len, 128 × cell_cnt) bytes, so a 1,600-byte frame stored in 12 cells is
+drained as 1,536 bytes.
+
 For example, take a 1,518-byte frame cut through from 10 Gb/s port 8 to
 10 Gb/s port 9, whose receive MAC pauses for 2 us after 600 bytes. Port 9 sends
 the bytes it has read, then the end beat, and counts CUT_ERROR and UNDERRUN. It
