@@ -186,6 +186,16 @@ late MAC when the buffer is at its worst, and every cycle by which the grant
 waits fall short of 2B adds one cycle of margin. On an idle buffer the margin
 is about 60 cycles.
 
+The start rule and the gap limit hold for a transmit MAC that takes beats at
+its line rate, one beat in Te. The transmit section lets a MAC take beats
+faster, up to one per cycle, but gg_tx never drops ``tvalid`` inside a frame,
+so it cannot pace a copy itself. Such a MAC empties the cells read ahead and
+then finds no beat, and the copy ends as an underrun. For example, a 1,500-byte
+frame cut through from 1 Gb/s port 0 to 1 Gb/s port 1 whose transmit MAC takes
+a beat in every cycle sends its first two cells in about 35 cycles and then
+waits 328 cycles for the third, so it underruns after 256 bytes. Tests that
+expect no underrun therefore run the egress MAC at its line rate.
+
 Transmission
 ~~~~~~~~~~~~
 
