@@ -928,8 +928,10 @@ Selector view
 While an open copy is being read, tx_txsel_ready stays
 low, so the selector commits the next copy only once the end of the frame
 ahead is known. A copy that starts open shows tx_txsel_busy_end as its start
-plus the frame time of the longest length gg_tx can hold, and once the end is
-known, its start plus its real frame time (or drain time). On a port without
+plus the frame time of MAX_FRAME_LEN + 4 bytes, the length its pending head
+showed (gg_tx takes ``max_frame_len`` from the global registers on
+``csr_tx_cfg``), and once the end is known, its start plus its real frame
+time (or drain time). On a port without
 preemption the selector's wire chain follows that change up to the next start
 or drain. The wire model of a preemption port keeps the end it took at the
 start, which can only make its judgements later.
@@ -986,6 +988,12 @@ gives the class and the real cell count, once, with the outcome event. On an
 early end tx_txsel_busy_end moves to the end beat's acceptance plus 24 bytes at
 the port rate, and tx_txsel_busy stays set until the last word is discarded.
 The reception bound of the cut-through section limits that wait.
+
+The length of an errored frame can reach past its stored cells, because an
+oversize frame or one ended by the reception bound reports every byte it
+received. Its copies therefore read and discard no more than
+min(len, 128 × cell_cnt) bytes, so a 1,600-byte frame stored in 12 cells is
+drained as 1,536 bytes.
 
 For example, take a 1,518-byte frame cut through from 10 Gb/s port 8 to
 10 Gb/s port 9, whose receive MAC pauses for 2 us after 600 bytes. Port 9 sends
