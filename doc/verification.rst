@@ -23,7 +23,8 @@ receive monitor     Watches the accepted beats of every port and hands each fram
                     model in merge order (below).
 transmit monitor    One per port. Drives ``tx_tready`` with random backpressure, checks
                     tkeep, tuser, that tvalid stays high inside a frame and that
-                    ``host_tx_tid`` names the ingress port.
+                    ``host_tx_tid`` names the ingress port. On a cut-through port it
+                    takes beats no faster than the line (Cut-through tests).
 scoreboard          Compares every transmitted frame byte for byte with the model's
                     expected copy for that port, asks the model whether the frame may
                     start in the cycle of its first beat, and checks at the end that
@@ -1057,6 +1058,16 @@ The random suite (top_random_mixed and its corner runs) enables cut-through on
 every network port, unless ``+cut=0`` is given, which top_random_mixed_store
 does. Its frames of 60 to 1,518 bytes include many above 128 bytes. The tests
 below are listed in ``dv/tb/tests.list``.
+
+The start rule holds only for a transmit MAC that keeps to its line rate, so
+while a port's cut-through enable is set, its MAC takes a beat no earlier than
+one beat time (20.48 cycles at 1 Gb/s, 2.048 cycles at 10 Gb/s) after the
+previous one. The test's backpressure comes on top and can only delay a beat.
+A late beat restarts the pace, so the MAC never catches up. The MAC merge model
+holds both of its client interfaces to the same pace. The host port and every
+port with cut-through off keep a MAC that can take a beat in every cycle,
+because that finds a late store-and-forward frame sooner. An underrun of a
+good copy on a paced port is still an error.
 
 ========================  ===============================================================  ======
 Test                      What it does                                                     Review

@@ -140,6 +140,10 @@ package gg_tb_merge_pkg;
     int pmac_fifo_limit = PMAC_FIFO_BYTES;
     int pmac_beat_mcycles;
     longint pmac_next_mcycle;
+    // Line pace of a cut-through port on both interfaces, as in the transmit
+    // monitor. The wire alone would let the FIFOs take a few beats ahead of it.
+    int line_mcycles;
+    longint next_line_mcycle[2];
     // cycles in which tvalid fell inside a frame, counted instead of failed
     // while a test allows it
     bit gaps_allowed;
@@ -274,6 +278,10 @@ package gg_tb_merge_pkg;
       if (side == 1 && pmac_beat_mcycles > 0) begin
         if (pmac_next_mcycle < now * 1000) pmac_next_mcycle = now * 1000;
         pmac_next_mcycle += pmac_beat_mcycles;
+      end
+      if (line_mcycles > 0) begin
+        if (next_line_mcycle[side] < now * 1000) next_line_mcycle[side] = now * 1000;
+        next_line_mcycle[side] += line_mcycles;
       end
       last_tx_cycle = now;
       if (vif.tlast) begin
@@ -506,9 +514,11 @@ package gg_tb_merge_pkg;
           end
           wire_ns += byte_ns();
         end
-        express_vif.tready <= !stall && fifo_bytes[0] + 16 <= EXPRESS_FIFO_BYTES;
+        express_vif.tready <= !stall && fifo_bytes[0] + 16 <= EXPRESS_FIFO_BYTES &&
+            (line_mcycles == 0 || (cycle + 1) * 1000 >= next_line_mcycle[0]);
         pmac_vif.tready <= !stall && fifo_bytes[1] + 16 <= pmac_fifo_limit &&
-            (pmac_beat_mcycles == 0 || (cycle + 1) * 1000 + 999 >= pmac_next_mcycle);
+            (pmac_beat_mcycles == 0 || (cycle + 1) * 1000 + 999 >= pmac_next_mcycle) &&
+            (line_mcycles == 0 || (cycle + 1) * 1000 >= next_line_mcycle[1]);
       end
     endtask
 

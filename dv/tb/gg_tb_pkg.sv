@@ -556,6 +556,12 @@ package gg_tb_pkg;
     int beat_mcycles;
     longint next_beat_mcycle;
 
+    // The line pace of a cut-through port, in the same unit. A beat is never
+    // taken before its line time, not even within the cycle, and backpressure
+    // only adds to it. A late beat restarts the pace, so the MAC never catches up.
+    int line_mcycles;
+    longint next_line_mcycle;
+
     // Cycles in which tvalid fell inside a frame, counted instead of failed
     // while a test allows it
     bit gaps_allowed;
@@ -602,6 +608,10 @@ package gg_tb_pkg;
             if (next_beat_mcycle < cycle * 1000) next_beat_mcycle = cycle * 1000;
             next_beat_mcycle += beat_mcycles;
           end
+          if (line_mcycles > 0) begin
+            if (next_line_mcycle < cycle * 1000) next_line_mcycle = cycle * 1000;
+            next_line_mcycle += line_mcycles;
+          end
 
           // The messages are built only on a failure. An unknown value fails, as it does in check().
           checks += 2;
@@ -629,6 +639,7 @@ package gg_tb_pkg;
         begin
           bit ready = $urandom_range(99) >= backpressure;
           if (beat_mcycles > 0 && (cycle + 1) * 1000 + 999 < next_beat_mcycle) ready = 1'b0;
+          if (line_mcycles > 0 && (cycle + 1) * 1000 < next_line_mcycle) ready = 1'b0;
           vif.tready <= ready;
         end
       end

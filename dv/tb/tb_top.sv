@@ -434,6 +434,7 @@ module tb_top
       scoreboard.received_octets[p] = 0;
       set_tolerant(p, 1'b0);
     end
+    pace_transmit(0);
     @(negedge clk);
     rst_n = 1'b1;
     @(posedge clk);
@@ -452,8 +453,22 @@ module tb_top
   task automatic set_cut_through(bit on);
     int mask = on ? (1 << (NUM_PORTS - 1)) - 1 : 0;
     regs.set_cut_ctrl(mask);
+    pace_transmit(mask);
     if (on) cut_used = 1'b1;
   endtask
+
+  // The start rule assumes that the MAC of a cut-through port takes beats no
+  // faster than its line, so those MACs are held to it and only their
+  // backpressure slows them further. The other ports keep a MAC that may take
+  // a beat in every cycle, which finds a late store-and-forward frame sooner.
+  function automatic void pace_transmit(int mask);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      // 64 bits at 1 Gb/s take 20.48 cycles
+      int pace = mask[p] ? 20_480 / port_gbps(p) : 0;
+      tx_mon[p].line_mcycles = pace;
+      merge[p].line_mcycles = pace;
+    end
+  endfunction
 
   // Counter set 4 against the model. A copy ended early on an errored frame
   // may also have counted as an underrun, so UNDERRUN is checked within that
