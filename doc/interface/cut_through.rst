@@ -163,8 +163,16 @@ and the 4-byte shift of a stripped tag. Two cases:
   the frontier showed it plus max(0, K x 3.125 ns - 128 x tpb).
 
 The cycle the frontier showed it is taken as the first cycle in which gg_tx
-sees the cells, which is later for a copy set up after they were written. If
-the frame's end is known first, the copy starts as a store-and-forward copy.
+sees the cells, which is later for a copy set up after they were written. Such
+a copy often sees more cells than it needs, and each further cell puts 128
+bytes more ahead of the reader, so the wait is reduced by 128 x tpb for each
+cell beyond the first (quarter rate) or the second (otherwise), counting at
+most three. With three further cells the wait is zero in every build. For
+example, a copy from 10 Gb/s to 10 Gb/s that is set up with three cells
+written waits 234.4 - 204.8 = 29.6 ns instead of 132.0 ns, and with four it
+does not wait. A copy committed 24 cycles before the end of the frame ahead
+then starts without a gap. If the frame's end is known first, the copy starts
+as a store-and-forward copy.
 The hold is the start-not-before time of the transmit section, combined with
 the selector's. The figures for the default build (K = 75 cycles, 234.4 ns):
 

@@ -917,7 +917,8 @@ the start time to now + max(0, K x 3.125 ns - 96 x tpb) in the quarter case and
 now + max(0, K x 3.125 ns - 128 x tpb) otherwise, with K = 2B + 9 and tpb from
 txsel_tx_tpb. The beat may go once local time has reached the start time and
 the reads of the first C cells have been granted. A copy that is set up after
-its cells were written measures from its setup, which only makes it later.
+its cells were written measures from its setup. If it then sees more cells
+than C, the wait is reduced by 128 x tpb for each further cell, up to three.
 When the end is known before the first beat goes, the copy starts under the
 store-and-forward rule. In the default build K = 75 cycles, so the wait is
 42 cycles at 10 Gb/s to 10 Gb/s and none at 1 Gb/s or at quarter rate.

@@ -46,7 +46,6 @@ module gg_tx_cut
   gg_cell_t head_q;
   gg_port_t port_q;
   logic quarter_q;
-  gg_time_t wait_q;
   logic [CELL_CNT_W-1:0] written_q;
   logic seen_q;
   gg_etime_t deadline_q;
@@ -74,17 +73,39 @@ module gg_tx_cut
   assign written_next = (track && front_match) ? front.cells : (load ? '0 : written_q);
 
   // Wait after the needed cells are written, K x 3.125 ns less the time the
-  // egress takes for the bytes already ahead of the next cell. The ready
-  // flag is registered, so we compare with a deadline 3 ns early, which is
-  // less than one cycle at any rate trim.
+  // egress takes for the bytes already ahead of the next cell. Each cell the
+  // frontier shows beyond the needed ones is another 128 bytes ahead, so a
+  // copy set up behind its writer waits less, and with three more it never
+  // waits at any rate we run. The ready flag is registered, so we compare
+  // with a deadline 3 ns early, which is less than one cycle at any rate trim.
   localparam gg_time_t EARLY_TIME = gg_time_t'(3) << TIME_FRAC_W;
+  localparam int EXTRA_MAX = 3;
 
-  gg_time_t ahead_time;
-  gg_time_t load_wait;
+  gg_time_t [1:0][EXTRA_MAX:0] wait_table_q;
+  logic select_quarter;
+  logic [CELL_CNT_W-1:0] extra_cells;
+  logic [1:0] extra_index;
 
-  assign ahead_time = (load_quarter ? (gg_time_t'(tpb) << 6) + (gg_time_t'(tpb) << 5) :
-      gg_time_t'(tpb) << 7) + EARLY_TIME;
-  assign load_wait = (LEAD_TIME > ahead_time) ? LEAD_TIME - ahead_time : '0;
+  for (genvar quarter = 0; quarter < 2; quarter++) begin : g_wait_case
+    for (genvar extra = 0; extra <= EXTRA_MAX; extra++) begin : g_wait_extra
+      gg_time_t ahead_time;
+
+      assign ahead_time = (quarter != 0 ? (gg_time_t'(tpb) << 6) + (gg_time_t'(tpb) << 5) :
+          gg_time_t'(tpb) << 7) + gg_time_t'(extra) * (gg_time_t'(tpb) << 7) + EARLY_TIME;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wait_table_q[quarter][extra] <= LEAD_TIME;
+        end else begin
+          wait_table_q[quarter][extra] <= (LEAD_TIME > ahead_time) ? LEAD_TIME - ahead_time : '0;
+        end
+      end
+    end
+  end
+
+  assign select_quarter = load ? load_quarter : quarter_q;
+  assign extra_cells = written_next - need;
+  assign extra_index = (extra_cells > CELL_CNT_W'(EXTRA_MAX)) ? 2'(EXTRA_MAX) : extra_cells[1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,7 +113,6 @@ module gg_tx_cut
       head_q     <= '0;
       port_q     <= '0;
       quarter_q  <= 1'b0;
-      wait_q     <= '0;
       written_q  <= '0;
       seen_q     <= 1'b0;
       deadline_q <= '0;
@@ -106,7 +126,6 @@ module gg_tx_cut
         head_q    <= load_head;
         port_q    <= load_port;
         quarter_q <= load_quarter;
-        wait_q    <= load_wait;
       end
 
       open_q    <= track && !front_end && !bcast_end;
@@ -114,7 +133,7 @@ module gg_tx_cut
 
       if (track && (load || !seen_q) && written_next >= need) begin
         seen_q     <= 1'b1;
-        deadline_q <= now_ext + ETIME_W'(load ? load_wait : wait_q);
+        deadline_q <= now_ext + ETIME_W'(wait_table_q[select_quarter][extra_index]);
       end else if (load) begin
         seen_q <= 1'b0;
       end
