@@ -163,8 +163,16 @@ and the 4-byte shift of a stripped tag. Two cases:
   the frontier showed it plus max(0, K x 3.125 ns - 128 x tpb).
 
 The cycle the frontier showed it is taken as the first cycle in which gg_tx
-sees the cells, which is later for a copy set up after they were written. If
-the frame's end is known first, the copy starts as a store-and-forward copy.
+sees the cells, which is later for a copy set up after they were written. Such
+a copy often sees more cells than it needs, and each further cell puts 128
+bytes more ahead of the reader, so the wait is reduced by 128 x tpb for each
+cell beyond the first (quarter rate) or the second (otherwise), counting at
+most three. With three further cells the wait is zero in every build. For
+example, a copy from 10 Gb/s to 10 Gb/s that is set up with three cells
+written waits 234.4 - 204.8 = 29.6 ns instead of 132.0 ns, and with four it
+does not wait. A copy committed 24 cycles before the end of the frame ahead
+then starts without a gap. If the frame's end is known first, the copy starts
+as a store-and-forward copy.
 The hold is the start-not-before time of the transmit section, combined with
 the selector's. The figures for the default build (K = 75 cycles, 234.4 ns):
 
@@ -187,16 +195,16 @@ waits fall short of 2B adds one cycle of margin. On an idle buffer the margin
 is about 60 cycles.
 
 The start rule and the gap limit hold for a transmit MAC that takes beats at
-its line rate, one beat in Te, as a MAC without a frame buffer does. The
-transmit section lets a MAC take beats faster, up to one per cycle, but gg_tx
-never drops ``tvalid`` inside a frame, so it cannot pace a copy itself. Such a
-MAC empties the cells read ahead and then finds no beat, and the copy ends as
-an underrun. For example, a 1,500-byte frame cut through from 1 Gb/s port 0 to
-1 Gb/s port 1 whose transmit MAC takes a beat in every cycle sends its first
-two cells in about 35 cycles and then waits 328 cycles for the third, so it
-underruns after 256 bytes. Cut-through must therefore only be enabled on ports
-whose MAC keeps to its line rate, and the host port never takes cut-through
-copies.
+its line rate, one beat in Te. The transmit section lets a MAC take beats
+faster, up to one per cycle, but gg_tx never drops ``tvalid`` inside a frame,
+so it cannot pace a copy itself. Such a MAC empties the cells read ahead and
+then finds no beat, and the copy ends as an underrun. For example, a 1,500-byte
+frame cut through from 1 Gb/s port 0 to 1 Gb/s port 1 whose transmit MAC takes
+a beat in every cycle sends its first two cells in about 35 cycles and then
+waits 328 cycles for the third, so it underruns after 256 bytes. Tests that
+expect no underrun therefore run the egress MAC at its line rate, and
+cut-through must only be enabled on ports whose MAC keeps to its line rate.
+The host port never takes cut-through copies.
 
 Transmission
 ~~~~~~~~~~~~
