@@ -223,11 +223,14 @@ module gg_rx
   logic frame_cut_q;
   logic frame_cut;
   logic [CELL_CNT_W-1:0] cell_cnt_q;
+  gg_len_t stored_len_q;
+  gg_len_t stored_len;
   logic [CELL_CNT_W-1:0] frame_cells;
   logic [CELL_CNT_W-1:0] cell_cnt_next;
   gg_wr_req_t op_new;
 
   assign frame_cells   = in_frame_q ? cell_cnt_q : '0;
+  assign stored_len    = in_frame_q ? stored_len_q : '0;
   assign cell_cnt_next = frame_cells + CELL_CNT_W'(take_spare);
 
   // The enable is sampled with the first beat
@@ -260,6 +263,7 @@ module gg_rx
       cur_cell_q <= '0;
       frame_cut_q <= 1'b0;
       cell_cnt_q <= '0;
+      stored_len_q <= '0;
     end else if (bound_end) begin
       in_frame_q  <= 1'b0;
       cell_open_q <= 1'b0;
@@ -274,6 +278,7 @@ module gg_rx
       nobuf_q <= (in_frame_q && nobuf_q) || nobuf_now;
       oversize_q <= (in_frame_q && oversize_q) || over_now;
       cell_cnt_q <= cell_cnt_next;
+      stored_len_q <= store ? frame_len : stored_len;
       cell_open_q <= cell_open_next;
       if (take_spare) begin
         cur_cell_q <= spare_cell;
@@ -580,7 +585,7 @@ module gg_rx
       eof_new.head_cell = first_take ? spare_cell : head_cell_q;
       eof_new.tail_cell = take_spare ? spare_cell : cur_cell_q;
     end
-    eof_new.len = bound_end ? len_base : frame_len;
+    eof_new.len = bound_end ? stored_len : frame_len;
     eof_new.arrival = arrival;
     eof_new.t_eof = tb_now;
     eof_new.hdr = hdr_new;
