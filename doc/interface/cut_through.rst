@@ -121,7 +121,11 @@ Each receive unit publishes its frontier (gg_frontier_t) from a flop. From the
 cycle after its frame's first cell is taken, ``active`` is set, ``head_cell``
 is the frame's head cell and ``cells`` counts the frame's cells whose write op
 has been granted. Once the frame has ended and its last write op has been
-granted, ``ended`` is set with the frame's length and error. The last cell is
+granted, ``ended`` is set with the frame's length and error. A frame that
+stops being stored early (oversize, no spare cell, the reception bound) is shown
+ended at that point with ``error`` set and the bytes stored as its length, so
+its started copies end at once, while its EOF record still leaves at the last
+beat or the bound. The last cell is
 counted in the same cycle as ``ended`` is set, so a cell counted while
 ``ended`` is clear is a full cell and not the frame's last. The frontier shows
 the ended frame until the next frame's first cell is taken, and at least for

@@ -266,10 +266,18 @@ Field      Value
 active     1 from the cycle after the first frame's cell 0 is taken
 head_cell  cell 0 of the frame shown
 cells      write ops of that frame granted up to the cycle before
-ended      the frame has ended and its last write op has been granted
-len        the record's ``len`` while ``ended`` is set, else 0
+ended      the frame has ended or stopped being stored, and its last write op
+           has been granted
+len        the bytes stored while ``ended`` is set, else 0
 error      1 while ``ended`` is set and the record's ``drop`` is not DROP_NONE
 =========  ===================================================================
+
+A frame that stops being stored before its last beat (it turns oversize, a cell
+start finds no spare cell, or the reception bound ends it) is shown ended as
+soon as the write op of its last cell has been granted, with ``error`` set and
+every cell counted, so that copies already started end at once. Its record still
+waits for the last beat or the bound. For a frame stored to its last beat,
+``len`` equals the record's ``len``.
 
 A frame is shown from the cycle after its cell 0 is taken, if the frame shown
 before has ended and has been shown ended for at least one cycle. Otherwise it
@@ -375,6 +383,9 @@ pMAC unit sets ``pmac`` or gives DROP_RX_PMAC_LIMIT. For cut-through it checks
 that a header item comes only from an enabled frame at beat 15 with one cell
 taken, that each header item is followed by its own announced record, both
 where records are queued and where they are taken, that ``cells`` never falls
-and an ended frontier never changes within one frame, that a new frame is shown
-only after the old one was shown ended, and that the units that never cut
-through make no header item, frontier or bound.
+and an ended frontier never changes within one frame, that every frame with a
+cell gives the frontier exactly one end no later than its record and queues no
+write op after it stops being stored, that an ended frontier never shows more
+bytes than its cells hold, that a new frame is shown only after the old one
+was shown ended, and that the units that never cut through make no header
+item, frontier or bound.

@@ -666,7 +666,18 @@ module gg_rx
   end
 
   // Cut-through
+  // The frontier shows a frame ended as soon as it stops being stored, which for an oversize
+  // frame, a missing cell or the bound is long before its record. Started copies then end at
+  // once instead of waiting for bytes that will never be written.
   logic frontier_load;
+  logic front_end;
+  gg_len_t front_len;
+  logic front_error;
+
+  assign front_end = storing_now && cell_cnt_next != '0 &&
+      (eof_push || (beat_take && (over_now || nobuf_now)));
+  assign front_len = store ? frame_len : stored_len;
+  assign front_error = !eof_push || eof_new.drop != DROP_NONE;
 
   gg_rx_cut #(
       .CUT_UNIT   (CUT_UNIT),
@@ -690,6 +701,9 @@ module gg_rx
       .head_cell_q     (head_cell_q),
       .eof_push        (eof_push),
       .eof_new         (eof_new),
+      .front_end       (front_end),
+      .front_len       (front_len),
+      .front_error     (front_error),
       .record_tag      (record_tag),
       .ops_pushed_q    (ops_pushed_q),
       .ops_granted_q   (ops_granted_q),

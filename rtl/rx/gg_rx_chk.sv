@@ -41,7 +41,11 @@ module gg_rx_chk
     input gg_frontier_t rx_tx_frontier,
     input logic frontier_load,
     input logic bound_end,
-    input logic drain_q
+    input logic drain_q,
+    input logic storing_q,
+    input logic eof_push,
+    input logic [CELL_CNT_W-1:0] eof_cells,
+    input logic front_end
 );
 
   logic active_q;
@@ -160,6 +164,38 @@ module gg_rx_chk
   assert property (@(posedge clk) disable iff (!checking)
       frontier_load && rx_tx_frontier.active |-> rx_tx_frontier.ended);
 
+  // Early end of the frontier
+  // Every frame with a cell gives the frontier exactly one end, no later than its record, and
+  // queues no write op once it has stopped being stored.
+  logic front_seen_q;
+  logic frame_start;
+
+  assign frame_start = beat_take && !in_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_seen_q <= 1'b0;
+    end else if (front_end) begin
+      front_seen_q <= 1'b1;
+    end else if (frame_start || eof_push) begin
+      front_seen_q <= 1'b0;
+    end
+  end
+
+  a_front_end_once :
+  assert property (@(posedge clk) disable iff (!checking)
+      front_end |-> frame_start || !front_seen_q);
+  a_front_end_by_record :
+  assert property (@(posedge clk) disable iff (!checking)
+      eof_push && eof_cells != '0 |-> front_end || front_seen_q);
+  a_no_op_after_stop :
+  assert property (@(posedge clk) disable iff (!checking) push_op |-> !in_frame_q || storing_q);
+  a_frontier_stored :
+  assert property (@(posedge clk) disable iff (!checking)
+      rx_tx_frontier.ended |->
+      (LEN_W + CELL_CNT_W)'(rx_tx_frontier.len) <=
+      (LEN_W + CELL_CNT_W)'(rx_tx_frontier.cells) * (LEN_W + CELL_CNT_W)'(CELL_BYTES));
+
   // Reception bound
   a_bound_cut_only :
   assert property (@(posedge clk) disable iff (!checking) bound_end |-> frame_cut_q && in_frame_q);
@@ -219,5 +255,9 @@ bind gg_rx gg_rx_chk #(
     .rx_tx_frontier   (rx_tx_frontier),
     .frontier_load    (frontier_load),
     .bound_end        (bound_end),
-    .drain_q          (drain_q)
+    .drain_q          (drain_q),
+    .storing_q        (storing_q),
+    .eof_push         (eof_push),
+    .eof_cells        (eof_new.cell_cnt),
+    .front_end        (front_end)
 );

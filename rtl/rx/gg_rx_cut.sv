@@ -27,6 +27,9 @@ module gg_rx_cut
     input gg_cell_t head_cell_q,
     input logic eof_push,
     input gg_eof_t eof_new,
+    input logic front_end,
+    input gg_len_t front_len,
+    input logic front_error,
     input logic [TAG_W-1:0] record_tag,
     input logic [TAG_W-1:0] ops_pushed_q,
     input logic [TAG_W-1:0] ops_granted_q,
@@ -140,9 +143,9 @@ module gg_rx_cut
   // count less the op count at its first cell, up to the op count at its end. The frontier
   // holds an ended frame for at least a cycle. A frame that starts while the one shown has not
   // yet been shown ended waits, and a third frame that starts meanwhile replaces it.
-  // An op without a link is the frame's last. A frame that stops storing before its end
-  // (oversize, a missing cell) queues it long before its EOF record, so we hold that cell back
-  // from the count until the end is shown with it.
+  // An op without a link is the frame's last. A frame that fills its last allowed cell, or finds
+  // no spare for the next, queues that op a beat or more before it stops, so we hold the cell
+  // back from the count until the end is shown with it.
   if (CUT_UNIT) begin : g_frontier
     typedef struct packed {
       logic active;
@@ -171,7 +174,7 @@ module gg_rx_cut
     gg_frontier_t frontier_q;
     gg_frontier_t frontier_next;
 
-    assign end_cells = eof_push && eof_new.cell_cnt != '0;
+    assign end_cells = front_end;
     assign can_switch = !frontier_q.active || frontier_q.ended;
     assign frontier_load = can_switch && (first_take || newer_q);
     assign current_shown = !(newer_q && !can_switch) && !(first_take && !can_switch);
@@ -203,8 +206,8 @@ module gg_rx_cut
       end
       if (end_cells && current_shown) begin
         shown_next.stop  = record_tag;
-        shown_next.len   = eof_new.len;
-        shown_next.error = eof_new.drop != DROP_NONE;
+        shown_next.len   = front_len;
+        shown_next.error = front_error;
       end
     end
 
@@ -230,8 +233,8 @@ module gg_rx_cut
         if (end_cells) begin
           newest_q.known <= 1'b1;
           newest_q.stop  <= record_tag;
-          newest_q.len   <= eof_new.len;
-          newest_q.error <= eof_new.drop != DROP_NONE;
+          newest_q.len   <= front_len;
+          newest_q.error <= front_error;
         end
       end
     end
@@ -290,7 +293,10 @@ module gg_rx_cut
             ops_pushed_q,
             ops_granted_q,
             wr_take,
-            op_last
+            op_last,
+            front_end,
+            front_len,
+            front_error
         };
   end
 
