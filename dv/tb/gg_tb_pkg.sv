@@ -298,6 +298,10 @@ package gg_tb_pkg;
     virtual gg_axis_if vif;
     int port;
     int byte_mcycles;
+
+    // Line time after each frame, in bytes: 20 of preamble and gap, or 24
+    // with the FCS that the interface leaves out, as the wire carries it
+    int overhead_bytes;
     gg_frame pending[$];
     longint next_mcycle;
     bit abort;
@@ -317,6 +321,7 @@ package gg_tb_pkg;
       this.port = port;
       // 320 MHz cycles per byte, in thousandths: 0.256 at 10 Gb/s
       byte_mcycles = (gbps >= 10) ? 256 : 2560;
+      overhead_bytes = 20;
       fragment_bytes = 64;
     endfunction
 
@@ -401,7 +406,7 @@ package gg_tb_pkg;
           if (cycle > (next_mcycle + 999) / 1000) next_mcycle = cycle * 1000;
           next_mcycle += count * byte_mcycles;
         end
-        next_mcycle += 20 * byte_mcycles;
+        next_mcycle += overhead_bytes * byte_mcycles;
         vif.tlast <= 1'b0;
         vif.tuser <= 1'b0;
         busy = 1'b0;
