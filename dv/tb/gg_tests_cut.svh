@@ -28,6 +28,9 @@ cut_seen_t cut_open[SEEN_SIDES][16];
 int cut_open_beats[SEEN_SIDES][16];
 byte unsigned cut_head[SEEN_SIDES][16][SEEN_HEAD_BYTES];
 
+// Ingress record of every frame by its tag
+cut_seen_t cut_rx_index[int];
+
 function automatic void cut_beat(int side, int port, logic [63:0] data, logic [7:0] keep, logic last,
                                  logic user);
   int count = 8, beat = cut_open_beats[side][port], at;
@@ -57,6 +60,8 @@ function automatic void cut_beat(int side, int port, logic [63:0] data, logic [7
   cut_open[side][port].last = cycle;
   cut_open[side][port].tuser = user === 1'b1;
   cut_seen[side][port].push_back(cut_open[side][port]);
+  if (side == SEEN_RX && !cut_rx_index.exists(cut_open[side][port].tag))
+    cut_rx_index[cut_open[side][port].tag] = cut_open[side][port];
   cut_open_beats[side][port] = 0;
 endfunction
 
@@ -83,14 +88,9 @@ endfunction
 
 // Receive record of a tag on any port
 function automatic bit cut_rx_of(int tag, output cut_seen_t frame);
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    int i = cut_find(SEEN_RX, p, tag);
-    if (i >= 0) begin
-      frame = cut_seen[SEEN_RX][p][i];
-      return 1'b1;
-    end
-  end
-  return 1'b0;
+  if (!cut_rx_index.exists(tag)) return 1'b0;
+  frame = cut_rx_index[tag];
+  return 1'b1;
 endfunction
 
 // Transmit record of a tag on one port, from either interface
@@ -158,6 +158,7 @@ endtask
 function automatic void cut_clear();
   for (int side = 0; side < SEEN_SIDES; side++)
     for (int p = 0; p < 16; p++) cut_seen[side][p].delete();
+  cut_rx_index.delete();
   cut_tags.delete();
   cut_expect_underrun = '{default: 0};
 endfunction
@@ -316,116 +317,205 @@ task automatic test_cut_latency();
   check_cut_seen();
 endtask
 
-// A wire carries each frame with 24 bytes of FCS, preamble and gap, as the
-// frame time of the transmit section counts it. The receive driver adds 20,
-// so in the rate runs its time per byte is raised, rounded up, to give each
-// frame of the given length the time it takes on the wire.
-function automatic int wire_mcycles(int port, int len);
-  int base = port_gbps(port) == 10 ? 256 : 2560;
-  return (base * (len + 24) + len + 19) / (len + 20);
-endfunction
+// Rate runs. A receive MAC sends every frame in its line time with 24 bytes
+// of FCS, preamble and gap, as the frame time of the transmit section counts
+// it, so the ingress offers exactly the line rate at any frame length.
+task automatic cut_pace_wire(bit on);
+  /*verilator no_inline_task*/
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    rx_drv[p].byte_mcycles = port_gbps(p) == 10 ? 256 : 2560;
+    rx_drv[p].overhead_bytes = on ? 24 : 20;
+  end
+endtask
 
 function automatic real wire_bytes(int len);
   return (len < 60 ? 60 : len) + 24;
 endfunction
 
-// Egress rate of the copies sent since a mark, on the wire, against the rate
-// at which the ingress offered the same frames. The first tenth is left out,
-// as in the line rate test.
-function automatic void check_cut_rate(int port, int first_index);
-  cut_seen_t frames[$];
-  real starts_ns[$], free_ns = 0.0, bytes = 0.0, achieved, offered, target;
-  longint rx_first, rx_last;
-  int count, skip;
-  cut_seen_t rx;
+// An egress fed at exactly its line rate never wins back a frame that is
+// late once, so a late frame after frame n/10 (a hold in the merge, or a
+// frame that ends before it can cut through) stays in the figure. We allow
+// 20 cycles of such lag at one frame length and 60 in a mix of lengths, where
+// cut-through and store-and-forward copies lag their frames by different
+// times, and want that lag to cost at most half of the 0.1 % tolerance. Each
+// phase offers enough cycles of traffic on every port to leave room for the
+// first tenth and the longest frame.
+localparam int RATE_SPAN_MIN = 40_000;
+localparam int RATE_SPAN_MIN_MIXED = 120_000;
+localparam int RATE_PHASE_CYCLES = 52_000;
+localparam int RATE_PHASE_CYCLES_MIXED = 145_000;
+localparam int RATE_LONG_FRAMES = 100;
+
+// Egress rate of the copies sent since a mark, on a wire that sends each one
+// in its line time after the one before, from frame n/10 to the last frame.
+// The offered rate takes the frames of the ingress port since its own mark,
+// in their order there, with their lengths as received over the span of
+// their first beats. Each side keeps its own lengths and order, because the
+// tag edits change lengths and the classes may reorder a backlog.
+function automatic void check_cut_rate(int port, int first_index, int from, int rx_first_index, int span_min);
+  cut_seen_t frames[$], offered_frames[$];
+  real starts_ns[$], free_ns = 0.0, out_bytes = 0.0, in_bytes = 0.0, all_bytes = 0.0;
+  real achieved, overall, offered, target, span_cycles, idle_ns = 0.0, gap_most_ns = 0.0;
+  real lag_ns = 0.0, lag_skip_ns = 0.0, lag_most_ns = 0.0;
+  int count, skip, in_count, in_skip, gaps = 0, gap_most_at = 0;
   for (int i = first_index; i < cut_seen[SEEN_TX][port].size(); i++) frames.push_back(cut_seen[SEEN_TX][port][i]);
+  for (int i = rx_first_index; i < cut_seen[SEEN_RX][from].size(); i++)
+    offered_frames.push_back(cut_seen[SEEN_RX][from][i]);
   count = frames.size();
-  if (count < 8) begin
-    fail($sformatf("port %0d: only %0d frames out, too few for the rate check", port, count));
+  in_count = offered_frames.size();
+  if (count < 20 || in_count < 20) begin
+    fail($sformatf("port %0d: %0d frames in and %0d out, too few for the rate check", port, in_count, count));
     return;
   end
-  skip = count / 10 > 0 ? count / 10 : 1;
+  skip = count / 10;
+  in_skip = in_count / 10;
+
+  // replay on the wire, the idle time the wire had after frame n/10 and the
+  // lag of each frame's start on the wire behind its first beat in
   foreach (frames[i]) begin
     real at = frames[i].first * 3.125;
     if (at < free_ns) at = free_ns;
+    if (cut_rx_index.exists(frames[i].tag)) begin
+      lag_ns = at - cut_rx_index[frames[i].tag].first * 3.125;
+      if (i == skip) lag_skip_ns = lag_ns;
+      if (lag_ns > lag_most_ns) lag_most_ns = lag_ns;
+    end
+    if (i > skip && at >= free_ns + 3.125) begin
+      gaps++;
+      idle_ns += at - free_ns;
+      if (at - free_ns > gap_most_ns) begin
+        gap_most_ns = at - free_ns;
+        gap_most_at = i;
+      end
+    end
     starts_ns.push_back(at);
     free_ns = at + wire_bytes(frames[i].len) * 8.0 / port_gbps(port);
   end
-  for (int i = skip; i < count - 1; i++) bytes += wire_bytes(frames[i].len);
-  achieved = bytes * 8.0 / (starts_ns[count-1] - starts_ns[skip]);
-  if (!cut_rx_of(frames[skip].tag, rx)) begin
-    fail($sformatf("port %0d: frame %08h not seen at its ingress", port, frames[skip].tag));
-    return;
+  for (int i = 0; i < count - 1; i++) begin
+    all_bytes += wire_bytes(frames[i].len);
+    if (i >= skip) out_bytes += wire_bytes(frames[i].len);
   end
-  rx_first = rx.first;
-  if (!cut_rx_of(frames[count-1].tag, rx)) begin
-    fail($sformatf("port %0d: frame %08h not seen at its ingress", port, frames[count-1].tag));
-    return;
-  end
-  rx_last = rx.first;
-  offered = bytes * 8.0 / ((rx_last - rx_first) * 3.125);
+  for (int i = in_skip; i < in_count - 1; i++) in_bytes += wire_bytes(offered_frames[i].len);
+
+  span_cycles = (starts_ns[count-1] - starts_ns[skip]) / 3.125;
+  achieved = out_bytes * 8.0 / (starts_ns[count-1] - starts_ns[skip]);
+  overall = all_bytes * 8.0 / (starts_ns[count-1] - starts_ns[0]);
+  offered = in_bytes * 8.0 / ((offered_frames[in_count-1].first - offered_frames[in_skip].first) * 3.125);
   target = offered < port_gbps(port) ? offered : port_gbps(port);
-  $display("port %0d: %0d frames out at %.4f Gb/s, offered %.4f Gb/s (line rate %0d Gb/s)", port, count, achieved,
-           offered, port_gbps(port));
+  $display("port %0d: %.4f Gb/s from frame %0d of %0d over %0.0f cycles, %.4f Gb/s over all, offered %.4f Gb/s",
+           port, achieved, skip, count, span_cycles, overall, offered);
+  $display("port %0d: lag on the wire %0.0f ns at frame %0d, %0.0f ns at the end, %0.0f ns at most", port,
+           lag_skip_ns, skip, lag_ns, lag_most_ns);
+  if (gaps > 0)
+    $display("port %0d: wire idle %0.0f cycles in %0d gaps after frame %0d, %0.0f %0s %0d of %0d bytes after %0d",
+             port, idle_ns / 3.125, gaps, skip, gap_most_ns / 3.125, "before frame", gap_most_at,
+             frames[gap_most_at].len, frames[gap_most_at-1].len);
+  check(span_cycles >= span_min, $sformatf("port %0d: rate measured over %0.0f cycles, %0d needed", port,
+                                           span_cycles, span_min));
   check(achieved >= LINE_SHARE_MIN * target,
         $sformatf("port %0d: %.4f Gb/s out, below %.3f of %.4f Gb/s", port, achieved, LINE_SHARE_MIN, target));
 endfunction
 
-// Every port at line rate to its own egress port, with the edits in turn:
-// a stripped, a rewritten and an inserted tag, so the egress wire carries as
-// many bytes as the ingress wire. A length of zero draws a random mix, whose
-// MACs are paced for 64-byte frames and so offer a little less than the line.
-task automatic cut_rate_phase(int len, int slow_frames);
+// Backlog of one egress port in bytes: the frames whose last byte came in on
+// its ingress port and whose copy has not yet ended on the wire, counted at
+// their ingress lengths. In a mix of lengths a steady lag holds anything from
+// one long frame to a dozen short ones, so the frame count of the line rate
+// test is no measure there. The largest backlog in the last quarter of the
+// offered traffic may exceed that of the first quarter by one longest frame.
+function automatic void check_cut_backlog(int port, int first_index, int from, int rx_first_index);
+  cut_seen_t offered[$], sent[$];
+  longint first, last, quarter, backlog = 0, first_most = 0, last_most = 0;
+  int next_in = 0, next_out = 0, longest = 0;
+  for (int i = rx_first_index; i < cut_seen[SEEN_RX][from].size(); i++) offered.push_back(cut_seen[SEEN_RX][from][i]);
+  for (int i = first_index; i < cut_seen[SEEN_TX][port].size(); i++) sent.push_back(cut_seen[SEEN_TX][port][i]);
+  if (offered.size() < 8) begin
+    fail($sformatf("port %0d: only %0d frames offered, too few for the backlog check", port, offered.size()));
+    return;
+  end
+  check(sent.size() == offered.size(),
+        $sformatf("port %0d: %0d frames offered, %0d sent", port, offered.size(), sent.size()));
+  foreach (offered[i]) if (offered[i].len > longest) longest = offered[i].len;
+  first = offered[0].last;
+  last = offered[offered.size()-1].last;
+  quarter = (last - first) / 4;
+  while (next_in < offered.size() || next_out < sent.size()) begin
+    longint at = next_in < offered.size() ? offered[next_in].last : sent[next_out].last;
+    if (next_out < sent.size() && sent[next_out].last < at) at = sent[next_out].last;
+    while (next_in < offered.size() && offered[next_in].last == at) begin
+      backlog += offered[next_in].len;
+      next_in++;
+    end
+    while (next_out < sent.size() && sent[next_out].last == at) begin
+      backlog -= cut_rx_index.exists(sent[next_out].tag) ? cut_rx_index[sent[next_out].tag].len : sent[next_out].len;
+      next_out++;
+    end
+    if (at < first + quarter && backlog > first_most) first_most = backlog;
+    if (at > last - quarter && at <= last && backlog > last_most) last_most = backlog;
+  end
+  $display("port %0d: backlog %0d bytes at most in the first quarter of %0d frames offered, %0d in the last", port,
+           first_most, offered.size(), last_most);
+  check(last_most <= first_most + longest,
+        $sformatf("port %0d: backlog grows from %0d to %0d bytes over the run", port, first_most, last_most));
+endfunction
+
+// Ingress port of an egress port in the rate runs
+function automatic int line_rate_from(int to);
+  for (int p = 0; p < NUM_PORTS; p++) if (line_rate_to(p) == to) return p;
+  return to;
+endfunction
+
+// Every port at line rate to its own egress port for the given cycles, with
+// the edits in turn: a stripped, a rewritten and an inserted tag, so the
+// egress wire carries as many bytes as the ingress wire. A length of zero
+// draws lengths at random after one frame of 1,518 bytes. That frame gives
+// the largest lag of a store-and-forward copy, which is its own frame time,
+// before the measured span begins.
+task automatic cut_rate_phase(int len, int phase_cycles);
   /*verilator no_inline_task*/
-  int marks[NUM_PORTS], paces[NUM_PORTS];
+  int marks[NUM_PORTS], rx_marks[NUM_PORTS];
   longint stalls[NUM_PORTS];
   rate_start();
+  cut_pace_wire(1'b1);
   for (int p = 0; p < NUM_PORTS; p++) begin
     marks[p] = cut_seen[SEEN_TX][p].size();
+    rx_marks[p] = cut_seen[SEEN_RX][p].size();
     stalls[p] = rx_drv[p].stalls;
-    paces[p] = rx_drv[p].byte_mcycles;
-    rx_drv[p].byte_mcycles = wire_mcycles(p, len > 0 ? len : 64);
   end
   for (int p = 0; p < NUM_PORTS; p++) begin
-    int count = port_gbps(p) == 10 ? 10 * slow_frames : slow_frames;
-    int to = line_rate_to(p);
-    for (int n = 0; n < count; n++) begin
-      int tag, frame_len = len > 0 ? len : $urandom_range(1518, 64);
+    int to = line_rate_to(p), n = 0;
+    for (real offered = 0.0; offered < phase_cycles; n++) begin
+      int tag, frame_len = len > 0 ? len : n == 0 ? 1518 : $urandom_range(1518, 64);
       send(p, edit_frame(p, mac_of(to), frame_len, n % 3, cut_prio(), tag));
       if (cut_path(p, to) && frame_len >= CUT_MIN_BYTES) cut_mark(tag);
+      offered += wire_cycles(p, frame_len);
     end
   end
-  drain();
-  for (int p = 0; p < NUM_PORTS; p++) rx_drv[p].byte_mcycles = paces[p];
+  drain(phase_cycles + 150000);
+  cut_pace_wire(1'b0);
   $display("line rate with cut-through, %0s:", len > 0 ? $sformatf("%0d-byte frames", len) : "random lengths");
-  check_rate_backlogs();
+  scoreboard.keep_done = 1'b0;
   for (int p = 0; p < NUM_PORTS; p++) begin
-    check_cut_rate(p, marks[p]);
+    check_cut_backlog(p, marks[p], line_rate_from(p), rx_marks[line_rate_from(p)]);
+    check_cut_rate(p, marks[p], line_rate_from(p), rx_marks[line_rate_from(p)],
+                   len > 0 ? RATE_SPAN_MIN : RATE_SPAN_MIN_MIXED);
     check(rx_drv[p].stalls == stalls[p],
           $sformatf("port %0d: receive held by tready for %0d cycles", p, rx_drv[p].stalls - stalls[p]));
   end
 endtask
 
-// Frames on a 1 Gb/s port for about 4,000 cycles at the given length
-function automatic int slow_frames_for(int len);
-  int count = int'(4000.0 / wire_cycles(0, len > 0 ? len : 791));
-  return count < 8 ? 8 : count;
-endfunction
-
 task automatic test_cut_line_rate();
   /*verilator no_inline_task*/
-  bit long_run = $test$plusargs("cut_long");
   bring_up();
   cut_vlans();
   cut_setup(network_mask());
-  if (long_run) begin
-    cut_rate_phase(1518, 8);
-    cut_rate_phase(0, 16);
+  if ($test$plusargs("cut_long")) begin
+    cut_rate_phase(1518, int'(RATE_LONG_FRAMES * wire_cycles(0, 1518)));
+    cut_rate_phase(0, int'(RATE_LONG_FRAMES * wire_cycles(0, 791)));
   end else begin
-    cut_rate_phase(64, slow_frames_for(64));
-    cut_rate_phase(129, slow_frames_for(129));
-    cut_rate_phase(256, slow_frames_for(256));
-    cut_rate_phase(0, 8);
+    cut_rate_phase(64, RATE_PHASE_CYCLES);
+    cut_rate_phase(129, RATE_PHASE_CYCLES);
+    cut_rate_phase(256, RATE_PHASE_CYCLES);
+    cut_rate_phase(0, RATE_PHASE_CYCLES_MIXED);
   end
   check_cut_seen();
 endtask
@@ -433,25 +523,30 @@ endtask
 // 129-byte frames on every port: a header item and an EOF record each
 task automatic test_cut_lookup();
   /*verilator no_inline_task*/
-  int marks[NUM_PORTS];
+  int marks[NUM_PORTS], rx_marks[NUM_PORTS];
   bring_up();
   learn_stations();
   cut_setup(network_mask());
   rate_start();
+  cut_pace_wire(1'b1);
   for (int p = 0; p < NUM_PORTS; p++) begin
     marks[p] = cut_seen[SEEN_TX][p].size();
-    rx_drv[p].byte_mcycles = wire_mcycles(p, CUT_MIN_BYTES);
+    rx_marks[p] = cut_seen[SEEN_RX][p].size();
   end
-  for (int p = 0; p < NUM_PORTS; p++)
-    for (int n = 0; n < (port_gbps(p) == 10 ? 120 : 12); n++) begin
-      int tag, to = line_rate_to(p);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int to = line_rate_to(p);
+    for (int n = 0; n < int'($ceil(RATE_PHASE_CYCLES / wire_cycles(p, CUT_MIN_BYTES))); n++) begin
+      int tag;
       send(p, plain_frame(p, mac_of(to), CUT_MIN_BYTES, tag));
       if (cut_path(p, to)) cut_mark(tag);
     end
-  drain();
-  check_rate_backlogs();
+  end
+  drain(RATE_PHASE_CYCLES + 150000);
+  cut_pace_wire(1'b0);
+  scoreboard.keep_done = 1'b0;
   for (int p = 0; p < NUM_PORTS; p++) begin
-    check_cut_rate(p, marks[p]);
+    check_cut_backlog(p, marks[p], line_rate_from(p), rx_marks[line_rate_from(p)]);
+    check_cut_rate(p, marks[p], line_rate_from(p), rx_marks[line_rate_from(p)], RATE_SPAN_MIN);
     check(rx_drv[p].stalls == 0, $sformatf("port %0d: receive held by tready for %0d cycles", p, rx_drv[p].stalls));
   end
   check_cut_seen();
