@@ -1069,9 +1069,56 @@ port with cut-through off keep a MAC that can take a beat in every cycle,
 because that finds a late store-and-forward frame sooner. An underrun of a
 good copy on a paced port is still an error.
 
+The rate tests (top_cut_line_rate, top_cut_line_rate_long and top_cut_lookup)
+feed every egress port from one ingress port of its own speed, as
+top_line_rate does, with cut-through on at every network port. Their receive
+MACs leave 24 bytes of line time after each frame instead of 20, so a frame of
+any length takes exactly its frame time and every ingress offers the line
+rate. Each egress port is measured on the wire as in the line rate tests,
+from the start of frame n/10 to the start of the last frame n, with the
+copies' lengths as sent. The offered rate is measured on the ingress wire in
+the same way, from the frames' lengths as received over the span of their
+first beats, in their ingress order. We keep the two sides apart because the
+tag edits of the test change each length by up to 4 bytes and the classes
+may reorder a backlog. Every port must reach 0.999 of the lower of the
+offered rate and its line rate.
+
+An egress fed at exactly its line rate never wins back a copy that starts
+late once, so the lag of the wire behind the ingress only grows. Frames of
+129 to 256 bytes end before they can start cut through and leave as
+store-and-forward copies, and the ingress pipeline delays about one frame in
+13 by up to 50 ns. We allow 20 cycles of such lag after frame n/10 at one
+frame length, and 60 cycles in a mix of lengths, where cut-through and
+store-and-forward copies lag their frames by different times. So that this
+lag costs at most half of the tolerance, every port is measured over at
+least 40,000 cycles (120,000 in a mix), and a shorter span fails the test.
+The first frame of a mixed phase is 1,518 bytes, because a store-and-forward
+copy lags its frame by its own frame time and the longest frame must set that
+lag before the span begins. This matters on the host port, which never cuts
+through, and on the 10 Gb/s port that it feeds. Every port prints its lag
+at frame n/10, at the end and at most, and any time its wire stood idle after
+frame n/10.
+
+The backlog check of these tests counts bytes, at the frames' ingress
+lengths, from the last beat in to the last beat of the copy out. In a mix of
+lengths a steady lag holds anything from one long frame to a dozen short
+ones, so a frame count does not show a growing queue. The largest backlog in
+the last quarter of the offered traffic may exceed the largest in the first
+quarter by the longest frame of the phase.
+
 ========================  ===============================================================  ======
 Test                      What it does                                                     Review
 ========================  ===============================================================  ======
+top_cut_line_rate         Line rate on every port, with a stripped, a rewritten and an
+                          inserted tag in turn, in phases of 64-, 129- and 256-byte
+                          frames (52,000 cycles each) and of random lengths (145,000
+                          cycles). Run by make check.
+top_cut_line_rate_long    The same with 100 frames of 1,518 bytes and then 100 of random
+                          length on each 1 Gb/s port, and ten times as many on each
+                          10 Gb/s port. Group regress.
+top_cut_lookup            129-byte frames at line rate on every port for 52,000 cycles,
+                          so every network port makes a header item and an EOF record for
+                          each frame.
 top_cut_commit_filter     A 1,500-byte frame of a stream with a plain filter is cut        CT-4
                           through from port 0 to port 1, and while it is received the
                           filter gets an ATS instance, a red meter or a closed stream
