@@ -897,12 +897,15 @@ Every cell read while the copy is open is read whole, because a cell counted
 with ``ended`` clear is full and not the frame's last. The receive unit must
 therefore count the last cell of a frame in the same cycle as it sets
 ``ended``. The end is taken from the frontier (``ended``, ``len``, ``error``,
-``cells``) or from qm_tx_cut_end, whichever comes first. No read goes out in
-the cycle the end arrives, and from then on the remaining cells are read as
-for a complete copy. When the frontier shows another head cell, the writer has
-moved on and the copy waits for qm_tx_cut_end. The read of the head cell
-carries copies + 1 and every continuing read of a cut-through copy is urgent,
-open or not.
+``cells``) or from qm_tx_cut_end, whichever comes first. No new read goes out
+in the cycle the end arrives, because the words of the last cell are known
+only in the next cycle. A read request that was already waiting stays up with
+the same record until its grant, as the buffer's read handshake requires. It
+asks for a cell counted before the end, which is read whole. From the next
+cycle on the remaining cells are read as for a complete copy. When the
+frontier shows another head cell, the writer has moved on and the copy waits
+for qm_tx_cut_end. The read of the head cell carries copies + 1 and every
+continuing read of a cut-through copy is urgent, open or not.
 
 Start rule
 ^^^^^^^^^^

@@ -59,6 +59,7 @@ module gg_tx_read
   logic [WCNT_W:0] room;
   logic [WCNT_W:0] level;
   logic rd_last_cell;
+  logic rd_wait_q;
   logic link_take;
 
   // Every cell of an open copy that the frontier shows written is full and
@@ -67,10 +68,17 @@ module gg_tx_read
       WORD_CNT_W'(WORDS_PER_CELL) : WORD_CNT_W'((rd_bytes_left_q + LEN_W'(WORD_BYTES - 1)) >> 5);
   assign level = (WCNT_W + 1)'(word_count) + (WCNT_W + 1)'(inflight_q);
   assign room = (WCNT_W + 1)'(FIFO_WORDS) - level;
-  assign rd_last_cell = !rd_open_q && rd_cells_left_q == CELL_CNT_W'(1);
+  // A read granted in the cycle the end arrives can be the last stored cell
+  // of an errored frame, so the end's cell count decides there
+  assign rd_last_cell = rd_open_q ?
+      (cut_end_valid && (CELL_CNT_W + 1)'(rd_index_q) + 1'b1 == (CELL_CNT_W + 1)'(cut_end_cells)) :
+      rd_cells_left_q == CELL_CNT_W'(1);
   // The frontier shows the last cell in the cycle its end reaches the
-  // reader, so no read goes out in that cycle
-  assign rd_written = !rd_open_q || (rd_index_q < cut_written && !cut_end_valid);
+  // reader, and that cell's words are known only in the next cycle, so no new
+  // read goes out in that cycle. A read that already waits stays up, because
+  // a request must not be withdrawn before its grant. It is of a cell counted
+  // before the end, which is full.
+  assign rd_written = !rd_open_q || rd_wait_q || (rd_index_q < cut_written && !cut_end_valid);
   assign rd_index_next = rd_index_q + CELL_CNT_W'(rd_grant);
   assign rd_grant = tx_bm_rd_req && bm_tx_rd_gnt;
   assign link_take = bm_tx_link_valid && skip_links_q == '0;
@@ -138,6 +146,14 @@ module gg_tx_read
         rd_cells_left_q <= cut_end_cells - rd_index_next;
         rd_bytes_left_q <= cut_end_len - (LEN_W'(rd_index_next) << $clog2(CELL_BYTES));
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_wait_q <= 1'b0;
+    end else begin
+      rd_wait_q <= tx_bm_rd_req && !bm_tx_rd_gnt;
     end
   end
 
