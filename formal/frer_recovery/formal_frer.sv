@@ -51,6 +51,16 @@ module formal_frer
   always_comb begin
     item = item_free;
     item.kind = frer_init_done ? kind : ITEM_NOP;
+    // Header items and cut EOF records pass unchanged, and the pipeline gives
+    // them no FRER fields
+    if (item.eof.header || item.fwd.cut) begin
+      item.fwd.frer_en = 1'b0;
+      item.fwd.seq_valid = 1'b0;
+      item.fwd.seq = '0;
+      item.fwd.encode_mask = '0;
+      item.fwd.sq_en = 1'b0;
+      item.fwd.sq = '0;
+    end
   end
 
   // The filter and gate stand between the lookup and us for two cycles, and

@@ -47,6 +47,11 @@ module tb_frer_recovery;
     end
     item_free.now = ms_time + TIME_W'($urandom_range(1 << 20));
     item_free.eof.t_eof = ms_time + TIME_W'($urandom_range(1 << 20)) - TIME_W'(1 << 19);
+    // Header items and cut EOF records pass without a look at the tables, so
+    // they come rarely, as in the pipeline
+    item_free.eof.header = $urandom_range(15) == 0;
+    item_free.eof.announced = 1'b0;
+    item_free.fwd.cut = !item_free.eof.header && $urandom_range(15) == 0;
     roll = $urandom_range(99);
     if (roll < 60) begin
       kind = ITEM_FRAME;
