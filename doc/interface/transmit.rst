@@ -1005,6 +1005,14 @@ the bytes it has read, then the end beat, and counts CUT_ERROR and UNDERRUN. It
 reads and discards the remaining cells as port 8 writes them, releases all 12
 cells, and commits its next copy once the frame's end is known.
 
+A frame can also stop being stored on the first beat of a cell it has just
+taken. That cell holds no byte, yet it is counted, so a frame ended by the
+reception bound after 1,024 bytes lists 9 cells with a length of 1,024. Every
+copy still reads that cell, because its read releases it. We read it as one
+word and drop the word as it returns, before the word FIFO, so it never
+reaches the MAC side or the next frame. The dropped word counts in the words
+in flight but not in the 8 words that a store-and-forward start waits for.
+
 Judging a pending head
 ^^^^^^^^^^^^^^^^^^^^^^
 

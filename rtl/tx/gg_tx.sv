@@ -289,6 +289,7 @@ module gg_tx
   logic [WCNT_W-1:0] word_count;
   logic rd_open_q;
   logic rd_grant;
+  logic word_discard;
   logic word_pop;
   logic word_empty;
   logic word_full;
@@ -324,7 +325,8 @@ module gg_tx
       .rd_index_q      (rd_index_q),
       .rd_granted_q    (rd_granted_q),
       .rd_grant        (rd_grant),
-      .inflight_q      (inflight_q)
+      .inflight_q      (inflight_q),
+      .word_discard    (word_discard)
   );
 
   // Frontier and end of an open copy
@@ -381,7 +383,7 @@ module gg_tx
   ) u_word_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (bm_tx_rd_valid),
+      .push     (bm_tx_rd_valid && !word_discard),
       .push_data(bm_tx_rd_data),
       .full     (word_full),
       .pop      (word_pop),

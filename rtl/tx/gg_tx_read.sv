@@ -42,7 +42,8 @@ module gg_tx_read
     output logic [CELL_CNT_W-1:0] rd_index_q,
     output logic [     LEN_W-1:0] rd_granted_q,
     output logic                  rd_grant,
-    output logic [    WCNT_W-1:0] inflight_q
+    output logic [    WCNT_W-1:0] inflight_q,
+    output logic                  word_discard
 );
 
   gg_cell_t rd_cell_q;
@@ -61,11 +62,19 @@ module gg_tx_read
   logic rd_last_cell;
   logic rd_wait_q;
   logic link_take;
+  logic rd_empty;
+  logic [FIFO_WORDS-1:0] discard_q;
+  logic [FIFO_WORDS-1:0] discard_next;
 
   // Every cell of an open copy that the frontier shows written is full and
   // not the last, because the frontier shows the last cell with the end.
+  // A frame that stops being stored on the first beat of a cell it has just
+  // taken leaves that cell without a byte. We still read it, to release it,
+  // with one word that is dropped on its return.
+  assign rd_empty = !rd_open_q && rd_bytes_left_q == '0;
   assign rd_words = (rd_open_q || rd_bytes_left_q >= LEN_W'(CELL_BYTES)) ?
-      WORD_CNT_W'(WORDS_PER_CELL) : WORD_CNT_W'((rd_bytes_left_q + LEN_W'(WORD_BYTES - 1)) >> 5);
+      WORD_CNT_W'(WORDS_PER_CELL) :
+      rd_empty ? WORD_CNT_W'(1) : WORD_CNT_W'((rd_bytes_left_q + LEN_W'(WORD_BYTES - 1)) >> 5);
   assign level = (WCNT_W + 1)'(word_count) + (WCNT_W + 1)'(inflight_q);
   assign room = (WCNT_W + 1)'(FIFO_WORDS) - level;
   // A read granted in the cycle the end arrives can be the last stored cell
@@ -129,7 +138,7 @@ module gg_tx_read
         rd_first_q      <= 1'b0;
         rd_cells_left_q <= rd_cells_left_q - 1'b1;
         rd_bytes_left_q <= rd_last_cell ? '0 : rd_bytes_left_q - LEN_W'(CELL_BYTES);
-        rd_granted_q    <= rd_granted_q + LEN_W'(rd_words);
+        rd_granted_q    <= rd_granted_q + (rd_empty ? '0 : LEN_W'(rd_words));
       end else if (link_take && rd_link_wait_q) begin
         rd_link_wait_q <= 1'b0;
         rd_cell_q      <= bm_tx_link;
@@ -173,5 +182,23 @@ module gg_tx_read
       inflight_q <= inflight_q + (rd_grant ? WCNT_W'(rd_words) : '0) - WCNT_W'(bm_tx_rd_valid);
     end
   end
+
+  // Words in flight to drop, oldest at bit 0
+  always_comb begin
+    discard_next = bm_tx_rd_valid ? discard_q >> 1 : discard_q;
+    if (rd_grant && rd_empty) begin
+      discard_next = discard_next | (FIFO_WORDS'(1) << (inflight_q - WCNT_W'(bm_tx_rd_valid)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q <= '0;
+    end else if (rd_grant || bm_tx_rd_valid) begin
+      discard_q <= discard_next;
+    end
+  end
+
+  assign word_discard = discard_q[0];
 
 endmodule
