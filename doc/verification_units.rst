@@ -379,6 +379,12 @@ tx_cut_quarter                    the same to a 1 Gb/s port at quarter rate     
 tx_cut_pause                      writers that pause 600 cycles in mid-frame, each    pass
                                   started copy ends with tuser and counts an
                                   underrun, and releases all its cells
+tx_cut_empty                      72 frames, a third errored with a last cell that    pass
+                                  holds no byte, some reporting up to 200 bytes
+                                  more than were stored. Copies that started end
+                                  early, open and complete ones are flushed, every
+                                  cell is read once, and the good frames between
+                                  them arrive intact
 ================================  ==================================================  ==========
 
 ``make test TESTS=tx`` runs the suite in a few seconds, and ``make check`` runs it

@@ -227,6 +227,13 @@ module tb_tx #(
     int pause_cells;
     longint wr_cycle[$];
     longint known_cycle;
+    // A frame that stops being stored on the first beat of a cell it has
+    // just taken keeps that cell without a byte, and an oversize frame
+    // reports in its record the bytes it received past those stored
+    int empty_cells;
+    int unstored_bytes;
+    int outcome;
+    int cells_read;
   endclass
 
   frame_c queue_q[NUM_CLASSES][$];
@@ -272,6 +279,10 @@ module tb_tx #(
     f.cut_error = 0;
     f.pause_cells = 0;
     f.known_cycle = 0;
+    f.empty_cells = 0;
+    f.unstored_bytes = 0;
+    f.outcome = -1;
+    f.cells_read = 0;
     return f;
   endfunction
 
@@ -317,7 +328,7 @@ module tb_tx #(
 
   // Store the frame in cells and queue it
   function automatic void enqueue(frame_c f);
-    int ncell = (f.len + 127) / 128;
+    int ncell = (f.len + 127) / 128 + f.empty_cells;
     int prev = -1;
     for (int c = 0; c < ncell; c++) begin
       int idx;
@@ -426,7 +437,7 @@ module tb_tx #(
       copy.head_cell <= CELL_W'(f.head_cell);
       copy.tclass <= CLASS_W'(f.cls);
       copy.desc.cell_cnt <= CELL_CNT_W'(f.cells);
-      copy.desc.len <= LEN_W'(f.len);
+      copy.desc.len <= LEN_W'(f.len + f.unstored_bytes);
       copy.desc.elig <= ETIME_W'(f.elig);
       copy.desc.copies <= COPY_W'(2);
       copy.desc.in_port <= PORT_W'(f.in_port);
@@ -519,6 +530,7 @@ module tb_tx #(
                  f.wr_cycle[k]);
           errors++;
         end
+        f.cells_read++;
         if (int'(rd.copies) != ((k == 0) ? 3 : 2)) begin
           $error("copy count %0d on cell %0d of cut-through frame %0d", rd.copies, k, f.id);
           errors++;
@@ -687,6 +699,8 @@ module tb_tx #(
           end else if (sent_q[sent_q.size()-1].cut_error) begin
             $error("errored frame %0d sent whole", sent_q[sent_q.size()-1].id);
             errors++;
+          end else begin
+            sent_q[sent_q.size()-1].outcome = int'(CUT_EVT_SENT);
           end
         end
         CUT_EVT_FLUSH: begin
@@ -694,6 +708,7 @@ module tb_tx #(
             $error("flush event without an errored frame drained");
             errors++;
           end else begin
+            drained_q[0].outcome = int'(CUT_EVT_FLUSH);
             finished_q.push_back(drained_q.pop_front());
             drops_done++;
           end
@@ -712,6 +727,7 @@ module tb_tx #(
               $error("underrun of frame %0d, whose writer kept its pace", f.id);
               errors++;
             end
+            f.outcome = int'(cut_evt);
             finished_q.push_back(f);
           end
         end
@@ -794,7 +810,7 @@ module tb_tx #(
       cut_end.head_cell <= CELL_W'(f.head_cell);
       cut_end.tail_cell <= '0;
       cut_end.cell_cnt <= CELL_CNT_W'(f.cells);
-      cut_end.len <= LEN_W'(f.len);
+      cut_end.len <= LEN_W'(f.len + f.unstored_bytes);
       cut_end.error <= f.cut_error;
     end
   end
@@ -893,6 +909,80 @@ module tb_tx #(
     end
     if (ruled == 0 || (pause && cut_counts[CUT_EVT_UNDERRUN] == 0) ||
         cut_counts[CUT_EVT_ERROR] + cut_counts[CUT_EVT_FLUSH] == 0) begin
+      $error("a case of the test did not occur");
+      errors++;
+    end
+    checks++;
+  endtask
+
+  // Errored cut-through frames whose last cell holds no byte, between good
+  // frames. The copy of a long one starts before its end and ends early, a
+  // short one ends before its start rule is met, and a delayed one is handed
+  // over complete, both of which are flushed. Some report more bytes than
+  // were stored, as an oversize frame does. Every cell must be read once and
+  // the good frames behind must arrive intact.
+  task automatic test_cut_empty();
+    int n = 72;
+    int started = 0;
+    int open_flushed = 0;
+    int complete_flushed = 0;
+    longint start = cycle + 50;
+    frame_c frames[$];
+    set_port(10000);
+    for (int e = 0; e < MAX_PORTS; e++) cut_cfg.rate_quarter[PORT][e] = 1'b0;
+    line_pace = 1;
+    pace_milli = 2048;
+    for (int i = 0; i < n; i++) begin
+      frame_c f;
+      int kind = i % 6;
+      int len;
+      case (kind)
+        0: len = 128 * $urandom_range(6, 11);
+        2: len = 128 * $urandom_range(1, 2);
+        4: len = 128 * $urandom_range(1, 11);
+        default: len = $urandom_range(129, 1518);
+      endcase
+      f = make_frame(0, len, $urandom_range(0, 1), $urandom_range(0, 1), 0);
+      if (kind == 3) begin
+        enqueue(f);
+      end else begin
+        if (kind % 2 == 0) begin
+          f.cut_error = 1;
+          f.empty_cells = 1;
+          if (i % 4 == 0) f.unstored_bytes = $urandom_range(1, 200);
+        end
+        writer_moved[i % 12] = $urandom_range(0, 1);
+        enqueue_cut(f, start, 0, i % 12);
+        writer_q[i % 12] = f;
+        if (kind == 4) f.avail_cycle = f.known_cycle + 8;
+        start = f.wr_cycle[f.wr_cycle.size()-1] + longint'($urandom_range(100, 200));
+      end
+      frames.push_back(f);
+      while (cycle + 200 < start) @(negedge clk);
+    end
+    wait_done(n, 400000);
+    repeat (4) @(negedge clk);
+    foreach (frames[i]) begin
+      automatic frame_c f = frames[i];
+      if (f.cut && f.cells_read != f.cells) begin
+        $error("frame %0d: %0d of %0d cells read", f.id, f.cells_read, f.cells);
+        errors++;
+      end
+      if (f.cut_error) begin
+        if (f.outcome == int'(CUT_EVT_ERROR)) started++;
+        else if (f.outcome != int'(CUT_EVT_FLUSH)) begin
+          $error("errored frame %0d with outcome %0d", f.id, f.outcome);
+          errors++;
+        end else if (f.copy_cycle < f.known_cycle) open_flushed++;
+        else complete_flushed++;
+      end else if (f.cut && f.outcome != int'(CUT_EVT_SENT)) begin
+        $error("good frame %0d with outcome %0d", f.id, f.outcome);
+        errors++;
+      end
+    end
+    $display("cut_empty: %0d ended early, %0d flushed open, %0d flushed complete, %0d sent whole",
+             started, open_flushed, complete_flushed, frames_done - started);
+    if (started == 0 || open_flushed == 0 || complete_flushed == 0) begin
       $error("a case of the test did not occur");
       errors++;
     end
@@ -2474,6 +2564,7 @@ module tb_tx #(
       "cut": test_cut(0, 0);
       "cut_quarter": test_cut(1, 0);
       "cut_pause": test_cut(0, 1);
+      "cut_empty": test_cut_empty();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
