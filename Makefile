@@ -126,7 +126,7 @@ GATE_SIM_OPTS = $(foreach p,$(PNR_PARAMS),$(SIM_PARAM_OPT)$(p)) $(SIM_DEFINE_OPT
   $(GATE_SIM_FLAGS)
 
 PNR_UNITS := gg_qm gg_psfp gg_lkp gg_txsel gg_bm gg_ats gg_csr gg_frer gg_tb gg_tx gg_rx
-unit_params_gg_rx := PORT_ID=1 PMAC=1
+unit_params_gg_rx := PORT_ID=1
 unit_params_gg_tx := PORT_ID=0
 unit_params_gg_txsel := PORT_ID=1 EN_CBS=1 EN_TAS=1 PMAC=1 PMAC_SRC=4 NUM_SRC=5
 unit_params_gg_bm := NUM_PORTS=4 NUM_SRC=5 PMAC_PORTS=2 NUM_CELLS=1024

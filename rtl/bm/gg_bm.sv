@@ -10,7 +10,7 @@ module gg_bm
     parameter int NUM_SRC = NUM_PORTS,
     parameter logic [MAX_PORTS-1:0] PMAC_PORTS = '0,
     parameter int NUM_CELLS = 4096,
-    parameter bit EN_CUT = 1'b0
+    parameter bit EN_CUT = 1'b1
 ) (
     input  logic    clk,
     input  logic    rst_n,

@@ -4,7 +4,7 @@ module gg_bm_sched
 #(
     parameter int NUM_PORTS = 13,
     parameter int NUM_SRC = NUM_PORTS,
-    parameter bit EN_CUT = 1'b0,
+    parameter bit EN_CUT = 1'b1,
     parameter int WALKER_WAIT = 6,
     localparam int SIDX_W = $clog2(NUM_SRC),
     localparam int NUM_BOUNDED = gg_bounded_sources(NUM_PORTS, NUM_SRC, EN_CUT),

@@ -12,7 +12,7 @@ module gg_rx
     parameter int PORT_ID = 0,
     parameter bit HOST = 1'b0,
     parameter bit PMAC = 1'b0,
-    parameter bit EN_CUT = 1'b0
+    parameter bit EN_CUT = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
