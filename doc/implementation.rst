@@ -538,6 +538,25 @@ of the frontier, made the proof against the network-port netlist fail. The
 network port synthesizes to the same cells, registers and slack estimate as
 before, and ``top_smoke`` and ``top_latency`` passed on the new module.
 
+gg_tx and gg_txsel grew past the split guide with cut-through, so each gave two
+parts to modules of their own. The cell reader of gg_tx went to gg_tx_read and
+its egress timestamp with the PTP parse to gg_tx_stamp. The wire end of
+gg_txsel went to gg_txsel_wire_end and the class state that its shaper works on
+(hidden heads, waiting and charge) to gg_txsel_credit. The moves changed no
+behaviour, and every net that the bound checkers and the testbenches read kept
+its name in the parent. We synthesized the new gg_tx and gg_txsel with the
+default parameters, and gg_txsel also for a preemption port (PORT_ID 8), and
+proved each netlist equal to the new RTL with the equivalence step of ``make
+pnr``. Against the old RTL that step ended without an answer, because the moved
+registers now sit under their instance names and the checker paired none of
+them. So we proved the old and the new RTL equal in Yosys instead (flattened,
+the moved names mapped back, ``equiv_simple`` and ``equiv_induct``). For gg_tx
+this covers the default parameters, the host port (PORT_ID 12), a preemption
+port (PORT_ID 8) and a build without cut-through, and for gg_txsel the default
+parameters. A fault planted in a copy of the new cell reader, in the bytes left
+after a cell, made both the netlist proof and the RTL proof fail. The unit tests of the transmit path and the selector that
+we ran and ``top_smoke`` passed on the new modules.
+
 Paths from inputs to outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
