@@ -517,8 +517,10 @@ specification (cut-through section) now carries.
        record's length, tail and error into the descriptor. A copy dequeued
        after its writer moved on waits for the completed descriptor or the
        end broadcast.
-     - top_cut_reuse; cell conservation proof and gg_bm checker with the
-       extra reference.
+     - top_cut_reuse (1,024 cells, copies started before their frame's end
+       and after the writer's next frame), the cell conservation proof with
+       the extra reference, gg_bm_chk a_read_after_write and the cell
+       checks in every test.
    * - CT-2
      - 1G port 4 to idle 1G port 5, a 1,000-byte frame: beat 17 is needed
        before the read of cell 1 can return, because the link is written only
@@ -532,7 +534,9 @@ specification (cut-through section) now carries.
        waits until the frontier leads by both grant bounds and the read pipe
        at the egress rate. A missing beat ends the copy with tuser and counts
        an underrun.
-     - top_cut_underrun, top_cut_latency, top_cut_line_rate.
+     - top_cut_underrun, top_cut_latency, top_cut_line_rate (its random
+       phase misses the line rate, see the known issues), the proof
+       cut_read_order, tx_cut_pause.
    * - CT-3
      - A class with a 500-byte maximum SDU and a 5 us window: a 1,200-byte
        frame judged as 500 bytes overruns the close by about 5 us. A
@@ -543,7 +547,8 @@ specification (cut-through section) now carries.
        priority out of the port's cut-through mask. The judged length is the
        maximum frame length plus 4. A copy not started when its frame ends
        is judged with its real length.
-     - top_cut_gate.
+     - top_cut_gate, top_cut_boundary (a class maximum SDU of exactly the
+       maximum frame length).
    * - CT-4
      - A filter with an ATS instance or a meter is committed for F's stream
        while F is on the wire. F's EOF record gets an E after F's start and
@@ -554,7 +559,7 @@ specification (cut-through section) now carries.
      - The decision is made once at the header item and kept per receive
        interface. The EOF record applies it, reads none of the tables that
        made it and never goes to the discard walker.
-     - top_cut_commit, top_cut_errored.
+     - top_cut_commit_filter, top_cut_errored_copies.
    * - CT-5
      - A cut-through copy underruns because the receive MAC pauses. Its
        remaining cells go to the one discard walker, which waits for the
@@ -566,4 +571,5 @@ specification (cut-through section) now carries.
        cut-through port at the reception bound. A header item with no
        admitted copy falls back to store-and-forward. The host port and the
        pMAC interfaces never cut through.
-     - top_cut_stall.
+     - top_cut_mac_stall, top_cut_errored_copies, top_cut_admission_return
+       (fallback when every copy is refused).
