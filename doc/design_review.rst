@@ -456,7 +456,8 @@ case, and each is fixed in the design or the regression.
      - A class whose head was valid and was not dequeued keeps waiting while
        its head is hidden, so it earns its idle slope and its credit is never
        reset there. The transmit section states the rule.
-     - top_preempt_cbs_hidden(_express, _pmac); txsel_cbs_hidden.
+     - top_preempt_cbs_hidden(_express, _pmac); txsel_cbs_hidden,
+       txsel_cbs_hidden_wait(_pmac).
    * - CR-4
      - The wire model's apply stage adds P + T and P + T + overhead in one
        cycle with the select, the latest path of the full-size layout

@@ -123,12 +123,17 @@ module tb_txsel;
   // still show in D + 1 and D + 2 and read as not valid in D + 3, for every
   // class on an express dequeue and for the dequeued class on a preemptable
   // one. Each entry then has an id, and a dequeue names the head shown two
-  // cycles before it.
+  // cycles before it. With hide_delay set, an express dequeue in cycle D
+  // hides the dequeued class at once and the other heads only from
+  // D + hide_delay, so they may be judged again before they vanish.
   int queue_len[NUM_CLASSES][$];
   int queue_id[NUM_CLASSES][$];
   int hidden[NUM_CLASSES];
   bit stale_heads = 0;
   int hide_cycles = 0;
+  int hide_delay = 0;
+  longint hide_from[NUM_CLASSES] = '{default: -1};
+  longint hide_to[NUM_CLASSES] = '{default: -1};
   int next_id = 0;
   bit dequeued[int];
   int double_dequeues = 0;
@@ -167,8 +172,16 @@ module tb_txsel;
           void'(queue_id[c].pop_front());
         end
         hidden[c] = 4;
-        for (int k = 0; k < NUM_CLASSES; k++)
-          if (hide_cycles > 0 && (ch == 0 || k == c)) hidden[k] = hide_cycles;
+        for (int k = 0; k < NUM_CLASSES; k++) begin
+          if (hide_cycles > 0 && (ch == 0 || k == c)) begin
+            if (hide_delay == 0 || k == c) begin
+              hidden[k] = hide_cycles;
+            end else begin
+              if (cycle > hide_to[k]) hide_from[k] = cycle + hide_delay;
+              hide_to[k] = cycle + hide_cycles;
+            end
+          end
+        end
       end
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -182,7 +195,7 @@ module tb_txsel;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       automatic int id = (queue_id[c].size() > 0) ? queue_id[c][0] : -1;
       if (!stale_heads) begin
-        if (hidden[c] != 0) id = -1;
+        if (hidden[c] != 0 || (cycle >= hide_from[c] && cycle <= hide_to[c])) id = -1;
       end else if (cycle == last_deq[c] + 1 || cycle == last_deq[c] + 2) begin
         id = shown_id[c][(cycle - 1) % 4];
       end else if (cycle == last_deq[c] + 3) begin
@@ -734,6 +747,98 @@ module tb_txsel;
                 "class 3 at %.3f Gb/s, idle slope 2.5 Gb/s", gbps));
   endtask
 
+  // Shaper behind a hidden winner. A shaped class with a backlog is the
+  // selector's choice without a commit when an express dequeue of another
+  // class hides its head for 18 cycles, and it was never dequeued, so it
+  // waits all along and earns the idle slope from its first head. Express:
+  // class 3 is express and class 7 frames win every commit, each dequeue
+  // hiding class 7 at once and the other heads from three cycles later, so
+  // class 3 is judged again in between. pMAC: class 1 is preemptable and
+  // backlogged behind a class 2 frame that the pMAC model stalls, and class 5
+  // frames are dequeued on the express channel. Afterwards the shaped class
+  // must spend all it earned up to the end of a window.
+  task automatic test_cbs_hidden_wait(bit express);
+    localparam int STALL_CYCLES = 3000;
+    localparam int WINDOW_CYCLES = 3000;
+    localparam int BURST_FRAMES = 100;
+    localparam int LEN = 200;
+    localparam real IDLE_GBPS = 2.5;
+    int shaped = express ? 3 : 1;
+    int burst_class = express ? 7 : 5;
+    real frame_bits = real'(LEN + 24) * 8.0;
+    int burst_sent = 0;
+    int count = 0;
+    longint valid_units;
+    longint release_units;
+    longint end_units;
+    longint last_burst_units = 0;
+    real earned_bits;
+    real expected;
+    hide_cycles = 18;
+    if (express) begin
+      hide_delay = 3;
+    end else begin
+      set_status(8'h06);
+      preempt_active = 1;
+    end
+    write_cbs(shaped, IDLE_GBPS, 200000, -200000);
+    repeat (8) @(negedge clk);
+
+    // Backlog, burst and, on the pMAC, the stalled frame ahead
+    if (!express) begin
+      stall_until[1] = cycle + STALL_CYCLES;
+      fill(2, 1, LEN);
+      while (frames.size() == 0) @(negedge clk);
+      @(negedge clk);
+    end
+    fill(burst_class, BURST_FRAMES, 60);
+    @(negedge clk);
+    fill(shaped, 200, LEN);
+    @(negedge clk);
+    valid_units = now_units;
+
+    if (express) begin
+      while (queue_len[burst_class].size() != 0) @(negedge clk);
+    end else begin
+      while (cycle < stall_until[1]) @(negedge clk);
+    end
+    release_units = now_units;
+    repeat (WINDOW_CYCLES) @(negedge clk);
+    end_units = now_units;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      queue_len[c].delete();
+      queue_id[c].delete();
+    end
+    repeat (1000) @(negedge clk);
+
+    foreach (frames[i]) begin
+      if (frames[i].sent && frames[i].tclass == burst_class) begin
+        burst_sent++;
+        if (frames[i].start_units > last_burst_units) last_burst_units = frames[i].start_units;
+      end
+      if (frames[i].sent && frames[i].tclass == shaped && frames[i].start_units < end_units)
+        count++;
+      if (!express && frames[i].sent && frames[i].tclass == shaped)
+        expect_true(frames[i].start_units >= release_units, $sformatf(
+                    "class 1 frame started at %0d ns, before the pMAC stall ended at %0d ns",
+                    frames[i].start_units / UNIT, release_units / UNIT));
+    end
+    expect_true(burst_sent == BURST_FRAMES && last_burst_units < release_units + 100 * UNIT,
+                $sformatf("%0d class %0d frames, the last at %0d ns, expected %0d by %0d ns",
+                          burst_sent, burst_class, last_burst_units / UNIT, BURST_FRAMES,
+                          release_units / UNIT + 100));
+
+    // Every frame costs its wire bits against the idle slope earned from the
+    // first head to the window end. The last start may come with credit down
+    // to -24 cycles of idle slope, and every frame may cost one more cycle.
+    earned_bits = IDLE_GBPS * real'(end_units - valid_units) / UNIT;
+    expected = earned_bits / frame_bits;
+    $display("class %0d: %0d frames, %.1f expected from %.0f bits earned", shaped, count,
+             expected, earned_bits);
+    expect_true(real'(count) >= expected - 2.0 && real'(count) <= expected + 1.0, $sformatf(
+                "class %0d sent %0d frames, expected %.1f", shaped, count, expected));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "inactive";
     @(posedge rst_n);
@@ -750,6 +855,8 @@ module tb_txsel;
       "commit_gap_express": test_commit_gap(0);
       "line_rate": test_line_rate();
       "cbs_hidden": test_cbs_hidden();
+      "cbs_hidden_wait": test_cbs_hidden_wait(1'b1);
+      "cbs_hidden_wait_pmac": test_cbs_hidden_wait(1'b0);
       default: begin
         $error("unknown test %s", test_name);
         errors++;
