@@ -1008,6 +1008,256 @@ task automatic test_cut_preempt();
   check_cut_seen();
 endtask
 
+// Frames that stop at a cell boundary, and a class whose maximum SDU is
+// exactly MAX_FRAME_LEN
+localparam int BOUNDARY_MAX_LEN = 256;
+localparam int BOUNDARY_OVERSIZE_LEN = 300;
+localparam int BOUNDARY_AFTER_LEN = 200;
+// long pause by ingress rate, 1 and 10 Gb/s
+localparam int BOUNDARY_LONG_PAUSE[2] = '{150, 80};
+localparam int FULL_MAX_LEN = 1518;
+localparam int END_BEAT_BYTES = 8;
+localparam int SDU_CLASS = 3;
+localparam int COUNT_OVERSIZE = CUT_KINDS;
+localparam int COUNT_GATE_DROP = CUT_KINDS + 1;
+localparam int COUNT_KINDS = CUT_KINDS + 2;
+
+// Counter set 4 of each listed port, its DROP_RX_OVERSIZE and TX_GATE_DROP
+longint boundary_count[16][COUNT_KINDS];
+
+task automatic boundary_read_counts(int ports[$]);
+  /*verilator no_inline_task*/
+  longint octets;
+  regs.snapshot();
+  foreach (ports[i]) begin
+    int p = ports[i];
+    for (int kind = 0; kind < CUT_KINDS; kind++) regs.cut_counter(p, kind, boundary_count[p][kind], octets);
+    regs.port_counter(p, int'(DROP_RX_OVERSIZE), boundary_count[p][COUNT_OVERSIZE], octets);
+    regs.port_counter(p, CNT_TX_GATE_DROP, boundary_count[p][COUNT_GATE_DROP], octets);
+  end
+endtask
+
+function automatic void check_sent_whole(int port, int tag, int len, string what);
+  cut_seen_t copy;
+  if (!cut_tx_of(port, tag, copy)) begin
+    fail($sformatf("%s: frame %08h of %0d bytes never sent on port %0d", what, tag, len, port));
+    return;
+  end
+  check(!copy.tuser && copy.len == len,
+        $sformatf("%s: port %0d sends frame %08h as %0d bytes%0s, expected %0d whole", what, port, tag, copy.len,
+                  copy.tuser ? " with tuser" : "", len));
+endfunction
+
+task automatic boundary_mask_check(int ports[$], logic [7:0] expected, string what);
+  /*verilator no_inline_task*/
+  logic [7:0] mask;
+  repeat (20) @(posedge clk);
+  foreach (ports[i]) begin
+    regs.cut_mask(ports[i], mask);
+    check(mask == expected, $sformatf("%s: port %0d CUT_MASK %02h, expected %02h", what, ports[i], mask, expected));
+    check(mask == 8'(gg_model_cut_prio_mask(ports[i])),
+          $sformatf("%s: port %0d CUT_MASK %02h, model %02h", what, ports[i], mask,
+                    gg_model_cut_prio_mask(ports[i])));
+  end
+endtask
+
+// MAX_FRAME_LEN of two cells, and a 300-byte frame whose MAC stops after the
+// last beat of the second cell, so both write ops are granted before the
+// frame turns oversize at its next beat. A copy that started ends with tuser
+// within the 256 stored bytes, one that did not is flushed. Short frames ahead
+// move the frame's start against the port's earlier cells. At 10 Gb/s to
+// 10 Gb/s the start rule holds the copy for 42 cycles after the second cell,
+// so after a short pause it must be flushed. At quarter rate the copy needs
+// only the first cell, and a long pause outlasts the idle latency target of
+// 48 cycles, so it must have started and must end early. Its short frames go
+// to another port, because at a quarter of the rate they would still hold
+// its egress. At 1 Gb/s only the long pause exceeds the MAC's own beat
+// spacing. A copy that ends within its first 18 bytes carries no tag, so the
+// copy is found as the one frame of the round that ends with tuser.
+task automatic cut_boundary_oversize(int from[3], int to[3], int short_to[3]);
+  /*verilator no_inline_task*/
+  int pauses[3] = '{4, 7, 10};
+  int ports[$], errors_seen = 0, flushes = 0;
+  foreach (from[s]) begin
+    ports.push_back(from[s]);
+    ports.push_back(to[s]);
+  end
+  regs.set_max_frame_len(BOUNDARY_MAX_LEN);
+  for (int ahead = 0; ahead < 4; ahead++)
+    for (int k = 0; k <= $size(pauses); k++) begin
+      bit long_pause = k == $size(pauses);
+      int after_tags[3][2], short_tags[3][$], pause[3];
+      int marks[SEEN_SIDES][16];
+      longint counts_before[16][COUNT_KINDS], cut_frames_before = gg_model_cut_frames();
+      boundary_read_counts(ports);
+      counts_before = boundary_count;
+      for (int side = SEEN_TX; side <= SEEN_PMAC_TX; side++)
+        foreach (to[s]) marks[side][to[s]] = cut_seen[side][to[s]].size();
+
+      foreach (from[s]) begin
+        int tag;
+        gg_frame frame;
+        for (int n = 0; n < ahead; n++) begin
+          send(from[s], plain_frame(from[s], mac_of(short_to[s]), 64, tag));
+          short_tags[s].push_back(tag);
+        end
+        pause[s] = long_pause ? BOUNDARY_LONG_PAUSE[port_gbps(from[s]) == 10] : pauses[(k + s) % 3];
+        frame = plain_frame(from[s], mac_of(to[s]), BOUNDARY_OVERSIZE_LEN, tag);
+        frame.pause_at = BOUNDARY_MAX_LEN;
+        frame.pause_cycles = pause[s];
+        send(from[s], frame);
+        send(from[s], plain_frame(from[s], mac_of(to[s]), BOUNDARY_AFTER_LEN, tag));
+        after_tags[s][0] = tag;
+        send(from[s], plain_frame(from[s], mac_of(to[s]), 64, tag));
+        after_tags[s][1] = tag;
+      end
+      drain();
+      boundary_read_counts(ports);
+
+      foreach (from[s]) begin
+        bit quarter = 4 * port_gbps(to[s]) <= port_gbps(from[s]);
+        string what = $sformatf("%0d to %0d Gb/s, %0d short frames ahead, pause of %0d cycles", port_gbps(from[s]),
+                                port_gbps(to[s]), ahead, pause[s]);
+        cut_seen_t copy;
+        bit started = 1'b0;
+        int errored_copies = 0;
+        longint ended = boundary_count[to[s]][CNT_CUT_ERROR] - counts_before[to[s]][CNT_CUT_ERROR];
+        longint flushed = boundary_count[to[s]][CNT_CUT_FLUSH] - counts_before[to[s]][CNT_CUT_FLUSH];
+        for (int side = SEEN_TX; side <= SEEN_PMAC_TX; side++)
+          for (int i = marks[side][to[s]]; i < cut_seen[side][to[s]].size(); i++)
+            if (cut_seen[side][to[s]][i].tuser) begin
+              copy = cut_seen[side][to[s]][i];
+              errored_copies++;
+            end
+        started = errored_copies > 0;
+        check(errored_copies <= 1, $sformatf("%s: %0d copies end with tuser, one frame was errored", what,
+                                             errored_copies));
+        if (started) begin
+          errors_seen++;
+          $display("%s: copy of the oversize frame ended after %0d bytes%0s", what, copy.len - END_BEAT_BYTES,
+                   copy.tuser ? " with tuser" : "");
+          check(copy.tuser && copy.len - END_BEAT_BYTES <= BOUNDARY_MAX_LEN,
+                $sformatf("%s: oversize copy sent as %0d bytes %0s tuser, at most %0d bytes and an end beat expected",
+                          what, copy.len, copy.tuser ? "with" : "without", BOUNDARY_MAX_LEN));
+        end else begin
+          flushes++;
+        end
+        if (long_pause && quarter)
+          check(started, $sformatf("%s: the copy of the oversize frame never started", what));
+        else if (!long_pause && !quarter && port_gbps(from[s]) == 10)
+          check(!started, $sformatf("%s: the copy of the oversize frame started within the start rule's wait",
+                                    what));
+        check(ended == longint'(started) && flushed == longint'(!started),
+              $sformatf("%s: CUT_ERROR counts %0d and CUT_FLUSH %0d, the copy %0s", what, ended, flushed,
+                        started ? "ended early" : "was never sent"));
+        check(boundary_count[to[s]][CNT_UNDERRUN] == counts_before[to[s]][CNT_UNDERRUN],
+              $sformatf("%s: UNDERRUN counts %0d with every stored byte written", what,
+                        boundary_count[to[s]][CNT_UNDERRUN] - counts_before[to[s]][CNT_UNDERRUN]));
+        check(boundary_count[to[s]][CNT_CUT_TX] - counts_before[to[s]][CNT_CUT_TX] == 1,
+              $sformatf("%s: CUT_TX counts %0d, one frame of %0d bytes expected", what,
+                        boundary_count[to[s]][CNT_CUT_TX] - counts_before[to[s]][CNT_CUT_TX], BOUNDARY_AFTER_LEN));
+        check(boundary_count[from[s]][COUNT_OVERSIZE] - counts_before[from[s]][COUNT_OVERSIZE] == 1,
+              $sformatf("%s: port %0d counts %0d oversize frames, one expected", what, from[s],
+                        boundary_count[from[s]][COUNT_OVERSIZE] - counts_before[from[s]][COUNT_OVERSIZE]));
+        foreach (short_tags[s][i]) check_sent_whole(short_to[s], short_tags[s][i], 64, what);
+        check_sent_whole(to[s], after_tags[s][0], BOUNDARY_AFTER_LEN, what);
+        check_sent_whole(to[s], after_tags[s][1], 64, what);
+      end
+      check(gg_model_cut_frames() - cut_frames_before == 2 * $size(from),
+            $sformatf("%0d short frames ahead: %0d frames cut through, %0d expected", ahead,
+                      gg_model_cut_frames() - cut_frames_before, 2 * $size(from)));
+    end
+  $display("oversize frames stopped at 256 bytes: %0d copies ended early, %0d flushed", errors_seen, flushes);
+  regs.set_max_frame_len(FULL_MAX_LEN);
+  check_cell_capacity("after frames stopped at a cell boundary");
+endtask
+
+// Class 3 gets a maximum SDU of exactly MAX_FRAME_LEN and a gate that is open
+// in every entry, class 2 one byte less. Class 3 stays in the mask, and its
+// longest frames are cut through whole, with a tag inserted or rewritten.
+task automatic cut_boundary_sdu(int from[2], int to[2]);
+  /*verilator no_inline_task*/
+  int gates[2] = '{8'hff, 8'h0c};
+  longint intervals[2] = '{1000, 1000};
+  int ports[$], to_ports[$], tags[2][$], lens[2][$], total = 0;
+  longint counts_before[16][COUNT_KINDS], cut_frames_before;
+  logic [7:0] with_sdu = EN_TAS ? 8'h9b : 8'h9f, longer_max = EN_TAS ? 8'h93 : 8'h9f;
+  foreach (from[s]) begin
+    ports.push_back(from[s]);
+    ports.push_back(to[s]);
+    to_ports.push_back(to[s]);
+  end
+  cut_vlans();
+  foreach (from[s]) regs.table_write(TBL_PORT_IN, from[s], port_in_entry(VID_INSERT, SDU_CLASS, 1'b1, 1'b1));
+  foreach (to[s]) begin
+    regs.table_write(TBL_TAS_MAXSDU, to[s] * 8 + SDU_CLASS, tas_maxsdu_entry(FULL_MAX_LEN));
+    regs.table_write(TBL_TAS_MAXSDU, to[s] * 8 + SDU_CLASS - 1, tas_maxsdu_entry(FULL_MAX_LEN - 1));
+  end
+  boundary_mask_check(to_ports, with_sdu, "maximum SDU of MAX_FRAME_LEN");
+
+  // one byte more takes class 3 out, and the old length puts it back
+  regs.set_max_frame_len(FULL_MAX_LEN + 1);
+  boundary_mask_check(to_ports, longer_max, "MAX_FRAME_LEN above the maximum SDU");
+  regs.set_max_frame_len(FULL_MAX_LEN);
+  boundary_mask_check(to_ports, with_sdu, "MAX_FRAME_LEN restored");
+
+  if (EN_TAS) begin
+    longint base = tas_base_after(20_000);
+    foreach (to[s]) tas_program(to[s], base, 2000, gates, intervals);
+    while (ptp_ns(cycle) < base) @(posedge clk);
+  end
+
+  boundary_read_counts(ports);
+  counts_before = boundary_count;
+  cut_frames_before = gg_model_cut_frames();
+  foreach (from[s])
+    for (int n = 0; n < (port_gbps(from[s]) == 10 ? 8 : 4); n++) begin
+      int tag, edit = n % 2 ? EDIT_REWRITE : EDIT_INSERT;
+      gg_frame frame = edit_frame(from[s], mac_of(to[s]), FULL_MAX_LEN, edit, SDU_CLASS, tag);
+      frame.gap = 100;
+      send(from[s], frame);
+      cut_mark(tag);
+      u_tas_mon.name_class(tag, SDU_CLASS);
+      tags[s].push_back(tag);
+      lens[s].push_back(edit == EDIT_INSERT ? FULL_MAX_LEN + 4 : FULL_MAX_LEN);
+      total++;
+    end
+  drain();
+  boundary_read_counts(ports);
+
+  foreach (to[s]) begin
+    string what = $sformatf("class %0d at %0d Gb/s", SDU_CLASS, port_gbps(to[s]));
+    longint sent = boundary_count[to[s]][CNT_CUT_TX] - counts_before[to[s]][CNT_CUT_TX];
+    foreach (tags[s][i]) begin
+      check_sent_whole(to[s], tags[s][i], lens[s][i], what);
+      check(started_before_end(to[s], tags[s][i]),
+            $sformatf("%s: frame %08h of %0d bytes did not leave before its end", what, tags[s][i], FULL_MAX_LEN));
+    end
+    check(sent == tags[s].size(), $sformatf("%s: CUT_TX counts %0d of %0d frames", what, sent, tags[s].size()));
+    for (int kind = CNT_CUT_ERROR; kind < CUT_KINDS; kind++)
+      check(boundary_count[to[s]][kind] == counts_before[to[s]][kind],
+            $sformatf("%s: cut-through kind %0d counts %0d", what, kind,
+                      boundary_count[to[s]][kind] - counts_before[to[s]][kind]));
+    check(boundary_count[to[s]][COUNT_GATE_DROP] == counts_before[to[s]][COUNT_GATE_DROP],
+          $sformatf("%s: TX_GATE_DROP counts %0d", what,
+                    boundary_count[to[s]][COUNT_GATE_DROP] - counts_before[to[s]][COUNT_GATE_DROP]));
+  end
+  check(gg_model_cut_frames() - cut_frames_before == total,
+        $sformatf("%0d of %0d frames of the class cut through", gg_model_cut_frames() - cut_frames_before, total));
+endtask
+
+task automatic test_cut_boundary();
+  /*verilator no_inline_task*/
+  int from[3] = '{NUM_PORTS - 5, 0, NUM_PORTS - 3};
+  int to[3] = '{NUM_PORTS - 4, 1, 2};
+  int short_to[3] = '{NUM_PORTS - 4, 1, 3};
+  bring_up();
+  learn_stations();
+  cut_setup(network_mask());
+  cut_boundary_oversize(from, to, short_to);
+  cut_boundary_sdu(from[0:1], to[0:1]);
+endtask
+
 task automatic run_cut_test(string name);
   /*verilator no_inline_task*/
   case (name)
@@ -1021,11 +1271,12 @@ task automatic run_cut_test(string name);
     "cut_order": test_cut_order();
     "cut_toggle": test_cut_toggle();
     "cut_preempt": test_cut_preempt();
+    "cut_boundary": test_cut_boundary();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
 
 function automatic bit is_cut_test(string name);
   return name inside {"cut_latency", "cut_line_rate", "cut_lookup", "cut_reuse", "cut_underrun", "cut_gate",
-                      "cut_multicast", "cut_order", "cut_toggle", "cut_preempt"};
+                      "cut_multicast", "cut_order", "cut_toggle", "cut_preempt", "cut_boundary"};
 endfunction
