@@ -265,7 +265,8 @@ Field      Value
 =========  ===================================================================
 active     1 from the cycle after the first frame's cell 0 is taken
 head_cell  cell 0 of the frame shown
-cells      write ops of that frame granted up to the cycle before
+cells      write ops of that frame granted up to the cycle before, but the
+           frame's last cell only once ``ended`` is set
 ended      the frame has ended or stopped being stored, and its last write op
            has been granted
 len        the bytes stored while ``ended`` is set, else 0
