@@ -1261,12 +1261,15 @@ preemptable frame fits behind an express frame          top_preempt_express_on_w
 preemptable frame waits behind an express frame         top_preempt_express_on_wire
 pMAC frames on both sides of the reception limit        top_preempt_rx_limit
 eMAC and pMAC copies end in one and adjacent cycles     top_preempt_frer
-cut-through copy starts before its frame has ended      top_cut_reuse
-cut-through copy dequeued after its writer moved on     top_cut_reuse
 errored cut-through frame with a started copy           top_cut_errored_copies
 errored cut-through frame with a copy not yet started   top_cut_errored_copies
 filter with a meter or a gate committed mid-frame       top_cut_commit_filter
 ======================================================  ===========================
+
+top_cut_reuse fails unless a cut-through copy starts before its frame has
+ended and a copy is dequeued after its writer has started the next frame. It
+runs at 1,024 cells, a build that make coverage does not make, so these two
+points are checked by make test and not listed above.
 
 The short-frame point means a frame to a new station that ends up to three
 cycles before or after the frame that teaches it. The first-access point means
