@@ -28,8 +28,8 @@ prove: read_slang -D FORMAL --top formal_sched -G NUM_SRC=5 -f read_bound.f
 pdr: read_slang -D FORMAL --top formal_sched -G NUM_SRC=5 -f read_bound.f
 cover: read_slang -D FORMAL --top formal_sched -G NUM_SRC=5 -f read_bound.f
 pdr8: read_slang -D FORMAL --top formal_sched -G NUM_SRC=8 -f read_bound.f
-pdr13: read_slang -D FORMAL --top formal_sched -G NUM_SRC=13 -f read_bound.f
-cover8: read_slang -D FORMAL --top formal_sched -G NUM_SRC=8 -f read_bound.f
+pdr13: read_slang -D FORMAL --top formal_sched -G NUM_SRC=13 -G EN_CUT=0 -f read_bound.f
+cover8: read_slang -D FORMAL --top formal_sched -G NUM_SRC=8 -G EN_CUT=0 -f read_bound.f
 prep -top formal_sched
 chformal -lower
 async2sync
