@@ -10,6 +10,7 @@ module gg_top
     parameter bit EN_TAS = 1'b1,
     parameter bit EN_FRER = 1'b1,
     parameter bit EN_PREEMPT = 1'b1,
+    parameter bit EN_CUT = 1'b1,
     parameter logic [MAX_PORTS-1:0] PMAC_PORTS = gg_pmac_default(NUM_PORTS)
 ) (
     input logic clk,

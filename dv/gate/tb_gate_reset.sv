@@ -11,7 +11,8 @@ module tb_gate_reset
     parameter bit EN_CBS = 1'b0,
     parameter bit EN_TAS = 1'b0,
     parameter bit EN_FRER = 1'b0,
-    parameter bit EN_PREEMPT = 1'b0
+    parameter bit EN_PREEMPT = 1'b0,
+    parameter bit EN_CUT = 1'b0
 );
 
   localparam int RESET_CYCLES = 8;
@@ -78,7 +79,8 @@ module tb_gate_reset
       .EN_CBS   (EN_CBS),
       .EN_TAS   (EN_TAS),
       .EN_FRER  (EN_FRER),
-      .EN_PREEMPT(EN_PREEMPT)
+      .EN_PREEMPT(EN_PREEMPT),
+      .EN_CUT    (EN_CUT)
   ) u_dut (
       .*
   );
