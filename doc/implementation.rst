@@ -683,6 +683,35 @@ sizes meets setup with 229 ps to spare (see below).
 Layout of the units
 ~~~~~~~~~~~~~~~~~~~
 
+On release 1.3, ``make -j3 pnr JOBS=2`` laid out every unit again from the
+current RTL on 2026-12-22, with gg_rx as the receive unit of a network port
+with cut-through (PORT_ID=1, EN_CUT=1) and every other unit as below. Every
+unit passed: no DRC violation, setup and hold met at both corners, and the
+routed netlist proved equivalent to its RTL.
+
+========  =======  ======  ======  =========  =======  =========  =======  ===  ======
+Unit      Cells    Macros  Area    WC setup   WC hold  BC setup   BC hold  DRC  Layout
+========  =======  ======  ======  =========  =======  =========  =======  ===  ======
+gg_qm     160,767  51      36,502  +279 ps    +15 ps   +1,065 ps  +9 ps    0    826 s
+gg_psfp   159,223  11      25,494  +79 ps     +10 ps   +972 ps    +8 ps    0    279 s
+gg_lkp    96,952   188     62,348  +743 ps    +32 ps   +1,298 ps  +8 ps    0    510 s
+gg_txsel  77,420   1       11,280  +165 ps    +18 ps   +1,027 ps  +11 ps   0    415 s
+gg_bm     37,492   21      49,399  +71 ps     +24 ps   +327 ps    +11 ps   0    219 s
+gg_ats    51,153   2       7,498   +516 ps    +24 ps   +1,305 ps  +10 ps   0    63 s
+gg_csr    101,751  36      23,170  +414 ps    +17 ps   +485 ps    +8 ps    0    127 s
+gg_frer   49,888   3       7,550   +211 ps    +13 ps   +1,039 ps  +11 ps   0    61 s
+gg_tb     25,811   0       3,618   +185 ps    +10 ps   +1,012 ps  +8 ps    0    47 s
+gg_tx     33,352   0       4,465   +86 ps     +15 ps   +441 ps    +11 ps   0    49 s
+gg_rx     21,839   0       3,007   +92 ps     +21 ps   +332 ps    +11 ps   0    23 s
+========  =======  ======  ======  =========  =======  =========  =======  ===  ======
+
+The reduced top of that run (464,206 cells, layout estimate +20 ps) passed the
+gate-level top_smoke (1,951 checks) and the reset from X (6,008 cycles) when
+the two gate-level runs were repeated on the same netlist, after the gate-level
+testbench got the EN_CUT parameter that it lacked in the first run.
+
+The table below is of release 1.2.
+
 Each row of the first table was measured on release 1.2 by the parts of
 ``make -j2 pnr JOBS=2`` (``make pnr-unit`` of each unit, two at a time with
 two threads each), gg_txsel again alone after its last change. The selector is
