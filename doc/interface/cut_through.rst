@@ -61,6 +61,12 @@ in the cycles after any commit of TBL_PORT_OUT, TBL_CBS or TBL_TAS_MAXSDU and
 after a write of MAX_FRAME_LEN, and they can be read in CUT_MASK. A frame
 decided in the cycle of a change sees either the old or the new mask.
 
+The enables of the destination ports are read in the filter stage as well,
+which a header item reaches a varying number of cycles after the receive unit
+made it. A CUT_CTRL write that takes effect after the header item was made and
+before it leaves gg_ats can therefore decide the frame either way. Only the
+ingress port's enable is fixed at the first beat.
+
 A header item that is not cut through goes on as a bubble and gg_qm ignores
 it. Its frame takes the store-and-forward path at its EOF record, which reads
 every table as usual.
