@@ -263,6 +263,8 @@ typedef struct {
 typedef struct {
   int active;
   int64_t first_cycle;
+  int64_t header_cycle;
+  int cut_but_enables;
   gg_decision_t decision;
 } cut_rx_t;
 
@@ -2575,6 +2577,12 @@ static int cut_enabled_at(int port, int64_t cycle) {
   return (mask >> port) & 1;
 }
 
+static int cut_enabled_all(uint32_t ports, int64_t cycle) {
+  for (int port = 0; port < model.num_ports; port++)
+    if (((ports >> port) & 1) && !cut_enabled_at(port, cycle)) return 0;
+  return 1;
+}
+
 // Priorities that an egress port takes cut through: a class that is not an
 // ATS class, has no credit-based shaper on and no maximum SDU below the
 // maximum frame length
@@ -2605,6 +2613,53 @@ long long gg_model_cut_bound_cycle(int port, long long first_cycle) {
   if (!cut_enabled_at(port, first_cycle)) return -1;
   if (product > (1ll << 38)) product = 1ll << 38;
   return gg_model_cycle_of_time((long long)time_at(first_cycle) + product + (CUT_RX_ALLOW_NS << TIME_FRAC) + 1);
+}
+
+// Every copy of a cut-through frame is queued at its header item, its end
+// still to come
+static void cut_queue_copies(const gg_decision_t *decision) {
+  model.cut_frames++;
+  for (int out_port = 0; out_port < model.num_ports; out_port++) {
+    gg_expect_t *entry;
+    int tclass = model.port_out[out_port].prio_to_class[decision->prio];
+    if (!((decision->dst_mask >> out_port) & 1)) continue;
+    entry = calloc(1, sizeof(*entry));
+    entry->serial = decision->serial;
+    entry->in_port = decision->port;
+    entry->in_len = model.max_frame_len;
+    entry->queue = tclass * GG_SHAPED_QUEUES;
+    entry->elig = decision->elig;
+    entry->seen_early = NOT_SEEN;
+    entry->seen_late = NOT_SEEN;
+    entry->passed_by = -1;
+    entry->cut = 1;
+    entry->pending = 1;
+    expect_push(out_port, entry->queue, entry);
+    model.cut_admitted[out_port]++;
+    model.copies_out++;
+  }
+}
+
+static void cut_withdraw_copies(const gg_decision_t *decision) {
+  model.cut_frames--;
+  for (int out_port = 0; out_port < model.num_ports; out_port++) {
+    int queue = model.port_out[out_port].prio_to_class[decision->prio] * GG_SHAPED_QUEUES;
+    expect_queue_t *fifo = &model.expect[out_port][queue];
+    gg_expect_t *prev = NULL;
+    if (!((decision->dst_mask >> out_port) & 1)) continue;
+    for (gg_expect_t *entry = fifo->head; entry; prev = entry, entry = entry->next) {
+      if (entry->serial != decision->serial) continue;
+      if (prev) prev->next = entry->next;
+      else fifo->head = entry->next;
+      if (fifo->tail == entry) fifo->tail = prev;
+      fifo->count--;
+      free(entry->data);
+      free(entry);
+      model.cut_admitted[out_port]--;
+      model.copies_out--;
+      break;
+    }
+  }
 }
 
 // Header item of the frame in progress on an eMAC interface, made in cycle
@@ -2664,36 +2719,14 @@ long long gg_model_rx_header(int port, long long first_cycle, long long cycle) {
   }
   for (int out_port = 0; out_port < model.num_ports && cut; out_port++) {
     if (!((decision->dst_mask >> out_port) & 1)) continue;
-    if (!cut_enabled_at(out_port, cycle) || out_port == model.host_port ||
-        model.port_out[out_port].rate_mbps > model.port_out[port].rate_mbps ||
+    if (out_port == model.host_port || model.port_out[out_port].rate_mbps > model.port_out[port].rate_mbps ||
         !((cut_prio_mask(out_port) >> decision->prio) & 1))
       cut = 0;
   }
-  decision->cut = cut;
-
-  // every copy is queued now, its end still to come
-  if (cut) {
-    model.cut_frames++;
-    for (int out_port = 0; out_port < model.num_ports; out_port++) {
-      gg_expect_t *entry;
-      int tclass = model.port_out[out_port].prio_to_class[decision->prio];
-      if (!((decision->dst_mask >> out_port) & 1)) continue;
-      entry = calloc(1, sizeof(*entry));
-      entry->serial = decision->serial;
-      entry->in_port = port;
-      entry->in_len = model.max_frame_len;
-      entry->queue = tclass * GG_SHAPED_QUEUES;
-      entry->elig = decision->elig;
-      entry->seen_early = NOT_SEEN;
-      entry->seen_late = NOT_SEEN;
-      entry->passed_by = -1;
-      entry->cut = 1;
-      entry->pending = 1;
-      expect_push(out_port, entry->queue, entry);
-      model.cut_admitted[out_port]++;
-      model.copies_out++;
-    }
-  }
+  cut_rx->header_cycle = cycle;
+  cut_rx->cut_but_enables = cut;
+  decision->cut = cut && cut_enabled_all(decision->dst_mask, cycle);
+  if (decision->cut) cut_queue_copies(decision);
   model.header_ring[model.header_tail % DECISION_RING] = *decision;
   model.header_tail++;
   return (long long)decision->serial;
@@ -2909,6 +2942,33 @@ int gg_model_next_header(int port, int lenient, long long *serial, long long *ar
     return 1;
   }
   return 0;
+}
+
+// The filter stage samples the destinations' cut-through enables in some cycle
+// after the header item was made and before the shaper passes it on. A header
+// item seen in `cycle` with the other decision than the model's is accepted
+// when CUT_CTRL took that decision's value in between, and the frame is then
+// followed as the design decided it. Returns 0 when no such change explains it.
+int gg_model_cut_follow(long long serial, int port, int cut, long long cycle) {
+  cut_rx_t *cut_rx = &model.cut_rx[port];
+  gg_decision_t *decision = &cut_rx->decision;
+  int explained = 0;
+
+  if (!cut_rx->active || decision->serial != (uint64_t)serial || decision->cut == (cut != 0) ||
+      !cut_rx->cut_but_enables)
+    return 0;
+  for (int index = 0; index < model.cut_ctrl_count; index++) {
+    int64_t from = model.cut_ctrl[index].from;
+    if (from > cut_rx->header_cycle && from <= cycle &&
+        cut_enabled_all(decision->dst_mask, from) == (cut != 0))
+      explained = 1;
+  }
+  if (!explained) return 0;
+
+  decision->cut = cut != 0;
+  if (decision->cut) cut_queue_copies(decision);
+  else cut_withdraw_copies(decision);
+  return 1;
 }
 
 // Header items the model made that were not seen yet, cut-through ones only

@@ -12,6 +12,7 @@ module gg_ats_mon
   longint residence_drops;
   longint headers;
   longint cut_frames;
+  longint cut_followed;
 
   // Header items against the model's, in merge order among themselves. A
   // cut-through copy is placed in its queue at its header item. Where the
@@ -29,6 +30,14 @@ module gg_ats_mon
                                   ats_qm_item.eof.port,
                                   found < 0 ? $sformatf(", serial %0d of another port comes first", serial) : ""));
       end else begin
+
+        // a change of a destination's enable while the item was on its way
+        if (ats_qm_item.eof.arrival == gg_time_t'(arrival) && int'(ats_qm_item.fwd.cut) != cut &&
+            gg_tb_pkg::gg_model_cut_follow(serial, int'(ats_qm_item.eof.port), int'(ats_qm_item.fwd.cut),
+                                           gg_tb_pkg::cycle) != 0) begin
+          cut = int'(ats_qm_item.fwd.cut);
+          cut_followed++;
+        end
         gg_tb_pkg::check(ats_qm_item.eof.arrival == gg_time_t'(arrival) && int'(ats_qm_item.fwd.cut) == cut,
                          $sformatf("shaper: header item of serial %0d, arrival %010h, cut %0d; seen %010h, %0d",
                                    serial, gg_time_t'(arrival), cut, ats_qm_item.eof.arrival, ats_qm_item.fwd.cut));

@@ -148,6 +148,7 @@ package gg_tb_pkg;
                                                    output int prio, output int untag_mask);
   import "DPI-C" function int gg_model_pending_headers(int lenient);
   import "DPI-C" function void gg_model_cut_header_missing(longint serial);
+  import "DPI-C" function int gg_model_cut_follow(longint serial, int port, int cut, longint header_seen_cycle);
 
   // Register map
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -659,6 +660,8 @@ package gg_tb_pkg;
     longint last_read_cycle;
     bit commit_armed;
     commit_t armed_commit;
+    bit cut_ctrl_armed;
+    int armed_cut_ctrl;
 
     function new(virtual gg_axil_if vif);
       this.vif = vif;
@@ -710,6 +713,12 @@ package gg_tb_pkg;
             armed_commit.due = cycle + CMD_ORDER_DELAY;
             commit_queue.push_back(armed_commit);
             commit_armed = 1'b0;
+          end
+
+          // and CUT_CTRL before the beats of cycle H + 1
+          if (cut_ctrl_armed) begin
+            gg_model_cut_ctrl(cycle + 1, armed_cut_ctrl);
+            cut_ctrl_armed = 1'b0;
           end
         end
         if (aw_delay > 0) aw_delay--;
@@ -830,10 +839,14 @@ package gg_tb_pkg;
       octets = {high, low};
     endtask
 
-    // CUT_CTRL drives the receive units and the decision from cycle H + 1
+    // CUT_CTRL drives the receive units and the decision from cycle H + 1.
+    // The model learns it in cycle H, because a frame that starts in H + 1 or a
+    // header item that passes the shaper before BVALID already sees the new
+    // enables.
     task automatic set_cut_ctrl(int mask);
+      bus.armed_cut_ctrl = mask;
+      bus.cut_ctrl_armed = 1'b1;
       write(REG_CUT_CTRL, mask);
-      gg_model_cut_ctrl(bus.last_write_cycle + 1, mask);
     endtask
 
     task automatic cut_mask(int port, output logic [7:0] mask);

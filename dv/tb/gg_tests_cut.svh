@@ -929,6 +929,7 @@ task automatic test_cut_toggle();
   regs.set_cut_ctrl(network_mask());
   drain();
   check_cut_seen();
+  $display("header items decided across a change of CUT_CTRL: %0d", u_dut.u_ats_mon.cut_followed);
 
   // reset while copies of long frames are on the wire at both speeds
   send(0, frame_to(0, mac_of(1), 1518));
