@@ -1251,11 +1251,15 @@ task automatic test_cut_boundary();
   int from[3] = '{NUM_PORTS - 5, 0, NUM_PORTS - 3};
   int to[3] = '{NUM_PORTS - 4, 1, 2};
   int short_to[3] = '{NUM_PORTS - 4, 1, 3};
+
+  // The coverage build stops on a slice of an unpacked array passed to a task
+  int sdu_from[2] = '{NUM_PORTS - 5, 0};
+  int sdu_to[2] = '{NUM_PORTS - 4, 1};
   bring_up();
   learn_stations();
   cut_setup(network_mask());
   cut_boundary_oversize(from, to, short_to);
-  cut_boundary_sdu(from[0:1], to[0:1]);
+  cut_boundary_sdu(sdu_from, sdu_to);
 endtask
 
 task automatic run_cut_test(string name);
