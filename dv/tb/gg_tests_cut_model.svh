@@ -72,6 +72,73 @@ task automatic test_cut_commit_filter();
   if (EN_SGATE) check(gg_model_drops(from, int'(DROP_GATE)) > 0, "no frame was dropped by the gate");
 endtask
 
+// Every network port sends to the next port of its own rate a frame that ends
+// with tuser, one that turns oversize, a runt, and one whose MAC pauses past
+// the gap limit and then past the reception bound. Each of the three long
+// frames is cut through and must end in CUT_ERROR or CUT_FLUSH at its egress,
+// the paused one as an underrun, and a closing frame must be sent whole. The
+// host port sends a runt and an oversize frame, which are stored and dropped.
+localparam int EVERY_OVERSIZE_LEN = 1600;
+localparam int EVERY_PAUSE_AT = 704;
+// past the reception bound of 14.19 us at 1 Gb/s and 3.26 us at 10 Gb/s
+localparam int EVERY_PAUSE[2] = '{6000, 1500};
+
+task automatic cut_errors_every_port();
+  /*verilator no_inline_task*/
+  int to[16], ring[2][$];
+  longint start_count[16][CUT_KINDS], end_count[16][CUT_KINDS], rx_start[16][2], rx_end[16][2], octets;
+  int rx_kinds[2] = '{int'(DROP_RX_RUNT), int'(DROP_RX_OVERSIZE)};
+
+  for (int p = 0; p < NUM_PORTS - 1; p++) ring[port_gbps(p) == 10].push_back(p);
+  foreach (ring[r])
+    foreach (ring[r][i]) to[ring[r][i]] = ring[r][(i + 1) % ring[r].size()];
+
+  regs.snapshot();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int kind = 0; kind < CUT_KINDS; kind++) regs.cut_counter(p, kind, start_count[p][kind], octets);
+    foreach (rx_kinds[k]) regs.port_counter(p, rx_kinds[k], rx_start[p][k], octets);
+  end
+
+  for (int p = 0; p < NUM_PORTS - 1; p++) begin
+    gg_frame frame = frame_to(p, mac_of(to[p]), 900, 1, 0);
+    frame.tuser = 1'b1;
+    send(p, frame);
+    send(p, frame_to(p, mac_of(to[p]), EVERY_OVERSIZE_LEN, 1, 0));
+    send(p, frame_to(p, mac_of(to[p]), 12));
+    frame = frame_to(p, mac_of(to[p]), 1000, 1, 0);
+    frame.pause_at = EVERY_PAUSE_AT;
+    frame.pause_cycles = EVERY_PAUSE[port_gbps(p) == 10];
+    send(p, frame);
+    send(p, frame_to(p, mac_of(to[p]), 200, 1, 0));
+    gg_model_set_underrun_allowed(to[p], 1);
+  end
+  send(HOST, frame_to(HOST, mac_of(1), 12));
+  send(HOST, frame_to(HOST, mac_of(1), EVERY_OVERSIZE_LEN, 1, 0));
+  drain();
+
+  regs.snapshot();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int kind = 0; kind < CUT_KINDS; kind++) regs.cut_counter(p, kind, end_count[p][kind], octets);
+    foreach (rx_kinds[k]) regs.port_counter(p, rx_kinds[k], rx_end[p][k], octets);
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    longint ended = end_count[p][CNT_CUT_ERROR] - start_count[p][CNT_CUT_ERROR];
+    longint flushed = end_count[p][CNT_CUT_FLUSH] - start_count[p][CNT_CUT_FLUSH];
+    longint underruns = end_count[p][CNT_UNDERRUN] - start_count[p][CNT_UNDERRUN];
+    longint bounded = end_count[p][CNT_RX_BOUND] - start_count[p][CNT_RX_BOUND];
+    longint whole = end_count[p][CNT_CUT_TX] - start_count[p][CNT_CUT_TX];
+    bit network = p != HOST;
+    check(rx_end[p][0] - rx_start[p][0] == 1 && rx_end[p][1] - rx_start[p][1] == 1,
+          $sformatf("port %0d: %0d runts and %0d oversize frames dropped, one each expected", p,
+                    rx_end[p][0] - rx_start[p][0], rx_end[p][1] - rx_start[p][1]));
+    check(bounded == longint'(network),
+          $sformatf("port %0d: the reception bound ended %0d frames", p, bounded));
+    check(ended + flushed == (network ? 3 : 0) && underruns == longint'(network) && whole == longint'(network),
+          $sformatf("port %0d: copies %0d ended early, %0d flushed, %0d underran, %0d sent whole", p, ended,
+                    flushed, underruns, whole));
+  end
+endtask
+
 // Errored cut-through broadcasts in a VLAN of the 1 Gb/s ports. Two of their
 // destinations are busy with a long frame, so the copies there have not
 // started when the error is known and are flushed, while the copies on idle
@@ -107,6 +174,10 @@ task automatic test_cut_errored_copies();
   check(errors_seen > 0, "no copy of an errored frame had started");
   check(flushes > 0, "every copy of an errored frame had started");
   check_cell_capacity("after errored cut-through frames");
+
+  cut_errors_every_port();
+  check_counters();
+  check_cell_capacity("after errored frames on every port");
 endtask
 
 // Discards of every kind at line rate on the ports not in the cut-through
