@@ -1127,8 +1127,14 @@ top_cut_commit_filter     A 1,500-byte frame of a stream with a plain filter is 
 top_cut_errored_copies    Errored broadcasts (``tuser`` and oversize) in a VLAN of the     CT-4
                           1 Gb/s ports, while two destinations send long frames, so
                           copies end early on idle ports and are flushed on busy ones.
-                          Both outcomes must occur, and the buffer must hold all its
-                          cells again at the end.
+                          Both outcomes must occur. Then every network port sends to the
+                          next port of its rate an errored frame, an oversize one, a
+                          runt and one paused past the reception bound, and the host
+                          port a runt and an oversize frame. Each egress port must count
+                          three copies in CUT_ERROR and CUT_FLUSH together, one
+                          UNDERRUN and one CUT_TX, each network port one RX_BOUND, every
+                          port one runt and one oversize drop, and the buffer must hold
+                          all its cells again at the end.
 top_cut_mac_stall         Port 0 pauses for 100 cycles (within the gap limit, no           CT-5
                           underrun allowed), for 1,000 cycles (underrun allowed) and
                           past the reception bound. Port 2 stops for good inside a frame
