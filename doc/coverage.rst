@@ -217,26 +217,35 @@ Results
 -------
 
 ``make coverage`` ran inside ``make check`` through ``.ci/run`` on a clean
-clone with an empty HOME, on eight cores, on 2026-12-21. It ran 145 tests on
-20 builds, the default one of every testbench, and all passed:
+clone with an empty HOME, on six cores, on 2026-12-22 (release 1.3, with
+cut-through). It ran 173 tests on 22 builds, the default one of every
+testbench. top_cut_line_rate failed as a listed known issue and was left out
+of the data, and every other test passed:
 
 =======  =====================  =====================
 Unit     Lines                  Branches
 =======  =====================  =====================
 ats      164 of 165, 99.4 %     280 of 288, 97.2 %
-bm       214 of 214, 100 %      349 of 360, 96.9 %
-common   850 of 859, 99.0 %     1041 of 1116, 93.3 %
-csr      341 of 364, 93.7 %     445 of 448, 99.3 %
-frer     144 of 144, 100 %      341 of 348, 98.0 %
+bm       305 of 306, 99.7 %     487 of 514, 94.7 %
+common   937 of 947, 98.9 %     1122 of 1218, 92.1 %
+csr      447 of 474, 94.3 %     544 of 552, 98.6 %
+frer     144 of 144, 100 %      344 of 348, 98.9 %
 lkp      178 of 178, 100 %      197 of 204, 96.6 %
-psfp     132 of 141, 93.6 %     284 of 294, 96.6 %
-qm       233 of 238, 97.9 %     346 of 362, 95.6 %
-rx       639 of 696, 91.8 %     1320 of 1426, 92.6 %
+psfp     170 of 180, 94.4 %     321 of 336, 95.5 %
+qm       378 of 390, 96.9 %     550 of 592, 92.9 %
+rx       750 of 818, 91.7 %     1407 of 1528, 92.1 %
 tb       28 of 28, 100 %        40 of 40, 100 %
 top      2 of 2, 100 %          0 of 0
-tx       1807 of 1928, 93.7 %   3354 of 3644, 92.0 %
-total    4732 of 4957, 95.5 %   7997 of 8530, 93.8 %
+tx       1738 of 1892, 91.9 %   3173 of 3504, 90.6 %
+total    5241 of 5524, 94.9 %   8465 of 9124, 92.8 %
 =======  =====================  =====================
+
+About 60 missed branches of the transmit path come from parameters fixed per
+copy (the operands of ``PMAC ? :`` in the selector, the pMAC commit path in
+the transmit unit's own testbench), which the default builds cannot reach and
+which no exclusion can take out without also hiding the copies that reach
+them. The figures of release 1.2, from the same run on eight cores on
+2026-12-21, were 95.5 % of lines and 93.8 % of branches.
 
 Every unit meets the target on its own. On release 1.2 ``common`` (79.0 % of
 lines, 83.4 % of branches), ``tb`` (87.5 % and 76.9 %) and the branches of
