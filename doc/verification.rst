@@ -1147,6 +1147,8 @@ top_cut_admission_return  Cut-through frames of 129 to 1,518 bytes from port 0 t
                           them errored in the second round. Each must be admitted, so
                           every frame must give back C_max minus its cells.
 top_random_mixed_store    The random suite with cut-through off.
+top_random_nocut          The random suite on the build without cut-through and
+                          preemption (EN_CUT=0, EN_PREEMPT=0).
 ========================  ===============================================================  ======
 
 Meter and counter tests
