@@ -18,6 +18,14 @@ set_input_delay -clock clk -min 30 -reference_pin $clock_reference $data_inputs
 set_output_delay -clock clk -max [expr {0.40 * $clk_period}] -reference_pin $clock_reference [all_outputs]
 set_output_delay -clock clk -min 30 -reference_pin $clock_reference [all_outputs]
 
+# Port drive and load. Every data input is driven by a mid-strength buffer of
+# the neighbouring unit, and every output drives a few cell inputs (about
+# 0.6 fF each) and some 10 um of wire (about 0.17 fF/um), so that the inputs
+# see real transitions and the repair step sizes the port drivers. Loads are in
+# fF, the library's capacitance unit.
+set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $data_inputs
+set_load 4.0 [all_outputs]
+
 # The reset input is asynchronous and enters through the synchronizer only
 set_input_delay -clock clk -max [expr {0.40 * $clk_period}] [get_ports rst_n]
 set_input_delay -clock clk -min 30 [get_ports rst_n]
