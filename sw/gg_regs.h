@@ -126,6 +126,17 @@
 #define GG_TBL_PREEMPT          24u
 #define GG_TBL_ORDERED(id)      ((id) < GG_TBL_PORT_OUT)
 
+/* TBL_PORT_OUT entry, index = port, bits of STAGE1:STAGE0, and tx_enable in
+   STAGE2 */
+#define GG_PORT_OUT_RATE_MBPS_MASK       0x0000FFFFu
+#define GG_PORT_OUT_RATE_MBPS_RESET      10000u
+#define GG_PORT_OUT_PRIO_TO_CLASS_SHIFT(p) (16u + 3u * (uint32_t)(p))
+#define GG_PORT_OUT_PRIO_TO_CLASS_MASK(p) (0x7ull << GG_PORT_OUT_PRIO_TO_CLASS_SHIFT(p))
+#define GG_PORT_OUT_PCP_REMAP_SHIFT(p)   (40u + 3u * (uint32_t)(p))
+#define GG_PORT_OUT_PCP_REMAP_MASK(p)    (0x7ull << GG_PORT_OUT_PCP_REMAP_SHIFT(p))
+#define GG_PORT_OUT_TX_ENABLE_WORD       2u
+#define GG_PORT_OUT_TX_ENABLE            (1u << 0)
+
 /* TBL_PREEMPT entry, index = port, bits of STAGE1:STAGE0 */
 #define GG_PREEMPT_STATUS_MASK       0x000000FFu
 #define GG_PREEMPT_ADD_FRAG_SHIFT    8u

@@ -95,12 +95,30 @@ answers its reads. gg_qm therefore keeps the whole entry, although it uses only
 ==============  ===================  ====================================================
 Table           Index                Entry
 ==============  ===================  ====================================================
-TBL_PORT_OUT    egress port          ``gg_port_out_t``. Priority p goes to class
-                                     ``prio_to_class[3p+2:3p]``.
+TBL_PORT_OUT    egress port          Port settings, below.
 TBL_SQ_MAP      in_port * 8 +        ``data[3:0]``: shaped queue used in both ATS
                 rx_prio              classes.
 TBL_QM_ADMIT    egress port          Admission limits, below.
 ==============  ===================  ====================================================
+
+A ``TBL_PORT_OUT`` entry holds the port's rate and its two priority maps.
+Priority p takes bits 3p+18:3p+16 of prio_to_class and bits 3p+42:3p+40 of
+pcp_remap. Bits above 64 are ignored on WRITE and read as zero.
+
+==========  =============  =========  ==================================================
+Bits        Field          Reset      Meaning
+==========  =============  =========  ==================================================
+15:0        rate_mbps      10,000     Port rate in Mb/s, which sets the frame time of
+                                      transmission selection (transmit section) and
+                                      the rate test of cut-through (cut-through
+                                      forwarding section).
+39:16       prio_to_class  p to p     Traffic class of each priority.
+63:40       pcp_remap      p to p     PCP sent in the tag of a frame of each priority
+                                      (transmit section).
+64          tx_enable      1          Stored and read back. It has no effect.
+==========  =============  =========  ==================================================
+
+A ``TBL_QM_ADMIT`` entry holds the port's admission limits:
 
 ==========  =============  =========  ==================================================
 Bits        Field          Reset      Meaning
@@ -114,9 +132,7 @@ Bits        Field          Reset      Meaning
                                       shift.
 ==========  =============  =========  ==================================================
 
-After reset ``TBL_PORT_OUT`` holds ``rate_mbps`` = 10,000, ``prio_to_class`` and
-``pcp_remap`` both mapping priority p to p, and ``tx_enable`` = 1. Every entry
-of ``TBL_SQ_MAP`` is 0.
+After reset every entry of ``TBL_SQ_MAP`` is 0.
 
 Admission
 ~~~~~~~~~
