@@ -62,6 +62,9 @@ Bits     Field         Meaning
 47:32    encode_mask   Ports on which a copy leaves with an R-TAG.
 =======  ============  ===============================================================
 
+Bits 14:10 and 30:26 are stored and read back as written, and bits above 47
+read as zero.
+
 FRER applies to a frame when its stream entry has recov_en or gen_en set. A
 WRITE is refused when recov_en is set and recov_func is NUM_INST / 2 or more,
 or gen_en is set and gen_func is NUM_INST / 2 or more. Several streams may

@@ -256,7 +256,8 @@ A rate r in bit/s is written as round(r x 2^28 / 8e9). For example, 10 Gb/s
 is 335,544,320 and 1 Mb/s is 33,554, which is 0.001% slow. A write of the entry
 fills both buckets (C = cbs, E = ebs), clears the mark-all-red state and sets
 the last update time to the commit's ``eof.t_eof``, the local time at which
-gg_csr handed the commit over. A read returns the entry as written.
+gg_csr handed the commit over. A read returns bits 131:0 as written, the
+unnamed bits included, and zero above.
 
 A frame with length L and last update time t = ``eof.t_eof`` is metered as
 follows. All values are exact integers in units of 2^-44 bytes, and no step
