@@ -469,6 +469,8 @@ oper list runs from one, and writes and reads of TBL_TAS_GCL reach the other,
 the admin list. When a change takes effect the banks swap, so the admin bank
 then holds the old oper list until software writes it again. A new list must
 be written completely before its change, and not while a change is pending.
+Reset does not clear the list RAM, so an entry reads as undefined until it has
+been written.
 
 The RAM has one read port. Software reads win it, then the engine's fetch of
 its next entry, then the fetch of a new list's entry 0, then the walker. Each
