@@ -38,11 +38,15 @@ module gg_tx_stamp
   logic [5:0] seq_pos;
   logic [2:0] etype_next;
   logic [2:0] seq_next;
+  logic seq_beat;
+  logic [15:0] seq_id;
 
   assign msg_pos = 6'(etype_pos) + 6'd2;
   assign seq_pos = 6'(etype_pos) + 6'd32;
   assign etype_next = etype_pos[2:0] + 3'd1;
   assign seq_next = seq_pos[2:0] + 3'd1;
+  assign seq_beat = out_beat_q == BEAT_IDX_W'(seq_pos[5:3]);
+  assign seq_id = {data[{seq_pos[2:0], 3'd0}+:8], data[{seq_next, 3'd0}+:8]};
 
   always_ff @(posedge clk) begin
     if (first_accept) begin
@@ -55,15 +59,16 @@ module gg_tx_stamp
       if (out_beat_q == BEAT_IDX_W'(msg_pos[5:3])) begin
         msg_type_q <= data[{msg_pos[2:0], 3'd0}+:4];
       end
-      if (out_beat_q == BEAT_IDX_W'(seq_pos[5:3])) begin
-        seq_id_q <= {data[{seq_pos[2:0], 3'd0}+:8], data[{seq_next, 3'd0}+:8]};
+      if (seq_beat) begin
+        seq_id_q <= seq_id;
       end
     end
   end
 
-  // Only frames of six beats or more are checked, so the parsed fields
-  // always belong to the frame that ends.
+  // Only frames of six beats or more are checked, so the EtherType and
+  // messageType always belong to the frame that ends. The sequenceId can be
+  // in the last beat, and the stamp then takes it from the beat itself.
   assign event_frame = out_beat_q >= BEAT_IDX_W'(5) && etype_q == ETYPE_PTP && !msg_type_q[3];
-  assign stamp = '{msg_type: msg_type_q, seq_id: seq_id_q, ts: ts_q};
+  assign stamp = '{msg_type: msg_type_q, seq_id: seq_beat ? seq_id : seq_id_q, ts: ts_q};
 
 endmodule
