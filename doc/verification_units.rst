@@ -354,6 +354,10 @@ tx_rtag_edit_all and              each R-TAG case and VLAN edit at 20 short leng
 backpressure                      (every end alignment) and two long ones
 tx_rtag_latency                   copy to first beat on an idle port, the R-TAG edit  pass
                                   at most one cycle over the same VLAN edit
+tx_ptp_tail                       an event frame cut just behind its sequenceId,      pass
+                                  so that it is sent in the last beat, after an
+                                  event frame with another sequenceId, in each
+                                  R-TAG case and VLAN edit
 tx_rate                           time per byte ceil(8000 × 2^16 / rate) for 31       pass
                                   rates, held for 28 cycles after each write and
                                   loaded within 40, all ones below 2 Mb/s, a write

@@ -2139,6 +2139,34 @@ module tb_tx #(
     $display("rtag_all: %0d frames, %0d timestamp events", n, ts_seen);
   endtask
 
+  // In every VLAN and R-TAG case a long event frame, then one cut just behind
+  // its sequenceId, which is then sent in the last beat
+  task automatic test_ptp_tail();
+    int n = 0;
+    set_port(10000);
+    for (int rtag_case = 0; rtag_case < RTAG_CASES; rtag_case++) begin
+      for (int vlan = 0; vlan < 4; vlan++) begin
+        bit vtag = vlan[0];
+        frame_c long_frame;
+        frame_c tail_frame;
+        long_frame = make_rtag_frame(0, 200, vtag, vlan[1], rtag_case);
+        tail_frame = make_rtag_frame(0, (vtag ? 16 : 12) + 34, vtag, vlan[1], rtag_case);
+        do make_ptp(long_frame); while (long_frame.msg >= 8);
+        do make_ptp(tail_frame); while (tail_frame.msg >= 8 || tail_frame.seq == long_frame.seq);
+        enqueue(long_frame);
+        enqueue(tail_frame);
+        n += 2;
+      end
+    end
+    wait_done(n, 100000);
+    repeat (2) @(negedge clk);
+    if (ts_seen != n || ts_expected != n) begin
+      $error("%0d timestamp events, expected %0d", ts_seen, n);
+      errors++;
+    end
+    checks++;
+  endtask
+
   // On an idle port, the cycles from the copy to its first beat. The R-TAG
   // edit may add at most one cycle to the same frame with its tag untouched.
   task automatic test_rtag_latency();
@@ -2556,6 +2584,7 @@ module tb_tx #(
       "rtag": test_rtag(600);
       "rtag_all": test_rtag_all();
       "rtag_latency": test_rtag_latency();
+      "ptp_tail": test_ptp_tail();
       "pmac_stall": test_pmac_stall();
       "urgent": test_urgent(60);
       "rate": test_rate();
