@@ -709,10 +709,11 @@ function automatic void check_line_share(int port, real gbps);
 endfunction
 
 // Rate of one wire from the start times of its frames, each taking
-// frame_bytes of line time. The first tenth of the frames is left out: while
-// the ingress merge settles, the ends of several ports in one cycle can hold
-// one frame of an exactly paced ingress back by up to about 20 cycles, and
-// such an egress never wins that back. The full span is printed beside it.
+// frame_bytes of line time. The first tenth of the frames is left out. Ends of
+// several ports in one cycle can hold one frame of an exactly paced ingress
+// back by up to about 20 cycles, and such an egress never wins that back. This
+// happens most in the first frames but can fall at any frame, so the figure
+// holds for the test's own start phases. The full span is printed beside it.
 function automatic real steady_gbps(int port, real starts_ns[$], int frame_bytes);
   int count = starts_ns.size(), skip = starts_ns.size() / 10;
   real full = 0.0, steady = 0.0;
