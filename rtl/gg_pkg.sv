@@ -86,6 +86,9 @@ package gg_pkg;
 
   // Flow control between units
   localparam int QM_IN_CREDITS = 32;
+  // Records a receive unit queues before the merge takes them. The merge's
+  // order FIFO is sized from it.
+  localparam int RX_RECORD_DEPTH = 4;
   localparam int QM_HEAD_LAT = 4;
   localparam int BM_WALKER_WAIT = 6;
 

@@ -133,10 +133,30 @@ issues only ITEM_NOP until ``psfp_init_done`` is high.
 Limits
 ~~~~~~
 
-The order FIFO has 2^ceil(log2(6 x NUM_SRC + 4)) entries (128 in the
-default build) and takes a push from every cycle with a last-beat pulse, which
-cannot be held back. It cannot overflow as long as no source has more than two
-records (header items and EOF records together) whose pulse has been seen but
-which are not yet in the record queue. Frames still leave at most one every two cycles. The two
-interfaces of a preemption port share one wire, so the port's frame rate, and
-with it the load on the merge, is the same as without preemption. The bound checker asserts that no push meets a full FIFO.
+The order FIFO takes a push from every cycle with a last-beat pulse, which
+cannot be held back, so it has room for every entry that can be waiting. Each
+entry holds a pulse whose record has not been issued yet, or a commit. A source
+has at most eight such records, EOF records and header items together, four in
+its receive unit's record queue (the unit drops ``s_tready`` while that queue is
+full) and four in its record queue in the merge, and at most four commits wait.
+So at most NUM_SRC x 8 + 4 entries are in use, and the FIFO has that number
+rounded up to a power of two:
+
+============================  =======  ==============  ==========
+Build                         NUM_SRC  Entries in use  FIFO depth
+============================  =======  ==============  ==========
+13 ports, 4 preemption ports  17       140             256
+13 ports, no preemption       13       108             128
+4 ports, no preemption        4        36              64
+============================  =======  ==============  ==========
+
+Every one of those entries can be in use at once, for example when all sources
+end frames in cycles of their own while the merge holds no credit.
+
+A preemption port adds a source with queues of its own, and so eight entries,
+although its two interfaces share one wire. Each interface fills its own queue
+before its ``s_tready`` drops, so the bound cannot count on the shared wire.
+Frames still leave at most one every two cycles. The bound checker asserts that
+no push meets a full FIFO, that no source has more than eight records pulsed
+and not issued, and that the FIFO never holds more entries than those records
+and the waiting commits.

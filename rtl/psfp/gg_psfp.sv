@@ -53,6 +53,7 @@ module gg_psfp
   localparam int INIT_W = $clog2(INIT_MIN_CYCLES + 1);
   localparam int SWEEP_COUNT = (NUM_INST > NUM_SGATES) ? NUM_INST : NUM_SGATES;
   localparam int METER_CFG_W = $bits(psfp_meter_cfg_t);
+  localparam int MERGE_EOF_DEPTH = 4;
 
   logic [INIT_W-1:0] init_count_q;
   logic init_busy;
@@ -111,7 +112,8 @@ module gg_psfp
       .NUM_PORTS  (NUM_PORTS),
       .NUM_SRC    (NUM_SRC),
       .PMAC_PORTS (PMAC_PORTS),
-      .SWEEP_COUNT(SWEEP_COUNT)
+      .SWEEP_COUNT(SWEEP_COUNT),
+      .EOF_DEPTH  (MERGE_EOF_DEPTH)
   ) u_merge (
       .clk               (clk),
       .rst_n             (rst_n),

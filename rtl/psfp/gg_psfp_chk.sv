@@ -4,8 +4,9 @@ module gg_psfp_chk
   import gg_psfp_pkg::*;
 #(
     parameter int NUM_PORTS = 13,
-    parameter int NUM_SRC   = 13,
-    parameter int NUM_INST  = 512
+    parameter int NUM_SRC = 13,
+    parameter int NUM_INST = 512,
+    parameter int SOURCE_HELD = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,9 @@ module gg_psfp_chk
 
     input logic               order_push,
     input logic               order_full,
+    input logic [       15:0] order_count,
+    input logic [NUM_SRC-1:0] slot_last,
+    input logic [        7:0] commit_count,
     input logic               commit_pop,
     input logic               commit_empty,
     input logic [NUM_SRC-1:0] eof_pop,
@@ -78,6 +82,40 @@ module gg_psfp_chk
   // Merge queues
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n) order_push |-> !order_full);
+
+  // Order FIFO bound. Per issue slot we count the pulses whose records have
+  // not been issued. Every order entry owns one of them or a commit, and a
+  // source holds no more than the receive unit's record queue and the merge's.
+  localparam int HELD_W = $clog2(SOURCE_HELD + 2);
+
+  logic [NUM_SRC-1:0][HELD_W-1:0] held_q;
+  logic [15:0] held_total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        held_q[s] <= held_q[s] + HELD_W'(slot_last[s]) - HELD_W'(eof_pop[s]);
+      end
+    end
+  end
+
+  always_comb begin
+    held_total = '0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      held_total = held_total + 16'(held_q[s]);
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_held
+    a_source_held :
+    assert property (@(posedge clk) disable iff (!rst_n) held_q[s] <= HELD_W'(SOURCE_HELD));
+  end
+
+  a_order_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    order_count <= held_total + 16'(commit_count));
 
   a_commit_present :
   assert property (@(posedge clk) disable iff (!rst_n) commit_pop |-> !commit_empty);
@@ -258,8 +296,9 @@ endmodule
 
 bind gg_psfp gg_psfp_chk #(
     .NUM_PORTS(NUM_PORTS),
-    .NUM_SRC  (NUM_SRC),
-    .NUM_INST (NUM_INST)
+    .NUM_SRC(NUM_SRC),
+    .NUM_INST(NUM_INST),
+    .SOURCE_HELD(gg_pkg::RX_RECORD_DEPTH + MERGE_EOF_DEPTH)
 ) u_psfp_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -277,6 +316,9 @@ bind gg_psfp gg_psfp_chk #(
     .psfp_csr_rsp      (psfp_csr_rsp),
     .order_push        (u_merge.order_push),
     .order_full        (u_merge.order_full),
+    .order_count       (16'(u_merge.order_count)),
+    .slot_last         (u_merge.slot_last),
+    .commit_count      (8'(u_merge.commit_count)),
     .commit_pop        (u_merge.commit_pop),
     .commit_empty      (u_merge.commit_empty),
     .eof_pop           (u_merge.eof_pop),

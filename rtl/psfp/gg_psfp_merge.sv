@@ -14,7 +14,14 @@ module gg_psfp_merge
     parameter int SWEEP_COUNT = 512,
     parameter int EOF_DEPTH = 4,
     parameter int CMD_DEPTH = 4,
-    localparam int ORDER_DEPTH = 2 ** $clog2(NUM_SRC * (EOF_DEPTH + 2) + CMD_DEPTH)
+    parameter int SRC_DEPTH = RX_RECORD_DEPTH,
+    // Every order entry holds a pulse whose record has not gone, or a commit.
+    // A source holds up to SRC_DEPTH records of its own and EOF_DEPTH in our
+    // queue, and its pulses cannot be held back, so ORDER_BOUND is the most we
+    // hold. We round it up to a power of two, so that synthesis sees no read
+    // past the end of the array.
+    localparam int ORDER_BOUND = NUM_SRC * (SRC_DEPTH + EOF_DEPTH) + CMD_DEPTH,
+    localparam int ORDER_DEPTH = 2 ** $clog2(ORDER_BOUND)
 ) (
     input logic     clk,
     input logic     rst_n,

@@ -57,7 +57,7 @@ module gg_rx
   localparam int RING_DEPTH = 8;
   localparam int RING_W = $clog2(RING_DEPTH);
   localparam int OPQ_DEPTH = 8;
-  localparam int EOFQ_DEPTH = 4;
+  localparam int EOFQ_DEPTH = RX_RECORD_DEPTH;
   localparam int SPARE_DEPTH = 2;
   localparam int BEATS_PER_WORD = WORD_W / BEAT_W;
   localparam int BEAT_IDX_W = LEN_W - 3;
