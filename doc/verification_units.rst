@@ -2,7 +2,7 @@ Unit testbenches
 ================
 
 The shaper, the cell buffer, the register block, the stream gates, the
-transmit path, the replication and elimination unit and the cut-through path
+merge, the transmit path, the replication and elimination unit and the cut-through path
 of the queue manager each have a testbench of their own, because their corner cases
 are hard to reach through the whole switch. Each testbench
 drives the unit's ports directly and checks every output, cycle by cycle,
@@ -278,6 +278,31 @@ psfp_gate_randinit                psfp_gate_lists from a random start state     
 The longest wait for an entry fetch was 73 cycles, in ``psfp_gate_reset`` and
 ``psfp_gate_randinit``, against the bound of 192. Every test takes less than
 five seconds.
+
+Merge
+-----
+
+``dv/unit/psfp_merge/tb_psfp_merge.sv`` drives the record and commit ports of
+``gg_psfp`` and loops its lookup and FRER ports back through plain delays, so
+the bound checker of the whole unit runs. Each source is modelled as a receive
+unit with a record queue of four, which never pulses while that queue is full.
+The testbench predicts the merge order from the cycles of the pulses and
+commits alone and checks every frame and commit on ``psfp_lkp_item`` against
+it by a serial number carried in the record or command. Credits come back only
+when the test allows it.
+
+==================  ========================================================  ==========
+Test                Contents                                                  Result
+==================  ========================================================  ==========
+psfp_merge_fill     32 frames spend every credit. Then every source ends      pass
+                    eight frames, each in a cycle of its own and in a new
+                    random order per round, with four commits in cycles of
+                    their own. The test fails unless 140 order entries
+                    (NUM_SRC x 8 + 4) are then waiting and every receive
+                    queue is full, and after the credits return every item
+                    must leave in merge order.
+psfp_merge_fill_p4  the same at 4 ports without preemption, 36 entries        pass
+==================  ========================================================  ==========
 
 Shared FIFO and arbiter
 -----------------------
