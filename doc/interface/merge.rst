@@ -139,16 +139,16 @@ entry holds a pulse whose record has not been issued yet, or a commit. A source
 has at most eight such records, EOF records and header items together, four in
 its receive unit's record queue (the unit drops ``s_tready`` while that queue is
 full) and four in its record queue in the merge, and at most four commits wait.
-So at most NUM_SRC x 8 + 4 entries are in use, and the FIFO has that number
-rounded up to a power of two:
+So at most NUM_SRC x 8 + 4 entries are in use, and the FIFO has exactly that
+depth:
 
-============================  =======  ==============  ==========
-Build                         NUM_SRC  Entries in use  FIFO depth
-============================  =======  ==============  ==========
-13 ports, 4 preemption ports  17       140             256
-13 ports, no preemption       13       108             128
-4 ports, no preemption        4        36              64
-============================  =======  ==============  ==========
+============================  =======  ==========
+Build                         NUM_SRC  FIFO depth
+============================  =======  ==========
+13 ports, 4 preemption ports  17       140
+13 ports, no preemption       13       108
+4 ports, no preemption        4        36
+============================  =======  ==========
 
 Every one of those entries can be in use at once, for example when all sources
 end frames in cycles of their own while the merge holds no credit.

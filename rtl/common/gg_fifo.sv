@@ -76,7 +76,18 @@ module gg_fifo #(
       end
     end
 
-    assign pop_data = mem_q[rd_ptr_q];
+    // Read port. Below a power of two the pointer can name words past the
+    // array, so we select with a one-hot mux and no index ever reaches out.
+    if (DEPTH == 2 ** PTR_W) begin : g_read_index
+      assign pop_data = mem_q[rd_ptr_q];
+    end else begin : g_read_select
+      always_comb begin
+        pop_data = '0;
+        for (int i = 0; i < DEPTH; i++) begin
+          pop_data |= mem_q[i] & {WIDTH{rd_ptr_q == PTR_W'(i)}};
+        end
+      end
+    end
   end
 
 endmodule

@@ -17,11 +17,8 @@ module gg_psfp_merge
     parameter int SRC_DEPTH = RX_RECORD_DEPTH,
     // Every order entry holds a pulse whose record has not gone, or a commit.
     // A source holds up to SRC_DEPTH records of its own and EOF_DEPTH in our
-    // queue, and its pulses cannot be held back, so ORDER_BOUND is the most we
-    // hold. We round it up to a power of two, so that synthesis sees no read
-    // past the end of the array.
-    localparam int ORDER_BOUND = NUM_SRC * (SRC_DEPTH + EOF_DEPTH) + CMD_DEPTH,
-    localparam int ORDER_DEPTH = 2 ** $clog2(ORDER_BOUND)
+    // queue, and its pulses cannot be held back, so this is the most we hold.
+    localparam int ORDER_DEPTH = NUM_SRC * (SRC_DEPTH + EOF_DEPTH) + CMD_DEPTH
 ) (
     input logic     clk,
     input logic     rst_n,
