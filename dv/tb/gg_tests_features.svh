@@ -202,11 +202,18 @@ function automatic gg_frame ptp_frame(int from, longint da, int len, int vid, in
   return frame;
 endfunction
 
+// Offset of the EtherType: behind a VLAN tag at bytes 12 and 13, and behind
+// an R-TAG that directly follows the SA or the VLAN tag
+function automatic int etype_offset(port_frame_t frame);
+  int at = (frame.head[12] == 8'h81 && frame.head[13] == 8'h00) ? 16 : 12;
+  if (frame.head[at] == 8'hf1 && frame.head[at+1] == 8'hc1) at += 6;
+  return at;
+endfunction
+
 // An ingress event is a good PTP frame with messageType below 8. Its
 // sequenceId is undefined when the frame is too short to hold it.
 function automatic bit ingress_event(port_frame_t frame, output ts_entry_t entry);
-  bit has_tag = frame.head[12] == 8'h81 && frame.head[13] == 8'h00;
-  int at = has_tag ? 16 : 12;
+  int at = etype_offset(frame);
   entry.port = frame.port;
   entry.msg_type = frame.head[at+2] & 15;
   entry.seq_id = (int'(frame.head[at+32]) << 8) | frame.head[at+33];
@@ -219,8 +226,7 @@ endfunction
 
 // An egress event needs the sent EtherType, a messageType below 8 and six beats
 function automatic bit egress_event(port_frame_t frame, output ts_entry_t entry);
-  bit has_tag = frame.head[12] == 8'h81 && frame.head[13] == 8'h00;
-  int at = has_tag ? 16 : 12;
+  int at = etype_offset(frame);
   entry.port = frame.port;
   entry.msg_type = frame.head[at+2] & 15;
   entry.seq_id = (int'(frame.head[at+32]) << 8) | frame.head[at+33];
