@@ -544,6 +544,7 @@ module tb_top
   `include "gg_tests_cbs.svh"
   `include "gg_tests_cut_model.svh"
   `include "gg_tests_cut.svh"
+  `include "gg_tests_limits.svh"
 
   initial begin
     string name;
@@ -594,6 +595,7 @@ module tb_top
     else if (is_buffer_test(name)) run_buffer_test(name);
     else if (is_cut_model_test(name)) run_cut_model_test(name);
     else if (is_cut_test(name)) run_cut_test(name);
+    else if (is_limits_test(name)) run_limits_test(name);
     else run_test(name);
     finish_test();
   end
