@@ -317,6 +317,10 @@ package gg_tb_pkg;
     int fragment_bytes;
     int fragment_gap_max;
 
+    // A MAC that starts the next queued frame in the cycle after the last
+    // beat of the one before, so tvalid stays high between frames
+    bit back_to_back;
+
     function new(virtual gg_axis_if vif, int port, int gbps);
       this.vif = vif;
       this.port = port;
@@ -337,6 +341,7 @@ package gg_tb_pkg;
     endfunction
 
     task automatic run();
+      bit chained = 1'b0;
       vif.tvalid <= 1'b0;
       vif.tlast <= 1'b0;
       vif.tuser <= 1'b0;
@@ -345,7 +350,8 @@ package gg_tb_pkg;
       vif.tdest <= '0;
       forever begin
         gg_frame frame;
-        @(posedge vif.clk);
+        if (!(back_to_back && chained && pending.size() > 0)) @(posedge vif.clk);
+        chained = 1'b0;
         if (abort) begin
           pending.delete();
           vif.tvalid <= 1'b0;
@@ -411,6 +417,7 @@ package gg_tb_pkg;
         vif.tlast <= 1'b0;
         vif.tuser <= 1'b0;
         busy = 1'b0;
+        chained = !abort;
         sent++;
         if (abort) begin
           pending.delete();

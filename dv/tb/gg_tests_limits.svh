@@ -149,14 +149,126 @@ task automatic test_ptp_short_event();
            tail_cases, short_cases, silent_cases);
 endtask
 
+// Beats offered on every receive interface while a full-load phase runs,
+// eMAC in side 0 and pMAC in side 1
+bit load_watch;
+longint load_first[2][16];
+longint load_last[2][16];
+longint load_valid[2][16];
+
+function automatic void load_note(int side, int port);
+  if (load_first[side][port] < 0) load_first[side][port] = cycle;
+  load_last[side][port] = cycle;
+  load_valid[side][port]++;
+endfunction
+
+always @(posedge clk) begin
+  if (load_watch)
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rx_tvalid[p] === 1'b1) load_note(0, p);
+      if (is_pmac_port(p) && pmac_rx_tvalid[p] === 1'b1) load_note(1, p);
+    end
+end
+
+function automatic gg_rx_driver load_driver(int side, int port);
+  return side ? pmac_rx_drv[port] : rx_drv[port];
+endfunction
+
+function automatic bit load_interface(int side, int port);
+  return side ? is_pmac_port(port) : 1'b1;
+endfunction
+
+// Every receive interface offers its frames back to back at one beat per
+// cycle, to random other ports, while software rewrites a VLAN entry that no
+// frame uses, one command at a time, from 300 cycles after the start. All
+// interfaces must have kept tvalid high from their first beat to their last.
+// One-beat frames come far faster than the merge issues frames, so there
+// every interface must have been held back by tready.
+task automatic full_load_phase(string what, int frames, bit one_beat);
+  /*verilator no_inline_task*/
+  int writes = 0;
+  for (int side = 0; side < 2; side++)
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      gg_rx_driver driver = load_driver(side, p);
+      load_first[side][p] = -1;
+      load_last[side][p] = -1;
+      load_valid[side][p] = 0;
+      if (!load_interface(side, p)) continue;
+      driver.stalls = 0;
+      for (int n = 0; n < frames; n++) begin
+        int to = $urandom_range(NUM_PORTS - 2);
+        if (to >= p) to++;
+        driver.pending.push_back(frame_to(p, mac_of(to), one_beat ? $urandom_range(8, 1) : $urandom_range(64, 60)));
+      end
+    end
+  load_watch = 1'b1;
+  repeat (300) @(posedge clk);
+  while (!drivers_idle()) begin
+    regs.table_write(TBL_VLAN, 9, vlan_entry(all_ports_mask, writes % 2 ? all_ports_mask : 0));
+    writes++;
+  end
+  drain();
+  load_watch = 1'b0;
+
+  $display("%s: %0d VLAN writes during the load", what, writes);
+  check(writes >= 2, $sformatf("%s: only %0d VLAN writes during the load", what, writes));
+  for (int side = 0; side < 2; side++)
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      gg_rx_driver driver = load_driver(side, p);
+      string name = $sformatf("%s: port %0d %s", what, p, side ? "pMAC" : "eMAC");
+      longint span = load_last[side][p] - load_first[side][p] + 1;
+      if (!load_interface(side, p)) continue;
+      $display("%s: %0d beats in %0d cycles, held by tready for %0d cycles", name, load_valid[side][p], span,
+               driver.stalls);
+      check(load_first[side][p] >= 0 && load_valid[side][p] == span,
+            $sformatf("%s: tvalid high in %0d of the %0d cycles from the first beat to the last", name,
+                      load_valid[side][p], span));
+      if (one_beat) check(driver.stalls > 0, $sformatf("%s: one-beat frames never held by tready", name));
+    end
+endtask
+
+// The merge under every receive interface at one beat per cycle: frames of
+// 60 to 64 bytes, then one-beat runts, with VLAN commits in between. Every
+// frame must be forwarded as the model says or counted as the drop it is.
+// The egress ports run at 10 Gb/s and admission is opened up, so no copy may
+// be refused.
+task automatic test_merge_full_load();
+  /*verilator no_inline_task*/
+  int frames = 150, runts = 500;
+  void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("runts=%d", runts));
+  bring_up();
+
+  // The buffer answers one allocation per cycle, so before tready holds the
+  // sources back a frame may find no spare cell. The model cannot tell which,
+  // and takes the drop from the record, where the counters must show it.
+  tolerate_nobuf = 1'b1;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    config_port_out(p, class_identity, class_identity, 10000);
+    regs.table_write(TBL_QM_ADMIT, p, qm_admit_entry(16'hffff, 0, 16'hffff, 0));
+  end
+  learn_stations();
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int side = 0; side < 2; side++) begin
+      gg_rx_driver driver = load_driver(side, p);
+      driver.byte_mcycles = 0;
+      driver.overhead_bytes = 0;
+      driver.back_to_back = 1'b1;
+    end
+  full_load_phase("frames of 60 to 64 bytes", frames, 1'b0);
+  full_load_phase("one-beat frames", runts, 1'b1);
+  if (pmac_count() > 0) check_preempt_counters();
+endtask
+
 task automatic run_limits_test(string name);
   /*verilator no_inline_task*/
   case (name)
     "ptp_short_event": test_ptp_short_event();
+    "merge_full_load": test_merge_full_load();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
 
 function automatic bit is_limits_test(string name);
-  return name inside {"ptp_short_event"};
+  return name inside {"ptp_short_event", "merge_full_load"};
 endfunction
