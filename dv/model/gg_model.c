@@ -351,6 +351,7 @@ typedef struct {
   uint64_t stream_counts[MAX_INST][STREAM_COUNTERS];
   uint64_t stream_cancelled[MAX_INST];
   stream_event_t stream_events[STREAM_EVENT_RING];
+  uint64_t pmac_queued[STREAM_EVENT_RING];
   uint64_t frames_in;
   uint64_t copies_out;
 
@@ -1348,9 +1349,12 @@ static long long rx_frame(int port, const uint8_t *bytes, int len, long long fir
   }
   model.drops[port][decision.drop]++;
   model.drop_octets[port][decision.drop] += (uint64_t)(len & 0x3fff);
+  // serial + 1 of a frame counted in PMAC_RX, for a later cancel
+  model.pmac_queued[decision.serial % STREAM_EVENT_RING] = 0;
   if (pmac && decision.drop == GG_DROP_NONE) {
     model.preempt[port].rx_frames++;
     model.preempt[port].rx_octets += (uint64_t)(len & 0x3fff);
+    model.pmac_queued[decision.serial % STREAM_EVENT_RING] = decision.serial + 1;
   } else if (decision.drop == GG_DROP_RX_PMAC_LIMIT) {
     model.preempt[port].limit_frames++;
     model.preempt[port].limit_octets += (uint64_t)(len & 0x3fff);
@@ -1534,6 +1538,13 @@ void gg_model_cancel(long long serial, int in_port, int len) {
   model.drops[in_port][GG_DROP_RX_NOBUF]++;
   model.drop_octets[in_port][GG_DROP_NONE] -= (uint64_t)len;
   model.drop_octets[in_port][GG_DROP_RX_NOBUF] += (uint64_t)len;
+
+  // a pMAC frame dropped for any reason leaves PMAC_RX
+  if (model.pmac_queued[serial % STREAM_EVENT_RING] == (uint64_t)serial + 1) {
+    model.preempt[in_port].rx_frames--;
+    model.preempt[in_port].rx_octets -= (uint64_t)len;
+    model.pmac_queued[serial % STREAM_EVENT_RING] = 0;
+  }
 }
 
 void gg_model_tx_head(int port, int queue, long long *serial, long long *elig, int *in_port) {
