@@ -290,14 +290,15 @@ top_flood_oversubscribed        64-byte broadcasts from two 10 Gb/s ports flood 
 top_flood_oversubscribed_c1024  The same with NUM_CELLS = 1,024 and the reset admission         DR-1
                                 limits, where the pool of 2,048 queue entries runs short.
 top_merge_full_load             Every receive interface (17 in the default build) offers 150
-                                frames of 60 to 64 bytes and then 500 one-beat runts back to
+                                frames of 60 to 64 bytes and then 200 one-beat runts back to
                                 back at one beat per cycle, to random other ports, while
                                 software rewrites a VLAN entry one command at a time. Every
                                 frame must be forwarded as the model says or counted as its
                                 drop, tvalid must stay high from first beat to last, and
                                 tready must hold back the runts on every interface. The
                                 egress ports run at 10 Gb/s with admission opened up. The
-                                ``_min`` run does the same at 4 ports on the reduced build.
+                                ``_min`` run does the same at 4 ports on the reduced build,
+                                with 500 runts on each port.
 top_random_*                    The random test at NUM_PORTS 4 and 16, NUM_INST 64 and 2,048,
                                 NUM_CELLS 1,024 and 16,384, and with EN_SGATE, EN_CBS and
                                 EN_TAS all 0. The ``_small`` and ``_large`` runs take every
