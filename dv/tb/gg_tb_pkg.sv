@@ -232,6 +232,17 @@ package gg_tb_pkg;
     if (!ok) fail(message);
   endfunction
 
+  // A check that the known-issue list may name by its tag. Its failure is
+  // printed with the tag rather than raised with $error, so that the exit
+  // status of the run still shows every other error, those of the bound
+  // checkers included. The test runner reads these lines.
+  function automatic void check_tagged(bit ok, string tag, string message);
+    checks++;
+    if (ok) return;
+    errors++;
+    $display("ERROR [%s] cycle %0d: %s", tag, cycle, message);
+  endfunction
+
   // Commits waiting for their merge-order cycle
   typedef struct {
     longint due;

@@ -352,7 +352,8 @@ localparam int RATE_LONG_FRAMES = 100;
 // in their order there, with their lengths as received over the span of
 // their first beats. Each side keeps its own lengths and order, because the
 // tag edits change lengths and the classes may reorder a backlog.
-function automatic void check_cut_rate(int port, int first_index, int from, int rx_first_index, int span_min);
+function automatic void check_cut_rate(int port, int first_index, int from, int rx_first_index, int span_min,
+                                       string phase = "");
   cut_seen_t frames[$], offered_frames[$];
   real starts_ns[$], free_ns = 0.0, out_bytes = 0.0, in_bytes = 0.0, all_bytes = 0.0;
   real achieved, overall, offered, target, span_cycles, idle_ns = 0.0, gap_most_ns = 0.0;
@@ -412,8 +413,13 @@ function automatic void check_cut_rate(int port, int first_index, int from, int 
              frames[gap_most_at].len, frames[gap_most_at-1].len);
   check(span_cycles >= span_min, $sformatf("port %0d: rate measured over %0.0f cycles, %0d needed", port,
                                            span_cycles, span_min));
-  check(achieved >= LINE_SHARE_MIN * target,
-        $sformatf("port %0d: %.4f Gb/s out, below %.3f of %.4f Gb/s", port, achieved, LINE_SHARE_MIN, target));
+  if (phase == "")
+    check(achieved >= LINE_SHARE_MIN * target,
+          $sformatf("port %0d: %.4f Gb/s out, below %.3f of %.4f Gb/s", port, achieved, LINE_SHARE_MIN, target));
+  else
+    check_tagged(achieved >= LINE_SHARE_MIN * target, {"rate:", phase},
+                 $sformatf("port %0d: %.4f Gb/s out, below %.3f of %.4f Gb/s", port, achieved, LINE_SHARE_MIN,
+                           target));
 endfunction
 
 // Backlog of one egress port in bytes: the frames whose last byte came in on
@@ -474,6 +480,7 @@ task automatic cut_rate_phase(int len, int phase_cycles);
   /*verilator no_inline_task*/
   int marks[NUM_PORTS], rx_marks[NUM_PORTS];
   longint stalls[NUM_PORTS];
+  string phase = len > 0 ? $sformatf("%0d", len) : "random";
   rate_start();
   cut_pace_wire(1'b1);
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -497,9 +504,9 @@ task automatic cut_rate_phase(int len, int phase_cycles);
   for (int p = 0; p < NUM_PORTS; p++) begin
     check_cut_backlog(p, marks[p], line_rate_from(p), rx_marks[line_rate_from(p)]);
     check_cut_rate(p, marks[p], line_rate_from(p), rx_marks[line_rate_from(p)],
-                   len > 0 ? RATE_SPAN_MIN : RATE_SPAN_MIN_MIXED);
-    check(rx_drv[p].stalls == stalls[p],
-          $sformatf("port %0d: receive held by tready for %0d cycles", p, rx_drv[p].stalls - stalls[p]));
+                   len > 0 ? RATE_SPAN_MIN : RATE_SPAN_MIN_MIXED, phase);
+    check_tagged(rx_drv[p].stalls == stalls[p], {p == HOST ? "host_tready:" : "tready:", phase},
+                 $sformatf("port %0d: receive held by tready for %0d cycles", p, rx_drv[p].stalls - stalls[p]));
   end
 endtask
 

@@ -197,7 +197,8 @@ task automatic check_adjacent_ends(string what);
     if (ends_b.exists(ends_a[i] + 1) || ends_b.exists(ends_a[i] - 1)) next++;
   end
   $display("%s: %0d copies end in the cycle of the other path's copy, %0d a cycle apart", what, same, next);
-  check(same > 0 && next > 0, $sformatf("%s: the two paths never ended in one cycle and in consecutive cycles", what));
+  check_tagged(same > 0 && next > 0, "adjacent_ends",
+               $sformatf("%s: the two paths never ended in one cycle and in consecutive cycles", what));
 endtask
 
 // Checks against the model
