@@ -3,6 +3,7 @@
 import argparse
 import glob
 import os
+import re
 import shlex
 import shutil
 import subprocess
@@ -10,6 +11,53 @@ import sys
 import time
 
 PASS_MARK = "TEST PASSED"
+FAIL_MARK = "TEST FAILED"
+
+# Lines of the top-level testbench: a failure of a tagged check, and the
+# summary that holds its count of errors
+TAGGED_ERROR = re.compile(r"^ERROR \[([^\]\s]+)\] cycle \d+: ", re.MULTILINE)
+SUMMARY = re.compile(r"^frames in \d+, copies expected \d+, checks \d+, errors (\d+)$", re.MULTILINE)
+
+
+def load_known(path):
+    """Known failures: a test, the tags of the checks it may fail, and the reason after a #."""
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words, _, reason = line.partition("#")
+            words = words.split()
+            if not words:
+                continue
+            if len(words) < 2 or not reason.strip():
+                sys.exit(f"{path}:{number}: a known failure needs a test, the tags it may fail with "
+                         "and a reason")
+            known.setdefault(words[0], set()).update(words[1:])
+    return known
+
+
+def judge_known(output, clean_exit, tags):
+    """Whether a failed run failed only in the tagged checks of its list entry.
+
+    The run must have ended with exit status 0, so that no untagged check, no
+    bound checker's assertion and no fatal error fired, and the testbench must
+    have reached its summary and fail mark. Every error it counted must stand
+    on a tagged line, and every tag must be one the list names. Returns the
+    verdict and, for a run that fails the rule, what broke it.
+    """
+    if not clean_exit:
+        return False, "the run did not end with status 0 (an untagged check, an assertion, a crash or the time limit)"
+    counts = SUMMARY.findall(output)
+    if len(counts) != 1 or FAIL_MARK not in output:
+        return False, "no summary and fail mark of the testbench"
+    found = TAGGED_ERROR.findall(output)
+    if not found or int(counts[0]) != len(found):
+        return False, f"{counts[0]} errors counted, {len(found)} on tagged lines"
+    unlisted = sorted(set(found) - tags)
+    if unlisted:
+        return False, "failed checks not listed: " + " ".join(unlisted)
+    return True, ""
 
 
 def load_tests(root, names, skip=()):
@@ -108,7 +156,7 @@ def estimate(test, times):
 
 def save_times(build, tests, results):
     times = load_times(build)
-    for test, (_, seconds, _) in zip(tests, results):
+    for test, (_, _, _, seconds, _) in zip(tests, results):
         if seconds is not None:
             times[test["name"]] = seconds
     with open(os.path.join(build, TIMES), "w") as handle:
@@ -200,8 +248,9 @@ def run_batch(tests, build, timeout, jobs):
         with open(log_path, "w") as handle:
             handle.write(" ".join(shlex.quote(w) for w in command(test)) + "\n" + output +
                          f"\nbatch row {index}: {record}\n")
-        ok = record == "V EXIT status=0" and PASS_MARK in output
-        results.append((ok, seconds[index], log_path))
+        clean = record == "V EXIT status=0"
+        ok = clean and PASS_MARK in output
+        results.append((ok, clean, "" if ok else output, seconds[index], log_path))
     return results, time.time() - start
 
 
@@ -247,10 +296,7 @@ def main():
     os.chdir(root)
     os.makedirs(args.build, exist_ok=True)
     jobs = args.jobs if args.jobs > 0 else cores()
-    known = set()
-    if os.path.exists(args.known):
-        with open(args.known) as handle:
-            known = {line.split("#", 1)[0].strip() for line in handle} - {""}
+    known = load_known(args.known)
     tests = load_tests(root, args.names, args.skip)
     if not tests:
         print("no tests selected")
@@ -270,18 +316,24 @@ def main():
     for position, index in enumerate(order):
         results[index] = ordered_results[position]
     passed = failed = expected = 0
-    for test, (ok, seconds, log_path) in zip(tests, results):
+    for test, (ok, clean, output, seconds, log_path) in zip(tests, results):
+        note = ""
         if ok:
             passed += 1
             state = "PASS"
-        elif test["name"] in known:
-            expected += 1
-            state = "FAIL (known issue)"
         else:
-            failed += 1
-            state = "FAIL"
+            listed, note = judge_known(output, clean, known[test["name"]]) \
+                if test["name"] in known else (False, "")
+            if listed:
+                expected += 1
+                state = "FAIL (known issue)"
+            else:
+                failed += 1
+                state = "FAIL"
         shown = f"{seconds:7.1f} s" if seconds is not None else "      ? s"
         print(f"{state:20s} {test['name']:40s} {shown}  {log_path}", flush=True)
+        if note:
+            print(f"{'':20s} listed, but {note}", flush=True)
     if expected:
         print(f"known issues: {expected} listed tests failed as expected ({args.known})")
     print(f"test: {passed} passed, {failed} failed, {wall:.0f} s with {jobs} jobs")

@@ -13,7 +13,7 @@ import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_tests import PASS_MARK, load_tests  # noqa: E402
+from run_tests import PASS_MARK, judge_known, load_known as load_known_failures, load_tests  # noqa: E402
 
 TARGET = 90.0
 RTL_DIR = "rtl/"
@@ -318,7 +318,7 @@ def run_test(test, folder, out, timeout):
     with open(log_path, "w") as handle:
         handle.write(" ".join(shlex.quote(w) for w in cmd) + "\n" + output)
     ok = code == 0 and PASS_MARK in output and os.path.exists(data)
-    return ok, time.time() - start, log_path, data
+    return ok, time.time() - start, log_path, data, code == 0, "" if ok else output
 
 
 def test_estimate(test):
@@ -394,13 +394,13 @@ def unit_of(path):
     return rest.split("/", 1)[0] if "/" in rest else "top"
 
 
-# Known failures
+# Tests left out
 
-def load_known(path):
+def load_left_out(path):
     """Test names, each after a comment that gives its reason or with the reason on its own line."""
-    known = set()
+    names = set()
     if not os.path.exists(path):
-        return known
+        return names
     reason = False
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -413,9 +413,9 @@ def load_known(path):
                 continue
             if not (reason or comment.strip()):
                 sys.exit(f"{path}:{number}: {name} is listed without a reason")
-            known.add(name)
+            names.add(name)
             reason = False
-    return known
+    return names
 
 
 # Parameter sets of the top-level testbench
@@ -564,7 +564,7 @@ def plan_cover_points(path):
     return rows
 
 
-def plan_status(name, where, tests, results, user_points, known):
+def plan_status(name, where, tests, results, user_points):
     """A cover point is met by a passing test that checks it, or by a hit in the data."""
     names = {t["name"] for t in tests}
     listed = [word for word in re.findall(r"[A-Za-z0-9_]+", where) if word in ALL_TESTS]
@@ -577,9 +577,9 @@ def plan_status(name, where, tests, results, user_points, known):
             return False, "test failed: " + " ".join(failing)
         return True, "checked by " + " ".join(listed)
     if where.startswith("every test"):
-        # a listed coverage-only failure is reported on its own and left out here
+        # a known failure is reported on its own and left out here
         ran = [t["name"] for t in tests
-               if t["filelist"] == TOP_FILELIST and t["name"] in results and t["name"] not in known]
+               if t["filelist"] == TOP_FILELIST and t["name"] in results and not results[t["name"]][4]]
         if ran and all(results[name][0] for name in ran):
             return True, f"checked by every top-level test ({len(ran)} passed)"
         return False, "not every top-level test passed"
@@ -625,7 +625,7 @@ def main():
     if args.left_out:
         if not os.path.exists(args.left_out):
             sys.exit(f"{args.left_out}: not found")
-        left_out_list = load_known(args.left_out)
+        left_out_list = load_left_out(args.left_out)
         missing = sorted(left_out_list - ALL_TESTS)
         if missing:
             sys.exit(f"{args.left_out}: no such tests: {' '.join(missing)}")
@@ -646,7 +646,10 @@ def main():
     if not tests:
         print("no tests selected")
         return 1
-    known = set().union(*(load_known(path) for path in args.known))
+    known = {}
+    for path in args.known:
+        for name, tags in load_known_failures(path).items():
+            known.setdefault(name, set()).update(tags)
     exclusions = load_exclusions(args.exclusions)
 
     # One build per file list, top and parameter set
@@ -692,10 +695,14 @@ def main():
 
     def start_test(test, folder):
         with slots.run(test_estimate(test)):
-            result = run_test(test, folder, out, args.timeout)
-        results[test["name"]] = result
-        state = "PASS" if result[0] else ("FAIL (known issue)" if test["name"] in known else "FAIL")
-        say(f"{state:20s} {test['name']:40s} {result[1]:7.1f} s  {result[2]}")
+            ok, seconds, log_path, data, clean, output = run_test(test, folder, out, args.timeout)
+        listed, note = False, ""
+        if not ok and test["name"] in known:
+            listed, note = judge_known(output, clean, known[test["name"]])
+        results[test["name"]] = (ok, seconds, log_path, data, listed)
+        state = "PASS" if ok else ("FAIL (known issue)" if listed else "FAIL")
+        say(f"{state:20s} {test['name']:40s} {seconds:7.1f} s  {log_path}"
+            + (f"\n{'':20s} listed, but {note}" if note else ""))
 
     with pending_lock:
         for key in sorted(groups, key=build_estimate, reverse=True):
@@ -713,9 +720,9 @@ def main():
     # Pass and fail
     failed_builds = [names[k] for k, r in build_results.items() if not r[0]]
     failed = [t["name"] for t in tests if t["name"] in results and not results[t["name"]][0]
-              and t["name"] not in known]
+              and not results[t["name"]][4]]
     expected = [t["name"] for t in tests if t["name"] in results and not results[t["name"]][0]
-                and t["name"] in known]
+                and results[t["name"]][4]]
     not_run = [t["name"] for t in tests if t["name"] not in results]
     data_files = [results[t["name"]][3] for t in tests if t["name"] in results and results[t["name"]][0]]
     if not data_files:
@@ -814,7 +821,7 @@ def main():
     else:
         report.append(f"cover points of the test plan ({len(plan)}):")
         for name, where in plan:
-            met, state = plan_status(name, where, tests, results, user_points, known)
+            met, state = plan_status(name, where, tests, results, user_points)
             if not met:
                 plan_missing.append(name)
             report.append(f"  {'met' if met else 'NOT MET':8s} {name}: {state}")
