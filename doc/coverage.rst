@@ -163,13 +163,15 @@ included. The synchronized reset can then start low, so it never falls when
 until the first clock edge. The bound checkers therefore hold their assertions
 off while their reset is low, and not only until the cycle after it.
 Verilator ends a test at its first ``$error``, so the count of errors in a
-failing log is lower than on the simulator.
+failing log is lower than on the simulator. A failed tagged check raises no
+``$error`` and does not end the test.
 
 A test that fails in the coverage build fails the run, unless it is listed in
-``dv/cov/known_failures.list``. Every name there needs its reason, in a
-comment on the lines above it or on its own line, or the run stops. A listed
-test still runs and is reported, and the data of a failing test is never
-merged.
+``dv/cov/known_failures.list`` or in ``dv/known_failures.list`` and fails only
+the tagged checks that its line names, by the rule of the test plan (section
+Running). Every line there needs the tags and a reason after a ``#``, or the
+run stops. A listed test still runs and is reported, and the data of a
+failing test is never merged.
 
 Exclusions
 ----------

@@ -1357,3 +1357,20 @@ are cores (``TEST_JOBS``), the longest first by the times of the last run in
 the same folder (``build/test/times.txt``). A test passes, as before, only
 with a zero exit status, ``TEST PASSED`` in its output and within the
 wall-clock limit of 900 s for its run; a build has a limit of its own.
+
+A test that fails for a known reason stays in the suite and is listed in
+``dv/known_failures.list`` with its reason and the tags of the checks it may
+fail. Such a check is written with ``check_tagged``, which prints a failure as
+``ERROR [tag] cycle N: ...`` instead of raising ``$error``. A tag names the
+check and the phase, so in top_cut_line_rate ``rate:random`` is the rate of
+the random-lengths phase, and ``rate:64``, ``rate:129`` and ``rate:256`` are
+the fixed lengths, which are not listed and must pass. A listed test that
+fails counts as a known issue only when all of the following hold:
+
+- its run ended with exit status 0, so no untagged check, no bound checker
+  assertion and no fatal error fired, and no watchdog or time limit ended it,
+- the testbench printed its summary line and ``TEST FAILED``,
+- the count of errors in the summary equals the number of tagged lines,
+- every tag on those lines is named on the test's line of the list.
+
+Anything else fails the run, as it would for a test that is not listed.
