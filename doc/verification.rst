@@ -289,6 +289,16 @@ top_flood_oversubscribed        64-byte broadcasts from two 10 Gb/s ports flood 
                                 Refused copies must occur and must match the REFUSED counters.
 top_flood_oversubscribed_c1024  The same with NUM_CELLS = 1,024 and the reset admission         DR-1
                                 limits, where the pool of 2,048 queue entries runs short.
+top_merge_full_load             Every receive interface (17 in the default build) offers 150
+                                frames of 60 to 64 bytes and then 200 one-beat runts back to
+                                back at one beat per cycle, to random other ports, while
+                                software rewrites a VLAN entry one command at a time. Every
+                                frame must be forwarded as the model says or counted as its
+                                drop, tvalid must stay high from first beat to last, and
+                                tready must hold back the runts on every interface. The
+                                egress ports run at 10 Gb/s with admission opened up. The
+                                ``_min`` run does the same at 4 ports on the reduced build,
+                                with 500 runts on each port.
 top_random_*                    The random test at NUM_PORTS 4 and 16, NUM_INST 64 and 2,048,
                                 NUM_CELLS 1,024 and 16,384, and with EN_SGATE, EN_CBS and
                                 EN_TAS all 0. The ``_small`` and ``_large`` runs take every
@@ -393,6 +403,14 @@ top_table_range         Table commands past every table and entries naming handl
                         meters, groups or ports the build lacks are refused and change nothing.
                         Port masks past the build read as zero. Also at 4 ports and 64
                         instances, and with 1,024 cells beside that (``_small``).
+top_ptp_short_event     A 46-byte event frame after a 64-byte one, then sent lengths of 40 to 58
+                        bytes through every tag edit of the build: VLAN tag inserted, kept or
+                        stripped, a stored R-TAG kept, and with FRER an R-TAG inserted,
+                        rewritten or removed. Each egress entry must carry the sequenceId of
+                        bytes P + 32 and P + 33 wherever both are sent, also in the last beat.
+                        Shorter copies of six beats are reported with their time and
+                        messageType, and copies of five beats not at all. Also on the reduced
+                        build (``_min``).
 ======================  ========================================================================
 
 Time-aware gate
@@ -1357,3 +1375,20 @@ are cores (``TEST_JOBS``), the longest first by the times of the last run in
 the same folder (``build/test/times.txt``). A test passes, as before, only
 with a zero exit status, ``TEST PASSED`` in its output and within the
 wall-clock limit of 900 s for its run; a build has a limit of its own.
+
+A test that fails for a known reason stays in the suite and is listed in
+``dv/known_failures.list`` with its reason and the tags of the checks it may
+fail. Such a check is written with ``check_tagged``, which prints a failure as
+``ERROR [tag] cycle N: ...`` instead of raising ``$error``. A tag names the
+check and the phase, so in top_cut_line_rate ``rate:random`` is the rate of
+the random-lengths phase, and ``rate:64``, ``rate:129`` and ``rate:256`` are
+the fixed lengths, which are not listed and must pass. A listed test that
+fails counts as a known issue only when all of the following hold:
+
+- its run ended with exit status 0, so no untagged check, no bound checker
+  assertion and no fatal error fired, and no watchdog or time limit ended it,
+- the testbench printed its summary line and ``TEST FAILED``,
+- the count of errors in the summary equals the number of tagged lines,
+- every tag on those lines is named on the test's line of the list.
+
+Anything else fails the run, as it would for a test that is not listed.
