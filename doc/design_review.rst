@@ -116,7 +116,7 @@ Second review
      - wrong result and stall
      - E is extended with the epoch when the descriptor is written, while it
        is still close to now, and heads load the stored 48-bit value.
-     - top_head_wait_wrap.
+     - top_head_wait_wrap, top_ats_elig_wrap.
    * - DR-11
      - A frame that just fits its gate window is selected 32 cycles ahead.
        The MAC then holds tready low 100 cycles longer than estimated, and the

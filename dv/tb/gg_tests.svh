@@ -1153,6 +1153,7 @@ task automatic run_test(string name);
     "meter_idle_wrap": test_meter_idle_wrap();
     "gate_idle_wrap": test_gate_idle_wrap();
     "head_wait_wrap": test_head_wait_wrap();
+    "ats_elig_wrap": test_ats_elig_wrap();
     "cbs_back_to_back": test_cbs_back_to_back();
     "tas_late_start": test_tas_late_start();
     "preselect_replace": test_preselect_replace();

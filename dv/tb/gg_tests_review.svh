@@ -1005,3 +1005,105 @@ task automatic test_refused_copies_count();
   $display("%0d broadcast frames had two or more copies refused; %0d frames found no buffer", multi_refused, nobuf);
   check(multi_refused > 0, "no frame had copies refused on two ports at once");
 endtask
+
+// Shaped frames whose E lies across the local time wrap from the time they
+// reach the queue manager. Time runs fast to 100 us before the wrap and at the
+// reset rate from there. Eight 200-byte frames on a 200 Mb/s instance with a
+// 64-byte burst arrive back to back about 30 us before the wrap, so the last
+// four reach the queue manager before the wrap with E after it, stored in the
+// next epoch. A 1,500-byte frame from a 1 Gb/s port starts 6 us before the
+// wrap on an instance with a full bucket, so its E is its arrival, before the
+// wrap, and it reaches the queue manager after the wrap, E stored in the epoch
+// before. No frame may start before its E, a burst frame starts within 16
+// cycles of E on its idle port, and the long frame leaves as an unshaped
+// frame would, within 48 cycles of its last beat.
+task automatic test_ats_elig_wrap();
+  /*verilator no_inline_task*/
+  int burst_from = NUM_PORTS - 5, burst_to = 3, long_from = 0, long_to = 4;
+  int frames = 8, len = 200, cbs = 64, long_len = 1500;
+  longint tpb = 40 * NS, wrap = 64'd1 << 40;
+  longint bucket, group_time, arrival, start, elig[$];
+  int tags[$], long_tag, index, previous, across = 0;
+  seen_frame_t frame, sent;
+  bring_up();
+  shaped_queue_map();
+  learn_stations(1);
+  shaped_stream(8, mac_of(burst_to), 1, 27, tpb, cbs, 13, 64'd1_000_000 * NS);
+  shaped_stream(9, mac_of(long_to), 1, 28, tpb, 2000, 14, 64'd1_000_000 * NS);
+  capture_on = 1'b1;
+  scoreboard.elig_delay_watch = 1'b1;
+  scoreboard.max_elig_delay = 0;
+  scoreboard.elig_delay_count = 0;
+
+  set_local_incr(FAST_INCR);
+  wait_local_time(wrap - 64'd100_000 * NS);
+  set_local_incr(TIME_INCR_RESET);
+  wait_local_time(wrap - 64'd30_000 * NS);
+  for (int n = 0; n < frames; n++) begin
+    int tag;
+    send(burst_from, tagged_frame(burst_from, mac_of(burst_to), len, 1, shaped_pcp, tag));
+    tags.push_back(tag);
+  end
+  wait_local_time(wrap - 64'd6_000 * NS);
+  send(long_from, tagged_frame(long_from, mac_of(long_to), long_len, 1, shaped_pcp, long_tag));
+  drain(40000);
+
+  // E of the burst by the eligibility rule; the instance and its group were
+  // idle, so the bucket is full and the group time is past
+  for (int n = 0; n < frames; n++) begin
+    longint frame_elig;
+    index = find_seen(0, burst_from, tags[n]);
+    check(index >= 0, $sformatf("burst frame %0d never received", n));
+    if (index < 0) return;
+    frame = rx_seen[burst_from][index];
+    arrival = local_time(frame.first_cycle);
+    if (n == 0) begin
+      bucket = arrival - (64'd1 << 38);
+      group_time = bucket;
+    end
+    frame_elig = arrival > group_time ? arrival : group_time;
+    if (bucket + frame.len * tpb > frame_elig) frame_elig = bucket + frame.len * tpb;
+    bucket = bucket + frame.len * tpb + (frame_elig > bucket + cbs * tpb ? frame_elig - bucket - cbs * tpb : 0);
+    group_time = frame_elig;
+    elig.push_back(frame_elig);
+    if (local_time(frame.last_cycle) < wrap - 64'd1_000 * NS && frame_elig >= wrap) across++;
+  end
+  check(across >= 3, $sformatf("only %0d burst frames were in before the wrap with E after it", across));
+
+  // one shaped queue, so arrival order
+  previous = -1;
+  for (int n = 0; n < frames; n++) begin
+    index = find_seen(1, burst_to, tags[n]);
+    check(index > previous, $sformatf("burst frame %0d left at position %0d, after position %0d", n, index,
+                                      previous));
+    if (index < 0) continue;
+    previous = index;
+    start = local_time(tx_seen[burst_to][index].first_cycle);
+    $display("burst frame %0d: E %0d ns from the wrap, first beat %0d ns from the wrap", n, (elig[n] - wrap) / NS,
+             (start - wrap) / NS);
+    check(start >= elig[n], $sformatf("burst frame %0d starts %0d ns before E", n, (elig[n] - start) / NS));
+  end
+  $display("E to first beat on the idle port: %0d cycles at most over %0d frames (limit 16)",
+           scoreboard.max_elig_delay, scoreboard.elig_delay_count);
+  check(scoreboard.elig_delay_count >= frames - 1,
+        $sformatf("only %0d burst frames waited for E on the idle port", scoreboard.elig_delay_count));
+  check(scoreboard.max_elig_delay <= 16, $sformatf("E to first beat %0d cycles", scoreboard.max_elig_delay));
+
+  // the long frame: in before the wrap, out after it
+  index = find_seen(0, long_from, long_tag);
+  check(index >= 0, "long frame never received");
+  if (index < 0) return;
+  frame = rx_seen[long_from][index];
+  check(local_time(frame.first_cycle) < wrap && local_time(frame.last_cycle) >= wrap,
+        $sformatf("long frame received from %0d to %0d ns from the wrap, not across it",
+                  (local_time(frame.first_cycle) - wrap) / NS, (local_time(frame.last_cycle) - wrap) / NS));
+  index = find_seen(1, long_to, long_tag);
+  check(index >= 0, "long frame never sent");
+  if (index < 0) return;
+  sent = tx_seen[long_to][index];
+  $display("long frame: first beat %0d cycles after its last beat in", sent.first_cycle - frame.last_cycle);
+  check(local_time(sent.first_cycle) >= local_time(frame.first_cycle),
+        "long frame starts before its arrival, its E");
+  check(sent.first_cycle - frame.last_cycle <= 48,
+        $sformatf("long frame starts %0d cycles after its last beat in", sent.first_cycle - frame.last_cycle));
+endtask
