@@ -268,13 +268,13 @@ top_ats_two_ports               One instance fed from two 10 Gb/s ports whose fr
                                 occurred.
 top_ats_idle_wrap               Instance idle for 10 ms, past half the time wrap, with L/CIR    DR-3
                                 of 1.2 ms above a burst time of 160 µs.
-top_ats_elig_wrap               E and local time on either side of the wrap when a frame        DR-10
-                                reaches the queue manager: a burst whose later frames come in
-                                before the wrap with E after it, and a 1,500-byte frame from a
-                                1 Gb/s port that starts before the wrap (E its arrival) and
-                                ends after it. No frame may start before E, a burst frame at
-                                most 16 cycles after E on its idle port, the long frame at
-                                most 48 cycles after its last beat.
+top_ats_elig_wrap               Frames whose E and local time lie on either side of the wrap    DR-10
+                                when they reach the queue manager. A burst has its later
+                                frames in before the wrap with E after it, and a 1,500-byte
+                                frame from a 1 Gb/s port starts before the wrap (E is its
+                                arrival) and ends after it. No frame may start before E, a
+                                burst frame at most 16 cycles after E on its idle port, and
+                                the long frame at most 48 cycles after its last beat.
 top_ats_residence               A burst overruns the maximum residence time. Discards leave
                                 the instance untouched, later frames compare exactly.
 top_ats_default_group           Unshaped frames in a port default group between shaped frames

@@ -1089,7 +1089,7 @@ task automatic test_ats_elig_wrap();
         $sformatf("only %0d burst frames waited for E on the idle port", scoreboard.elig_delay_count));
   check(scoreboard.max_elig_delay <= 16, $sformatf("E to first beat %0d cycles", scoreboard.max_elig_delay));
 
-  // the long frame: in before the wrap, out after it
+  // long frame in before the wrap and out after it
   index = find_seen(0, long_from, long_tag);
   check(index >= 0, "long frame never received");
   if (index < 0) return;
