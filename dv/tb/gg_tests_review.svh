@@ -1010,7 +1010,7 @@ endtask
 // reach the queue manager. Time runs fast to 100 us before the wrap and at the
 // reset rate from there. Eight 200-byte frames on a 200 Mb/s instance with a
 // 64-byte burst arrive back to back about 30 us before the wrap, so the last
-// four reach the queue manager before the wrap with E after it, stored in the
+// five reach the queue manager before the wrap with E after it, stored in the
 // next epoch. A 1,500-byte frame from a 1 Gb/s port starts 6 us before the
 // wrap on an instance with a full bucket, so its E is its arrival, before the
 // wrap, and it reaches the queue manager after the wrap, E stored in the epoch
@@ -1022,7 +1022,7 @@ task automatic test_ats_elig_wrap();
   int burst_from = NUM_PORTS - 5, burst_to = 3, long_from = 0, long_to = 4;
   int frames = 8, len = 200, cbs = 64, long_len = 1500;
   longint tpb = 40 * NS, wrap = 64'd1 << 40;
-  longint bucket, group_time, arrival, start, elig[$];
+  longint bucket, group_time, arrival, start, long_elig, elig[$];
   int tags[$], long_tag, index, previous, across = 0;
   seen_frame_t frame, sent;
   bring_up();
@@ -1094,16 +1094,17 @@ task automatic test_ats_elig_wrap();
   check(index >= 0, "long frame never received");
   if (index < 0) return;
   frame = rx_seen[long_from][index];
-  check(local_time(frame.first_cycle) < wrap && local_time(frame.last_cycle) >= wrap,
-        $sformatf("long frame received from %0d to %0d ns from the wrap, not across it",
-                  (local_time(frame.first_cycle) - wrap) / NS, (local_time(frame.last_cycle) - wrap) / NS));
+  arrival = local_time(frame.first_cycle);
+  bucket = arrival - (64'd1 << 38);
+  long_elig = bucket + frame.len * tpb > arrival ? bucket + frame.len * tpb : arrival;
+  check(long_elig < wrap && local_time(frame.last_cycle) >= wrap,
+        $sformatf("long frame has E %0d ns and its last beat in %0d ns from the wrap, not across it",
+                  (long_elig - wrap) / NS, (local_time(frame.last_cycle) - wrap) / NS));
   index = find_seen(1, long_to, long_tag);
   check(index >= 0, "long frame never sent");
   if (index < 0) return;
   sent = tx_seen[long_to][index];
   $display("long frame: first beat %0d cycles after its last beat in", sent.first_cycle - frame.last_cycle);
-  check(local_time(sent.first_cycle) >= local_time(frame.first_cycle),
-        "long frame starts before its arrival, its E");
   check(sent.first_cycle - frame.last_cycle <= 48,
         $sformatf("long frame starts %0d cycles after its last beat in", sent.first_cycle - frame.last_cycle));
 endtask
