@@ -47,7 +47,9 @@ module gg_tx_chk
     input logic                                  head_cut,
     input logic                                  head_error,
     input logic                                  tx_csr_cut_evt_valid,
-    input gg_cut_evt_e                           tx_csr_cut_evt
+    input gg_cut_evt_e                           tx_csr_cut_evt,
+    input logic                                  unpack_close,
+    input logic                                  unpack_errored
 );
 
   // Nothing is defined before the first reset, so we start this flag low
@@ -203,6 +205,12 @@ module gg_tx_chk
   a_read_written :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       rd_grant && rd_open |-> rd_index < shown_q);
+  // A frame closed by the unpack without a word had every stored beat taken
+  // while it was open, which only an early stop of storing allows
+  a_unpack_close :
+  assert property (@(posedge clk) disable iff (!rst_n || !active_q) unpack_close |-> unpack_errored);
+  c_unpack_close :
+  cover property (@(posedge clk) unpack_close);
   c_cut_underrun :
   cover property (@(posedge clk) tx_csr_cut_evt_valid && tx_csr_cut_evt == CUT_EVT_UNDERRUN);
   c_cut_flush :
@@ -282,5 +290,7 @@ bind gg_tx gg_tx_chk #(
     .head_cut            (head_size.cut),
     .head_error          (head_size.error),
     .tx_csr_cut_evt_valid(tx_csr_cut_evt_valid),
-    .tx_csr_cut_evt      (tx_csr_cut_evt)
+    .tx_csr_cut_evt      (tx_csr_cut_evt),
+    .unpack_close        (len_pop && !word_pop),
+    .unpack_errored      (unpack_size.cut && unpack_size.error)
 );

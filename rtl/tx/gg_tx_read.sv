@@ -66,11 +66,11 @@ module gg_tx_read
   logic [FIFO_WORDS-1:0] discard_q;
   logic [FIFO_WORDS-1:0] discard_next;
 
-  // Every cell of an open copy that the frontier shows written is full and
-  // not the last, because the frontier shows the last cell with the end.
-  // A frame that stops being stored on the first beat of a cell it has just
-  // taken leaves that cell without a byte. We still read it, to release it,
-  // with one word that is dropped on its return.
+  // Every cell that the frontier shows written before the end is full. It
+  // holds the frame's last bytes only when storing stopped on the first beat
+  // of the cell taken after it, which leaves that cell without a byte and
+  // counted with the end. We still read the empty cell, to release it, with
+  // one word that is dropped on its return.
   assign rd_empty = !rd_open_q && rd_bytes_left_q == '0;
   assign rd_words = (rd_open_q || rd_bytes_left_q >= LEN_W'(CELL_BYTES)) ?
       WORD_CNT_W'(WORDS_PER_CELL) :
