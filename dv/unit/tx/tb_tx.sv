@@ -229,9 +229,13 @@ module tb_tx #(
     longint known_cycle;
     // A frame that stops being stored on the first beat of a cell it has
     // just taken keeps that cell without a byte, and an oversize frame
-    // reports in its record the bytes it received past those stored
+    // reports in its record the bytes it received past those stored. The
+    // empty cell is written, and the end shown, end_delay cycles after the
+    // last full cell, as when the reception bound ends a paused frame.
     int empty_cells;
     int unstored_bytes;
+    int end_delay;
+    longint stored_read_cycle;
     int outcome;
     int cells_read;
   endclass
@@ -281,6 +285,8 @@ module tb_tx #(
     f.known_cycle = 0;
     f.empty_cells = 0;
     f.unstored_bytes = 0;
+    f.end_delay = 0;
+    f.stored_read_cycle = -1;
     f.outcome = -1;
     f.cells_read = 0;
     return f;
@@ -531,6 +537,7 @@ module tb_tx #(
           errors++;
         end
         f.cells_read++;
+        if (k == f.cells - f.empty_cells - 1) f.stored_read_cycle = cycle;
         if (int'(rd.copies) != ((k == 0) ? 3 : 2)) begin
           $error("copy count %0d on cell %0d of cut-through frame %0d", rd.copies, k, f.id);
           errors++;
@@ -603,7 +610,10 @@ module tb_tx #(
           // An early end: what was sent must be the start of the frame
           byte exp_bytes[$];
           edited(f, exp_bytes);
-          if (!m_tlast || rx_bytes.size() >= exp_bytes.size()) begin
+          // A frame whose stored bytes end on a cell boundary can have
+          // every one of them sent before its errored end
+          if (rx_bytes.size() > exp_bytes.size() ||
+              (rx_bytes.size() == exp_bytes.size() && f.empty_cells == 0)) begin
             $error("frame %0d ended early after %0d of %0d bytes", f.id, rx_bytes.size(),
                    exp_bytes.size());
             errors++;
@@ -723,7 +733,9 @@ module tb_tx #(
               $error("error event for frame %0d, which is not errored", f.id);
               errors++;
             end
-            if (cut_evt == CUT_EVT_UNDERRUN && f.pause_cells == 0 && underrun_free) begin
+            if (cut_evt == CUT_EVT_UNDERRUN && f.pause_cells == 0 && underrun_free &&
+                !(f.empty_cells > 0 && f.end_delay > 0 && f.stored_read_cycle >= 0 &&
+                  f.stored_read_cycle < f.end_cycle)) begin
               $error("underrun of frame %0d, whose writer kept its pace", f.id);
               errors++;
             end
@@ -827,6 +839,7 @@ module tb_tx #(
       longint wr = start_cycle + (longint'((end_byte + 7) / 8) * 2048 + 999) / 1000 +
           longint'($urandom_range(0, 2));
       if (f.pause_cells != 0 && k >= f.pause_cells) wr += pause;
+      if (k >= f.cells - f.empty_cells) wr = last + 1 + longint'(f.end_delay);
       if (wr <= last) wr = last + 1;
       f.wr_cycle.push_back(wr);
       last = wr;
@@ -921,9 +934,18 @@ module tb_tx #(
   // over complete, both of which are flushed. Some report more bytes than
   // were stored, as an oversize frame does. Every cell must be read once and
   // the good frames behind must arrive intact.
+  //
+  // The end of most long ones and of the delayed ones comes up to 400 cycles
+  // after the last full cell, so a started copy can run out of beats first.
+  // It then underruns and must still end and release its cells once the end
+  // arrives. Such a late end is counted when it comes after the MAC took the
+  // underrun beat and at least 64 cycles after the read of the last full
+  // cell, by which time every stored beat has left the word FIFO.
   task automatic test_cut_empty();
     int n = 72;
     int started = 0;
+    int underruns = 0;
+    int late_ends = 0;
     int open_flushed = 0;
     int complete_flushed = 0;
     longint start = cycle + 50;
@@ -950,6 +972,8 @@ module tb_tx #(
           f.cut_error = 1;
           f.empty_cells = 1;
           if (i % 4 == 0) f.unstored_bytes = $urandom_range(1, 200);
+          if (kind == 2 || i % 18 == 0) f.end_delay = $urandom_range(0, 2);
+          else f.end_delay = $urandom_range(0, 400);
         end
         writer_moved[i % 12] = $urandom_range(0, 1);
         enqueue_cut(f, start, 0, i % 12);
@@ -970,7 +994,12 @@ module tb_tx #(
       end
       if (f.cut_error) begin
         if (f.outcome == int'(CUT_EVT_ERROR)) started++;
-        else if (f.outcome != int'(CUT_EVT_FLUSH)) begin
+        else if (f.outcome == int'(CUT_EVT_UNDERRUN)) begin
+          underruns++;
+          if (f.end_cycle <= f.wr_cycle[f.cells-1] &&
+              f.stored_read_cycle + 64 <= f.wr_cycle[f.cells-1])
+            late_ends++;
+        end else if (f.outcome != int'(CUT_EVT_FLUSH)) begin
           $error("errored frame %0d with outcome %0d", f.id, f.outcome);
           errors++;
         end else if (f.copy_cycle < f.known_cycle) open_flushed++;
@@ -980,9 +1009,10 @@ module tb_tx #(
         errors++;
       end
     end
-    $display("cut_empty: %0d ended early, %0d flushed open, %0d flushed complete, %0d sent whole",
-             started, open_flushed, complete_flushed, frames_done - started);
-    if (started == 0 || open_flushed == 0 || complete_flushed == 0) begin
+    $display("cut_empty: %0d ended early, %0d underruns (%0d ended late), %0d flushed open, %0d flushed complete, %0d sent whole",
+             started, underruns, late_ends, open_flushed, complete_flushed,
+             frames_done - started - underruns);
+    if (started == 0 || late_ends == 0 || open_flushed == 0 || complete_flushed == 0) begin
       $error("a case of the test did not occur");
       errors++;
     end
