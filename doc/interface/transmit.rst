@@ -896,9 +896,9 @@ the frontier shows the copy's head cell (``active`` or ``ended`` set), its
 ``cells`` is the number of cells written. The read op of cell k goes out only
 when k is below that number, so a read never overtakes the write of its cell.
 Every cell read while the copy is open is read whole, because a cell counted
-with ``ended`` clear is full. The receive unit must therefore count the last
-cell of a frame in the same cycle as it sets ``ended``. A full cell can still
-hold the last bytes of a frame that stopped being stored on the first beat of
+with ``ended`` clear is full and not the frame's last. The receive unit must
+therefore count the last cell of a frame in the same cycle as it sets
+``ended``. A full cell can still hold the last bytes of a frame that stopped being stored on the first beat of
 the next cell (cut-through section, Buffer), so the copy may have passed every
 stored beat to the tag edit as a middle beat before its end arrives. gg_tx then
 closes the frame with one more beat of one 2-byte unit that reads no word. The
