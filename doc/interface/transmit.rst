@@ -891,28 +891,29 @@ also in the cycle it is handed over, and is then set up as a complete copy.
 Reads
 ^^^^^
 
-From its setup gg_tx follows rx_tx_frontier[desc.in_port]. While
-the frontier shows the copy's head cell (``active`` or ``ended`` set), its
-``cells`` is the number of cells written. The read op of cell k goes out only
-when k is below that number, so a read never overtakes the write of its cell.
-Every cell read while the copy is open is read whole, because a cell counted
-with ``ended`` clear is full and not the frame's last. The receive unit must
-therefore count the last cell of a frame in the same cycle as it sets
-``ended``. A full cell can still hold the last bytes of a frame that stopped being stored on the first beat of
-the next cell (cut-through section, Buffer), so the copy may have passed every
-stored beat to the tag edit as a middle beat before its end arrives. gg_tx then
-closes the frame with one more beat of one 2-byte unit that reads no word. The
-end of such a frame is always errored, so that beat is drained with the rest
-of the copy and never reaches the MAC. The end is taken from the frontier (``ended``, ``len``, ``error``,
-``cells``) or from qm_tx_cut_end, whichever comes first. No new read goes out
-in the cycle the end arrives, because the words of the last cell are known
-only in the next cycle. A read request that was already waiting stays up with
-the same record until its grant, as the buffer's read handshake requires. It
-asks for a cell counted before the end, which is read whole. From the next
-cycle on the remaining cells are read as for a complete copy. When the
-frontier shows another head cell, the writer has moved on and the copy waits
-for qm_tx_cut_end. The read of the head cell carries copies + 1 and every
-continuing read of a cut-through copy is urgent, open or not.
+From its setup gg_tx follows rx_tx_frontier[desc.in_port]. While the frontier
+shows the copy's head cell (``active`` or ``ended`` set), its ``cells`` is the
+number of cells written. The read op of cell k goes out only when k is below
+that number, so a read never overtakes the write of its cell. Every cell read
+while the copy is open is read whole, because a cell counted with ``ended``
+clear is full and not the frame's last. The receive unit must therefore count
+the last cell of a frame in the same cycle as it sets ``ended``. A full cell
+can still hold the last bytes of a frame that stopped being stored on the first
+beat of the next cell (cut-through section, Buffer), so the copy may have
+passed every stored beat to the tag edit as a middle beat before its end
+arrives. gg_tx then closes the frame with one more beat of one 2-byte unit that
+reads no word. The end of such a frame is always errored, so that beat is
+drained with the rest of the copy and never reaches the MAC. The end is taken
+from the frontier (``ended``, ``len``, ``error``, ``cells``) or from
+qm_tx_cut_end, whichever comes first. No new read goes out in the cycle the end
+arrives, because the words of the last cell are known only in the next cycle. A
+read request that was already waiting stays up with the same record until its
+grant, as the buffer's read handshake requires. It asks for a cell counted
+before the end, which is read whole. From the next cycle on the remaining cells
+are read as for a complete copy. When the frontier shows another head cell, the
+writer has moved on and the copy waits for qm_tx_cut_end. The read of the head
+cell carries copies + 1 and every continuing read of a cut-through copy is
+urgent, open or not.
 
 Start rule
 ^^^^^^^^^^
