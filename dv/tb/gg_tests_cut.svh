@@ -1268,6 +1268,215 @@ task automatic test_cut_boundary();
   cut_boundary_sdu(sdu_from, sdu_to);
 endtask
 
+// Copies whose frame stops being stored on a cell boundary. Port 0 sends a
+// 1,262-byte frame to port 6 at one beat per cycle and pauses after a given
+// number of bytes, long enough for the reception bound to end the frame, or
+// the frame turns oversize right after 1,024 stored bytes at a MAX_FRAME_LEN
+// of 1,027 or 1,024. Ports 0, 3 and 6 run at 10 Gb/s here, as TBL_PORT_OUT
+// has them at reset. A copy that has sent every stored beat before its end is
+// known must still be counted once, release its cells and let the next frames
+// go. Each case closes with a 200-byte frame from port 0 and one of 100 to
+// 500 bytes from port 3.
+localparam int CELL_END_FROM = 0;
+localparam int CELL_END_TO = 6;
+localparam int CELL_END_OTHER = 3;
+localparam int CELL_END_LEN = 1262;
+localparam int CELL_END_AFTER_LEN = 200;
+// past the reception bound of 1,044 cycles at 1,518 bytes
+localparam int CELL_END_BOUND_PAUSE = 1300;
+// within the bound of about 918 cycles at 1,024 and 1,027 bytes, and long
+// enough for the copy to send every cell shown written
+localparam int CELL_END_SHORT_PAUSE = 400;
+localparam int CELL_END_WAIT = 20000;
+localparam int CELL_END_BEAT_BYTES = 8;
+
+typedef struct {
+  longint cut[CUT_KINDS];
+  longint tx;
+  longint tx_octets;
+  longint refused;
+  longint gate_drop;
+  longint bound;
+  longint rx_error;
+  longint rx_error_octets;
+  longint oversize;
+} cell_end_counts_t;
+
+task automatic cell_end_read(output cell_end_counts_t counts);
+  /*verilator no_inline_task*/
+  longint octets;
+  regs.snapshot();
+  for (int kind = 0; kind < CUT_KINDS; kind++) regs.cut_counter(CELL_END_TO, kind, counts.cut[kind], octets);
+  regs.port_counter(CELL_END_TO, CNT_TX, counts.tx, counts.tx_octets);
+  regs.port_counter(CELL_END_TO, CNT_REFUSED, counts.refused, octets);
+  regs.port_counter(CELL_END_TO, CNT_TX_GATE_DROP, counts.gate_drop, octets);
+  regs.cut_counter(CELL_END_FROM, CNT_RX_BOUND, counts.bound, octets);
+  regs.port_counter(CELL_END_FROM, int'(DROP_RX_ERROR), counts.rx_error, counts.rx_error_octets);
+  regs.port_counter(CELL_END_FROM, int'(DROP_RX_OVERSIZE), counts.oversize, octets);
+endtask
+
+function automatic void cell_end_expect(longint first, longint last, longint expected, string name, string what);
+  check(last - first == expected, $sformatf("%s: %s counts %0d, expected %0d", what, name, last - first, expected));
+endfunction
+
+// One case. The frame pauses for `pause` cycles after `stored` bytes, and
+// either the bound ends it in the pause or its next beat is oversize at
+// MAX_FRAME_LEN `max_len`. Returns whether both closing frames left port 6.
+task automatic cell_end_case(bit by_bound, int max_len, int stored, int pause, output bit sent_on);
+  /*verilator no_inline_task*/
+  int tag, after_tag, other_tag, other_len = $urandom_range(500, 100), waited = 0, sent_before, body;
+  int mark = cut_seen[SEEN_TX][CELL_END_TO].size(), errored_copies = 0;
+  bit started = stored >= 2 * CELL_BYTES;
+  bit underrun = started && pause > 0;
+
+  // Before the end is known the frontier shows a full cell only once the next
+  // cell was taken at its last beat, which a frame that reaches MAX_FRAME_LEN
+  // there does not do.
+  int shown = (stored < max_len ? stored : stored - 1) / CELL_BYTES * CELL_BYTES;
+  longint cut_before = gg_model_cut_frames(), bound_cycle = -1;
+  longint wanted_tx = 1 + longint'(other_len >= CUT_MIN_BYTES);
+  string what = by_bound ? $sformatf("bound after %0d bytes", stored) :
+                           $sformatf("MAX_FRAME_LEN %0d, pause of %0d cycles", max_len, pause);
+  cell_end_counts_t at_start, at_end;
+  cut_seen_t rx, copy;
+  gg_frame frame;
+  cell_end_read(at_start);
+
+  frame = plain_frame(CELL_END_FROM, mac_of(CELL_END_TO), CELL_END_LEN, tag);
+  frame.pause_at = stored;
+  frame.pause_cycles = pause;
+  sent_before = rx_drv[CELL_END_FROM].sent;
+  send(CELL_END_FROM, frame);
+  frame = plain_frame(CELL_END_FROM, mac_of(CELL_END_TO), CELL_END_AFTER_LEN, after_tag);
+  frame.gap = 5;
+  send(CELL_END_FROM, frame);
+
+  // the other port's frame starts about five cycles after the long one ends
+  while (rx_drv[CELL_END_FROM].sent == sent_before && waited < CELL_END_WAIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  frame = plain_frame(CELL_END_OTHER, mac_of(CELL_END_TO), other_len, other_tag);
+  frame.gap = 4;
+  send(CELL_END_OTHER, frame);
+
+  cut_wait_tx(CELL_END_TO, after_tag, CELL_END_WAIT);
+  cut_wait_tx(CELL_END_TO, other_tag, CELL_END_WAIT);
+  sent_on = cut_tx_of(CELL_END_TO, after_tag, copy) && cut_tx_of(CELL_END_TO, other_tag, copy);
+  while (!drivers_idle()) @(posedge clk);
+  repeat (500) @(posedge clk);
+  cell_end_read(at_end);
+
+  // the long frame was cut through, and so was every closing frame of 129 bytes or more
+  check(gg_model_cut_frames() - cut_before == 1 + wanted_tx,
+        $sformatf("%s: %0d frames cut through, %0d expected", what, gg_model_cut_frames() - cut_before,
+                  1 + wanted_tx));
+
+  // the copy as port 6 sent it, the one frame of the case that ends with tuser
+  if (!cut_rx_of(tag, rx)) fail($sformatf("%s: frame %08h not seen at port %0d", what, tag, CELL_END_FROM));
+  else if (by_bound) bound_cycle = gg_model_cut_bound_cycle(CELL_END_FROM, rx.first);
+  for (int i = mark; i < cut_seen[SEEN_TX][CELL_END_TO].size(); i++)
+    if (cut_seen[SEEN_TX][CELL_END_TO][i].tuser) errored_copies++;
+  check(errored_copies == int'(started),
+        $sformatf("%s: %0d copies end with tuser on port %0d, %0d expected", what, errored_copies, CELL_END_TO,
+                  started));
+  if (!started) begin
+    check(!cut_tx_of(CELL_END_TO, tag, copy),
+          $sformatf("%s: port %0d sends a copy before the second cell is written", what, CELL_END_TO));
+  end else if (!cut_tx_of(CELL_END_TO, tag, copy)) begin
+    fail($sformatf("%s: port %0d never starts the copy of frame %08h", what, CELL_END_TO, tag));
+  end else begin
+    body = (copy.len - 1) / CELL_END_BEAT_BYTES * CELL_END_BEAT_BYTES;
+    $display("%s: copy from cycle %0d to %0d, %0d bytes before its end beat, %0s, frame in from %0d to %0d",
+             what, copy.first, copy.last, body, copy.tuser ? "tuser" : "no tuser", rx.first, rx.last);
+    check(copy.tuser, $sformatf("%s: the copy of %0d bytes ends without tuser", what, copy.len));
+    if (underrun) begin
+      // every cell shown written left before the end was known
+      check(body == shown,
+            $sformatf("%s: the copy sent %0d bytes before its end beat, the cells shown written hold %0d", what,
+                      body, shown));
+      if (by_bound)
+        check(copy.last < bound_cycle,
+              $sformatf("%s: the copy ends in cycle %0d, not before the bound in cycle %0d", what, copy.last,
+                        bound_cycle));
+      else
+        check(copy.last < rx.first + stored / CELL_END_BEAT_BYTES + pause,
+              $sformatf("%s: the copy ends in cycle %0d, not before the oversize beat in cycle %0d", what,
+                        copy.last, rx.first + stored / CELL_END_BEAT_BYTES + pause));
+    end else begin
+      check(body < stored && copy.first < rx.last,
+            $sformatf("%s: the copy sent %0d bytes from cycle %0d, its frame ended in cycle %0d", what, body,
+                      copy.first, rx.last));
+    end
+  end
+
+  // counters of the egress port
+  $display("%s: port %0d counts CUT_ERROR %0d, UNDERRUN %0d, CUT_FLUSH %0d, CUT_TX %0d, TX %0d", what, CELL_END_TO,
+           at_end.cut[CNT_CUT_ERROR] - at_start.cut[CNT_CUT_ERROR],
+           at_end.cut[CNT_UNDERRUN] - at_start.cut[CNT_UNDERRUN],
+           at_end.cut[CNT_CUT_FLUSH] - at_start.cut[CNT_CUT_FLUSH],
+           at_end.cut[CNT_CUT_TX] - at_start.cut[CNT_CUT_TX], at_end.tx - at_start.tx);
+  cell_end_expect(at_start.cut[CNT_CUT_ERROR], at_end.cut[CNT_CUT_ERROR], longint'(started), "CUT_ERROR", what);
+  cell_end_expect(at_start.cut[CNT_UNDERRUN], at_end.cut[CNT_UNDERRUN], longint'(underrun), "UNDERRUN", what);
+  cell_end_expect(at_start.cut[CNT_CUT_FLUSH], at_end.cut[CNT_CUT_FLUSH], longint'(!started), "CUT_FLUSH", what);
+  cell_end_expect(at_start.cut[CNT_CUT_TX], at_end.cut[CNT_CUT_TX], wanted_tx, "CUT_TX", what);
+  cell_end_expect(at_start.tx, at_end.tx, 2, "TX", what);
+  cell_end_expect(at_start.tx_octets, at_end.tx_octets, CELL_END_AFTER_LEN + other_len, "TX octets", what);
+  cell_end_expect(at_start.refused, at_end.refused, 0, "REFUSED", what);
+  cell_end_expect(at_start.gate_drop, at_end.gate_drop, 0, "TX_GATE_DROP", what);
+  check_sent_whole(CELL_END_TO, after_tag, CELL_END_AFTER_LEN, what);
+  check_sent_whole(CELL_END_TO, other_tag, other_len, what);
+
+  // counters of the ingress port
+  cell_end_expect(at_start.bound, at_end.bound, longint'(by_bound), "RX_BOUND", what);
+  cell_end_expect(at_start.rx_error, at_end.rx_error, longint'(by_bound), "RX_ERROR", what);
+  cell_end_expect(at_start.rx_error_octets, at_end.rx_error_octets, by_bound ? stored : 0, "RX_ERROR octets", what);
+  cell_end_expect(at_start.oversize, at_end.oversize, longint'(!by_bound), "RX_OVERSIZE", what);
+endtask
+
+task automatic test_cut_bound_cell();
+  /*verilator no_inline_task*/
+  int bound_bytes[5] = '{520, 256, 512, 1024, 136};
+  int oversize_max[3] = '{1027, 1027, 1024};
+  int oversize_pause[3] = '{0, CELL_END_SHORT_PAUSE, CELL_END_SHORT_PAUSE};
+  int ports[3] = '{CELL_END_FROM, CELL_END_OTHER, CELL_END_TO};
+  bit sent_on = 1'b1;
+  int tag;
+  bring_up();
+  learn_stations(1);
+  cut_setup(network_mask());
+
+  // 10 Gb/s MACs, the receive MAC of port 0 at one beat per cycle
+  foreach (ports[i]) begin
+    config_port_out(ports[i], class_identity, class_identity, 10_000);
+    tx_mon[ports[i]].beat_mcycles = 2048;
+    tx_mon[ports[i]].line_mcycles = 2048;
+  end
+  rx_drv[CELL_END_FROM].byte_mcycles = 0;
+  rx_drv[CELL_END_OTHER].byte_mcycles = 256;
+
+  // A port that hangs takes every later case with it, so we stop there.
+  foreach (bound_bytes[i])
+    if (sent_on) cell_end_case(1'b1, FULL_MAX_LEN, bound_bytes[i], CELL_END_BOUND_PAUSE, sent_on);
+  foreach (oversize_max[i]) begin
+    if (!sent_on) break;
+    regs.set_max_frame_len(oversize_max[i]);
+    repeat (20) @(posedge clk);
+    cell_end_case(1'b0, oversize_max[i], oversize_max[i] / CELL_BYTES * CELL_BYTES, oversize_pause[i], sent_on);
+  end
+  regs.set_max_frame_len(FULL_MAX_LEN);
+  if (!sent_on) begin
+    fail($sformatf("port %0d stopped sending, the later cases and the cell count were not run", CELL_END_TO));
+    return;
+  end
+
+  // the port still forwards, and every cell is free again
+  send(CELL_END_OTHER, plain_frame(CELL_END_OTHER, mac_of(CELL_END_TO), 1000, tag));
+  cut_wait_tx(CELL_END_TO, tag, CELL_END_WAIT);
+  check_sent_whole(CELL_END_TO, tag, 1000, "after the cases");
+  check_cell_capacity("after copies ended on a cell boundary");
+endtask
+
 task automatic run_cut_test(string name);
   /*verilator no_inline_task*/
   case (name)
@@ -1282,11 +1491,13 @@ task automatic run_cut_test(string name);
     "cut_toggle": test_cut_toggle();
     "cut_preempt": test_cut_preempt();
     "cut_boundary": test_cut_boundary();
+    "cut_bound_cell": test_cut_bound_cell();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
 
 function automatic bit is_cut_test(string name);
   return name inside {"cut_latency", "cut_line_rate", "cut_lookup", "cut_reuse", "cut_underrun", "cut_gate",
-                      "cut_multicast", "cut_order", "cut_toggle", "cut_preempt", "cut_boundary"};
+                      "cut_multicast", "cut_order", "cut_toggle", "cut_preempt", "cut_boundary",
+                      "cut_bound_cell"};
 endfunction
