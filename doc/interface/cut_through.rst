@@ -126,16 +126,19 @@ link once the write op of cell k has been granted.
 Each receive unit publishes its frontier (gg_frontier_t) from a flop. From the
 cycle after its frame's first cell is taken, ``active`` is set, ``head_cell``
 is the frame's head cell and ``cells`` counts the frame's cells whose write op
-has been granted. Once the frame has ended and its last write op has been
-granted, ``ended`` is set with the frame's length and error. A frame that stops
-being stored early (oversize, no spare cell, the reception bound) is shown
-ended at that point with ``error`` set and the bytes stored as its length, so
-its started copies end at once, while its EOF record still leaves at the last
-beat or the bound. The last cell is counted in the same cycle as ``ended`` is
-set, so a cell counted while ``ended`` is clear is a full cell and not the
-frame's last. It can still hold the frame's last bytes, when storing stopped on
-the first beat of the cell taken after it (the reception bound, or an oversize
-beat when MAX_FRAME_LEN mod 128 is 1 to 7). That empty cell is counted with
+has been granted, but a cell whose op carries no link (``link_en`` clear, the
+frame's last) is counted only with ``ended``, even when its op was queued at
+its fourth word, as when the frame reaches MAX_FRAME_LEN or finds no spare cell
+there. Once the frame has ended and its last write op has been granted,
+``ended`` is set with the frame's length and error. A frame that stops being
+stored early (oversize, no spare cell, the reception bound) is shown ended at
+that point with ``error`` set and the bytes stored as its length, so its
+started copies end at once, while its EOF record still leaves at the last beat
+or the bound. The last cell is counted in the same cycle as ``ended`` is set,
+so a cell counted while ``ended`` is clear is a full cell and not the frame's
+last. It can still hold the frame's last bytes, when storing stopped on the
+first beat of the cell taken after it (the reception bound, or an oversize beat
+when MAX_FRAME_LEN mod 128 is 1 to 7). That empty cell is counted with
 ``ended``, and the frame is errored. The frontier shows the ended frame until
 the next frame's first cell is taken, and at least for one cycle. A transmit
 unit issues the read op of cell k of a cut-through copy only once the frontier,
