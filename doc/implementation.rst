@@ -289,7 +289,8 @@ Results
 The figures below come from one run of ``make synth`` and one of
 ``make -j3 pnr JOBS=2`` on release 1.3 with the fixes of its code review (the
 PTP stamp of the transmit unit, the depth of the order FIFO in the merge of the
-policing unit, and the port drive and load given under "Constraints"). Each
+policing unit, and the port drive and load given under "Constraints") and with
+the transmit unit's wordless close of an open cut-through copy. Each
 table names the make target that measured its rows. Areas are in square
 micrometers and include the macros. Times are wall-clock times on an
 eight-core machine shared with other jobs, so they only show the order of
@@ -307,68 +308,76 @@ register between them.
 ==========================================  ==============  ===========
 Figure                                      Target          Release 1.3
 ==========================================  ==============  ===========
-cells                                       ``make synth``  2,137,556
+cells                                       ``make synth``  2,140,375
 registers                                   ``make synth``  470,508
 fakeram7_256x256 macros                     ``make synth``  64
 fakeregfile_128x64 macros                   ``make synth``  592
-area                                        ``make synth``  671,779
-setup slack by the layout estimate (WC)     ``make synth``  +59.6 ps
-setup slack before buffering (WC)           ``make synth``  -455.6 ps
-endpoints below zero before buffering       ``make synth``  954
+area                                        ``make synth``  671,628
+setup slack by the layout estimate (WC)     ``make synth``  +19.4 ps
+setup slack before buffering (WC)           ``make synth``  -512.0 ps
+endpoints below zero before buffering       ``make synth``  1,098
 paths from an input port to an output port  ``make synth``  none
-synthesis CPU time, flat run                ``make synth``  1,068.5 s
+synthesis CPU time, flat run                ``make synth``  381.0 s
 ==========================================  ==============  ===========
 
-The whole of ``make synth``, both runs with two threads each, took 28 min 41 s.
-The layout estimate meets the clock with 59.6 ps to spare. Its latest path
-runs from the local time of gg_tb (``now_acc_q``) into the deadline of a
-cut-through frame in gg_rx of port 4 (``deadline_q`` of gg_rx_cut), which is
-the local time plus the span of a longest frame, one chain of full adders. No
-path missed by so much that synthesis aimed at a longer period.
+The whole of ``make synth``, both runs with two threads each, took 11 min 19 s.
+The layout estimate meets the clock with 19.4 ps to spare. Its latest path
+runs from the local time of gg_tb (``now_acc_q``) into the estimated frame end
+of gg_tx of port 9 (``busy_end_q``), which is the local time plus the frame
+time, one chain of full adders. No path missed by so much that synthesis aimed
+at a longer period.
 
 The worst path before buffering ends at the entry free list of gg_qm. The
-entry that a dequeue of the selector of port 11 (``txsel_qm_deq``) frees is
-written into every slot of every macro of the packed list, so each of its bits
-reaches 64 macro pins through one cell, and that unbuffered net alone costs
-2,241 ps. Layout buffers such a net.
+entry that a waiting dequeue of the selector of port 2 (``wait_q`` of
+gg_qm_queues) frees is written into every slot of every macro of the packed
+list, so each of its bits reaches 64 macro pins through one cell, and that
+unbuffered net alone costs 2,237 ps. Layout buffers such a net.
 
-The other long paths follow from what the logic computes. The list engine of
-the time-aware gate (gg_gcl in gg_txsel) forms the 64-bit difference of the
-earliest start of a new list and its base time (``pend_from_q`` less
-``change_time_q``, into ``dividend_q``) in one cycle before it divides it by
-the cycle time, and synthesis builds that difference as one ripple chain. The
-stream gates of gg_psfp place a new list in the same way (``job_q`` into
-``dividend_q``). The estimated end of a frame in gg_tx (``busy_end_q``) is
-loaded when the first beat is accepted, which ``tx_tready`` decides at 40% of
-the period, with the local time plus the frame time, one 48-bit carry chain.
-In gg_rx the byte count of a frame's last beat depends on ``rx_tkeep``, which
-also arrives at 40% of the period, and reaches the length of the write
-frontier (``frontier_q`` of gg_rx_cut) in the same cycle. A register stage
-there would show the end of every frame at the frontier one cycle later.
+The other long paths follow from what the logic computes. The release walk
+of the time-aware gate (gg_txsel_walk in gg_txsel) adds the interval that it
+reads from the gate list RAM to the open time summed so far (``open_time_q``)
+in the cycle of the read, so its path starts at the clock of the macro. Most
+endpoints of gg_txsel are the credits of the credit-based shaper
+(``credit_q``), and the list engine (gg_gcl) still forms the 64-bit difference
+of the earliest start of a new list and its base time (``pend_from_q`` less
+``change_time_q``, into ``dividend_q``) as one ripple chain before it divides
+it by the cycle time. The meter of gg_psfp takes the time since a meter's last
+update from the item that the FRER stage ahead of it holds (``body_s5`` of
+gg_frer) and forms the partial products of the refill from it in the same
+cycle. In gg_tx a cut-through copy gets its start deadline (``deadline_q`` of
+gg_tx_cut), the local time plus a wait from a table, in the cycle in which it
+is set up, which the count of the edit FIFO decides. The estimated end of a
+frame in gg_tx (``busy_end_q``) is loaded when the first beat is accepted,
+which ``tx_tready`` decides at 40% of the period, with the local time plus the
+frame time, one 48-bit carry chain. In gg_rx the byte count of a frame's last
+beat depends on ``rx_tkeep``, which also arrives at 40% of the period, and
+reaches the length of the write frontier (``frontier_q`` of gg_rx_cut) in the
+same cycle. A register stage there would show the end of every frame at the
+frontier one cycle later.
 
 ``timing_by_unit.txt`` counts the endpoints below zero before buffering in each
 unit and names the worst path of each unit by the lines that assign its first
-and last register. A path from a port starts at the port, and the macros of
-the free list have no such line:
+and last register. A path from a port starts at the port, and the macros have
+no such line:
 
 ========  =========  =========  ==============================================
 Unit      Endpoints  Worst      Worst path
 ========  =========  =========  ==============================================
-gg_qm     64         -455.6 ps  ``txsel_qm_deq`` gg_txsel_commit.sv:163 to
-                                the write data of the free list macros
-gg_psfp   13         -46.3 ps   ``job_q`` gg_psfp_gate_place.sv:93 to
-                                ``dividend_q`` gg_psfp_gate_place.sv:104
+gg_qm     128        -512.0 ps  ``wait_q`` gg_qm_queues.sv:190 to the write
+                                data of the free list macros
+gg_psfp   27         -131.5 ps  ``body_s5`` gg_frer.sv:569 to
+                                ``s3_cir_part_q`` gg_psfp_meter.sv:273
 gg_lkp    none
-gg_txsel  362        -125.3 ps  ``change_time_q`` gg_gcl.sv:237 to
-                                ``dividend_q`` gg_gcl.sv:244
+gg_txsel  401        -165.1 ps  the gate list macros to ``open_time_q``
+                                gg_txsel_walk.sv:318
 gg_bm     none
 gg_ats    none
 gg_csr    none
 gg_frer   none
 gg_tb     none
-gg_tx     243        -336.9 ps  input ``tx_tready`` of port 10 to
-                                ``busy_end_q`` gg_tx.sv:637
-gg_rx     272        -264.3 ps  input ``rx_tkeep`` to ``frontier_q``
+gg_tx     254        -196.5 ps  ``count_q`` gg_fifo.sv:32 of the edit FIFO to
+                                ``deadline_q`` gg_tx_cut.sv:136
+gg_rx     288        -308.3 ps  input ``rx_tkeep`` to ``frontier_q``
                                 gg_rx_cut.sv:268
 ========  =========  =========  ==============================================
 
@@ -442,19 +451,19 @@ registers across units, so the totals differ a little from the flat figures.
 =========  ======  =======  =========  =========
 Unit       Macros  Area     Registers  Cells
 =========  ======  =======  =========  =========
-gg_qm      204     114,510  84,393     378,967
-gg_psfp    29      33,595   42,509     164,936
-gg_lkp     188     58,007   10,517     41,419
-gg_txsel   13      103,681  119,027    622,969
-gg_bm      84      186,828  2,362      36,377
-gg_ats     13      5,973    3,656      16,099
-gg_csr     112     41,817   14,774     71,455
-gg_frer    13      7,436    6,945      26,614
-gg_tb      0       7,548    7,002      52,078
-gg_tx      0       70,630   105,756    486,816
-gg_rx      0       44,083   78,489     291,739
-top level  0       354      2          2,558
-total      656     674,462  475,432    2,192,027
+gg_qm      204     114,386  84,393     379,242
+gg_psfp    29      33,647   42,509     165,283
+gg_lkp     188     57,973   10,517     40,706
+gg_txsel   13      103,678  119,027    622,321
+gg_bm      84      186,840  2,362      36,316
+gg_ats     13      5,959    3,656      15,901
+gg_csr     112     41,790   14,774     71,367
+gg_frer    13      7,432    6,945      26,555
+gg_tb      0       7,432    7,002      51,924
+gg_tx      0       70,793   105,756    488,134
+gg_rx      0       44,062   78,489     291,760
+top level  0       353      2          2,406
+total      656     674,346  475,432    2,191,915
 =========  ======  =======  =========  =========
 
 At full size gg_frer keeps its stream entries, recovery configuration and
@@ -493,12 +502,12 @@ the gate-level runs.
 =======================================  =====================  ===========
 Figure, reduced top                      Target                 Release 1.3
 =======================================  =====================  ===========
-cells                                    ``make pnr-part-top``  464,516
+cells                                    ``make pnr-part-top``  464,333
 registers                                ``make pnr-part-top``  120,275
 fakeram7_256x256 macros                  ``make pnr-part-top``  16
 fakeregfile_128x64 macros                ``make pnr-part-top``  286
-area                                     ``make pnr-part-top``  195,178
-setup slack by the layout estimate (WC)  ``make pnr-part-top``  +29.6 ps
+area                                     ``make pnr-part-top``  195,179
+setup slack by the layout estimate (WC)  ``make pnr-part-top``  +8.4 ps
 =======================================  =====================  ===========
 
 Layout of the units
@@ -510,22 +519,22 @@ which runs ``make pnr-unit UNIT=<name>``. Cells are the standard cells of the
 final layout without fill, and area is that of all instances. The slacks come
 from the extracted parasitics of the routed layout, DRC is the count of the
 router's final report, and the layout time is the flow's own sum over its
-steps. The run passed as a whole and took 33 min 32 s.
+steps. The run passed as a whole and took 14 min 36 s.
 
 ========  =======  ======  ======  =========  ========  ===========  ========  ===  ===========  ===========
 Unit      Cells    Macros  Area    WC setup   WC hold   BC setup     BC hold   DRC  Layout time  Equivalence
 ========  =======  ======  ======  =========  ========  ===========  ========  ===  ===========  ===========
-gg_qm     160,624  51      36,423  +249.3 ps  +36.7 ps  +1,029.4 ps  +8.7 ps   0    1,026 s      proved
-gg_psfp   156,184  11      25,148  +118.3 ps  +21.1 ps  +983.4 ps    +8.8 ps   0    643 s        proved
-gg_lkp    101,523  188     62,512  +893.7 ps  +12.3 ps  +1,372.8 ps  +8.3 ps   0    587 s        proved
-gg_txsel  77,913   1       11,296  +114.2 ps  +29.6 ps  +1,016.6 ps  +10.6 ps  0    382 s        proved
-gg_bm     40,852   21      49,397  +103.7 ps  +23.4 ps  +343.4 ps    +11.3 ps  0    310 s        proved
-gg_ats    50,883   2       7,451   +521.4 ps  +15.5 ps  +1,302.5 ps  +9.2 ps   0    171 s        proved
-gg_csr    98,463   36      22,986  +413.3 ps  +12.9 ps  +489.8 ps    +9.5 ps   0    340 s        proved
-gg_frer   49,802   3       7,564   +187.2 ps  +21.0 ps  +1,028.5 ps  +10.5 ps  0    169 s        proved
-gg_tb     26,272   0       3,632   +547.8 ps  +18.9 ps  +1,202.6 ps  +10.8 ps  0    122 s        proved
-gg_tx     33,517   0       4,468   +194.5 ps  +23.0 ps  +482.6 ps    +11.8 ps  0    127 s        proved
-gg_rx     21,616   0       2,991   +67.5 ps   +25.5 ps  +321.8 ps    +12.9 ps  0    82 s         proved
+gg_qm     160,624  51      36,423  +249.3 ps  +36.7 ps  +1,029.4 ps  +8.7 ps   0    378 s        proved
+gg_psfp   156,184  11      25,148  +118.3 ps  +21.1 ps  +983.4 ps    +8.8 ps   0    215 s        proved
+gg_lkp    101,523  188     62,512  +893.7 ps  +12.3 ps  +1,372.8 ps  +8.3 ps   0    189 s        proved
+gg_txsel  77,913   1       11,296  +114.2 ps  +29.6 ps  +1,016.6 ps  +10.6 ps  0    218 s        proved
+gg_bm     40,852   21      49,397  +103.7 ps  +23.4 ps  +343.4 ps    +11.3 ps  0    169 s        proved
+gg_ats    50,883   2       7,451   +521.4 ps  +15.5 ps  +1,302.5 ps  +9.2 ps   0    51 s         proved
+gg_csr    98,463   36      22,986  +413.3 ps  +12.9 ps  +489.8 ps    +9.5 ps   0    111 s        proved
+gg_frer   49,802   3       7,564   +187.2 ps  +21.0 ps  +1,028.5 ps  +10.5 ps  0    46 s         proved
+gg_tb     26,272   0       3,632   +547.8 ps  +18.9 ps  +1,202.6 ps  +10.8 ps  0    38 s         proved
+gg_tx     33,201   0       4,459   +108.0 ps  +19.4 ps  +470.1 ps    +11.9 ps  0    44 s         proved
+gg_rx     21,616   0       2,991   +67.5 ps   +25.5 ps  +321.8 ps    +12.9 ps  0    30 s         proved
 ========  =======  ======  ======  =========  ========  ===========  ========  ===  ===========  ===========
 
 The equivalence checker takes an unknown value of the reference as free, never
@@ -544,7 +553,7 @@ runs them after its synthesis.
 ============================================  =======================  ==================================
 Run                                           Target                   Result
 ============================================  =======================  ==================================
-``top_smoke``, 4 ports, 20 frames, 28 copies  ``make pnr-gate-test``   passed, 1,951 checks, 0 errors
+``top_smoke``, 4 ports, 20 frames, 28 copies  ``make pnr-gate-test``   passed, 1,952 checks, 0 errors
 reset from unknown state, 6,008 cycles        ``make pnr-gate-reset``  passed, every control output known
 ============================================  =======================  ==================================
 
@@ -557,13 +566,13 @@ eligibility arithmetic of gg_ats is not exercised at gate level.
 Known issues
 ------------
 
-* No layout of the whole top exists. The reduced top has 464,516 cells, far
+* No layout of the whole top exists. The reduced top has 464,333 cells, far
   above the 40,000 that one layout run should take, and several units are above
   that size alone. Only a layout of the full-size design can settle the setup
   figures of ``make synth`` before buffering.
 * The reduced build stays large, because the lookup tables keep their full size
   in every build (see "Reduced build for layout").
-* The register files are packed, but they still take 162,911 of the 671,779
+* The register files are packed, but they still take 162,911 of the 671,628
   square micrometers of the full-size area. Most of the remaining macros hold
   wide words that fill their rows already (counters, FDB rows, link words and
   descriptors).
