@@ -424,8 +424,9 @@ specification says otherwise.
   differences of the wire end and the wire model are split adds whose upper
   half is formed for both carries. The wire end keeps the gap from now to the
   wire end in a register loaded every cycle (``wire_gap_q``), so the new end is
-  one split add of the busy end and that gap. Starts are a frame apart, so the
-  gap is exact wherever it is used, and the checker of gg_txsel asserts it.
+  one split add of the busy end and that gap. The register lags the wire end
+  only when the port goes idle in the cycle before a start, and then neither
+  gap is added, so the checker of gg_txsel asserts that both give the same end.
 * The gate walker of gg_txsel forms its close-time sum both with the time to
   the cycle end and with the interval read, beside the compare that picks one.
 * The wire model of gg_txsel (gg_txsel_wire) forms T in the cycle that takes

@@ -19,6 +19,7 @@ module gg_txsel_chk
     input gg_etime_t                   wire_end_q,
     input gg_etime_t                   wire_gap_q,
     input gg_etime_t                   wire_chain_end,
+    input logic                        wire_chain_on,
     input logic                        wire_gap_used,
     input logic                        fast_on_q,
     input logic                        fast_x_q,
@@ -28,6 +29,7 @@ module gg_txsel_chk
     input logic                        quiet_all,
     input gg_etime_t                   now_q,
     input logic                        start_seen_q,
+    input logic                        start_seen_p_q,
     input logic                        tx_txsel_started,
     input logic                        tx_txsel_dropped,
     input gg_etime_t                   start_hold_q,
@@ -119,16 +121,30 @@ module gg_txsel_chk
       !gg_etime_after(
       wire_end_q, txsel_tx_start_latest + start_hold_q
   ));
-  // The chained wire end takes its gap to now from a register loaded a cycle
-  // ahead, which holds only while starts are apart. On a preemption port the
-  // register follows the model's port wire end and is used only when the
-  // model was quiet before the start.
+
+  // Gap that the chained end adds to the busy end
+  function automatic gg_etime_t gap_added(logic chain_on, gg_etime_t gap);
+    return (chain_on && gap != '0 && !gap[ETIME_W-1]) ? gap : '0;
+  endfunction
+
+  gg_etime_t gap_exact;
+  gg_etime_t added_registered;
+  gg_etime_t added_exact;
+
+  assign gap_exact = wire_chain_end - now_q;
+  assign added_registered = gap_added(wire_chain_on, wire_gap_q);
+  assign added_exact = gap_added(wire_chain_on, gap_exact);
+
+  // The chained wire end adds the gap to now from a register loaded a cycle
+  // ahead. Starts are apart, and a preemption port uses the register only
+  // after its model was quiet, so the register lags only when the port goes
+  // idle just before the start. Either gap must then give the same end.
   a_start_spacing :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
       tx_txsel_started |=> !tx_txsel_started);
   a_wire_gap :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
-      start_seen_q && wire_gap_used |-> wire_gap_q == wire_chain_end - now_q);
+      wire_gap_used && (start_seen_q || start_seen_p_q) |-> added_registered == added_exact);
   // The fast wire end of a preemption port is what the model reaches
   a_fast_port_end :
   assert property (@(posedge clk) disable iff (!rst_n || !active_q)
@@ -217,6 +233,7 @@ bind gg_txsel gg_txsel_chk u_gg_txsel_chk (
     .wire_end_q            (wire_end_q),
     .wire_gap_q            (wire_gap_q),
     .wire_chain_end        (wire_chain_end),
+    .wire_chain_on         (u_wire_end.wire_chain_on),
     .wire_gap_used         (wire_gap_used),
     .fast_on_q             (fast_on_q),
     .fast_x_q              (fast_x_q),
@@ -226,6 +243,7 @@ bind gg_txsel gg_txsel_chk u_gg_txsel_chk (
     .quiet_all             (quiet_all),
     .now_q                 (now_q),
     .start_seen_q          (start_seen_q),
+    .start_seen_p_q        (start_seen_p_q),
     .tx_txsel_started      (tx_txsel_started),
     .tx_txsel_dropped      (tx_txsel_dropped),
     .start_hold_q          (start_hold_q),

@@ -63,8 +63,8 @@ module gg_txsel_wire_end
 
   // The time from now_q to the wire end is registered a cycle ahead from
   // now_ext, so the chained end is one add and the local time stays out of
-  // it. Starts are a frame apart, so the wire end never changes in the cycle
-  // before a start is seen and wire_gap_q is exact where it is used.
+  // it. The wire end moves in the cycle before a start is seen only as the
+  // port goes idle, and then no gap is added, so the chained end is exact.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wire_gap_q <= '0;
