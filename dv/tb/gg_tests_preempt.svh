@@ -882,6 +882,153 @@ task automatic test_preempt_express_on_wire();
   finish_preempt_test();
 endtask
 
+// Express frames that start as a pMAC frame's estimated end passes, under a
+// gate list with hold and release. Classes 0 to 3 are preemptable and the
+// express classes never close. Each list cycle is 11 us:
+//
+//   entry 0  SetGateStates        6 us  all classes
+//   entry 1  Set-And-Hold-MAC     2 us  classes 4 to 7
+//   entry 2  Set-And-Release-MAC  1 us  all classes
+//   entry 3  SetGateStates        2 us  all classes
+//
+// First come pairs from one 10 Gb/s port, each a 600-byte preemptable frame
+// and then an express frame one byte longer than in the pair before. The
+// express first beat walks through the pMAC frame's estimated end in quarter
+// cycles, so some express frames start just as the port's wire end steps
+// back from that end to the express end. Random frames of all classes from
+// every other network port follow. The merge's FIFOs hold both MACs to the
+// line. Express frames that keep a committed pMAC frame past its latest start
+// may have it dropped at the gate, so the port tolerates gate drops and every
+// missing copy must be counted in TX_GATE_DROP.
+task automatic test_preempt_wire_gap();
+  /*verilator no_inline_task*/
+  int port = pmac_port(1), pair_from = other_port(port, 1), sources = NUM_PORTS - 2;
+  int pairs = 40, pair_len = 600, frames = 70;
+  int express_sent = 0, preemptable_sent = 0, express = 0, preemptable = 0, cut = 0, cut_by_express = 0;
+  int near_end = 0, hold_falls = 0;
+  longint base, cycle_ns = 11000, octets;
+  longint tx_before, drops_before, tx_frames, pmac_frames, gate_drops, hold_count;
+  real express_starts[$];
+  bit watching = 1'b1;
+  void'($value$plusargs("pairs=%d", pairs));
+  void'($value$plusargs("frames=%d", frames));
+  bring_up();
+  learn_stations(1);
+  check(port_gbps(port) == 10 && port_gbps(pair_from) == 10,
+        $sformatf("ports %0d and %0d must both run at 10 Gb/s", port, pair_from));
+  set_preempt(port, 8'h0f);
+  merge_on(port);
+  merge[port].keep_frames = 1'b1;
+  merge[port].hold_advance_ns = 300.0;
+  set_tolerant(port, 1'b1, TOLERATE_GATE);
+  base = longint'(ptp_ns(cycle)) / 1000 * 1000 + 20000;
+  preempt_program(port, base, cycle_ns, '{8'hff, 8'hf0, 8'hff, 8'hff}, '{6000, 2000, 1000, 2000},
+                  '{OP_SET_GATES_ENTRY, OP_HOLD_ENTRY, OP_RELEASE_ENTRY, OP_SET_GATES_ENTRY});
+
+  // falls of the hold request
+  fork
+    begin
+      bit held = 1'b0;
+      while (watching) begin
+        @(posedge clk);
+        if (held && mm_hold_req[port] !== 1'b1) hold_falls++;
+        held = mm_hold_req[port] === 1'b1;
+      end
+    end
+  join_none
+
+  while (ptp_ns(cycle) < real'(base)) @(posedge clk);
+  regs.snapshot();
+  regs.port_counter(port, CNT_TX, tx_before, octets);
+  regs.port_counter(port, CNT_TX_GATE_DROP, drops_before, octets);
+
+  // two pairs in the open part of each list cycle, clear of the hold
+  for (int pair = 0; pair < pairs; pair++) begin
+    longint send_at = base + (pair / 2) * cycle_ns + (pair % 2 ? 3000 : 500);
+    while (ptp_ns(cycle) < real'(send_at)) @(posedge clk);
+    send(pair_from, class_frame(pair_from, port, pair % 4, pair_len));
+    send(pair_from, class_frame(pair_from, port, 4 + pair % 4, pair_len - pairs / 2 + pair));
+    preemptable_sent++;
+    express_sent++;
+  end
+  while (ptp_ns(cycle) < real'(base + (pairs + 1) / 2 * cycle_ns)) @(posedge clk);
+
+  for (int n = 0; n < frames; n++) begin
+    int from = other_port(port, 1 + $urandom_range(sources - 1)), tclass = $urandom_range(7);
+    send(from, class_frame(from, port, tclass, $urandom_range(1259, 60)));
+    if (tclass >= 4) express_sent++;
+    else preemptable_sent++;
+  end
+  watchdog_cycles = cycle + 300000;
+  finish_preempt_test(watchdog_cycles);
+  watching = 1'b0;
+
+  // frames on each interface
+  foreach (merge[port].sent_frames[k]) begin
+    gg_merge_frame frame = merge[port].sent_frames[k];
+    if (frame.channel == 0) begin
+      express++;
+      express_starts.push_back(merge[port].ns_of(frame.first_cycle));
+    end else begin
+      preemptable++;
+      if (frame.fragments > 0) cut++;
+    end
+  end
+
+  // a pMAC frame with an express frame on the wire in one of its gaps was
+  // preempted, and an express first beat within three cycles of the
+  // estimated end of the pMAC frame before it met that end
+  foreach (merge[port].sent_frames[k]) begin
+    gg_merge_frame frame = merge[port].sent_frames[k];
+    real first_ns = merge[port].ns_of(frame.first_cycle);
+    real end_ns = first_ns + real'((frame.data.size() < 60 ? 60 : frame.data.size()) + 24) * merge[port].byte_ns();
+    bit found = 1'b0;
+    if (frame.channel != 1) continue;
+    for (int piece = 0; piece + 1 < frame.segment_start.size(); piece++)
+      foreach (merge[port].sent_frames[e])
+        if (merge[port].sent_frames[e].channel == 0 &&
+            merge[port].sent_frames[e].segment_start[0] >= frame.segment_end[piece] &&
+            merge[port].sent_frames[e].segment_start[0] < frame.segment_start[piece+1])
+          found = 1'b1;
+    if (found) cut_by_express++;
+    foreach (express_starts[e])
+      if (express_starts[e] > first_ns && express_starts[e] >= end_ns - 9.375 && express_starts[e] <= end_ns + 9.375)
+        near_end++;
+  end
+
+  regs.snapshot();
+  regs.port_counter(port, CNT_TX, tx_frames, octets);
+  regs.port_counter(port, CNT_TX_GATE_DROP, gate_drops, octets);
+  regs.preempt_counter(port, CNT_PMAC_TX, pmac_frames, octets);
+  regs.preempt_counter(port, CNT_HOLD, hold_count, octets);
+  tx_frames -= tx_before;
+  gate_drops -= drops_before;
+  $display("port %0d: %0d express and %0d preemptable frames sent, TX %0d, PMAC_TX %0d, TX_GATE_DROP %0d", port,
+           express_sent, preemptable_sent, tx_frames, pmac_frames, gate_drops);
+  $display("port %0d: %0d pMAC frames cut, %0d by an express frame, %0d express first beats at a pMAC frame's end",
+           port, cut, cut_by_express, near_end);
+  $display("port %0d: hold rose %0d times and fell %0d times", port, hold_count, hold_falls);
+
+  // Express classes never close, so only preemptable copies may be dropped.
+  // We allow one drop for every ten express frames, as in the shaper test.
+  check(express == express_sent && tx_frames - pmac_frames == express_sent,
+        $sformatf("port %0d: %0d of %0d express frames on the wire, %0d counted", port, express, express_sent,
+                  tx_frames - pmac_frames));
+  check(preemptable == pmac_frames && pmac_frames + gate_drops == preemptable_sent && gate_drops <= express / 10,
+        $sformatf("port %0d: %0d pMAC frames on the wire, %0d counted and %0d dropped at the gate of %0d", port,
+                  preemptable, pmac_frames, gate_drops, preemptable_sent));
+  check(express >= (pairs + frames) / 4 && preemptable >= (pairs + frames) / 4,
+        $sformatf("port %0d: %0d express and %0d pMAC frames", port, express, preemptable));
+  check(cut_by_express >= 2, $sformatf("port %0d: only %0d pMAC frames preempted by an express frame", port,
+                                       cut_by_express));
+  check(near_end >= 4, $sformatf("port %0d: only %0d express first beats at the end of a pMAC frame", port,
+                                 near_end));
+  check(hold_count >= 2 && hold_falls >= 2, $sformatf("port %0d: the hold rose %0d times and fell %0d times", port,
+                                                       hold_count, hold_falls));
+  check(merge[port].gate_checked >= pairs + frames, $sformatf("only %0d segments checked against the gate list",
+                                                              merge[port].gate_checked));
+endtask
+
 function automatic bit is_preempt_test(string name);
   return name.substr(0, 7) == "preempt_";
 endfunction
@@ -906,6 +1053,7 @@ task automatic run_preempt_test(string name);
     "preempt_frer": test_preempt_frer();
     "preempt_express_on_wire": test_preempt_express_on_wire();
     "preempt_random": test_preempt_random();
+    "preempt_wire_gap": test_preempt_wire_gap();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
