@@ -409,11 +409,22 @@ tx_cut_pause                      writers that pause 600 cycles in mid-frame, ea
                                   started copy ends with tuser and counts an
                                   underrun, and releases all its cells
 tx_cut_empty                      72 frames, a third errored with a last cell that    pass
-                                  holds no byte, some reporting up to 200 bytes
-                                  more than were stored. Copies that started end
-                                  early, open and complete ones are flushed, every
-                                  cell is read once, and the good frames between
-                                  them arrive intact
+                                  holds no byte, some reporting up to 200 bytes more
+                                  than were stored. The end of most long ones comes
+                                  up to 400 cycles after the last full cell, so a
+                                  started copy can run out of beats first. Copies
+                                  that started end early or underrun, open and
+                                  complete ones are flushed, every cell is read
+                                  once, and the good frames between them arrive
+                                  intact
+tx_cut_empty_drop                 72 frames with open copies dropped by the selector  pass
+                                  (a class maximum SDU below the pending length) or
+                                  at a passed latest start, most of them errored
+                                  with an empty last cell whose end comes 150 to 400
+                                  cycles later. Every dropped copy counts once as a
+                                  drop, every cell is read once, nothing starts
+                                  before a dropped copy's last cell is read, and the
+                                  good frames arrive intact
 ================================  ==================================================  ==========
 
 ``make test TESTS=tx`` runs the suite in a few seconds, and ``make check`` runs it

@@ -238,6 +238,13 @@ module tb_tx #(
     longint stored_read_cycle;
     int outcome;
     int cells_read;
+    // Start window as committed, and the drop as the testbench saw it
+    bit drop_flagged;
+    bit latest_bounded;
+    longint latest_units;
+    longint drop_cycle;
+    longint drop_units;
+    longint last_read_cycle;
   endclass
 
   frame_c queue_q[NUM_CLASSES][$];
@@ -249,6 +256,8 @@ module tb_tx #(
   int cell_pos[int];
   bit underrun_free = 1;
   localparam int CUT_HEAD_LEN = 1518 + 4;
+  // Outcome of a dropped copy, beside the cut-through events
+  localparam int OUTCOME_DROP = 4;
   int next_cell = 0;
   int frame_ids = 0;
   bit [2:0] pcp_remap[8];
@@ -289,6 +298,12 @@ module tb_tx #(
     f.stored_read_cycle = -1;
     f.outcome = -1;
     f.cells_read = 0;
+    f.drop_flagged = 0;
+    f.latest_bounded = 0;
+    f.latest_units = 0;
+    f.drop_cycle = -1;
+    f.drop_units = 0;
+    f.last_read_cycle = -1;
     return f;
   endfunction
 
@@ -406,8 +421,23 @@ module tb_tx #(
   frame_c copy_pipe[$];
   longint copy_due[$];
   longint last_deq = -100;
+  frame_c window_q[$];
 
+  // The start window of each dequeue is taken in the same block, so the
+  // order against the dequeue never depends on the simulator's scheduling
   always @(posedge clk) begin
+    if (!rst_n) window_q = {};
+    if (start_valid) begin
+      if (window_q.size() == 0) begin
+        $error("start window without a dequeue");
+        errors++;
+      end else begin
+        automatic frame_c w = window_q.pop_front();
+        w.drop_flagged = start_drop;
+        w.latest_bounded = start_bounded;
+        w.latest_units = longint'(start_latest);
+      end
+    end
     if (deq_valid) begin
       frame_c f;
       if (cycle - last_deq < QM_HEAD_LAT) begin
@@ -420,6 +450,7 @@ module tb_tx #(
         errors++;
       end else begin
         f = queue_q[deq.tclass].pop_front();
+        window_q.push_back(f);
         copy_pipe.push_back(f);
         copy_due.push_back(cycle + 3);
         expect_q.push_back(f);
@@ -538,6 +569,7 @@ module tb_tx #(
         end
         f.cells_read++;
         if (k == f.cells - f.empty_cells - 1) f.stored_read_cycle = cycle;
+        if (k == f.cells - 1) f.last_read_cycle = cycle;
         if (int'(rd.copies) != ((k == 0) ? 3 : 2)) begin
           $error("copy count %0d on cell %0d of cut-through frame %0d", rd.copies, k, f.id);
           errors++;
@@ -673,12 +705,15 @@ module tb_tx #(
   frame_c finished_q[$];
   frame_c aborted_q[$];
   int cut_counts[4];
+  int open_drop_lens[3];
   always @(posedge clk) begin
     if (tx_dropped) begin
       if (expect_q.size() == 0 || beats_in_frame != 0) begin
         $error("drop with no waiting frame");
         errors++;
       end else begin
+        expect_q[0].drop_cycle = cycle;
+        expect_q[0].drop_units = now_units;
         drained_q.push_back(expect_q.pop_front());
       end
     end
@@ -690,10 +725,23 @@ module tb_tx #(
         errors++;
       end else begin
         automatic frame_c f = drained_q.pop_front();
-        if (int'(drop_len) != head_len(f)) begin
+        if (f.cut && f.copy_cycle < f.known_cycle) begin
+          // The head of an open copy showed MAX_FRAME_LEN + 4, and by the
+          // time its drop is counted the end has given the stored and the
+          // reported length, so any of the three is taken
+          if (int'(drop_len) == CUT_HEAD_LEN) open_drop_lens[0]++;
+          else if (int'(drop_len) == f.len + f.unstored_bytes) open_drop_lens[1]++;
+          else if (int'(drop_len) == f.len) open_drop_lens[2]++;
+          else begin
+            $error("drop length %0d for open frame %0d of %0d bytes (%0d stored)", drop_len,
+                   f.id, f.len + f.unstored_bytes, f.len);
+            errors++;
+          end
+        end else if (int'(drop_len) != head_len(f)) begin
           $error("drop length %0d for frame %0d of %0d bytes", drop_len, f.id, head_len(f));
           errors++;
         end
+        f.outcome = OUTCOME_DROP;
         dropped_q.push_back(f);
         finished_q.push_back(f);
         drops_done++;
@@ -1013,6 +1061,205 @@ module tb_tx #(
              started, underruns, late_ends, open_flushed, complete_flushed,
              frames_done - started - underruns);
     if (started == 0 || late_ends == 0 || open_flushed == 0 || complete_flushed == 0) begin
+      $error("a case of the test did not occur");
+      errors++;
+    end
+    checks++;
+  endtask
+
+  // Every frame so far released and the port idle, within limit cycles
+  task automatic wait_idle(int frames, int limit, output bit idle);
+    int waited = 0;
+    while ((releases < frames || tx_busy || !tx_ready) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    idle = waited < limit;
+    if (!idle) begin
+      $error("port not idle after %0d cycles, %0d of %0d frames released", limit, releases,
+             frames);
+      errors++;
+    end
+  endtask
+
+  // Open cut-through copies that the selector drops, for a pending head above
+  // the maximum SDU of class 1, or at a latest start that passes while they
+  // wait for the start rule (class 2, whose gate closes for 1 us of every
+  // 4 us). Most belong to errored frames whose last cell holds no byte and
+  // whose end comes 150 to 400 cycles after the last full cell, so the drain
+  // has taken every stored beat long before it. Each must end once the end
+  // arrives, count as one gate drop, read and release every cell, and let
+  // the class 0 frames queued behind it go on intact.
+  //
+  // The port is idle when a dropped frame's writer starts, so its head is
+  // committed pending. A class 2 head appears 30 to 40 cycles before the
+  // latest start of a pending head, and its writer pauses 10 to 60 cycles
+  // before the second cell, so the start rule is met too late. A case is
+  // counted when the end comes at least 80 cycles after the drop and the read
+  // of the last full cell, by which time the word FIFO holds nothing of the
+  // frame.
+  task automatic test_cut_empty_drop();
+    int n = 72;
+    int made = 0;
+    int gates[2] = '{8'hff, 8'hfb};
+    longint intervals[2] = '{3000, 1000};
+    longint list_ns = 4000;
+    longint base_ns;
+    longint start = cycle;
+    bit idle;
+    int late_sdu = 0;
+    int late_latest = 0;
+    int dropped = 0;
+    int behind = 0;
+    int flushed = 0;
+    int ended_early = 0;
+    frame_c frames[$];
+    set_port(10000);
+    for (int e = 0; e < MAX_PORTS; e++) cut_cfg.rate_quarter[PORT][e] = 1'b0;
+    line_pace = 1;
+    pace_milli = 2048;
+    write_cmd(TBL_TAS_MAXSDU, PORT * 8 + 1, CMD_DATA_W'(1517));
+    base_ns = ptp_ns_now() + 2000;
+    set_list(gates, intervals, list_ns, base_ns);
+    while (ptp_ns_now() < base_ns + 100) @(negedge clk);
+
+    for (int i = 0; i < n; i++) begin
+      frame_c f;
+      int kind = i % 6;
+      int len;
+      case (kind)
+        0, 2: len = 128 * $urandom_range(2, 11);
+        3: len = 128 * $urandom_range(1, 11);
+        4: len = (i % 12 == 4) ? $urandom_range(129, 1408) : 128 * $urandom_range(2, 11);
+        default: len = $urandom_range(129, 1518);
+      endcase
+      f = make_frame((kind == 0 || kind == 4) ? 1 : ((kind == 2) ? 2 : 0), len,
+                     $urandom_range(0, 1), $urandom_range(0, 1), 0);
+      if (kind != 1 && kind != 5 && i % 12 != 4) begin
+        f.cut_error = 1;
+        f.empty_cells = 1;
+        if (i % 4 == 0) f.unstored_bytes = $urandom_range(1, 200);
+        if (kind == 0 || kind == 2) f.end_delay = $urandom_range(150, 400);
+        else if (kind == 3) f.end_delay = $urandom_range(0, 400);
+        else f.end_delay = $urandom_range(0, 2);
+      end
+
+      // Frames to be dropped start on an idle port
+      if (kind % 2 == 0) begin
+        wait_idle(made, 20000, idle);
+        if (!idle) break;
+        start = cycle + longint'($urandom_range(5, 60));
+      end
+      writer_moved[i % 12] = $urandom_range(0, 1);
+      if (i % 12 == 5) begin
+        while (cycle < start) @(negedge clk);
+        enqueue(f);
+        f.avail_cycle = cycle;
+      end else if (kind == 2) begin
+        // Head shown 30 to 40 cycles before the latest start of a pending
+        // head in the next list cycle
+        longint now_ns = ptp_ns_now();
+        longint close_ns = base_ns + ((now_ns - base_ns) / list_ns + 1) * list_ns + intervals[0];
+        longint latest_ns = close_ns - longint'(CUT_HEAD_LEN + 24) * 8000 / rate_mbps - 50;
+        longint shown_ns = latest_ns - longint'($urandom_range(30, 40)) * 3125 / 1000;
+        longint shown = cycle + (shown_ns - now_ns) * 1000 / 3125;
+        f.pause_cells = 1;
+        enqueue_cut(f, shown - 46, $urandom_range(10, 60), i % 12);
+        f.avail_cycle = shown;
+        writer_q[i % 12] = f;
+      end else begin
+        enqueue_cut(f, start, 0, i % 12);
+        writer_q[i % 12] = f;
+      end
+      frames.push_back(f);
+      made++;
+
+      // The next frame's writer starts while this one's end is still to come
+      if (f.cut) start = f.wr_cycle[f.cells-f.empty_cells-1] + longint'($urandom_range(30, 300));
+      while (cycle + 200 < start) @(negedge clk);
+    end
+    wait_done(made, 400000);
+    repeat (4) @(negedge clk);
+
+    // Outcome of every frame
+    foreach (frames[i]) begin
+      automatic frame_c f = frames[i];
+      automatic bit opened = f.cut && f.copy_cycle < f.known_cycle;
+      if (f.cut && f.cells_read != f.cells) begin
+        $error("frame %0d: %0d of %0d cells read", f.id, f.cells_read, f.cells);
+        errors++;
+      end
+      if (f.cls == 1 && !(opened && f.drop_flagged && f.outcome == OUTCOME_DROP)) begin
+        $error("class 1 frame %0d: open %0d, drop flag %0d, outcome %0d", f.id, opened,
+               f.drop_flagged, f.outcome);
+        errors++;
+      end
+      if (f.cls == 2) begin
+        if (f.drop_flagged) begin
+          $error("class 2 frame %0d dropped by the selector", f.id);
+          errors++;
+        end else if (f.outcome == OUTCOME_DROP) begin
+          if (!opened || !f.latest_bounded) begin
+            $error("class 2 frame %0d dropped, open %0d, bounded %0d", f.id, opened,
+                   f.latest_bounded);
+            errors++;
+          end else if (f.latest_units - f.drop_units >= 4 * 65536 + INCR) begin
+            $error("class 2 frame %0d dropped %0d ns before its latest start", f.id,
+                   (f.latest_units - f.drop_units) / 65536);
+            errors++;
+          end
+        end else if (f.outcome == int'(CUT_EVT_FLUSH)) begin
+          flushed++;
+        end else if (f.outcome == int'(CUT_EVT_ERROR) || f.outcome == int'(CUT_EVT_UNDERRUN)) begin
+          ended_early++;
+        end else begin
+          $error("class 2 frame %0d with outcome %0d", f.id, f.outcome);
+          errors++;
+        end
+      end
+      if (f.cls == 0) begin
+        if (f.cut_error) begin
+          if (f.outcome == int'(CUT_EVT_FLUSH)) flushed++;
+          else if (f.outcome == int'(CUT_EVT_ERROR) || f.outcome == int'(CUT_EVT_UNDERRUN))
+            ended_early++;
+          else begin
+            $error("errored frame %0d with outcome %0d", f.id, f.outcome);
+            errors++;
+          end
+        end else if (f.cut ? f.outcome != int'(CUT_EVT_SENT) : !(f inside {sent_q})) begin
+          $error("good frame %0d with outcome %0d", f.id, f.outcome);
+          errors++;
+        end
+      end
+
+      // A dropped open copy, and what was committed behind it
+      if (opened && f.outcome == OUTCOME_DROP) begin
+        automatic bit queued_behind = 0;
+        dropped++;
+        if (f.empty_cells > 0 && f.stored_read_cycle >= 0 &&
+            ((f.stored_read_cycle > f.drop_cycle) ? f.stored_read_cycle : f.drop_cycle) + 80 <=
+            f.wr_cycle[f.cells-1]) begin
+          if (f.drop_flagged) late_sdu++;
+          else late_latest++;
+        end
+        foreach (frames[j]) begin
+          automatic frame_c g = frames[j];
+          if (g.copy_cycle <= f.copy_cycle || g.start_cycle == 0) continue;
+          if (g.start_cycle <= f.last_read_cycle) begin
+            $error("frame %0d started at cycle %0d, before the last cell of dropped frame %0d was read at %0d",
+                   g.id, g.start_cycle, f.id, f.last_read_cycle);
+            errors++;
+          end
+          if (!g.cut_error && g.avail_cycle < f.wr_cycle[f.cells-1] && g inside {sent_q})
+            queued_behind = 1;
+        end
+        if (queued_behind) behind++;
+      end
+    end
+    $display("cut_empty_drop: %0d open copies dropped, %0d above the maximum SDU and %0d at their latest start with the end after the drain, %0d with a good frame behind; %0d flushed, %0d ended early; drop lengths: %0d head, %0d frame, %0d stored",
+             dropped, late_sdu, late_latest, behind, flushed, ended_early, open_drop_lens[0],
+             open_drop_lens[1], open_drop_lens[2]);
+    if (made != n || late_sdu < 3 || late_latest < 3 || behind < 3) begin
       $error("a case of the test did not occur");
       errors++;
     end
@@ -2624,6 +2871,7 @@ module tb_tx #(
       "cut_quarter": test_cut(1, 0);
       "cut_pause": test_cut(0, 1);
       "cut_empty": test_cut_empty();
+      "cut_empty_drop": test_cut_empty_drop();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
