@@ -572,5 +572,7 @@ specification (cut-through section) now carries.
        cut-through port at the reception bound. A header item with no
        admitted copy falls back to store-and-forward. The host port and the
        pMAC interfaces never cut through.
-     - top_cut_mac_stall, top_cut_errored_copies, qm_cut (fallback when
-       every copy is refused, in the queue manager's unit testbench).
+     - top_cut_mac_stall, top_cut_errored_copies, top_cut_bound_cell (a
+       frame ended on a cell boundary after its copy ran dry), tx_cut_empty,
+       qm_cut (fallback when every copy is refused, in the queue manager's
+       unit testbench).

@@ -945,6 +945,15 @@ top_preempt_random               top_random_mixed with random status, addFragSiz
                                  input on every preemption port, and pMAC receive traffic.
                                  Also at 4 ports with one and two preemption ports, 16 ports
                                  with four, and on the reduced build with EN_PREEMPT = 0.
+top_preempt_wire_gap             Port 9 with classes 0 to 3 preemptable under an 11 us list
+                                 with hold and release. Forty pairs of a 600-byte preemptable
+                                 frame and an express frame one byte longer each time walk the
+                                 express first beat through the pMAC frame's estimated end,
+                                 then 70 random frames of every class follow. Every frame is
+                                 checked, express and pMAC counts must match TX, PMAC_TX and
+                                 TX_GATE_DROP, and pMAC frames must be preempted, express
+                                 starts fall at a pMAC end and the hold request rise and fall.
+                                 No checker assertion may fail.
 top_preempt_cbs_hidden           Two classes shaped to 2 Gb/s on port 8 with preemption
                                  active, each offered 3 Gb/s of frames of 800 to 1,500 bytes,
                                  beside unshaped class 4 (64-byte express frames at 4 Gb/s,
@@ -1167,6 +1176,16 @@ top_cut_mac_stall         Port 0 pauses for 100 cycles (within the gap limit, no
                           frame at 10 Gb/s. Six other ports send discards
                           of every kind at line rate alongside. Every port then forwards
                           again, the counters are exact and no cell is lost.
+top_cut_bound_cell        A 1,262-byte frame from port 0 to port 6 at 10 Gb/s pauses       CT-5
+                          after 520, 256, 512, 1,024 and 136 bytes until the reception
+                          bound ends it, or turns oversize right after 1,024 stored bytes
+                          at a MAX_FRAME_LEN of 1,027 (with and without a pause) and
+                          1,024. The copy must send every cell shown written, end with
+                          tuser and count once in CUT_ERROR (and in UNDERRUN where it
+                          paused), or in CUT_FLUSH at 136 bytes, and a good frame from
+                          port 0 and one from port 3 must follow it. A last frame ended
+                          by the bound after 512 bytes must be counted with no frame
+                          behind it, and every cell must be free at the end.
 top_cut_admission_return  Cut-through frames of 129 to 1,518 bytes from port 0 to port 1,
                           which may hold only 12 cells in class 0, one at a time, half of
                           them errored in the second round. Each must be admitted, so

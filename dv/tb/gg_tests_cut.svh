@@ -1276,7 +1276,8 @@ endtask
 // has them at reset. A copy that has sent every stored beat before its end is
 // known must still be counted once, release its cells and let the next frames
 // go. Each case closes with a 200-byte frame from port 0 and one of 100 to
-// 500 bytes from port 3.
+// 500 bytes from port 3, but the last, whose copy must be counted with no
+// frame behind it.
 localparam int CELL_END_FROM = 0;
 localparam int CELL_END_TO = 6;
 localparam int CELL_END_OTHER = 3;
@@ -1434,6 +1435,34 @@ task automatic cell_end_case(bit by_bound, int max_len, int stored, int pause, o
   cell_end_expect(at_start.oversize, at_end.oversize, longint'(!by_bound), "RX_OVERSIZE", what);
 endtask
 
+// A copy ended on a cell boundary with no frame behind it. Its outcome must
+// be counted once its frame's end is known, not when the port next gets
+// traffic.
+task automatic cell_end_quiet_case(int stored);
+  /*verilator no_inline_task*/
+  int tag, sent_before = rx_drv[CELL_END_FROM].sent, waited = 0;
+  string what = $sformatf("bound after %0d bytes, nothing behind", stored);
+  cell_end_counts_t at_start, at_end;
+  gg_frame frame;
+  cell_end_read(at_start);
+  frame = plain_frame(CELL_END_FROM, mac_of(CELL_END_TO), CELL_END_LEN, tag);
+  frame.pause_at = stored;
+  frame.pause_cycles = CELL_END_BOUND_PAUSE;
+  send(CELL_END_FROM, frame);
+  while (rx_drv[CELL_END_FROM].sent == sent_before && waited < CELL_END_WAIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(waited < CELL_END_WAIT, $sformatf("%s: port %0d never ends the frame", what, CELL_END_FROM));
+
+  // the drain of the rest takes a few hundred cycles at most
+  repeat (2000) @(posedge clk);
+  cell_end_read(at_end);
+  cell_end_expect(at_start.cut[CNT_CUT_ERROR], at_end.cut[CNT_CUT_ERROR], 1, "CUT_ERROR", what);
+  cell_end_expect(at_start.cut[CNT_UNDERRUN], at_end.cut[CNT_UNDERRUN], 1, "UNDERRUN", what);
+  cell_end_expect(at_start.bound, at_end.bound, 1, "RX_BOUND", what);
+endtask
+
 task automatic test_cut_bound_cell();
   /*verilator no_inline_task*/
   int bound_bytes[5] = '{520, 256, 512, 1024, 136};
@@ -1465,6 +1494,10 @@ task automatic test_cut_bound_cell();
     cell_end_case(1'b0, oversize_max[i], oversize_max[i] / CELL_BYTES * CELL_BYTES, oversize_pause[i], sent_on);
   end
   regs.set_max_frame_len(FULL_MAX_LEN);
+  if (sent_on) begin
+    repeat (20) @(posedge clk);
+    cell_end_quiet_case(512);
+  end
   if (!sent_on) begin
     fail($sformatf("port %0d stopped sending, the later cases and the cell count were not run", CELL_END_TO));
     return;
