@@ -2250,6 +2250,8 @@ static int64_t sent_time(int port, int64_t first_cycle, int64_t last_cycle, int 
   return (int64_t)time_at(last_cycle) + 24 * tpb - (int64_t)time_at(first_cycle);
 }
 
+// Returns 0 when the start fits the rules, 2 when the frame started after
+// one it had to precede, and 1 for any other fault, with the message kept.
 int gg_model_tx_check(int port, int queue, long long first_cycle, long long last_cycle) {
   int early = model.tx_early[port];
   int mode = model.tx_mode[port], channel = model.tx_channel[port];
@@ -2279,7 +2281,7 @@ int gg_model_tx_check(int port, int queue, long long first_cycle, long long last
     snprintf(model.message, sizeof(model.message),
              "port %d: %s starts in cycle %lld after serial %lld, which it had to precede (passed it at gPTP %lld ns)",
              port, seen, first_cycle, (long long)frame.entry->passed_by, (long long)(frame.entry->passed_at / 1000));
-    return 1;
+    return 2;
   }
   for (int index = 0; index < GG_QUEUES_PER_PORT; index++) {
     gg_expect_t *head = model.expect[port][index].head;

@@ -464,6 +464,14 @@ package gg_tb_pkg;
       min_latency = 64'h7fff_ffff_ffff_ffff;
     endfunction
 
+    // The order check of the selection has a tag of its own, so that the
+    // known-issue lists can name it
+    function automatic void model_check(int result, bit count_pass);
+      if (result == 2) check_tagged(1'b0, "select_order", gg_model_message());
+      else if (result != 0) fail(gg_model_message());
+      else if (count_pass) checks++;
+    endfunction
+
     function automatic void frame_done(int port, longint first_cycle, int tid, longint previous_end);
       int match = gg_model_tx_match(port);
       longint serial, elig, now_first;
@@ -477,8 +485,7 @@ package gg_tb_pkg;
         return;
       end
       gg_model_tx_head(port, match, serial, elig, in_port);
-      if (gg_model_tx_check(port, match, first_cycle, cycle) != 0) fail(gg_model_message());
-      else checks++;
+      model_check(gg_model_tx_check(port, match, first_cycle, cycle), 1'b1);
       now_first = gg_model_time_at(first_cycle);
       check(now_first >= elig, $sformatf("port %0d: serial %0d starts at time %0h before E %0h", port, serial,
                                          now_first, elig));
@@ -521,7 +528,7 @@ package gg_tb_pkg;
         gg_model_tx_report(port);
       end else begin
         cut_errors[port]++;
-        if (gg_model_tx_check(port, match, first_cycle, cycle) != 0) fail(gg_model_message());
+        model_check(gg_model_tx_check(port, match, first_cycle, cycle), 1'b0);
         gg_model_tx_pop(port, match);
       end
       gg_model_tx_clear(port);
